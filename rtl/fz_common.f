@@ -1,0 +1,1 @@
+rtl/fz_pkg.sv

@@ -1,0 +1,396 @@
+// Fitzroy-PSN shared definitions
+
+package fz_pkg;
+
+  // Build selection
+  typedef enum logic {
+    BUILD_LARGE = 1'b0,
+    BUILD_SMALL = 1'b1
+  } fz_build_e;
+
+`ifdef FZ_SMALL
+  localparam fz_build_e BUILD = BUILD_SMALL;
+`else
+  localparam fz_build_e BUILD = BUILD_LARGE;
+`endif
+
+  localparam bit IS_SMALL = (BUILD == BUILD_SMALL);
+
+  // Build sizes
+  localparam int unsigned MESH_DIM = IS_SMALL ? 4 : 8;
+  localparam int unsigned ROUTER_SPAN = IS_SMALL ? 1 : 2;
+  localparam int unsigned NODES_PER_ROUTER = ROUTER_SPAN * ROUTER_SPAN;
+  localparam int unsigned TILE_GRID_DIM = MESH_DIM * ROUTER_SPAN;
+  localparam int unsigned NUM_TILES = TILE_GRID_DIM * TILE_GRID_DIM;
+  localparam int unsigned NUM_ROUTERS = MESH_DIM * MESH_DIM;
+  localparam int unsigned FUSE_WORDS = IS_SMALL ? 256 : 1024;
+  localparam int unsigned FUSE_ADDR_W = $clog2(FUSE_WORDS);
+  localparam int unsigned FUSE_BIT_ADDR_W = FUSE_ADDR_W + 5;
+  localparam int unsigned MEMS_PER_TILE = 16;
+  localparam int unsigned MERGE_RECORDS = NUM_TILES * MEMS_PER_TILE;
+  localparam int unsigned TILE_INDEX_W = $clog2(NUM_TILES);
+  localparam int unsigned GRID_COORD_W = $clog2(TILE_GRID_DIM);
+
+  // Controller sizes
+  localparam int unsigned STREAMS = 64;
+  localparam int unsigned STREAM_W = 6;
+  localparam int unsigned STREAM_BUF_WORDS = 2048;
+  localparam int unsigned STREAM_REGION_FLITS = 32;
+  localparam int unsigned STREAM_START_CREDITS = 4;
+  localparam int unsigned EGRESS_WORDS = 64;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned BUDGET_W = 16;
+  localparam int unsigned APB_ADDR_W = 16;
+
+  // Link and flit
+  localparam int unsigned FLIT_W = 32;
+  localparam int unsigned COORD_W = 4;
+  localparam int unsigned MAX_PKT_FLITS = 8;
+  localparam int unsigned MAX_PAYLOAD_FLITS = MAX_PKT_FLITS - 1;
+
+  localparam int unsigned NUM_VCS = 4;
+  localparam int unsigned VC_W = 2;
+  localparam logic [VC_W-1:0] VC_UNICAST = 2'd0;
+  localparam logic [VC_W-1:0] VC_ESCAPE = 2'd1;
+  localparam logic [VC_W-1:0] VC_MCAST = 2'd2;
+  localparam logic [VC_W-1:0] VC_RESP = 2'd3;
+
+  localparam int unsigned UNICAST_DEPTH = 4;
+  localparam int unsigned ESCAPE_DEPTH = 4;
+  localparam int unsigned MCAST_DEPTH = 12;
+  localparam int unsigned RESP_DEPTH = 4;
+  localparam int unsigned CREDIT_W = 4;
+
+  function automatic int unsigned vc_depth(input int unsigned vc);
+    case (vc)
+      0: return UNICAST_DEPTH;
+      1: return ESCAPE_DEPTH;
+      2: return MCAST_DEPTH;
+      default: return RESP_DEPTH;
+    endcase
+  endfunction
+
+  // Router ports
+  localparam int unsigned NUM_PORTS = 5;
+  localparam int unsigned NUM_MESH_PORTS = 4;
+  localparam int unsigned PORT_NORTH = 0;
+  localparam int unsigned PORT_EAST = 1;
+  localparam int unsigned PORT_SOUTH = 2;
+  localparam int unsigned PORT_WEST = 3;
+  localparam int unsigned PORT_LOCAL = 4;
+
+  typedef struct packed {
+    logic              valid;
+    logic [VC_W-1:0]   vc;
+    logic              head;
+    logic              tail;
+    logic [FLIT_W-1:0] data;
+  } fz_flit_t;
+
+  typedef logic [NUM_VCS-1:0] fz_credit_t;
+
+  // Packet classes
+  typedef enum logic [2:0] {
+    CLASS_STREAM    = 3'd0,
+    CLASS_SCAN      = 3'd1,
+    CLASS_MC_WRITE  = 3'd2,
+    CLASS_UC_WRITE  = 3'd3,
+    CLASS_UC_READ   = 3'd4,
+    CLASS_REPAIR    = 3'd5,
+    CLASS_RESPONSE  = 3'd6,
+    CLASS_SPARE     = 3'd7
+  } fz_class_e;
+
+  typedef struct packed {
+    fz_class_e            pkt_class;
+    logic [2:0]           length;
+    logic [19:0]          addressing;
+    logic [STREAM_W-1:0]  stream;
+  } fz_header_t;
+
+  typedef struct packed {
+    logic [COORD_W-1:0] tx0;
+    logic [COORD_W-1:0] ty0;
+    logic [COORD_W-1:0] tx1;
+    logic [COORD_W-1:0] ty1;
+    logic [3:0]         tile_type;
+  } fz_mcast_addr_t;
+
+  localparam logic [3:0] TILE_TYPE_ANY = 4'hf;
+
+  typedef struct packed {
+    logic [COORD_W-1:0] tx;
+    logic [COORD_W-1:0] ty;
+    logic [11:0]        field;
+  } fz_ucast_addr_t;
+
+  // Register access field of write and read classes
+  typedef struct packed {
+    logic       ack;
+    logic [2:0] count;
+    logic [7:0] addr;
+  } fz_reg_field_t;
+
+  // Repair field: offset of the packet's first payload word in the repair field
+  localparam int unsigned REPAIR_FIELD_BITS = 640;
+  localparam int unsigned REPAIR_FIELD_WORDS = 20;
+  localparam int unsigned REPAIR_RECORD_BITS = 40;
+  localparam int unsigned SIGNATURE_BITS = 704;
+  localparam int unsigned SIGNATURE_WORDS = 22;
+
+  // Response field
+  typedef enum logic [3:0] {
+    RESP_FAIL          = 4'd0,
+    RESP_READ_DATA     = 4'd1,
+    RESP_WRITE_ACK     = 4'd2,
+    RESP_DONE          = 4'd3,
+    RESP_REPAIR_LOADED = 4'd4,
+    RESP_PAUSED        = 4'd5,
+    RESP_CREDIT        = 4'd8,
+    RESP_EVENT         = 4'd9
+  } fz_resp_e;
+
+  typedef struct packed {
+    fz_resp_e   subtype;
+    logic [7:0] aux;
+  } fz_resp_field_t;
+
+  // Tags of unicast reads issued inside the controller
+  localparam logic [STREAM_W-1:0] TAG_INTERNAL = 6'b100000;
+
+  localparam int unsigned FAIL_PAYLOAD = 2;
+  localparam int unsigned DONE_PAYLOAD = 5;
+
+  // Stream events on egress
+  typedef enum logic [7:0] {
+    EVENT_ADMITTED = 8'd1,
+    EVENT_PAUSED   = 8'd2,
+    EVENT_RESUMED  = 8'd3,
+    EVENT_DONE     = 8'd4,
+    EVENT_ERROR    = 8'd5,
+    EVENT_REJECTED = 8'd6
+  } fz_event_e;
+
+  // Stream commands at ingress and markers in the mesh
+  typedef enum logic [3:0] {
+    CMD_NONE  = 4'd0,
+    CMD_OPEN  = 4'd1,
+    CMD_CLOSE = 4'd2
+  } fz_cmd_e;
+
+  typedef enum logic [3:0] {
+    MARKER_NONE   = 4'd0,
+    MARKER_SETUP  = 4'd1,
+    MARKER_END    = 4'd2,
+    MARKER_PAUSE  = 4'd3,
+    MARKER_RESUME = 4'd4,
+    MARKER_ABORT  = 4'd5
+  } fz_marker_e;
+
+  typedef enum logic [1:0] {
+    MODE_SCAN  = 2'd0,
+    MODE_MBIST = 2'd1
+  } fz_mode_e;
+
+  typedef enum logic {
+    FORMAT_COMPARE   = 1'b0,
+    FORMAT_LOAD_ONLY = 1'b1
+  } fz_format_e;
+
+  localparam int unsigned RECORD_BITS = 24;
+  localparam int unsigned LOAD_RECORD_BITS = 8;
+  localparam int unsigned SCAN_CHANNELS = 8;
+  localparam int unsigned DIVISOR_MIN = 2;
+  localparam int unsigned DIVISOR_MAX = 16;
+
+  // First payload word of a stream command or marker
+  typedef struct packed {
+    logic [3:0]          kind;
+    fz_mode_e            mode;
+    fz_format_e          format;
+    logic                compare_en;
+    logic [2:0]          reserved_hi;
+    logic [4:0]          divisor;
+    logic [7:0]          reserved_lo;
+    logic [WEIGHT_W-1:0] weight;
+  } fz_stream_word0_t;
+
+  // Second payload word of a stream command or setup marker
+  typedef struct packed {
+    logic [15:0] capture_window;
+    logic [15:0] shift_count;
+  } fz_stream_word1_t;
+
+  localparam int unsigned OPEN_PAYLOAD = 2;
+  localparam int unsigned SETUP_PAYLOAD = 2;
+
+  // Tile side of a node
+  localparam int unsigned MEM_SELECT_W = 4;
+  localparam int unsigned MEM_ADDR_W = 12;
+  localparam int unsigned MEM_DATA_W = 72;
+
+  typedef struct packed {
+    logic [SCAN_CHANNELS-1:0] scan_in;
+    logic                     scan_enable;
+    logic                     shift_strobe;
+    logic                     capture_req;
+    logic [MEM_SELECT_W-1:0]  mem_select;
+    logic [MEM_ADDR_W-1:0]    mem_addr;
+    logic [MEM_DATA_W-1:0]    mem_wdata;
+    logic                     mem_read;
+    logic                     mem_write;
+    logic                     repair_si;
+    logic                     repair_shift;
+    logic                     repair_update;
+  } fz_tile_ctl_t;
+
+  typedef struct packed {
+    logic [SCAN_CHANNELS-1:0] scan_out;
+    logic                     capture_ack;
+    logic [MEM_DATA_W-1:0]    mem_rdata;
+    logic                     repair_so;
+    logic [3:0]               tile_type;
+  } fz_tile_sts_t;
+
+  // Node registers (word addresses)
+  localparam logic [7:0] NODE_REG_ID = 8'h00;
+  localparam logic [7:0] NODE_REG_CONTROL = 8'h01;
+  localparam logic [7:0] NODE_REG_CAPTURE_OFFSET = 8'h02;
+  localparam logic [7:0] NODE_REG_CAPTURE_TIMEOUT = 8'h03;
+  localparam logic [7:0] NODE_REG_FAIL_LIMIT = 8'h04;
+  localparam logic [7:0] NODE_REG_STATUS = 8'h05;
+  localparam logic [7:0] NODE_REG_SCRATCH = 8'h06;
+  localparam logic [7:0] NODE_REG_SHIFT_SLOTS = 8'h08;
+  localparam logic [7:0] NODE_REG_LOST_STROBES = 8'h09;
+  localparam logic [7:0] NODE_REG_FAILS = 8'h0a;
+  localparam logic [7:0] NODE_REG_OVERFLOWS = 8'h0b;
+  localparam logic [7:0] NODE_REG_CAPTURE_ERRORS = 8'h0c;
+  localparam logic [7:0] NODE_REG_PATTERNS = 8'h0d;
+  localparam logic [7:0] NODE_REG_MBIST_BASE = 8'h20;
+  localparam logic [7:0] NODE_REG_SIGNATURE_BASE = 8'h60;
+
+  // Repair record of one memory
+  typedef struct packed {
+    logic        row1_valid;
+    logic [11:0] row1;
+    logic        row0_valid;
+    logic [11:0] row0;
+    logic [6:0]  col1;
+    logic [6:0]  col0;
+  } fz_repair_record_t;
+
+  // Stream states in the stream table
+  typedef enum logic [2:0] {
+    STREAM_FREE     = 3'd0,
+    STREAM_QUEUED   = 3'd1,
+    STREAM_ADMITTED = 3'd2,
+    STREAM_PAUSING  = 3'd3,
+    STREAM_PAUSED   = 3'd4,
+    STREAM_DONE     = 3'd5,
+    STREAM_ERROR    = 3'd6
+  } fz_stream_state_e;
+
+  // Controller register map (byte addresses)
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] REG_CONTROL = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 16'h000c;
+  localparam logic [APB_ADDR_W-1:0] REG_BUDGET = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] REG_LIVE_BUDGET = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] REG_ADMITTED_WEIGHT = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] REG_PAUSING_WEIGHT = 16'h001c;
+  localparam logic [APB_ADDR_W-1:0] REG_AGE_LIMIT = 16'h0020;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_TIMEOUT = 16'h0024;
+  localparam logic [APB_ADDR_W-1:0] REG_CYCLE_LO = 16'h0028;
+  localparam logic [APB_ADDR_W-1:0] REG_CYCLE_HI = 16'h002c;
+  localparam logic [APB_ADDR_W-1:0] REG_WEIGHT_ACC_LO = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] REG_WEIGHT_ACC_HI = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] REG_FUSE_READ_LATENCY = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] REG_FUSE_PULSE_WIDTH = 16'h0044;
+  localparam logic [APB_ADDR_W-1:0] REG_FUSE_RETRY_LIMIT = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_LENGTH = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_CLASS = 16'h0084;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_COORD = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_RECT = 16'h008c;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_COMMAND = 16'h0090;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_NO_STREAM = 16'h0094;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_TAG = 16'h0098;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_TAP_ABANDON = 16'h009c;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_EGRESS_DROP = 16'h00a0;
+  localparam logic [APB_ADDR_W-1:0] REG_REPAIR_WINDOW = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_TILE_WINDOW = 16'h0800;
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_WINDOW = 16'h1000;
+  localparam int unsigned STREAM_WINDOW_STRIDE = 64;
+
+  // Controller configuration, from the register file
+  typedef struct packed {
+    logic                irq_enable;
+    logic [BUDGET_W-1:0] budget;
+    logic [7:0]          age_limit;
+    logic [31:0]         stream_timeout;
+    logic [3:0]          fuse_read_latency;
+    logic [15:0]         fuse_pulse_width;
+    logic [3:0]          fuse_retry_limit;
+  } fz_ctrl_cfg_t;
+
+  // Controller status, to the register file
+  typedef struct packed {
+    logic [BUDGET_W-1:0] live_budget;
+    logic [BUDGET_W-1:0] admitted_weight;
+    logic [BUDGET_W-1:0] pausing_weight;
+    logic                budget_pending;
+    logic                repair_done;
+    logic                admission_held;
+    logic                stream_flagged;
+    logic                stream_error;
+  } fz_ctrl_status_t;
+
+  // Ingress error events, one cycle each
+  typedef struct packed {
+    logic bad_length;
+    logic bad_class;
+    logic bad_coord;
+    logic bad_rect;
+    logic bad_tag;
+    logic tap_abandon;
+  } fz_ingress_errors_t;
+
+  typedef struct packed {
+    logic bad_command;
+    logic no_stream;
+  } fz_stream_errors_t;
+
+  // Internal register port: valid is held until ready, which lasts one cycle
+  typedef struct packed {
+    logic                  valid;
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+  } fz_reg_req_t;
+
+  typedef struct packed {
+    logic        ready;
+    logic        error;
+    logic [31:0] rdata;
+  } fz_reg_rsp_t;
+
+  // Message generated inside the controller and packed for egress
+  typedef struct packed {
+    fz_resp_e            subtype;
+    logic [7:0]          aux;
+    logic [STREAM_W-1:0] stream;
+    logic                has_payload;
+    logic [31:0]         payload;
+  } fz_egress_msg_t;
+
+  // Tile coordinates and index
+  function automatic logic [TILE_INDEX_W-1:0] tile_index(input logic [COORD_W-1:0] tx,
+                                                          input logic [COORD_W-1:0] ty);
+    return {ty[GRID_COORD_W-1:0], tx[GRID_COORD_W-1:0]};
+  endfunction
+
+  function automatic logic coord_in_build(input logic [COORD_W-1:0] coord);
+    return {1'b0, coord} < (COORD_W + 1)'(TILE_GRID_DIM);
+  endfunction
+
+endpackage
