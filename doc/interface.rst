@@ -1,0 +1,772 @@
+Fitzroy-PSN interface specification
+====================================
+
+Fitzroy-PSN carries scan patterns, register accesses and memory repair data
+to the tiles of a many-core chip as 32-bit packets over a 2D mesh. You drive
+it from three chip-side ports: an AXI4-Stream pair for the high-speed test
+port, an APB4 register port and an IEEE 1149.1 TAP. On the other side every
+tile has a test node that shifts its scan chains, compares the responses,
+runs memory tests and loads the repair chain. This document gives what you
+see at those ports, fully enough to verify the block from it.
+
+Builds
+------
+
+Both builds come from the top module ``fz_top``. The small build is selected
+by the define ``FZ_SMALL``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Mesh
+     - Nodes per router
+     - Tiles
+     - Tile grid
+     - Fuse array
+     - Stream table
+   * - large
+     - 8 x 8
+     - 4
+     - 256
+     - 16 x 16
+     - 1,024 x 32
+     - 64
+   * - small
+     - 4 x 4
+     - 1
+     - 16
+     - 4 x 4
+     - 256 x 32
+     - 64
+
+A tile is addressed by its grid coordinates (tx, ty), four bits each. Its
+index in the per-tile port arrays is ``ty * G + tx``, where G is the grid
+width (16 or 4). A coordinate at or above G is outside the build.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Ports
+   * - core
+     - ``clk``, 533 MHz
+     - ``rst_n``
+     - AXI4-Stream, APB4, fuse macro, every tile port
+   * - test access
+     - ``tck``, up to 50 MHz
+     - ``trst_n``
+     - ``tms``, ``tdi``, ``tdo``, ``tdo_en``
+
+Both resets are active low, asserted asynchronously and released through a
+two-stage synchronizer in their own domain, so the logic leaves reset on the
+second rising edge of its clock after the pin rises. The tile's capture
+acknowledge is asynchronous to ``clk`` and passes a two-flop synchronizer.
+
+A core reset returns every controller and node state to its reset value,
+empties every buffer in the mesh, clears the stream table and starts the
+repair boot again. While the core logic is in reset ``s_axis_tready``,
+``m_axis_tvalid`` and ``pready`` are low and no tile or fuse output is
+active. In the first cycle after the core reset is released every port may
+accept a transfer. Stream admission is held after every core reset until
+repair-done, so a stream opened in that first cycle is queued, not refused.
+
+A TAP reset returns the TAP controller to Test-Logic-Reset and abandons a
+half-shifted injection packet, which the port bridge drops and counts in
+``ERR_TAP_ABANDON``. The core keeps running. A core reset alone empties the
+injection FIFO and fails a TAP register access that is in flight with its
+status bit, and the TAP stays usable.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - core clock and reset
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``, ``s_axis_tlast``
+     - in, out, in, in
+     - 1, 1, 32, 1
+     - ingress packets, one word per beat, TLAST on the last word
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tdata``, ``m_axis_tlast``
+     - out, in, out, out
+     - 1, 1, 32, 1
+     - egress packets
+   * - ``psel``, ``penable``, ``pwrite``, ``paddr``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 1, 1, 1, 16, 32, 4, 3
+     - APB4 request, synchronous to ``clk``
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, ``IRQ_STATUS`` and ``CONTROL.irq_enable``
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - 1
+     - TAP
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 1
+     - TAP data out and its enable
+   * - ``fuse_read_en``, ``fuse_read_addr``
+     - out
+     - 1, 10 (small 8)
+     - fuse word read request
+   * - ``fuse_read_data``
+     - in
+     - 32
+     - fuse word, valid from the programmed latency after the request
+   * - ``fuse_prog_pulse``, ``fuse_prog_addr``
+     - out
+     - 1, 15 (small 13)
+     - program pulse and bit address (word * 32 + bit)
+   * - ``tile_ctl[i]``
+     - out
+     - ``fz_tile_ctl_t``
+     - node outputs to tile i
+   * - ``tile_sts[i]``
+     - in
+     - ``fz_tile_sts_t``
+     - tile i outputs to its node
+
+The fields of the tile structures are listed below, most significant first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``tile_ctl.scan_in``
+     - 8
+     - scan-in channels 7..0
+   * - ``tile_ctl.scan_enable``
+     - 1
+     - shift mode of the tile's scan cells
+   * - ``tile_ctl.shift_strobe``
+     - 1
+     - the chains shift at a rising edge where this is high
+   * - ``tile_ctl.capture_req``
+     - 1
+     - capture request to the tile's clock controller
+   * - ``tile_ctl.mem_select``
+     - 4
+     - SRAM under test
+   * - ``tile_ctl.mem_addr``
+     - 12
+     - SRAM word address
+   * - ``tile_ctl.mem_wdata``
+     - 72
+     - SRAM write data
+   * - ``tile_ctl.mem_read``, ``tile_ctl.mem_write``
+     - 1, 1
+     - SRAM read and write enables
+   * - ``tile_ctl.repair_si``
+     - 1
+     - repair chain serial input
+   * - ``tile_ctl.repair_shift``
+     - 1
+     - the repair chain shifts at a rising edge where this is high
+   * - ``tile_ctl.repair_update``
+     - 1
+     - one-cycle pulse that applies the chain contents
+   * - ``tile_sts.scan_out``
+     - 8
+     - last cell of each chain
+   * - ``tile_sts.capture_ack``
+     - 1
+     - capture acknowledge, asynchronous
+   * - ``tile_sts.mem_rdata``
+     - 72
+     - SRAM read data, the cycle after ``mem_read``
+   * - ``tile_sts.repair_so``
+     - 1
+     - repair chain serial output
+   * - ``tile_sts.tile_type``
+     - 4
+     - static tile type
+
+Packets
+-------
+
+Every packet is a header word and up to seven payload words. The header is
+the same at ingress, inside the mesh and at egress.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 31:29
+     - class
+     - see the class table
+   * - 28:26
+     - length
+     - payload words (packet words minus one)
+   * - 25:6
+     - addressing
+     - multicast or unicast form, by class
+   * - 5:0
+     - stream
+     - stream number, or a tag for register accesses
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Name
+     - Addressing
+     - Sent by
+   * - 0
+     - stream
+     - multicast
+     - tester (command to the controller), controller (marker in the mesh)
+   * - 1
+     - scan data
+     - multicast
+     - tester
+   * - 2
+     - multicast register write
+     - multicast
+     - tester
+   * - 3
+     - unicast register write
+     - unicast
+     - tester
+   * - 4
+     - unicast register read
+     - unicast
+     - tester, controller
+   * - 5
+     - repair data
+     - unicast
+     - controller only
+   * - 6
+     - response
+     - unicast
+     - nodes and controller, seen at egress
+   * - 7
+     - spare
+     - none
+     - never accepted
+
+The multicast form selects every tile inside an inclusive rectangle whose
+type matches. Type 15 matches every tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 25:22
+     - tx0
+   * - 21:18
+     - ty0
+   * - 17:14
+     - tx1
+   * - 13:10
+     - ty1
+   * - 9:6
+     - tile type
+
+The unicast form names one tile and carries a 12-bit field whose meaning
+depends on the class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 25:22
+     - tx
+   * - 21:18
+     - ty
+   * - 17:6
+     - class field
+
+Register accesses
+~~~~~~~~~~~~~~~~~
+
+Node registers are 32 bits wide at word addresses 0 to 255. Classes 3 and 4
+use this class field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 17
+     - ack
+     - class 3 only: answer with a write acknowledge
+   * - 16:14
+     - count
+     - class 4 only: words to read minus one
+   * - 13:6
+     - addr
+     - first register address
+
+A class 3 packet writes its payload words to ``addr``, ``addr + 1`` and so on.
+A class 4 packet has no payload and is answered by a read-data response that
+carries ``count + 1`` words from consecutive addresses. A class 2 packet uses
+the multicast form, so payload word 0 holds the first register address in
+bits 7:0 and the data words follow it. It has at least two payload words and
+is never acknowledged.
+
+The stream field of a register access is your tag and comes back in its
+response. Tags 32 to 63 are reserved for reads made inside the controller,
+and a tester read or acknowledged write that uses one is dropped at ingress.
+
+Responses
+~~~~~~~~~
+
+A response carries the source tile in tx and ty (0 and 0 for responses made
+by the controller) and this class field:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 17:14
+     - subtype
+   * - 13:6
+     - aux
+
+.. list-table::
+   :header-rows: 1
+
+   * - Subtype
+     - Name
+     - Stream field
+     - aux
+     - Payload
+   * - 0
+     - fail entry
+     - stream
+     - 0
+     - w0 pattern number, w1 shift cycle in 31:16 and failing channels in 7:0
+   * - 1
+     - read data
+     - tag
+     - first address
+     - the words read
+   * - 2
+     - write acknowledge
+     - tag
+     - first address
+     - none
+   * - 3
+     - done
+     - stream
+     - 0
+     - w0 shift slots, w1 lost strobes, w2 failing slots, w3 overflows, w4 capture errors
+   * - 4
+     - repair loaded
+     - 0
+     - tile type in 3:0
+     - none
+   * - 5
+     - paused
+     - stream
+     - 0
+     - none
+   * - 8
+     - tester credit
+     - stream
+     - 0
+     - w0 packet credits returned
+   * - 9
+     - stream event
+     - stream
+     - event
+     - none
+
+Fail entries, read data, write acknowledges, tester credits and stream events
+leave on egress. Done, paused and repair-loaded responses are consumed inside
+the controller and their counts appear in the per-stream statistics.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Name
+     - Meaning
+   * - 1
+     - admitted
+     - the stream has been charged to the budget and its setup marker is sent
+   * - 2
+     - paused
+     - every node of the stream has stopped after a budget decrease
+   * - 3
+     - resumed
+     - the stream is shifting again
+   * - 4
+     - done
+     - every tile of the stream has sent its done response
+   * - 5
+     - error
+     - the completion timeout expired
+   * - 6
+     - rejected
+     - an OPEN named a stream that is not free, or carried a bad command word
+
+Streams
+-------
+
+A stream is a scan or MBIST run over a set of tiles. You open it with an OPEN
+command, send its data packets against credits and close it with a CLOSE
+command. A command is a class 0 packet whose addressing is the stream's
+rectangle and tile type and whose stream field is the stream number (0 to 63).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - 31:28
+     - kind
+     - 1 OPEN, 2 CLOSE
+   * - 0
+     - 27:26
+     - mode
+     - 0 scan, 1 MBIST
+   * - 0
+     - 25
+     - format
+     - 0 compare records of 24 bits, 1 load-only records of 8 bits
+   * - 0
+     - 24
+     - compare enable
+     - 0 disables the compare of every record
+   * - 0
+     - 20:16
+     - divisor
+     - one shift slot every divisor cycles, 2 to 16
+   * - 0
+     - 7:0
+     - weight
+     - power tokens per tile
+   * - 1
+     - 31:16
+     - capture window
+     - cycles in each capture window
+   * - 1
+     - 15:0
+     - shift count
+     - records shifted per pattern
+
+An OPEN has two payload words and a CLOSE has one (word 0 with kind 2). Scan
+data packets are class 1 with the stream's number. Their addressing is
+checked like any multicast header, and the controller sends them into the
+mesh with the addressing given at OPEN.
+
+Records
+~~~~~~~
+
+A compare record is 24 bits: scan-in in bits 7:0, expected in 15:8 and mask
+in 23:16, with bit c of each field belonging to channel c. A load-only record
+is the 8 scan-in bits alone. Records are packed least significant bit first
+and without gaps over every payload word of every data packet of a stream.
+Bit b of the stream is bit ``b mod 32`` of payload word ``b / 32``, counting
+payload words across packets, so a record may span two packets. Bits after
+the last whole record are ignored.
+
+Records ``p * S`` to ``p * S + S - 1`` form pattern p, where S is the shift
+count. Pattern numbers and shift cycles in fail entries count from 0 at the
+stream's first record.
+
+Credits
+~~~~~~~
+
+Every stream starts with four packet credits at OPEN. A data packet uses one
+credit. The controller returns credits in tester-credit responses as packets
+leave its stream buffer, and may return several in one response. A data
+packet sent without a credit is held at ingress (``s_axis_tready`` low) until
+a credit is returned, and this never blocks behind a stream that waits for
+admission or is paused. A data packet for a stream that is not open is
+dropped and counted in ``ERR_NO_STREAM``.
+
+Admission and power
+~~~~~~~~~~~~~~~~~~~
+
+The tile set of a stream is its rectangle filtered by tile type from the tile
+table, and its weight is the per-tile weight times the number of tiles in the
+set that are not harvested. The controller admits a queued stream when its
+weight fits under the live budget together with the admitted and pausing
+totals and its tile set is disjoint from every admitted or paused stream's.
+Queued streams are examined in age order and the oldest admissible one is
+admitted. A stream is charged before its setup marker leaves, and it is
+released when every tile of its set has sent its done response, or when it
+has nothing left to send and has not finished within ``STREAM_TIMEOUT``
+cycles. Every cycle, the admitted and pausing totals together are at or under
+the live budget.
+
+Node behaviour at the tile ports
+--------------------------------
+
+Shifting
+~~~~~~~~
+
+After a stream's setup marker a node shifts one record per shift slot, and
+slots follow each other every divisor cycles. In a slot with a record it
+drives the record's scan-in bits, holds ``scan_enable`` high and raises
+``shift_strobe`` for one cycle. The tile shifts every chain at that rising
+edge, and the node samples ``scan_out`` at the same edge, so the bit compared
+in a slot is the bit that leaves the chain in that slot. A slot in which the
+node has no record is a lost strobe: ``shift_strobe`` stays low and the slot
+is counted. The first slot is taken when the first record has arrived, and no
+slot is counted after the end marker has been reached with every record
+shifted.
+
+Capture
+~~~~~~~
+
+After S shifted records the node drops ``scan_enable`` for a capture window of
+the stream's length. It raises ``capture_req`` at its own ``CAPTURE_OFFSET``
+cycles into the window and holds it until the synchronized ``capture_ack`` is
+high, then lowers it. The clock controller lowers its acknowledge after the
+request falls. Shifting of the next pattern starts when the window ends, so
+the offsets never change the pattern period. An acknowledge that does not
+arrive inside the window, or within ``CAPTURE_TIMEOUT`` cycles of the
+request, is counted as a capture error and shifting continues.
+
+Compare and fail log
+~~~~~~~~~~~~~~~~~~~~
+
+With compare enabled, every scan-out bit whose mask bit is set is compared
+with its expected bit. A slot with at least one mismatch is a failing slot.
+It sets the node's sticky fail and, while fewer than ``FAIL_LIMIT`` fail
+entries have been logged in the stream, sends a fail entry with the pattern
+number, the shift cycle inside the pattern and the failing channels. A fail
+entry is never lost inside the mesh, because a full fail queue delays the
+next slot instead. Failing slots past the limit are counted as overflows
+only. At the end marker the node sends one done response with its counts for
+the stream.
+
+Repair chain
+~~~~~~~~~~~~
+
+The repair field of a tile is 640 bits: sixteen 40-bit records, record m in
+bits ``40m + 39`` to ``40m``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record bits
+     - Field
+   * - 39
+     - row 1 valid
+   * - 38:27
+     - row 1
+   * - 26
+     - row 0 valid
+   * - 25:14
+     - row 0
+   * - 13:7
+     - column 1 (0 unused, else IO index plus 1)
+   * - 6:0
+     - column 0
+
+The controller sends each tile three repair packets with the field's words 0
+to 6, 7 to 13 and 14 to 19 (class 5, class field = first word offset). The
+node shifts the field into the chain with bit 0 first, one bit per cycle with
+``repair_shift`` high, whatever order the packets arrived in. After 640
+shifts chain position i holds bit i, where position 0 is the cell next to
+``repair_so``. The node then pulses ``repair_update`` and sends a repair-loaded
+response with its tile type. Repair-done is reached when every tile has
+answered.
+
+Errors at ingress
+-----------------
+
+Every ingress packet is checked whole before it is used. A bad packet is
+dropped and counted by cause, and ``s_axis_tready`` stays high while it
+drains.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Counter
+   * - TLAST earlier or later than the length field says
+     - ``ERR_BAD_LENGTH``
+   * - class 5, 6 or 7
+     - ``ERR_BAD_CLASS``
+   * - a tile coordinate outside the build
+     - ``ERR_BAD_COORD``
+   * - a rectangle with tx0 > tx1 or ty0 > ty1
+     - ``ERR_BAD_RECT``
+   * - a reserved tag on a read or acknowledged write
+     - ``ERR_BAD_TAG``
+   * - a command with an unknown kind, OPEN of a stream in use, CLOSE of a free stream
+     - ``ERR_BAD_COMMAND``
+   * - scan data for a stream that is not open
+     - ``ERR_NO_STREAM``
+
+Egress backpressure
+-------------------
+
+The controller sinks every response flit from the mesh in the cycle it
+arrives. Fail entries and read data wait in a 64-word egress buffer. A fail
+entry that does not fit is dropped whole and counted in ``ERR_EGRESS_DROP``
+and in the stream's egress drops. A tester read is sent into the mesh only
+after room for its response has been reserved, so read data is never
+dropped. Tester credits and stream events wait for egress and are never
+dropped. A complete fail log therefore needs a tester that keeps egress
+drained.
+
+Ordering
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - packets of one stream (commands and data)
+     - kept in ingress order up to the nodes
+   * - unicast packets to one tile
+     - may arrive in any order, so each is self-contained
+   * - multicast register writes and stream markers
+     - kept in ingress order at every node they reach
+   * - APB and TAP register accesses in the same cycle
+     - APB is served first, the TAP access in the next cycle
+   * - a register read of a node during a stream
+     - served between packets of the stream, in no fixed order against its data
+   * - fail entries of one node
+     - leave egress in the order the node logged them
+   * - responses of different nodes
+     - leave egress in no fixed order
+
+Node registers
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Meaning
+   * - 0x00
+     - ``ID``
+     - RO
+     - tile type in 3:0
+   * - 0x01
+     - ``CONTROL``
+     - RW
+     - bit 0 harvested
+   * - 0x02
+     - ``CAPTURE_OFFSET``
+     - RW
+     - cycles from the window start to the capture request
+   * - 0x03
+     - ``CAPTURE_TIMEOUT``
+     - RW
+     - cycles from the request to a timeout
+   * - 0x04
+     - ``FAIL_LIMIT``
+     - RW
+     - fail entries logged per stream
+   * - 0x05
+     - ``STATUS``
+     - RO
+     - bit 0 sticky fail, bit 1 stream active
+   * - 0x06
+     - ``SCRATCH``
+     - RW
+     - no effect
+   * - 0x08 to 0x0d
+     - counters
+     - RO
+     - shift slots, lost strobes, failing slots, overflows, capture errors, patterns of the current or last stream
+   * - 0x20 to 0x5f
+     - MBIST program and geometry
+     - RW
+     - reserved for the MBIST engine
+   * - 0x60 to 0x75
+     - signature
+     - RO
+     - 704-bit repair signature, word 0 first
+
+Controller registers
+--------------------
+
+The controller's registers sit on APB4 at byte addresses. A register that is
+not listed answers with ``pslverr``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Meaning
+   * - 0x0000
+     - ``ID``
+     - block identifier
+   * - 0x0004
+     - ``CONTROL``
+     - interrupt enable
+   * - 0x0008
+     - ``STATUS``
+     - repair-done, budget decrease pending, admission held, flags
+   * - 0x000c
+     - ``IRQ_STATUS``
+     - interrupt causes, write one to clear
+   * - 0x0010
+     - ``BUDGET``
+     - power budget target
+   * - 0x0014
+     - ``LIVE_BUDGET``
+     - budget in force
+   * - 0x0018, 0x001c
+     - ``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``
+     - totals charged now
+   * - 0x0020
+     - ``AGE_LIMIT``
+     - admissions a stream may be passed over
+   * - 0x0024
+     - ``STREAM_TIMEOUT``
+     - completion timeout in cycles
+   * - 0x0028, 0x002c
+     - ``CYCLE_LO``, ``CYCLE_HI``
+     - cycle counter
+   * - 0x0030, 0x0034
+     - ``WEIGHT_ACC_LO``, ``WEIGHT_ACC_HI``
+     - admitted weight summed every cycle
+   * - 0x0040 to 0x0048
+     - fuse timing
+     - read latency, program pulse width, retry limit
+   * - 0x0080 to 0x00a0
+     - error counters
+     - ``ERR_BAD_LENGTH``, ``ERR_BAD_CLASS``, ``ERR_BAD_COORD``, ``ERR_BAD_RECT``, ``ERR_BAD_COMMAND``, ``ERR_NO_STREAM``, ``ERR_BAD_TAG``, ``ERR_TAP_ABANDON``, ``ERR_EGRESS_DROP``
+   * - 0x0400 to 0x07ff
+     - repair window
+     - compressor and fuse programmer
+   * - 0x0800 to 0x0bff
+     - tile table
+     - one word per tile: type, type valid, harvested
+   * - 0x1000 to 0x1fff
+     - stream window
+     - 64 bytes per stream: state and statistics
