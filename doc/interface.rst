@@ -770,3 +770,34 @@ not listed answers with ``pslverr``.
    * - 0x1000 to 0x1fff
      - stream window
      - 64 bytes per stream: state and statistics
+
+Pause, abort and repair boot
+----------------------------
+
+The budget decrease, MBIST and the fuse path are specified here ahead of
+their logic, so that the rules below hold from the start.
+
+A pausing stream becomes paused when every tile of its set has either sent its
+done response or answered the pause marker with a paused response. A node that
+has finished the stream ignores its pause and resume markers. A harvested node
+answers pause markers of scan and MBIST streams at once.
+
+When the completion timeout of a stream expires, the stream is marked error,
+an error event is sent and an abort marker follows the stream's last packet.
+A node that receives the abort marker stops the stream (at the next operation
+boundary for MBIST) and sends its done response. The stream's tokens, tiles and
+stream number stay held until every tile of its set has sent that done
+response, or until a core reset, so a late done response can never be counted
+for a reopened stream. Writing 0 to the state word of a stream in error
+releases it at once, for a tile table that names a tile the stream never
+reached.
+
+At boot the fuse reader first walks every committed session and reads it whole
+to check its CRC. A session whose CRC fails is excluded from the boot and
+flagged in ``STATUS``, and none of its repairs reach a tile. Decoding starts
+only after this walk.
+
+The merge of several sessions keeps one valid bit per tile, cleared by every
+core reset. A tile's records read as zero while its bit is clear, and the
+first session that contains the tile writes all sixteen of its records, so
+the merge RAM is never cleared word by word at boot.
