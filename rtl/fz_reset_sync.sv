@@ -1,0 +1,24 @@
+// Reset synchronizer
+
+module fz_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic async_rst_n,
+    output logic sync_rst_n
+);
+
+  logic [STAGES-1:0] stage_q;
+
+  // Assert at once, release after STAGES edges
+  always_ff @(posedge clk or negedge async_rst_n) begin
+    if (!async_rst_n) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[STAGES-2:0], 1'b1};
+    end
+  end
+
+  assign sync_rst_n = stage_q[STAGES-1];
+
+endmodule
