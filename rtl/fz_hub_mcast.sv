@@ -1,0 +1,149 @@
+// Hub multicast replication buffer
+
+module fz_hub_mcast
+  import fz_pkg::*;
+#(
+  parameter int unsigned NODES = NODES_PER_ROUTER,
+  parameter int unsigned DEPTH = MCAST_DEPTH,
+  localparam int unsigned PTR_W = $clog2(DEPTH),
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // Link side
+  input  logic                       link_mcast_valid,
+  input  logic                       link_mcast_head,
+  input  logic                       link_mcast_tail,
+  input  logic [FLIT_W-1:0]          link_mcast_data,
+  input  logic [NODES-1:0]           link_mcast_mask,
+  output logic                       mcast_link_credit,
+
+  // Node branches
+  output logic [NODES-1:0]           mcast_port_valid,
+  output fz_flit_t [NODES-1:0]       mcast_port_flit,
+  input  logic [NODES-1:0]           port_mcast_take,
+
+  output logic [COUNT_W-1:0]         mcast_count
+);
+
+  typedef struct packed {
+    logic              head;
+    logic              tail;
+    logic [FLIT_W-1:0] data;
+    logic [NODES-1:0]  mask;
+  } mcast_entry_t;
+
+  mcast_entry_t                slot_q [DEPTH];
+  logic [PTR_W-1:0]            write_ptr_q;
+  logic [PTR_W-1:0]            base_ptr_q;
+  logic [COUNT_W-1:0]          count_q;
+  logic                        packet_active_q;
+  logic [NODES-1:0]            pending_q;
+  logic [NODES-1:0][PTR_W-1:0] read_ptr_q;
+
+  logic                        buffer_empty;
+  logic                        buffer_full;
+  logic [NODES-1:0]            base_mask;
+  logic                        base_tail;
+  logic [NODES-1:0]            pending_now;
+  logic [NODES-1:0]            branch_present;
+  logic [NODES-1:0]            branch_taken;
+  logic [NODES-1:0]            branch_tail;
+  logic [NODES-1:0]            base_done;
+  logic                        release_base;
+  logic                        release_tail;
+
+  logic [PTR_W-1:0]            write_ptr_next;
+  logic [PTR_W-1:0]            base_ptr_next;
+  logic [COUNT_W-1:0]          count_next;
+  logic                        packet_active_next;
+  logic [NODES-1:0]            pending_next;
+  logic [NODES-1:0][PTR_W-1:0] read_ptr_next;
+
+  function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // Decode buffer state
+  assign buffer_empty = (count_q == '0);
+  assign buffer_full = (count_q == COUNT_W'(DEPTH));
+  assign base_mask = slot_q[base_ptr_q].mask;
+  assign base_tail = slot_q[base_ptr_q].tail;
+  assign mcast_count = count_q;
+
+  // Offer each branch its next flit
+  // A branch that is idle before a head takes its node mask straight from the
+  // head at the base slot, so back-to-back packets leave without a bubble.
+  for (genvar node = 0; node < NODES; node++) begin : g_branch
+    assign pending_now[node] = packet_active_q ? pending_q[node]
+                                               : (!buffer_empty && base_mask[node]);
+    assign branch_present[node] = (read_ptr_q[node] != write_ptr_q) || buffer_full;
+    assign mcast_port_valid[node] = pending_now[node] && branch_present[node];
+
+    assign mcast_port_flit[node].valid = mcast_port_valid[node];
+    assign mcast_port_flit[node].vc = VC_MCAST;
+    assign mcast_port_flit[node].head = slot_q[read_ptr_q[node]].head;
+    assign mcast_port_flit[node].tail = slot_q[read_ptr_q[node]].tail;
+    assign mcast_port_flit[node].data = slot_q[read_ptr_q[node]].data;
+
+    assign branch_taken[node] = mcast_port_valid[node] && port_mcast_take[node];
+    assign branch_tail[node] = slot_q[read_ptr_q[node]].tail;
+
+    // Mark branches past the base slot
+    assign base_done[node] = !pending_now[node]
+                          || (read_ptr_q[node] != base_ptr_q)
+                          || branch_taken[node];
+
+    // Advance the branch pointer
+    assign pending_next[node] = pending_now[node] && !(branch_taken[node] && branch_tail[node]);
+    assign read_ptr_next[node] = !pending_next[node] ? base_ptr_next
+                               : branch_taken[node] ? ptr_inc(read_ptr_q[node])
+                               : read_ptr_q[node];
+  end
+
+  // Release the base slot once every branch has taken it
+  assign release_base = !buffer_empty && (&base_done);
+  assign release_tail = release_base && base_tail;
+  assign mcast_link_credit = release_base;
+
+  // Update pointers and count
+  assign write_ptr_next = link_mcast_valid ? ptr_inc(write_ptr_q) : write_ptr_q;
+  assign base_ptr_next = release_base ? ptr_inc(base_ptr_q) : base_ptr_q;
+  assign count_next = count_q + COUNT_W'(link_mcast_valid) - COUNT_W'(release_base);
+  assign packet_active_next = release_tail ? 1'b0
+                            : !buffer_empty ? 1'b1
+                            : packet_active_q;
+
+  // Register control state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+      base_ptr_q <= '0;
+      count_q <= '0;
+      packet_active_q <= 1'b0;
+      pending_q <= '0;
+      read_ptr_q <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_next;
+      base_ptr_q <= base_ptr_next;
+      count_q <= count_next;
+      packet_active_q <= packet_active_next;
+      pending_q <= pending_next;
+      read_ptr_q <= read_ptr_next;
+    end
+  end
+
+  // Store incoming flits
+  always_ff @(posedge clk) begin
+    if (link_mcast_valid) begin
+      slot_q[write_ptr_q] <= '{
+        head: link_mcast_head,
+        tail: link_mcast_tail,
+        data: link_mcast_data,
+        mask: link_mcast_mask
+      };
+    end
+  end
+
+endmodule

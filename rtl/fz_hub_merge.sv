@@ -1,0 +1,168 @@
+// Hub response merge
+
+module fz_hub_merge
+  import fz_pkg::*;
+#(
+  parameter int unsigned NODES = NODES_PER_ROUTER,
+  parameter int unsigned DEPTH = MAX_PKT_FLITS + RESP_DEPTH,
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // Nodes
+  input  fz_flit_t [NODES-1:0]   node_hub_flit,
+  output logic [NODES-1:0]       hub_node_ready,
+
+  // Router Local input, response VC
+  output fz_flit_t               hub_router_flit,
+  input  logic                   router_hub_credit,
+
+  output logic [COUNT_W-1:0]     merge_count,
+  output logic [CREDIT_W-1:0]    merge_credits
+);
+
+  localparam int unsigned ENTRY_W = FLIT_W + 2;
+
+  typedef struct packed {
+    logic              head;
+    logic              tail;
+    logic [FLIT_W-1:0] data;
+  } merge_entry_t;
+
+  logic                 locked_q;
+  logic [NODES-1:0]     lock_node_q;
+  logic                 credit_in_q;
+  logic [CREDIT_W-1:0]  credits_q;
+  logic                 out_valid_q;
+  merge_entry_t         out_entry_q;
+
+  logic [NODES-1:0]     head_request;
+  logic [NODES-1:0]     grant;
+  logic                 arb_advance;
+  logic [NODES-1:0]     node_take;
+  logic                 any_take;
+  merge_entry_t         taken_entry;
+  logic [COUNT_W:0]     free_slots;
+
+  // The reserved room keeps the push side ready, and the bound checker
+  // asserts that.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 fifo_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                 fifo_out_valid;
+  merge_entry_t         fifo_out_entry;
+  logic                 send;
+
+  // Offer heads that fit whole in the buffer
+  // Room for the full packet is reserved at the head because the node sends
+  // the rest of it on consecutive cycles and ready may not fall mid-packet.
+  assign free_slots = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count);
+
+  for (genvar node = 0; node < NODES; node++) begin : g_request
+    logic [2:0] length;
+
+    assign length = node_hub_flit[node].data[28:26];
+    assign head_request[node] = node_hub_flit[node].valid
+                             && node_hub_flit[node].head
+                             && (free_slots > (COUNT_W + 1)'(length));
+  end
+
+  // Pick one node per packet
+  assign arb_advance = !locked_q && (|node_take);
+
+  fz_rr_arb #(
+    .N(NODES)
+  ) u_arb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(head_request),
+    .advance(arb_advance),
+    .grant  (grant)
+  );
+
+  assign hub_node_ready = locked_q ? lock_node_q : grant;
+
+  for (genvar node = 0; node < NODES; node++) begin : g_take
+    assign node_take[node] = node_hub_flit[node].valid && hub_node_ready[node];
+  end
+
+  assign any_take = |node_take;
+
+  always_comb begin
+    taken_entry = '0;
+    for (int node = 0; node < NODES; node++) begin
+      if (hub_node_ready[node]) begin
+        taken_entry.head = node_hub_flit[node].head;
+        taken_entry.tail = node_hub_flit[node].tail;
+        taken_entry.data = node_hub_flit[node].data;
+      end
+    end
+  end
+
+  // Hold the node until its tail
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+      lock_node_q <= '0;
+    end else if (any_take) begin
+      locked_q <= !taken_entry.tail;
+      lock_node_q <= hub_node_ready;
+    end
+  end
+
+  // Buffer merged flits
+  fz_fifo #(
+    .WIDTH(ENTRY_W),
+    .DEPTH(DEPTH)
+  ) u_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (any_take),
+    .in_ready (fifo_in_ready),
+    .in_data  (taken_entry),
+    .out_valid(fifo_out_valid),
+    .out_ready(send),
+    .out_data (fifo_out_entry),
+    .count    (merge_count)
+  );
+
+  // Send with a router credit
+  assign send = fifo_out_valid && (credits_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_in_q <= 1'b0;
+      credits_q <= CREDIT_W'(RESP_DEPTH);
+    end else begin
+      credit_in_q <= router_hub_credit;
+      credits_q <= credits_q - CREDIT_W'(send) + CREDIT_W'(credit_in_q);
+    end
+  end
+
+  assign merge_credits = credits_q;
+
+  // Register the link output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= send;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send) begin
+      out_entry_q <= fifo_out_entry;
+    end
+  end
+
+  assign hub_router_flit = '{
+    valid: out_valid_q,
+    vc: VC_RESP,
+    head: out_entry_q.head,
+    tail: out_entry_q.tail,
+    data: out_entry_q.data
+  };
+
+endmodule
