@@ -1,0 +1,5 @@
+rtl/fz_port_ingress.sv
+rtl/fz_port_merge.sv
+rtl/fz_port_egress.sv
+rtl/fz_port_bridge.sv
+rtl/fz_regs.sv

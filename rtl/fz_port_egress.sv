@@ -1,0 +1,237 @@
+// Port bridge egress buffer and packer
+
+module fz_port_egress
+  import fz_pkg::*;
+(
+  input  logic                              clk,
+  input  logic                              rst_n,
+
+  // Test port egress
+  output logic                              m_axis_tvalid,
+  input  logic                              m_axis_tready,
+  output logic [FLIT_W-1:0]                 m_axis_tdata,
+  output logic                              m_axis_tlast,
+
+  // Response packets from the sink
+  input  logic                              sink_egress_valid,
+  input  logic [FLIT_W-1:0]                 sink_egress_data,
+  input  logic                              sink_egress_last,
+  input  logic                              sink_egress_reserved,
+  output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free,
+
+  // Controller messages
+  input  logic                              msg_egress_valid,
+  output logic                              egress_msg_ready,
+  input  fz_egress_msg_t                    msg_egress_msg,
+
+  // Room reserved for read responses
+  input  logic                              merge_egress_reserve,
+  input  logic [3:0]                        merge_egress_reserve_words,
+  output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room
+);
+
+  localparam int unsigned PTR_W = $clog2(EGRESS_WORDS);
+  localparam int unsigned COUNT_W = $clog2(EGRESS_WORDS + 1);
+  localparam int unsigned SOURCE_BUFFER = 0;
+  localparam int unsigned SOURCE_MSG = 1;
+  localparam int unsigned SOURCES = 2;
+
+  typedef enum logic [1:0] {
+    OUT_BOUNDARY = 2'd0,
+    OUT_BUFFER   = 2'd1,
+    OUT_PAYLOAD  = 2'd2
+  } out_state_e;
+
+  logic [FLIT_W-1:0]   buffer_data_q [EGRESS_WORDS];
+  logic                buffer_last_q [EGRESS_WORDS];
+  logic [PTR_W-1:0]    write_ptr_q;
+  logic [PTR_W-1:0]    read_ptr_q;
+  logic [COUNT_W-1:0]  stored_q;
+  logic [COUNT_W-1:0]  allocated_q;
+  logic [COUNT_W-1:0]  reserved_q;
+  logic [COUNT_W-1:0]  packets_q;
+  logic                sink_at_head_q;
+
+  out_state_e          out_state_q;
+  logic                out_valid_q;
+  logic [FLIT_W-1:0]   out_data_q;
+  logic                out_last_q;
+
+  logic                sink_write;
+  logic                sink_head;
+  fz_header_t          sink_header;
+  logic [COUNT_W-1:0]  sink_words;
+  logic [COUNT_W-1:0]  sink_claim;
+  logic [COUNT_W-1:0]  sink_release;
+  logic [COUNT_W-1:0]  free_words;
+  logic                buffer_read;
+  logic                buffer_read_last;
+
+  logic [SOURCES-1:0]  request;
+  logic [SOURCES-1:0]  grant;
+  logic                out_load;
+  logic                out_start;
+  out_state_e          out_state_next;
+  logic                load_enable;
+  logic [FLIT_W-1:0]   load_data;
+  logic                load_last;
+  fz_header_t          msg_header;
+  fz_ucast_addr_t      msg_address;
+
+  // Sink side, a whole packet is claimed at its head
+  assign sink_write = sink_egress_valid && (stored_q != COUNT_W'(EGRESS_WORDS));
+  assign sink_head = sink_egress_valid && sink_at_head_q;
+  assign sink_header = fz_header_t'(sink_egress_data);
+  assign sink_words = COUNT_W'(sink_header.length) + 1'b1;
+  assign sink_claim = (sink_head && !sink_egress_reserved) ? sink_words : '0;
+  assign sink_release = !(sink_head && sink_egress_reserved) ? '0 :
+                        (reserved_q < sink_words) ? reserved_q : sink_words;
+
+  assign free_words = COUNT_W'(EGRESS_WORDS) - allocated_q;
+  assign egress_sink_free = free_words;
+
+  // A reservation must also leave room for a packet the sink starts now
+  assign egress_merge_room = (free_words >= sink_claim) ? free_words - sink_claim : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sink_at_head_q <= 1'b1;
+    end else if (sink_egress_valid) begin
+      sink_at_head_q <= sink_egress_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_ptr_q <= '0;
+    end else if (sink_write) begin
+      write_ptr_q <= write_ptr_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sink_write) begin
+      buffer_data_q[write_ptr_q] <= sink_egress_data;
+      buffer_last_q[write_ptr_q] <= sink_egress_last;
+    end
+  end
+
+  // Keep the word counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+      allocated_q <= '0;
+      reserved_q <= '0;
+      packets_q <= '0;
+    end else begin
+      stored_q <= stored_q + COUNT_W'(sink_write) - COUNT_W'(buffer_read);
+      allocated_q <= allocated_q
+                     + (sink_head ? sink_words : '0)
+                     - sink_release
+                     + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0)
+                     - COUNT_W'(buffer_read);
+      reserved_q <= reserved_q
+                    - sink_release
+                    + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0);
+      packets_q <= packets_q
+                   + COUNT_W'(sink_write && sink_egress_last)
+                   - COUNT_W'(buffer_read_last);
+    end
+  end
+
+  // Choose the next packet at a boundary
+  assign out_load = !out_valid_q || m_axis_tready;
+  assign request[SOURCE_BUFFER] = (out_state_q == OUT_BOUNDARY) && (packets_q != '0);
+  assign request[SOURCE_MSG] = (out_state_q == OUT_BOUNDARY) && msg_egress_valid;
+  assign out_start = out_load && (request != '0);
+
+  fz_rr_arb #(
+    .N(SOURCES)
+  ) u_out_arb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(request),
+    .advance(out_start),
+    .grant  (grant)
+  );
+
+  // Pack a controller message as a response
+  assign msg_address.tx = '0;
+  assign msg_address.ty = '0;
+  assign msg_address.field = {msg_egress_msg.subtype, msg_egress_msg.aux};
+  assign msg_header.pkt_class = CLASS_RESPONSE;
+  assign msg_header.length = {2'b00, msg_egress_msg.has_payload};
+  assign msg_header.addressing = msg_address;
+  assign msg_header.stream = msg_egress_msg.stream;
+
+  // Step the output side
+  always_comb begin
+    out_state_next = out_state_q;
+    load_enable = 1'b0;
+    load_data = buffer_data_q[read_ptr_q];
+    load_last = buffer_last_q[read_ptr_q];
+    buffer_read = 1'b0;
+    egress_msg_ready = 1'b0;
+
+    if (out_load) begin
+      case (out_state_q)
+        OUT_BOUNDARY: begin
+          if (grant[SOURCE_BUFFER]) begin
+            load_enable = 1'b1;
+            buffer_read = 1'b1;
+            out_state_next = load_last ? OUT_BOUNDARY : OUT_BUFFER;
+          end else if (grant[SOURCE_MSG]) begin
+            load_enable = 1'b1;
+            load_data = msg_header;
+            load_last = !msg_egress_msg.has_payload;
+            egress_msg_ready = !msg_egress_msg.has_payload;
+            out_state_next = msg_egress_msg.has_payload ? OUT_PAYLOAD : OUT_BOUNDARY;
+          end
+        end
+        OUT_BUFFER: begin
+          load_enable = 1'b1;
+          buffer_read = 1'b1;
+          out_state_next = load_last ? OUT_BOUNDARY : OUT_BUFFER;
+        end
+        OUT_PAYLOAD: begin
+          load_enable = 1'b1;
+          load_data = msg_egress_msg.payload;
+          load_last = 1'b1;
+          egress_msg_ready = 1'b1;
+          out_state_next = OUT_BOUNDARY;
+        end
+        default: out_state_next = OUT_BOUNDARY;
+      endcase
+    end
+  end
+
+  assign buffer_read_last = buffer_read && load_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_state_q <= OUT_BOUNDARY;
+      read_ptr_q <= '0;
+      out_valid_q <= 1'b0;
+    end else begin
+      out_state_q <= out_state_next;
+      if (buffer_read) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+      if (out_load) begin
+        out_valid_q <= load_enable;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_enable) begin
+      out_data_q <= load_data;
+      out_last_q <= load_last;
+    end
+  end
+
+  assign m_axis_tvalid = out_valid_q;
+  assign m_axis_tdata = out_data_q;
+  assign m_axis_tlast = out_last_q;
+
+endmodule
