@@ -1,0 +1,8 @@
+rtl/fz_node_ingress.sv
+rtl/fz_node_shifter.sv
+rtl/fz_node_capture.sv
+rtl/fz_node_compare.sv
+rtl/fz_node_regs.sv
+rtl/fz_node_repair.sv
+rtl/fz_node_resp.sv
+rtl/fz_node.sv

@@ -1,0 +1,207 @@
+// Test node packet slots
+
+module fz_node_ingress
+  import fz_pkg::*;
+#(
+    parameter  int unsigned SLOTS  = 3,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Hub side
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fz_flit_t hub_node_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     node_hub_ready,
+
+    // Slot contents
+    output logic [SLOTS-1:0]                                ingress_slot_full,
+    output logic [SLOTS-1:0][MAX_PKT_FLITS-1:0][FLIT_W-1:0] ingress_slot_words,
+    input  logic [SLOTS-1:0]                                consumer_slot_release,
+
+    // Stream packets in arrival order
+    output logic              ingress_order_valid,
+    output logic [SLOT_W-1:0] ingress_order_slot,
+    input  logic              shifter_order_pop,
+
+    output logic ingress_busy
+);
+
+  localparam int unsigned INDEX_W = $clog2(MAX_PKT_FLITS);
+  localparam int unsigned ORDER_DEPTH = 4;
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam logic [SLOT_W-1:0] SLOT_DATA0 = SLOT_W'(0);
+  localparam logic [SLOT_W-1:0] SLOT_DATA1 = SLOT_W'(1);
+  localparam logic [SLOT_W-1:0] SLOT_CONTROL = SLOT_W'(2);
+  localparam logic [INDEX_W-1:0] LAST_INDEX = INDEX_W'(MAX_PKT_FLITS - 1);
+
+  logic                                                         accept_enable_q;
+  logic                                                         in_packet_q;
+  logic                                                         discard_q;
+  logic      [       SLOT_W-1:0]                                fill_slot_q;
+  logic      [      INDEX_W-1:0]                                fill_index_q;
+  logic      [        SLOTS-1:0]                                slot_used_q;
+  logic      [        SLOTS-1:0]                                slot_full_q;
+  logic      [        SLOTS-1:0][MAX_PKT_FLITS-1:0][FLIT_W-1:0] slot_words_q;
+
+  fz_class_e                                                    head_class;
+  logic                                                         head_is_data;
+  logic                                                         head_is_control;
+  logic                                                         head_is_repair;
+  logic                                                         head_is_stream;
+  logic                                                         head_has_slot;
+  logic      [       SLOT_W-1:0]                                head_slot;
+  logic                                                         flit_take;
+  logic                                                         head_take;
+  logic                                                         head_store;
+  logic                                                         body_store;
+  logic      [       SLOT_W-1:0]                                write_slot;
+  logic      [      INDEX_W-1:0]                                write_index;
+  logic                                                         write_enable;
+  logic                                                         order_push;
+  // The order queue never overflows because each slot is queued at most once.
+  // Its ready and count are read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                         order_push_ready;
+  logic      [ORDER_COUNT_W-1:0]                                order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Leave reset one cycle before taking flits
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_enable_q <= 1'b0;
+    end else begin
+      accept_enable_q <= 1'b1;
+    end
+  end
+
+  // Classify the offered head
+  assign head_class = fz_class_e'(hub_node_flit.data[31:29]);
+  assign head_is_data = (head_class == CLASS_SCAN);
+  assign head_is_stream = (head_class == CLASS_STREAM) || head_is_data;
+  assign head_is_control = (head_class == CLASS_STREAM) || (head_class == CLASS_MC_WRITE) ||
+                           (head_class == CLASS_UC_WRITE) || (head_class == CLASS_UC_READ);
+  assign head_is_repair = (head_class == CLASS_REPAIR);
+
+  // Pick a free slot for the class
+  always_comb begin
+    head_has_slot = 1'b0;
+    head_slot = SLOT_CONTROL;
+    if (head_is_data) begin
+      if (!slot_used_q[SLOT_DATA0]) begin
+        head_has_slot = 1'b1;
+        head_slot = SLOT_DATA0;
+      end else if (!slot_used_q[SLOT_DATA1]) begin
+        head_has_slot = 1'b1;
+        head_slot = SLOT_DATA1;
+      end
+    end else if (head_is_control) begin
+      head_has_slot = !slot_used_q[SLOT_CONTROL];
+      head_slot = SLOT_CONTROL;
+    end else if (head_is_repair) begin
+      if (!slot_used_q[SLOT_CONTROL]) begin
+        head_has_slot = 1'b1;
+        head_slot = SLOT_CONTROL;
+      end else if (!slot_used_q[SLOT_DATA0]) begin
+        head_has_slot = 1'b1;
+        head_slot = SLOT_DATA0;
+      end else if (!slot_used_q[SLOT_DATA1]) begin
+        head_has_slot = 1'b1;
+        head_slot = SLOT_DATA1;
+      end
+    end
+  end
+
+  // Ready inside a packet, for a head with a slot, and for flits that are dropped.
+  // Responses, spare-class packets and stray body flits are consumed without a slot.
+  assign node_hub_ready = accept_enable_q &&
+                          (in_packet_q || !hub_node_flit.head || head_has_slot ||
+                           !(head_is_control || head_is_data || head_is_repair));
+
+  assign flit_take = hub_node_flit.valid && node_hub_ready;
+  assign head_take = flit_take && !in_packet_q && hub_node_flit.head;
+  assign head_store = head_take && head_has_slot;
+  assign body_store = flit_take && in_packet_q && !discard_q;
+
+  // Track the packet being received
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_packet_q <= 1'b0;
+      discard_q <= 1'b0;
+      fill_slot_q <= '0;
+      fill_index_q <= '0;
+    end else if (flit_take) begin
+      if (!in_packet_q) begin
+        in_packet_q <= hub_node_flit.head && !hub_node_flit.tail;
+        discard_q <= !head_store;
+        fill_slot_q <= head_slot;
+        fill_index_q <= INDEX_W'(1);
+      end else begin
+        in_packet_q <= !hub_node_flit.tail;
+        if (fill_index_q != LAST_INDEX) begin
+          fill_index_q <= fill_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Write flits into the slot
+  assign write_enable = head_store || body_store;
+  assign write_slot   = in_packet_q ? fill_slot_q : head_slot;
+  assign write_index  = in_packet_q ? fill_index_q : '0;
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int index = 0; index < MAX_PKT_FLITS; index++) begin
+        if (write_enable && (write_slot == SLOT_W'(slot)) && (write_index == INDEX_W'(index))) begin
+          slot_words_q[slot][index] <= hub_node_flit.data;
+        end
+      end
+    end
+  end
+
+  // Slot occupancy
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_used_q <= '0;
+      slot_full_q <= '0;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (consumer_slot_release[slot]) begin
+          slot_used_q[slot] <= 1'b0;
+          slot_full_q[slot] <= 1'b0;
+        end else if (head_store && (head_slot == SLOT_W'(slot))) begin
+          slot_used_q[slot] <= 1'b1;
+          slot_full_q[slot] <= hub_node_flit.tail;
+        end else if (body_store && hub_node_flit.tail && (fill_slot_q == SLOT_W'(slot))) begin
+          slot_full_q[slot] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep markers and scan data in arrival order. Four entries keep the queue
+  // pointers a power of two.
+  assign order_push = head_store && head_is_stream;
+
+  fz_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (order_push),
+      .in_ready (order_push_ready),
+      .in_data  (head_slot),
+      .out_valid(ingress_order_valid),
+      .out_ready(shifter_order_pop),
+      .out_data (ingress_order_slot),
+      .count    (order_count)
+  );
+
+  assign ingress_slot_full = slot_full_q;
+  assign ingress_slot_words = slot_words_q;
+  assign ingress_busy = in_packet_q || hub_node_flit.valid || (|slot_used_q) || ingress_order_valid;
+
+endmodule

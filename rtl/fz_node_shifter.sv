@@ -1,0 +1,429 @@
+// Test node scan shifter
+
+module fz_node_shifter
+  import fz_pkg::*;
+#(
+    parameter  int unsigned SLOTS  = 3,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Slots and arrival order
+    input  logic [ SLOTS-1:0]                                ingress_slot_full,
+    input  logic [ SLOTS-1:0][MAX_PKT_FLITS-1:0][FLIT_W-1:0] ingress_slot_words,
+    input  logic                                             ingress_order_valid,
+    input  logic [SLOT_W-1:0]                                ingress_order_slot,
+    output logic                                             shifter_order_pop,
+    output logic [ SLOTS-1:0]                                shifter_slot_release,
+
+    // Tile scan port
+    output logic [SCAN_CHANNELS-1:0] shifter_tile_scan_in,
+    output logic                     shifter_tile_scan_enable,
+    output logic                     shifter_tile_shift_strobe,
+
+    // Record under compare, valid with the strobe
+    output logic [SCAN_CHANNELS-1:0] shifter_compare_expected,
+    output logic [SCAN_CHANNELS-1:0] shifter_compare_mask,
+    output logic [             31:0] shifter_compare_pattern,
+    output logic [             15:0] shifter_compare_cycle,
+    output logic                     shifter_compare_enable,
+    output logic                     shifter_stream_setup,
+    input  logic                     compare_shifter_hold,
+    input  logic                     compare_shifter_idle,
+
+    // Capture window, registered and next
+    output logic        shifter_window_active,
+    output logic        shifter_window_active_next,
+    output logic [15:0] shifter_window_index_next,
+    input  logic        capture_shifter_error,
+
+    // Done response
+    output logic                shifter_done_request,
+    input  logic                resp_shifter_done_taken,
+    output logic [STREAM_W-1:0] shifter_stream_number,
+
+    // Counters and status
+    output logic [31:0] shifter_shift_slots,
+    output logic [31:0] shifter_lost_strobes,
+    output logic [31:0] shifter_capture_errors,
+    output logic [31:0] shifter_patterns,
+    output logic        shifter_capture_error_sticky,
+    output logic        shifter_stream_active,
+    output logic        shifter_busy
+);
+
+  localparam int unsigned BUFFER_BITS = 56;
+  localparam int unsigned BUFFER_COUNT_W = $clog2(BUFFER_BITS + 1);
+  localparam int unsigned INDEX_W = $clog2(MAX_PKT_FLITS);
+  localparam int unsigned TIMER_W = 4;
+  localparam logic [BUFFER_COUNT_W-1:0] FETCH_ROOM = BUFFER_COUNT_W'(BUFFER_BITS - FLIT_W);
+  localparam logic [BUFFER_COUNT_W-1:0] WORD_BITS = BUFFER_COUNT_W'(FLIT_W);
+
+  typedef enum logic [1:0] {
+    STREAM_STATE_IDLE   = 2'd0,
+    STREAM_STATE_RUN    = 2'd1,
+    STREAM_STATE_DRAIN  = 2'd2,
+    STREAM_STATE_REPORT = 2'd3
+  } fz_shift_state_e;
+
+  fz_shift_state_e                                   state_q;
+  fz_shift_state_e                                   state_d;
+
+  // Stream settings from the setup marker
+  fz_format_e                                        format_q;
+  logic                                              compare_q;
+  logic             [       TIMER_W-1:0]             timer_reload_q;
+  logic             [              15:0]             shift_count_q;
+  logic             [              15:0]             window_length_q;
+  logic             [      STREAM_W-1:0]             stream_q;
+
+  // Record unpacking
+  logic             [   BUFFER_BITS-1:0]             buffer_q;
+  logic             [BUFFER_COUNT_W-1:0]             buffer_count_q;
+  logic             [       INDEX_W-1:0]             word_index_q;
+
+  // Slot timing
+  logic                                              started_q;
+  logic             [       TIMER_W-1:0]             slot_timer_q;
+  logic                                              window_pending_q;
+  logic                                              window_active_q;
+  logic             [              15:0]             window_index_q;
+  logic             [              15:0]             group_count_q;
+
+  // Counters
+  logic             [              31:0]             pattern_q;
+  logic             [              31:0]             shift_slots_q;
+  logic             [              31:0]             lost_strobes_q;
+  logic             [              31:0]             capture_errors_q;
+  logic                                              capture_error_sticky_q;
+
+  // Tile port and compare stage
+  logic             [ SCAN_CHANNELS-1:0]             scan_in_q;
+  logic                                              scan_enable_q;
+  logic                                              shift_strobe_q;
+  logic             [ SCAN_CHANNELS-1:0]             expected_q;
+  logic             [ SCAN_CHANNELS-1:0]             mask_q;
+  logic             [              31:0]             strobe_pattern_q;
+  logic             [              15:0]             strobe_cycle_q;
+
+  // Head of the arrival order
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_header_t                                        order_header;
+  fz_stream_word0_t                                  order_word0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  fz_stream_word1_t                                  order_word1;
+  logic                                              order_ready;
+  logic                                              head_is_data;
+  logic                                              head_is_marker;
+  fz_marker_e                                        head_marker;
+  logic                                              head_is_setup;
+  logic                                              head_is_end;
+  logic                                              head_is_abort;
+  logic                                              head_is_ignored;
+  logic             [ MAX_PKT_FLITS-1:0][FLIT_W-1:0] order_words;
+  logic                                              order_full;
+  logic             [        FLIT_W-1:0]             fetch_word;
+  logic                                              fetch_last;
+
+  // Decisions
+  logic             [BUFFER_COUNT_W-1:0]             record_bits;
+  logic                                              record_available;
+  logic                                              window_last;
+  logic                                              slot_point;
+  logic                                              slot_strobe;
+  logic                                              slot_lost;
+  logic                                              slot_hold;
+  logic                                              stream_finish;
+  logic                                              window_start;
+  logic                                              group_last;
+  logic                                              setup_apply;
+  logic                                              fetch;
+  logic                                              discard;
+  logic                                              marker_consume;
+  logic             [               4:0]             divisor_clamped;
+  logic                                              window_active_d;
+  logic             [              15:0]             window_index_d;
+
+  // Select the packet at the head of the arrival order
+  always_comb begin
+    order_words = ingress_slot_words[0];
+    order_full  = 1'b0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (ingress_order_slot == SLOT_W'(slot)) begin
+        order_words = ingress_slot_words[slot];
+        order_full  = ingress_slot_full[slot];
+      end
+    end
+  end
+
+  // Decode it
+  assign order_header = fz_header_t'(order_words[0]);
+  assign order_word0 = fz_stream_word0_t'(order_words[1]);
+  assign order_word1 = fz_stream_word1_t'(order_words[2]);
+  assign order_ready = ingress_order_valid && order_full;
+  assign head_is_data = order_ready && (order_header.pkt_class == CLASS_SCAN);
+  assign head_is_marker = order_ready && (order_header.pkt_class == CLASS_STREAM);
+  assign head_marker = (order_header.length != '0) ? fz_marker_e'(order_word0.kind) : MARKER_NONE;
+  assign head_is_setup = head_is_marker && (head_marker == MARKER_SETUP) &&
+                         (order_header.length >= 3'(SETUP_PAYLOAD));
+  assign head_is_end = head_is_marker && (head_marker == MARKER_END);
+  assign head_is_abort = head_is_marker && (head_marker == MARKER_ABORT);
+  assign head_is_ignored = head_is_marker && !head_is_setup && !head_is_end && !head_is_abort;
+  assign fetch_word = order_words[word_index_q];
+  assign fetch_last = (word_index_q >= INDEX_W'(order_header.length));
+
+  // Record availability
+  assign record_bits = (format_q == FORMAT_LOAD_ONLY) ? BUFFER_COUNT_W'(LOAD_RECORD_BITS) :
+                                                        BUFFER_COUNT_W'(RECORD_BITS);
+  assign record_available = (buffer_count_q >= record_bits);
+
+  // Slot decision points: the first record, every divisor cycles, and the window end
+  assign window_last = window_active_q && (window_index_q == window_length_q - 16'd1);
+  assign slot_point = (state_q == STREAM_STATE_RUN) &&
+                      (!started_q || window_last ||
+                       (!window_active_q && !window_pending_q && (slot_timer_q == '0)));
+
+  // A full fail queue holds a slot that would strobe a compared record
+  assign slot_hold = slot_point && record_available && !head_is_abort && compare_q &&
+                     compare_shifter_hold;
+  assign slot_strobe = slot_point && record_available && !head_is_abort && !slot_hold;
+  assign stream_finish = slot_point &&
+                         (head_is_abort || (!record_available && (head_is_end || head_is_setup)));
+  assign slot_lost = slot_point && started_q && !record_available && !stream_finish;
+  assign group_last = (shift_count_q != '0) && (group_count_q == shift_count_q - 16'd1);
+
+  // Capture window start, one divisor period after the group's last strobe
+  assign window_start = (state_q == STREAM_STATE_RUN) && started_q && !window_active_q &&
+                        window_pending_q && (slot_timer_q == '0);
+
+  // Setup, data fetch and marker consumption
+  assign setup_apply = (state_q == STREAM_STATE_IDLE) && head_is_setup;
+  assign discard = (state_q == STREAM_STATE_IDLE) && head_is_data;
+  assign fetch = (state_q == STREAM_STATE_RUN) && head_is_data && !slot_strobe &&
+                 (buffer_count_q <= FETCH_ROOM);
+  assign marker_consume = setup_apply ||
+                          (head_is_ignored && (state_q inside {STREAM_STATE_IDLE, STREAM_STATE_RUN})) ||
+                          ((state_q == STREAM_STATE_IDLE) && (head_is_end || head_is_abort)) ||
+                          (stream_finish && !head_is_setup);
+
+  assign shifter_order_pop = marker_consume || discard || (fetch && fetch_last);
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      shifter_slot_release[slot] = shifter_order_pop && (ingress_order_slot == SLOT_W'(slot));
+    end
+  end
+
+  assign divisor_clamped = (order_word0.divisor < 5'(DIVISOR_MIN)) ? 5'(DIVISOR_MIN) :
+                           (order_word0.divisor > 5'(DIVISOR_MAX)) ? 5'(DIVISOR_MAX) :
+                                                                     order_word0.divisor;
+
+  // Stream state
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      STREAM_STATE_IDLE: begin
+        if (setup_apply) begin
+          state_d = STREAM_STATE_RUN;
+        end
+      end
+      STREAM_STATE_RUN: begin
+        if (stream_finish) begin
+          state_d = STREAM_STATE_DRAIN;
+        end
+      end
+      STREAM_STATE_DRAIN: begin
+        if (compare_shifter_idle) begin
+          state_d = STREAM_STATE_REPORT;
+        end
+      end
+      default: begin
+        if (resp_shifter_done_taken) begin
+          state_d = STREAM_STATE_IDLE;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STREAM_STATE_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  // Latch the setup marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      format_q <= FORMAT_COMPARE;
+      compare_q <= 1'b0;
+      timer_reload_q <= TIMER_W'(DIVISOR_MIN - 1);
+      shift_count_q <= '0;
+      window_length_q <= '0;
+      stream_q <= '0;
+    end else if (setup_apply) begin
+      format_q <= order_word0.format;
+      compare_q <= order_word0.compare_en && (order_word0.format == FORMAT_COMPARE);
+      timer_reload_q <= TIMER_W'(divisor_clamped - 5'd1);
+      shift_count_q <= order_word1.shift_count;
+      window_length_q <= order_word1.capture_window;
+      stream_q <= order_header.stream;
+    end
+  end
+
+  // Unpack records across data packets
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_q <= '0;
+      buffer_count_q <= '0;
+      word_index_q <= INDEX_W'(1);
+    end else begin
+      if (setup_apply || stream_finish) begin
+        buffer_q <= '0;
+        buffer_count_q <= '0;
+      end else if (slot_strobe) begin
+        buffer_q <= buffer_q >> record_bits;
+        buffer_count_q <= buffer_count_q - record_bits;
+      end else if (fetch && (order_header.length != '0)) begin
+        buffer_q <= buffer_q | (BUFFER_BITS'(fetch_word) << buffer_count_q);
+        buffer_count_q <= buffer_count_q + WORD_BITS;
+      end
+      if (fetch || discard) begin
+        word_index_q <= (fetch_last || discard) ? INDEX_W'(1) : word_index_q + 1'b1;
+      end
+    end
+  end
+
+  // Window state for the next cycle
+  always_comb begin
+    window_active_d = window_active_q;
+    window_index_d  = window_index_q;
+    if (setup_apply || stream_finish) begin
+      window_active_d = 1'b0;
+      window_index_d  = '0;
+    end else if (window_start) begin
+      window_active_d = 1'b1;
+      window_index_d  = '0;
+    end else if (window_last) begin
+      window_active_d = 1'b0;
+      window_index_d  = '0;
+    end else if (window_active_q) begin
+      window_index_d = window_index_q + 16'd1;
+    end
+  end
+
+  // Slot timer, window and pattern position
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= 1'b0;
+      slot_timer_q <= '0;
+      window_pending_q <= 1'b0;
+      window_active_q <= 1'b0;
+      window_index_q <= '0;
+      group_count_q <= '0;
+      pattern_q <= '0;
+    end else begin
+      window_active_q <= window_active_d;
+      window_index_q  <= window_index_d;
+      if (setup_apply || stream_finish) begin
+        started_q <= 1'b0;
+        slot_timer_q <= '0;
+        window_pending_q <= 1'b0;
+        group_count_q <= '0;
+      end else if (slot_strobe || slot_lost) begin
+        started_q <= 1'b1;
+        slot_timer_q <= timer_reload_q;
+      end else if (window_start) begin
+        window_pending_q <= 1'b0;
+      end else if ((state_q == STREAM_STATE_RUN) && started_q && !window_active_q &&
+                   (slot_timer_q != '0)) begin
+        slot_timer_q <= slot_timer_q - 1'b1;
+      end
+      if (setup_apply) begin
+        pattern_q <= '0;
+      end else if (slot_strobe) begin
+        if (group_last) begin
+          group_count_q <= '0;
+          pattern_q <= pattern_q + 32'd1;
+          window_pending_q <= (window_length_q != '0);
+        end else begin
+          group_count_q <= group_count_q + 16'd1;
+        end
+      end
+    end
+  end
+
+  // Stream counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_slots_q <= '0;
+      lost_strobes_q <= '0;
+      capture_errors_q <= '0;
+      capture_error_sticky_q <= 1'b0;
+    end else if (setup_apply) begin
+      shift_slots_q <= '0;
+      lost_strobes_q <= '0;
+      capture_errors_q <= '0;
+      capture_error_sticky_q <= 1'b0;
+    end else begin
+      if (slot_strobe || slot_lost) begin
+        shift_slots_q <= shift_slots_q + 32'd1;
+      end
+      if (slot_lost) begin
+        lost_strobes_q <= lost_strobes_q + 32'd1;
+      end
+      if (capture_shifter_error) begin
+        capture_errors_q <= capture_errors_q + 32'd1;
+        capture_error_sticky_q <= 1'b1;
+      end
+    end
+  end
+
+  // Drive the tile and stage the record for compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_in_q <= '0;
+      scan_enable_q <= 1'b0;
+      shift_strobe_q <= 1'b0;
+      expected_q <= '0;
+      mask_q <= '0;
+      strobe_pattern_q <= '0;
+      strobe_cycle_q <= '0;
+    end else begin
+      scan_enable_q  <= (state_d == STREAM_STATE_RUN) && !window_active_d;
+      shift_strobe_q <= slot_strobe;
+      if (slot_strobe) begin
+        scan_in_q <= buffer_q[SCAN_CHANNELS-1:0];
+        expected_q <= buffer_q[2*SCAN_CHANNELS-1:SCAN_CHANNELS];
+        mask_q <= buffer_q[3*SCAN_CHANNELS-1:2*SCAN_CHANNELS];
+        strobe_pattern_q <= pattern_q;
+        strobe_cycle_q <= group_count_q;
+      end
+    end
+  end
+
+  assign shifter_tile_scan_in = scan_in_q;
+  assign shifter_tile_scan_enable = scan_enable_q;
+  assign shifter_tile_shift_strobe = shift_strobe_q;
+  assign shifter_compare_expected = expected_q;
+  assign shifter_compare_mask = mask_q;
+  assign shifter_compare_pattern = strobe_pattern_q;
+  assign shifter_compare_cycle = strobe_cycle_q;
+  assign shifter_compare_enable = compare_q;
+  assign shifter_stream_setup = setup_apply;
+  assign shifter_window_active = window_active_q;
+  assign shifter_window_active_next = window_active_d;
+  assign shifter_window_index_next = window_index_d;
+  assign shifter_done_request = (state_q == STREAM_STATE_REPORT);
+  assign shifter_stream_number = stream_q;
+  assign shifter_shift_slots = shift_slots_q;
+  assign shifter_lost_strobes = lost_strobes_q;
+  assign shifter_capture_errors = capture_errors_q;
+  assign shifter_patterns = pattern_q;
+  assign shifter_capture_error_sticky = capture_error_sticky_q;
+  assign shifter_stream_active = (state_q != STREAM_STATE_IDLE);
+  assign shifter_busy = (state_q != STREAM_STATE_IDLE) || shift_strobe_q;
+
+endmodule
