@@ -22,7 +22,8 @@ module fz_tile_barrel_shifter
   assign shift_right = mode[SHIFT_MODE_RIGHT];
   assign shift_rotate = mode[SHIFT_MODE_ROTATE];
 
-  // Reverse the data for right shifts so that one left shifter serves both directions
+  // Reverse the data for right shifts so that one left shifter serves both directions, as in
+  // "Functional Units: Integer Arithmetic", section "Unifying left and right shifts"
   for (genvar position = 0; position < SHIFT_W; position++) begin : g_reverse_in
     assign reversed_data[position] = data[SHIFT_W-1-position];
 
@@ -39,7 +40,7 @@ module fz_tile_barrel_shifter
 
   assign level_data[0] = oriented_data;
 
-  // Shift left by 32, 16, 8, 4, 2 and 1
+  // Shift left by 32, 16, 8, 4, 2 and 1 (section "Barrel shifter: decomposing the shift amount")
   for (genvar level = 0; level < LEVELS; level++) begin : g_level
     localparam int unsigned DISTANCE = 1 << (LEVELS - 1 - level);
     localparam int unsigned AMOUNT_BIT = LEVELS - 1 - level;

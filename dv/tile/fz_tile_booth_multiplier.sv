@@ -36,7 +36,8 @@ module fz_tile_booth_multiplier
   assign multiplier = {{2{b_signed & operand_b[MUL_W-1]}}, operand_b, 1'b0};
   assign multiplicand_lower = {multiplicand[ROW_W-2:0], 1'b0};
 
-  // Encode overlapping multiplier triplets and select partial products
+  // Encode overlapping multiplier triplets and select partial products, after
+  // "Functional Units: Integer Arithmetic", section "Radix-4 Booth encoding table"
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     fz_tile_booth_encoder u_encoder (
       .bit_high  (multiplier[2*row+2]),

@@ -18,7 +18,8 @@ module fz_tile_compressor42 (
   assign pair_xor = in1 ^ in2;
   assign all_xor = pair_xor ^ in3 ^ in4;
 
-  // Resolve sum and both carries with multiplexers
+  // Resolve sum and both carries with multiplexers, after "Functional Units: Integer
+  // Arithmetic", section "Gate-level implementation of the 4:2 compressor"
   assign sum = all_xor ^ carry_in;
   assign carry_out = pair_xor ? in3 : in1;
   assign carry = all_xor ? carry_in : in4;

@@ -36,7 +36,8 @@ module fz_tile_hc_adder #(
   assign level_generate[0][WIDTH-1:1] = bit_generate[WIDTH-1:1];
   assign level_propagate[0][WIDTH-1:1] = bit_propagate[WIDTH-1:1];
 
-  // Build the Kogge-Stone tree over even bits, then finish odd bits in one level
+  // Build the Kogge-Stone tree over even bits, then finish odd bits in one level, as in
+  // "Functional Units: Integer Arithmetic", section "Han-Carlson adder"
   for (genvar level = 1; level <= LEVELS; level++) begin : g_level
     for (genvar position = 0; position < WIDTH; position++) begin : g_position
       localparam bit IS_EVEN = (position % 2) == 0;

@@ -213,10 +213,11 @@ module fz_tile_model_tb;
   // Shift one pattern in while the previous one comes out
   task automatic scan_pattern(input cells_t load, input int unsigned max_gap);
     for (int unsigned slot = 0; slot < LENGTH; slot++) begin
+      // Idle with the strobe low, or with scan enable low, which must not shift either
       repeat ($urandom_range(max_gap)) begin
         @(negedge clk);
-        ctl.scan_enable = 1'b1;
-        ctl.shift_strobe = 1'b0;
+        ctl.scan_enable = 1'($urandom());
+        ctl.shift_strobe = !ctl.scan_enable && $urandom_range(1);
         ctl.scan_in = 8'($urandom());
       end
       @(negedge clk);
