@@ -54,8 +54,8 @@ module fz_port_bridge
   output fz_ingress_errors_t                bridge_regs_errors
 );
 
-  localparam int unsigned AXI_PACKETS = 2;
-  localparam int unsigned TAP_PACKETS = 1;
+  localparam int unsigned AXI_WORDS = 2 * MAX_PKT_FLITS;
+  localparam int unsigned TAP_WORDS = MAX_PKT_FLITS;
 
   logic                              axi_merge_valid;
   logic                              merge_axi_ready;
@@ -77,7 +77,7 @@ module fz_port_bridge
 
   // Test port ingress check
   fz_port_ingress #(
-    .PACKETS(AXI_PACKETS)
+    .WORDS(AXI_WORDS)
   ) u_axi_ingress (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -96,7 +96,7 @@ module fz_port_bridge
 
   // TAP ingress check
   fz_port_ingress #(
-    .PACKETS(TAP_PACKETS)
+    .WORDS(TAP_WORDS)
   ) u_tap_ingress (
     .clk           (clk),
     .rst_n         (rst_n),

@@ -3,7 +3,7 @@
 module fz_port_ingress
   import fz_pkg::*;
 #(
-  parameter int unsigned PACKETS = 2
+  parameter int unsigned WORDS = 2 * MAX_PKT_FLITS
 ) (
   input  logic               clk,
   input  logic               rst_n,
@@ -26,9 +26,7 @@ module fz_port_ingress
   output fz_ingress_errors_t ingress_errors
 );
 
-  localparam int unsigned SLOT_W = (PACKETS > 1) ? $clog2(PACKETS) : 1;
-  localparam int unsigned USED_W = $clog2(PACKETS + 1);
-  localparam int unsigned WORD_W = $clog2(MAX_PKT_FLITS);
+  localparam int unsigned PTR_W = $clog2(WORDS);
   localparam logic [2:0] READ_COUNT_MAX = 3'(MAX_PAYLOAD_FLITS - 1);
 
   typedef enum logic [1:0] {
@@ -37,21 +35,23 @@ module fz_port_ingress
     WRITE_DROP = 2'd2
   } write_state_e;
 
+  // Pointers carry one wrap bit
   write_state_e        write_state_q;
-  logic [SLOT_W-1:0]   write_slot_q;
-  logic [WORD_W-1:0]   write_word_q;
+  logic [PTR_W:0]      write_ptr_q;
+  logic [PTR_W:0]      commit_ptr_q;
+  logic [PTR_W:0]      read_ptr_q;
+  logic [2:0]          write_word_q;
   logic [2:0]          write_length_q;
-  logic [SLOT_W-1:0]   read_slot_q;
-  logic [WORD_W-1:0]   read_word_q;
-  logic [USED_W-1:0]   used_q;
+  logic                read_at_head_q;
   fz_ingress_errors_t  errors_q;
 
-  logic [FLIT_W-1:0]   store_q [PACKETS][MAX_PKT_FLITS];
-  logic [2:0]          length_q [PACKETS];
+  logic [FLIT_W-1:0]   store_data_q [WORDS];
+  logic                store_last_q [WORDS];
 
+  logic                space;
   logic                accept;
   logic                commit;
-  logic                read_tail;
+  logic                rewind;
   fz_header_t          header;
   fz_ingress_errors_t  header_errors;
   logic                header_bad;
@@ -113,9 +113,9 @@ module fz_port_ingress
     return result;
   endfunction
 
-  // Take words while a packet is open or a slot is free
-  assign in_ready = rst_n && !in_abandon &&
-                    ((write_state_q != WRITE_HEAD) || (used_q < USED_W'(PACKETS)));
+  // Take a word while it has room or the packet is being dropped
+  assign space = ((write_ptr_q - read_ptr_q) != (PTR_W + 1)'(WORDS));
+  assign in_ready = rst_n && !in_abandon && ((write_state_q == WRITE_DROP) || space);
   assign accept = in_valid && in_ready;
 
   assign header = fz_header_t'(in_data);
@@ -127,25 +127,29 @@ module fz_port_ingress
     write_state_next = write_state_q;
     errors_next = '0;
     commit = 1'b0;
+    rewind = 1'b0;
     store_enable = 1'b0;
 
     if (in_abandon) begin
       write_state_next = WRITE_HEAD;
       errors_next.tap_abandon = 1'b1;
+      rewind = 1'b1;
     end else if (accept) begin
       case (write_state_q)
         WRITE_HEAD: begin
-          store_enable = 1'b1;
           if (header_bad) begin
             errors_next = header_errors;
             write_state_next = in_last ? WRITE_HEAD : WRITE_DROP;
           end else if (in_last) begin
+            store_enable = 1'b1;
             commit = (header.length == '0);
+            rewind = (header.length != '0);
             errors_next.bad_length = (header.length != '0);
           end else if (header.length == '0) begin
             errors_next.bad_length = 1'b1;
             write_state_next = WRITE_DROP;
           end else begin
+            store_enable = 1'b1;
             write_state_next = WRITE_BODY;
           end
         end
@@ -153,10 +157,12 @@ module fz_port_ingress
           store_enable = 1'b1;
           if (in_last) begin
             commit = (write_word_q == write_length_q);
+            rewind = (write_word_q != write_length_q);
             errors_next.bad_length = (write_word_q != write_length_q);
             write_state_next = WRITE_HEAD;
           end else if (write_word_q == write_length_q) begin
             errors_next.bad_length = 1'b1;
+            rewind = 1'b1;
             write_state_next = WRITE_DROP;
           end
         end
@@ -169,18 +175,27 @@ module fz_port_ingress
     end
   end
 
-  // Write side state
+  // Write side state; a dropped packet rewinds to the last commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_state_q <= WRITE_HEAD;
-      write_slot_q <= '0;
+      write_ptr_q <= '0;
+      commit_ptr_q <= '0;
       write_word_q <= '0;
       write_length_q <= '0;
       errors_q <= '0;
     end else begin
       write_state_q <= write_state_next;
       errors_q <= errors_next;
-      if (in_abandon || commit || (write_state_next != WRITE_BODY)) begin
+      if (rewind) begin
+        write_ptr_q <= commit_ptr_q;
+      end else if (store_enable) begin
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (commit) begin
+        commit_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (write_state_next != WRITE_BODY) begin
         write_word_q <= '0;
       end else if (store_enable) begin
         write_word_q <= write_word_q + 1'b1;
@@ -188,49 +203,29 @@ module fz_port_ingress
       if (accept && (write_state_q == WRITE_HEAD)) begin
         write_length_q <= header.length;
       end
-      if (commit) begin
-        write_slot_q <= (write_slot_q == SLOT_W'(PACKETS - 1)) ? '0 : write_slot_q + 1'b1;
-      end
     end
   end
 
-  // Store words and packet lengths
   always_ff @(posedge clk) begin
     if (store_enable) begin
-      store_q[write_slot_q][write_word_q] <= in_data;
-    end
-    if (accept && (write_state_q == WRITE_HEAD)) begin
-      length_q[write_slot_q] <= header.length;
+      store_data_q[write_ptr_q[PTR_W-1:0]] <= in_data;
+      store_last_q[write_ptr_q[PTR_W-1:0]] <= in_last;
     end
   end
 
-  // Read committed packets in order
-  assign out_valid = (used_q != '0);
-  assign out_data = store_q[read_slot_q][read_word_q];
-  assign out_head = (read_word_q == '0);
-  assign out_tail = (read_word_q == length_q[read_slot_q]);
-  assign read_tail = out_valid && out_ready && out_tail;
+  // Read committed words in order
+  assign out_valid = (read_ptr_q != commit_ptr_q);
+  assign out_data = store_data_q[read_ptr_q[PTR_W-1:0]];
+  assign out_tail = store_last_q[read_ptr_q[PTR_W-1:0]];
+  assign out_head = read_at_head_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_slot_q <= '0;
-      read_word_q <= '0;
+      read_ptr_q <= '0;
+      read_at_head_q <= 1'b1;
     end else if (out_valid && out_ready) begin
-      if (out_tail) begin
-        read_word_q <= '0;
-        read_slot_q <= (read_slot_q == SLOT_W'(PACKETS - 1)) ? '0 : read_slot_q + 1'b1;
-      end else begin
-        read_word_q <= read_word_q + 1'b1;
-      end
-    end
-  end
-
-  // Count committed packets
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      used_q <= '0;
-    end else if (commit != read_tail) begin
-      used_q <= commit ? used_q + 1'b1 : used_q - 1'b1;
+      read_ptr_q <= read_ptr_q + 1'b1;
+      read_at_head_q <= out_tail;
     end
   end
 
