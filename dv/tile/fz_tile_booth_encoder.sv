@@ -1,12 +1,12 @@
 // Tile radix-4 Booth encoder
 
 module fz_tile_booth_encoder (
-  input  logic bit_high,
-  input  logic bit_middle,
-  input  logic bit_low,
-  output logic select_one,
-  output logic select_two,
-  output logic negate
+    input  logic bit_high,
+    input  logic bit_middle,
+    input  logic bit_low,
+    output logic select_one,
+    output logic select_two,
+    output logic negate
 );
 
   assign select_one = bit_middle ^ bit_low;

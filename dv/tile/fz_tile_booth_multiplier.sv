@@ -3,33 +3,33 @@
 module fz_tile_booth_multiplier
   import fz_tile_pkg::*;
 (
-  input  logic [MUL_W-1:0]     operand_a,
-  input  logic [MUL_W-1:0]     operand_b,
-  input  logic                 a_signed,
-  input  logic                 b_signed,
-  output logic [PRODUCT_W-1:0] product
+    input  logic [    MUL_W-1:0] operand_a,
+    input  logic [    MUL_W-1:0] operand_b,
+    input  logic                 a_signed,
+    input  logic                 b_signed,
+    output logic [PRODUCT_W-1:0] product
 );
 
   localparam int unsigned ROWS = MUL_W / 2 + 1;
   localparam int unsigned ROW_W = MUL_W + 2;
   localparam int unsigned MULTIPLIER_W = 2 * ROWS;
 
-  logic [ROW_W-1:0]        multiplicand;
-  logic [ROW_W-1:0]        multiplicand_lower;
-  logic [MULTIPLIER_W:0]   multiplier;
-  logic [ROWS-1:0]         select_one;
-  logic [ROWS-1:0]         select_two;
-  logic [ROWS-1:0]         negate;
-  logic [ROW_W-1:0]        partial [ROWS];
-  logic [PRODUCT_W-1:0]    aligned [ROWS];
-  logic [PRODUCT_W-1:0]    negate_row;
-  logic [PRODUCT_W-1:0]    stage1_sum [2];
-  logic [PRODUCT_W-1:0]    stage1_carry [2];
-  logic [PRODUCT_W-1:0]    stage2_sum;
-  logic [PRODUCT_W-1:0]    stage2_carry;
-  logic [PRODUCT_W-1:0]    stage3_sum;
-  logic [PRODUCT_W-1:0]    stage3_carry;
-  logic                    unused_carry_out;
+  logic [     ROW_W-1:0] multiplicand;
+  logic [     ROW_W-1:0] multiplicand_lower;
+  logic [MULTIPLIER_W:0] multiplier;
+  logic [      ROWS-1:0] select_one;
+  logic [      ROWS-1:0] select_two;
+  logic [      ROWS-1:0] negate;
+  logic [     ROW_W-1:0] partial            [ROWS];
+  logic [ PRODUCT_W-1:0] aligned            [ROWS];
+  logic [ PRODUCT_W-1:0] negate_row;
+  logic [ PRODUCT_W-1:0] stage1_sum         [   2];
+  logic [ PRODUCT_W-1:0] stage1_carry       [   2];
+  logic [ PRODUCT_W-1:0] stage2_sum;
+  logic [ PRODUCT_W-1:0] stage2_carry;
+  logic [ PRODUCT_W-1:0] stage3_sum;
+  logic [ PRODUCT_W-1:0] stage3_carry;
+  logic                  unused_carry_out;
 
   // Extend both operands by their sign or by zero
   assign multiplicand = {{2{a_signed & operand_a[MUL_W-1]}}, operand_a};
@@ -40,22 +40,22 @@ module fz_tile_booth_multiplier
   // "Functional Units: Integer Arithmetic", section "Radix-4 Booth encoding table"
   for (genvar row = 0; row < ROWS; row++) begin : g_row
     fz_tile_booth_encoder u_encoder (
-      .bit_high  (multiplier[2*row+2]),
-      .bit_middle(multiplier[2*row+1]),
-      .bit_low   (multiplier[2*row]),
-      .select_one(select_one[row]),
-      .select_two(select_two[row]),
-      .negate    (negate[row])
+        .bit_high  (multiplier[2*row+2]),
+        .bit_middle(multiplier[2*row+1]),
+        .bit_low   (multiplier[2*row]),
+        .select_one(select_one[row]),
+        .select_two(select_two[row]),
+        .negate    (negate[row])
     );
 
     for (genvar position = 0; position < ROW_W; position++) begin : g_bit
       fz_tile_booth_select u_select (
-        .select_one            (select_one[row]),
-        .select_two            (select_two[row]),
-        .negate                (negate[row]),
-        .multiplicand_bit      (multiplicand[position]),
-        .multiplicand_lower_bit(multiplicand_lower[position]),
-        .product_bit           (partial[row][position])
+          .select_one            (select_one[row]),
+          .select_two            (select_two[row]),
+          .negate                (negate[row]),
+          .multiplicand_bit      (multiplicand[position]),
+          .multiplicand_lower_bit(multiplicand_lower[position]),
+          .product_bit           (partial[row][position])
       );
     end
 
@@ -82,58 +82,58 @@ module fz_tile_booth_multiplier
 
   // Reduce ten rows to two in three levels of 4:2 compressors
   fz_tile_compressor42_row #(
-    .WIDTH(PRODUCT_W)
+      .WIDTH(PRODUCT_W)
   ) u_stage1_low (
-    .row1     (aligned[0]),
-    .row2     (aligned[1]),
-    .row3     (aligned[2]),
-    .row4     (aligned[3]),
-    .sum_row  (stage1_sum[0]),
-    .carry_row(stage1_carry[0])
+      .row1     (aligned[0]),
+      .row2     (aligned[1]),
+      .row3     (aligned[2]),
+      .row4     (aligned[3]),
+      .sum_row  (stage1_sum[0]),
+      .carry_row(stage1_carry[0])
   );
 
   fz_tile_compressor42_row #(
-    .WIDTH(PRODUCT_W)
+      .WIDTH(PRODUCT_W)
   ) u_stage1_high (
-    .row1     (aligned[4]),
-    .row2     (aligned[5]),
-    .row3     (aligned[6]),
-    .row4     (aligned[7]),
-    .sum_row  (stage1_sum[1]),
-    .carry_row(stage1_carry[1])
+      .row1     (aligned[4]),
+      .row2     (aligned[5]),
+      .row3     (aligned[6]),
+      .row4     (aligned[7]),
+      .sum_row  (stage1_sum[1]),
+      .carry_row(stage1_carry[1])
   );
 
   fz_tile_compressor42_row #(
-    .WIDTH(PRODUCT_W)
+      .WIDTH(PRODUCT_W)
   ) u_stage2 (
-    .row1     (stage1_sum[0]),
-    .row2     (stage1_carry[0]),
-    .row3     (stage1_sum[1]),
-    .row4     (stage1_carry[1]),
-    .sum_row  (stage2_sum),
-    .carry_row(stage2_carry)
+      .row1     (stage1_sum[0]),
+      .row2     (stage1_carry[0]),
+      .row3     (stage1_sum[1]),
+      .row4     (stage1_carry[1]),
+      .sum_row  (stage2_sum),
+      .carry_row(stage2_carry)
   );
 
   fz_tile_compressor42_row #(
-    .WIDTH(PRODUCT_W)
+      .WIDTH(PRODUCT_W)
   ) u_stage3 (
-    .row1     (stage2_sum),
-    .row2     (stage2_carry),
-    .row3     (aligned[8]),
-    .row4     (negate_row),
-    .sum_row  (stage3_sum),
-    .carry_row(stage3_carry)
+      .row1     (stage2_sum),
+      .row2     (stage2_carry),
+      .row3     (aligned[8]),
+      .row4     (negate_row),
+      .sum_row  (stage3_sum),
+      .carry_row(stage3_carry)
   );
 
   // Add the last two rows
   fz_tile_hc_adder #(
-    .WIDTH(PRODUCT_W)
+      .WIDTH(PRODUCT_W)
   ) u_final_adder (
-    .operand_a(stage3_sum),
-    .operand_b(stage3_carry),
-    .carry_in (1'b0),
-    .sum      (product),
-    .carry_out(unused_carry_out)
+      .operand_a(stage3_sum),
+      .operand_b(stage3_carry),
+      .carry_in (1'b0),
+      .sum      (product),
+      .carry_out(unused_carry_out)
   );
 
 endmodule

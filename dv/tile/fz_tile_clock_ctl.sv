@@ -3,14 +3,14 @@
 module fz_tile_clock_ctl
   import fz_tile_pkg::*;
 #(
-  parameter fz_capture_mode_e    CAPTURE_MODE = CAPTURE_NORMAL,
-  parameter int unsigned         CAPTURE_DELAY = 4
+    parameter fz_capture_mode_e CAPTURE_MODE  = CAPTURE_NORMAL,
+    parameter int unsigned      CAPTURE_DELAY = 4
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  input  logic capture_req,
-  output logic capture_pulse,
-  output logic capture_ack
+    input  logic clk,
+    input  logic rst_n,
+    input  logic capture_req,
+    output logic capture_pulse,
+    output logic capture_ack
 );
 
   typedef enum logic [2:0] {
@@ -22,24 +22,27 @@ module fz_tile_clock_ctl
     CLOCK_ACK    = 3'd5
   } fz_clock_state_e;
 
-  fz_clock_state_e             state_q;
-  logic [CAPTURE_DELAY_W-1:0]  delay_count_q;
+  fz_clock_state_e                        state_q;
+  logic             [CAPTURE_DELAY_W-1:0] delay_count_q;
 
   // Settings, written by configure() from the testbench
-  fz_capture_mode_e            capture_mode;
-  logic [CAPTURE_DELAY_W-1:0]  capture_delay;
+  fz_capture_mode_e                       capture_mode;
+  logic             [CAPTURE_DELAY_W-1:0] capture_delay;
 
   // Counts for the testbench
-  int unsigned                 request_count;
-  int unsigned                 pulse_count;
+  int unsigned                            request_count;
+  int unsigned                            pulse_count;
 
   initial begin
-    capture_mode = CAPTURE_MODE;
+    capture_mode  = CAPTURE_MODE;
     capture_delay = CAPTURE_DELAY_W'(CAPTURE_DELAY);
   end
 
   task automatic configure(input fz_capture_mode_e mode, input int unsigned delay);
-    capture_mode = mode;
+    if (delay >= (1 << CAPTURE_DELAY_W)) begin
+      $error("capture delay %0d does not fit in %0d bits", delay, CAPTURE_DELAY_W);
+    end
+    capture_mode  = mode;
     capture_delay = CAPTURE_DELAY_W'(delay);
   endtask
 
@@ -98,6 +101,6 @@ module fz_tile_clock_ctl
   end
 
   assign capture_pulse = (state_q == CLOCK_PULSE);
-  assign capture_ack = (state_q == CLOCK_ACK);
+  assign capture_ack   = (state_q == CLOCK_ACK);
 
 endmodule

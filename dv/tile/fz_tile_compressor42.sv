@@ -1,14 +1,14 @@
 // Tile 4:2 compressor
 
 module fz_tile_compressor42 (
-  input  logic in1,
-  input  logic in2,
-  input  logic in3,
-  input  logic in4,
-  input  logic carry_in,
-  output logic sum,
-  output logic carry,
-  output logic carry_out
+    input  logic in1,
+    input  logic in2,
+    input  logic in3,
+    input  logic in4,
+    input  logic carry_in,
+    output logic sum,
+    output logic carry,
+    output logic carry_out
 );
 
   logic pair_xor;

@@ -4,61 +4,64 @@ module fz_tile_model
   import fz_pkg::*;
   import fz_tile_pkg::*;
 #(
-  parameter logic [3:0]       TILE_TYPE = 4'd0,
-  parameter fz_capture_mode_e CAPTURE_MODE = CAPTURE_NORMAL,
-  parameter int unsigned      CAPTURE_DELAY = 4
+    parameter logic             [3:0] TILE_TYPE     = 4'd0,
+    parameter fz_capture_mode_e       CAPTURE_MODE  = CAPTURE_NORMAL,
+    parameter int unsigned            CAPTURE_DELAY = 4
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  fz_tile_ctl_t ctl,
-  output fz_tile_sts_t sts
+    input  logic         clk,
+    input  logic         rst_n,
+    // The SRAM test port fields of ctl are not modeled yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  fz_tile_ctl_t ctl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output fz_tile_sts_t sts
 );
 
-  logic                         capture_pulse;
-  logic                         capture_ack;
-  logic [TILE_CHAINS-1:0]       scan_out;
-  logic                         repair_so;
+  logic                                capture_pulse;
+  logic                                capture_ack;
+  logic        [      TILE_CHAINS-1:0] scan_out;
+  logic                                repair_so;
 
   // Repair chain state and capture counts for the testbench
-  logic [REPAIR_CHAIN_BITS-1:0] repair_applied;
-  logic [31:0]                  repair_update_count;
-  int unsigned                  capture_count;
-  int unsigned                  capture_dropped_count;
+  logic        [REPAIR_CHAIN_BITS-1:0] repair_applied;
+  logic        [                 31:0] repair_update_count;
+  int unsigned                         capture_count;
+  int unsigned                         capture_dropped_count;
 
   task automatic configure_capture(input fz_capture_mode_e mode, input int unsigned delay);
     u_clock_ctl.configure(mode, delay);
   endtask
 
   fz_tile_clock_ctl #(
-    .CAPTURE_MODE (CAPTURE_MODE),
-    .CAPTURE_DELAY(CAPTURE_DELAY)
+      .CAPTURE_MODE (CAPTURE_MODE),
+      .CAPTURE_DELAY(CAPTURE_DELAY)
   ) u_clock_ctl (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .capture_req  (ctl.capture_req),
-    .capture_pulse(capture_pulse),
-    .capture_ack  (capture_ack)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .capture_req  (ctl.capture_req),
+      .capture_pulse(capture_pulse),
+      .capture_ack  (capture_ack)
   );
 
   fz_tile_core u_core (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .scan_in      (ctl.scan_in),
-    .scan_enable  (ctl.scan_enable),
-    .shift_strobe (ctl.shift_strobe),
-    .capture_pulse(capture_pulse),
-    .scan_out     (scan_out)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .scan_in      (ctl.scan_in),
+      .scan_enable  (ctl.scan_enable),
+      .shift_strobe (ctl.shift_strobe),
+      .capture_pulse(capture_pulse),
+      .scan_out     (scan_out)
   );
 
   fz_tile_repair_chain u_repair_chain (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .repair_si    (ctl.repair_si),
-    .repair_shift (ctl.repair_shift),
-    .repair_update(ctl.repair_update),
-    .repair_so    (repair_so),
-    .applied_bits (repair_applied),
-    .update_count (repair_update_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .repair_si    (ctl.repair_si),
+      .repair_shift (ctl.repair_shift),
+      .repair_update(ctl.repair_update),
+      .repair_so    (repair_so),
+      .applied_bits (repair_applied),
+      .update_count (repair_update_count)
   );
 
   // Count capture pulses taken and ignored by the core

@@ -48,26 +48,26 @@ module fz_tile_model_tb;
     logic        mul_b_signed;
   } operands_t;
 
-  logic         clk;
-  logic         rst_n;
-  fz_tile_ctl_t ctl;
-  fz_tile_sts_t sts;
+  logic            clk;
+  logic            rst_n;
+  fz_tile_ctl_t    ctl;
+  fz_tile_sts_t    sts;
 
-  int unsigned  checks;
-  int unsigned  errors;
+  int unsigned     checks;
+  int unsigned     errors;
   longint unsigned cycle;
-  cells_t       unload_expected;
-  bit           unload_check;
+  cells_t          unload_expected;
+  bit              unload_check;
 
   fz_tile_model #(
-    .TILE_TYPE    (TILE_TYPE),
-    .CAPTURE_MODE (CAPTURE_NORMAL),
-    .CAPTURE_DELAY(3)
+      .TILE_TYPE    (TILE_TYPE),
+      .CAPTURE_MODE (CAPTURE_NORMAL),
+      .CAPTURE_DELAY(3)
   ) u_tile (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .ctl  (ctl),
-    .sts  (sts)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctl  (ctl),
+      .sts  (sts)
   );
 
   // Clock and watchdog
@@ -78,7 +78,7 @@ module fz_tile_model_tb;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle > 64'(WATCHDOG_CYCLES)) begin
       $display("RESULT: FAIL (watchdog after %0d cycles)", cycle);
       $fatal(1, "watchdog");
     end
@@ -96,7 +96,9 @@ module fz_tile_model_tb;
 
   // Reference arithmetic on plain operators
   function automatic logic [31:0] random_word();
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return 32'h0;
       1: return 32'hffff_ffff;
       2: return 32'h8000_0000;
@@ -106,7 +108,9 @@ module fz_tile_model_tb;
   endfunction
 
   function automatic logic [15:0] random_half();
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: return 16'h0;
       1: return 16'hffff;
       2: return 16'h8000;
@@ -133,7 +137,7 @@ module fz_tile_model_tb;
 
   function automatic logic [63:0] reference_shift(input logic [63:0] data, input logic [5:0] amount,
                                                   input logic [2:0] mode);
-    int unsigned distance = amount;
+    int unsigned distance = 32'(amount);
     logic [127:0] doubled = {data, data};
     if (mode[1]) begin
       if (mode[0]) begin
@@ -154,12 +158,11 @@ module fz_tile_model_tb;
   endfunction
 
   function automatic cells_t expected_cells(input operands_t operands, input bit captured);
-    cells_t       cells = '0;
-    logic [31:0]  operand_b;
-    logic [32:0]  total;
-    longint       factor_a;
-    longint       factor_b;
-    longint       product;
+    cells_t        cells = '0;
+    logic   [31:0] operand_b;
+    logic   [32:0] total;
+    longint        factor_a;
+    longint        factor_b;
 
     cells[OFF_ADD_A+:32] = operands.add_a;
     cells[OFF_ADD_B+:32] = operands.add_b;
@@ -183,13 +186,12 @@ module fz_tile_model_tb;
     cells[OFF_ADD_OVERFLOW] = (operands.add_a[31] == operand_b[31]) && (total[31] != operands.add_a[31]);
     cells[OFF_ADD_ZERO] = (total[31:0] == 32'd0);
 
-    cells[OFF_SHIFT_RESULT+:64] = reference_shift(operands.shift_data, operands.shift_amount,
-                                                  operands.shift_mode);
+    cells[OFF_SHIFT_RESULT+:64] =
+        reference_shift(operands.shift_data, operands.shift_amount, operands.shift_mode);
 
     factor_a = operands.mul_a_signed ? longint'($signed(operands.mul_a)) : longint'(operands.mul_a);
     factor_b = operands.mul_b_signed ? longint'($signed(operands.mul_b)) : longint'(operands.mul_b);
-    product = factor_a * factor_b;
-    cells[OFF_MUL_PRODUCT+:32] = product[31:0];
+    cells[OFF_MUL_PRODUCT+:32] = 32'(factor_a * factor_b);
     return cells;
   endfunction
 
@@ -201,12 +203,12 @@ module fz_tile_model_tb;
     return cells;
   endfunction
 
-  // Output cells of a pattern that was loaded but not captured
-  function automatic cells_t keep_output_bits(input cells_t loaded, input cells_t base);
-    cells_t result = base;
-    result[OFF_ADD_SUM+:35] = loaded[OFF_ADD_SUM+:35];
-    result[OFF_SHIFT_RESULT+:64] = loaded[OFF_SHIFT_RESULT+:64];
-    result[OFF_MUL_PRODUCT+:32] = loaded[OFF_MUL_PRODUCT+:32];
+  // Keep only the result cells, to load random bits into them
+  function automatic cells_t output_bits(input cells_t source);
+    cells_t result = '0;
+    result[OFF_ADD_SUM+:35] = source[OFF_ADD_SUM+:35];
+    result[OFF_SHIFT_RESULT+:64] = source[OFF_SHIFT_RESULT+:64];
+    result[OFF_MUL_PRODUCT+:32] = source[OFF_MUL_PRODUCT+:32];
     return result;
   endfunction
 
@@ -214,22 +216,28 @@ module fz_tile_model_tb;
   task automatic scan_pattern(input cells_t load, input int unsigned max_gap);
     for (int unsigned slot = 0; slot < LENGTH; slot++) begin
       // Idle with the strobe low, or with scan enable low, which must not shift either
-      repeat ($urandom_range(max_gap)) begin
+      repeat ($urandom_range(
+          max_gap
+      )) begin
         @(negedge clk);
         ctl.scan_enable = 1'($urandom());
-        ctl.shift_strobe = !ctl.scan_enable && $urandom_range(1);
+        ctl.shift_strobe = !ctl.scan_enable && 1'($urandom());
         ctl.scan_in = 8'($urandom());
       end
       @(negedge clk);
       for (int unsigned chain = 0; chain < CHAINS; chain++) begin
         ctl.scan_in[chain] = load[chain*LENGTH+slot];
         if (unload_check) begin
-          check(sts.scan_out[chain] == unload_expected[chain*LENGTH+slot],
-                $sformatf("chain %0d slot %0d unloaded %0b, expected %0b", chain, slot,
-                          sts.scan_out[chain], unload_expected[chain*LENGTH+slot]));
+          check(sts.scan_out[chain] == unload_expected[chain*LENGTH+slot], $sformatf(
+                "chain %0d slot %0d unloaded %0b, expected %0b",
+                chain,
+                slot,
+                sts.scan_out[chain],
+                unload_expected[chain*LENGTH+slot]
+                ));
         end
       end
-      ctl.scan_enable = 1'b1;
+      ctl.scan_enable  = 1'b1;
       ctl.shift_strobe = 1'b1;
     end
     @(negedge clk);
@@ -269,9 +277,9 @@ module fz_tile_model_tb;
       operands = random_operands();
       if (directed) begin
         operands.shift_amount = 6'(pattern % 64);
-        operands.shift_mode = 3'((pattern / 64) % 8);
+        operands.shift_mode   = 3'((pattern / 64) % 8);
       end
-      load = expected_cells(operands, 1'b0) | keep_output_bits(random_cells(), '0);
+      load = expected_cells(operands, 1'b0) | output_bits(random_cells());
       scan_pattern(load, (pattern % 4 == 0) ? 3 : 0);
       delay = $urandom_range(12);
       u_tile.configure_capture(CAPTURE_NORMAL, delay);
@@ -296,7 +304,7 @@ module fz_tile_model_tb;
     u_tile.configure_capture(CAPTURE_NEVER, 0);
     captures_before = u_tile.capture_count;
     operands = random_operands();
-    load = expected_cells(operands, 1'b0) | keep_output_bits(random_cells(), '0);
+    load = expected_cells(operands, 1'b0) | output_bits(random_cells());
     scan_pattern(load, 0);
     ctl.scan_enable = 1'b0;
     ctl.capture_req = 1'b1;
@@ -330,7 +338,8 @@ module fz_tile_model_tb;
       @(negedge clk);
       edges++;
     end
-    check(edges == delay + 3, $sformatf("late ack after %0d edges, expected %0d", edges, delay + 3));
+    check(edges == delay + 3, $sformatf("late ack after %0d edges, expected %0d", edges, delay + 3
+          ));
     @(negedge clk);
     check(!sts.capture_ack, "late ack lasted more than one cycle");
     unload_expected = expected_cells(operands, 1'b1);
@@ -339,7 +348,7 @@ module fz_tile_model_tb;
     delay = $urandom_range(2, 20);
     u_tile.configure_capture(CAPTURE_LATE, delay);
     operands = random_operands();
-    load = expected_cells(operands, 1'b0) | keep_output_bits(random_cells(), '0);
+    load = expected_cells(operands, 1'b0) | output_bits(random_cells());
     scan_pattern(load, 0);
     ctl.scan_enable = 1'b0;
     ctl.capture_req = 1'b1;
@@ -350,7 +359,8 @@ module fz_tile_model_tb;
     operands = random_operands();
     load = expected_cells(operands, 1'b0);
     scan_pattern(load, 0);
-    check(u_tile.capture_dropped_count == dropped_before + 1, "late capture during shift not dropped");
+    check(u_tile.capture_dropped_count == dropped_before + 1,
+          "late capture during shift not dropped");
     u_tile.configure_capture(CAPTURE_NORMAL, 2);
     capture_normal(2);
     unload_expected = expected_cells(operands, 1'b1);
@@ -361,7 +371,7 @@ module fz_tile_model_tb;
     logic [REPAIR_BITS-1:0] field;
     logic [REPAIR_BITS-1:0] readback;
     logic [REPAIR_BITS-1:0] applied_before;
-    logic [31:0]            updates_before;
+    logic [           31:0] updates_before;
 
     for (int unsigned word = 0; word < REPAIR_BITS / 32; word++) begin
       field[word*32+:32] = $urandom();
@@ -412,7 +422,7 @@ module fz_tile_model_tb;
       ctl.repair_update = (index == REPAIR_BITS - 1);
     end
     @(negedge clk);
-    ctl.repair_shift = 1'b0;
+    ctl.repair_shift  = 1'b0;
     ctl.repair_update = 1'b0;
     check(u_tile.repair_applied == {~field[REPAIR_BITS-2:0], field[REPAIR_BITS-1]},
           "update with a shift did not apply the earlier chain");

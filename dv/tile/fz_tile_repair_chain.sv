@@ -3,14 +3,14 @@
 module fz_tile_repair_chain
   import fz_tile_pkg::*;
 (
-  input  logic                         clk,
-  input  logic                         rst_n,
-  input  logic                         repair_si,
-  input  logic                         repair_shift,
-  input  logic                         repair_update,
-  output logic                         repair_so,
-  output logic [REPAIR_CHAIN_BITS-1:0] applied_bits,
-  output logic [31:0]                  update_count
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         repair_si,
+    input  logic                         repair_shift,
+    input  logic                         repair_update,
+    output logic                         repair_so,
+    output logic [REPAIR_CHAIN_BITS-1:0] applied_bits,
+    output logic [                 31:0] update_count
 );
 
   logic [REPAIR_CHAIN_BITS-1:0] chain_q;
