@@ -1,0 +1,17 @@
+rtl/fz_stream_ingress.sv
+rtl/fz_stream_slots.sv
+rtl/fz_stream_buffer.sv
+rtl/fz_stream_pace.sv
+rtl/fz_stream_sched.sv
+rtl/fz_stream_inject.sv
+rtl/fz_stream_link.sv
+rtl/fz_stream_msg.sv
+rtl/fz_stream_stats.sv
+rtl/fz_stream_ctrl.sv
+rtl/fz_governor_tiles.sv
+rtl/fz_governor_weight.sv
+rtl/fz_governor_admit.sv
+rtl/fz_governor.sv
+rtl/fz_resp_sink.sv
+rtl/fz_repair_dist.sv
+rtl/fz_ctrl.sv

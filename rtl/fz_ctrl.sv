@@ -1,0 +1,381 @@
+// Controller
+
+module fz_ctrl
+  import fz_pkg::*;
+(
+  input  logic                       clk,
+  input  logic                       rst_n,
+  input  logic                       tck,
+  input  logic                       trst_n,
+
+  // Test port ingress
+  input  logic                       s_axis_tvalid,
+  output logic                       s_axis_tready,
+  input  logic [FLIT_W-1:0]          s_axis_tdata,
+  input  logic                       s_axis_tlast,
+
+  // Test port egress
+  output logic                       m_axis_tvalid,
+  input  logic                       m_axis_tready,
+  output logic [FLIT_W-1:0]          m_axis_tdata,
+  output logic                       m_axis_tlast,
+
+  // Register port
+  input  logic                       psel,
+  input  logic                       penable,
+  input  logic                       pwrite,
+  input  logic [APB_ADDR_W-1:0]      paddr,
+  input  logic [31:0]                pwdata,
+  input  logic [3:0]                 pstrb,
+  input  logic [2:0]                 pprot,
+  output logic [31:0]                prdata,
+  output logic                       pready,
+  output logic                       pslverr,
+  output logic                       irq,
+
+  // TAP
+  input  logic                       tms,
+  input  logic                       tdi,
+  output logic                       tdo,
+  output logic                       tdo_en,
+
+  // Fuse macro
+  output logic                       fuse_read_en,
+  output logic [FUSE_ADDR_W-1:0]     fuse_read_addr,
+  input  logic [31:0]                fuse_read_data,
+  output logic                       fuse_prog_pulse,
+  output logic [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr,
+
+  // Router (0,0) West port
+  output fz_flit_t                   ctrl_mesh_flit,
+  input  fz_credit_t                 mesh_ctrl_credit,
+  input  fz_flit_t                   mesh_ctrl_flit,
+  output fz_credit_t                 ctrl_mesh_credit
+);
+
+  localparam int unsigned FREE_W = $clog2(EGRESS_WORDS + 1);
+
+  // Port bridge links
+  logic                        tap_bridge_valid;
+  logic                        bridge_tap_ready;
+  logic [FLIT_W-1:0]           tap_bridge_data;
+  logic                        tap_bridge_last;
+  logic                        tap_bridge_abandon;
+  logic                        bridge_stream_valid;
+  logic                        stream_bridge_ready;
+  logic [FLIT_W-1:0]           bridge_stream_data;
+  logic                        bridge_stream_head;
+  logic                        bridge_stream_tail;
+  logic                        bridge_inject_valid;
+  logic                        inject_bridge_ready;
+  logic [FLIT_W-1:0]           bridge_inject_data;
+  logic                        bridge_inject_head;
+  logic                        bridge_inject_tail;
+  logic                        sink_egress_valid;
+  logic [FLIT_W-1:0]           sink_egress_data;
+  logic                        sink_egress_last;
+  logic                        sink_egress_reserved;
+  logic [FREE_W-1:0]           egress_sink_free;
+  logic                        msg_egress_valid;
+  logic                        egress_msg_ready;
+  fz_egress_msg_t              msg_egress_msg;
+  fz_ingress_errors_t          bridge_regs_errors;
+
+  // Register file links
+  fz_reg_req_t                 tap_regs_req;
+  fz_reg_rsp_t                 regs_tap_rsp;
+  fz_ctrl_cfg_t                regs_ctrl_cfg;
+  fz_ctrl_status_t             ctrl_regs_status;
+  fz_stream_errors_t           stream_regs_errors;
+  logic                        sink_regs_drop;
+  fz_reg_req_t                 regs_gov_req;
+  fz_reg_rsp_t                 gov_regs_rsp;
+  fz_reg_req_t                 regs_stream_req;
+  fz_reg_rsp_t                 stream_regs_rsp;
+  fz_reg_req_t                 regs_repair_req;
+  fz_reg_rsp_t                 repair_regs_rsp;
+  logic                        repair_answered_q;
+
+  // Core unit links
+  logic                        dist_inject_valid;
+  logic                        inject_dist_ready;
+  logic [FLIT_W-1:0]           dist_inject_data;
+  logic                        dist_inject_head;
+  logic                        dist_inject_tail;
+  logic                        dist_reader_ready;
+  logic                        dist_repair_done;
+  logic                        sink_gov_done_valid;
+  logic [STREAM_W-1:0]         sink_gov_done_stream;
+  logic                        sink_loaded_valid;
+  logic [TILE_INDEX_W-1:0]     sink_loaded_tile;
+  logic [3:0]                  sink_loaded_type;
+  logic                        sink_stats_valid;
+  logic [STREAM_W-1:0]         sink_stats_stream;
+  logic                        sink_stats_drop;
+  logic [DONE_PAYLOAD-1:0][31:0] sink_stats_counts;
+  logic                        stream_gov_open_valid;
+  logic [STREAM_W-1:0]         stream_gov_open_stream;
+  fz_mcast_addr_t              stream_gov_open_addr;
+  logic [WEIGHT_W-1:0]         stream_gov_open_weight;
+  logic                        stream_gov_end_valid;
+  logic [STREAM_W-1:0]         stream_gov_end_stream;
+  logic                        gov_stream_admit_valid;
+  logic [STREAM_W-1:0]         gov_stream_admit_stream;
+  logic                        gov_stream_abort_valid;
+  logic [STREAM_W-1:0]         gov_stream_abort_stream;
+  logic                        gov_stream_release_valid;
+  logic [STREAM_W-1:0]         gov_stream_release_stream;
+  logic                        gov_done_valid;
+  logic [STREAM_W-1:0]         gov_done_stream;
+  logic                        gov_error_valid;
+  logic [STREAM_W-1:0]         gov_error_stream;
+  logic [STREAM_W-1:0]         stats_stream;
+  fz_stream_state_e            gov_stats_state;
+  logic                        gov_stats_held;
+  logic [8:0]                  gov_stats_done_left;
+  logic [31:0]                 gov_stats_admit_stamp;
+  logic [31:0]                 gov_stats_end_stamp;
+  logic [31:0]                 gov_stats_now;
+  logic [BUDGET_W-1:0]         gov_stats_weight;
+  logic                        stats_gov_clear_valid;
+  logic [STREAM_W-1:0]         stats_gov_clear_stream;
+
+  // Tie off the TAP side until the TAP is built
+  assign tdo = 1'b0;
+  assign tdo_en = 1'b0;
+  assign tap_bridge_valid = 1'b0;
+  assign tap_bridge_data = '0;
+  assign tap_bridge_last = 1'b0;
+  assign tap_bridge_abandon = 1'b0;
+  assign tap_regs_req = '0;
+
+  // Keep the fuse macro idle until the fuse path is built
+  assign fuse_read_en = 1'b0;
+  assign fuse_read_addr = '0;
+  assign fuse_prog_pulse = 1'b0;
+  assign fuse_prog_addr = '0;
+
+  // Answer every repair window access with an error until the fuse path is built
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_answered_q <= 1'b0;
+    end else begin
+      repair_answered_q <= regs_repair_req.valid && !repair_answered_q;
+    end
+  end
+
+  assign repair_regs_rsp.ready = repair_answered_q;
+  assign repair_regs_rsp.error = repair_answered_q;
+  assign repair_regs_rsp.rdata = '0;
+
+  // Port bridge
+  fz_port_bridge u_bridge (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s_axis_tvalid       (s_axis_tvalid),
+    .s_axis_tready       (s_axis_tready),
+    .s_axis_tdata        (s_axis_tdata),
+    .s_axis_tlast        (s_axis_tlast),
+    .m_axis_tvalid       (m_axis_tvalid),
+    .m_axis_tready       (m_axis_tready),
+    .m_axis_tdata        (m_axis_tdata),
+    .m_axis_tlast        (m_axis_tlast),
+    .tap_bridge_valid    (tap_bridge_valid),
+    .bridge_tap_ready    (bridge_tap_ready),
+    .tap_bridge_data     (tap_bridge_data),
+    .tap_bridge_last     (tap_bridge_last),
+    .tap_bridge_abandon  (tap_bridge_abandon),
+    .bridge_stream_valid (bridge_stream_valid),
+    .stream_bridge_ready (stream_bridge_ready),
+    .bridge_stream_data  (bridge_stream_data),
+    .bridge_stream_head  (bridge_stream_head),
+    .bridge_stream_tail  (bridge_stream_tail),
+    .bridge_inject_valid (bridge_inject_valid),
+    .inject_bridge_ready (inject_bridge_ready),
+    .bridge_inject_data  (bridge_inject_data),
+    .bridge_inject_head  (bridge_inject_head),
+    .bridge_inject_tail  (bridge_inject_tail),
+    .sink_egress_valid   (sink_egress_valid),
+    .sink_egress_data    (sink_egress_data),
+    .sink_egress_last    (sink_egress_last),
+    .sink_egress_reserved(sink_egress_reserved),
+    .egress_sink_free    (egress_sink_free),
+    .msg_egress_valid    (msg_egress_valid),
+    .egress_msg_ready    (egress_msg_ready),
+    .msg_egress_msg      (msg_egress_msg),
+    .bridge_regs_errors  (bridge_regs_errors)
+  );
+
+  // Register file
+  fz_regs u_regs (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .paddr             (paddr),
+    .pwdata            (pwdata),
+    .pstrb             (pstrb),
+    .pprot             (pprot),
+    .prdata            (prdata),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .irq               (irq),
+    .tap_regs_req      (tap_regs_req),
+    .regs_tap_rsp      (regs_tap_rsp),
+    .regs_ctrl_cfg     (regs_ctrl_cfg),
+    .ctrl_regs_status  (ctrl_regs_status),
+    .bridge_regs_errors(bridge_regs_errors),
+    .stream_regs_errors(stream_regs_errors),
+    .sink_regs_drop    (sink_regs_drop),
+    .regs_gov_req      (regs_gov_req),
+    .gov_regs_rsp      (gov_regs_rsp),
+    .regs_stream_req   (regs_stream_req),
+    .stream_regs_rsp   (stream_regs_rsp),
+    .regs_repair_req   (regs_repair_req),
+    .repair_regs_rsp   (repair_regs_rsp)
+  );
+
+  // Stream control and injection
+  fz_stream_ctrl u_stream (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .bridge_stream_valid      (bridge_stream_valid),
+    .stream_bridge_ready      (stream_bridge_ready),
+    .bridge_stream_data       (bridge_stream_data),
+    .bridge_stream_head       (bridge_stream_head),
+    .bridge_stream_tail       (bridge_stream_tail),
+    .bridge_inject_valid      (bridge_inject_valid),
+    .inject_bridge_ready      (inject_bridge_ready),
+    .bridge_inject_data       (bridge_inject_data),
+    .bridge_inject_head       (bridge_inject_head),
+    .bridge_inject_tail       (bridge_inject_tail),
+    .dist_inject_valid        (dist_inject_valid),
+    .inject_dist_ready        (inject_dist_ready),
+    .dist_inject_data         (dist_inject_data),
+    .dist_inject_head         (dist_inject_head),
+    .dist_inject_tail         (dist_inject_tail),
+    .ctrl_mesh_flit           (ctrl_mesh_flit),
+    .mesh_ctrl_credit         (mesh_ctrl_credit),
+    .msg_egress_valid         (msg_egress_valid),
+    .egress_msg_ready         (egress_msg_ready),
+    .msg_egress_msg           (msg_egress_msg),
+    .stream_regs_errors       (stream_regs_errors),
+    .regs_stream_req          (regs_stream_req),
+    .stream_regs_rsp          (stream_regs_rsp),
+    .sink_stats_valid         (sink_stats_valid),
+    .sink_stats_stream        (sink_stats_stream),
+    .sink_stats_drop          (sink_stats_drop),
+    .sink_stats_counts        (sink_stats_counts),
+    .stream_gov_open_valid    (stream_gov_open_valid),
+    .stream_gov_open_stream   (stream_gov_open_stream),
+    .stream_gov_open_addr     (stream_gov_open_addr),
+    .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_end_valid     (stream_gov_end_valid),
+    .stream_gov_end_stream    (stream_gov_end_stream),
+    .gov_stream_admit_valid   (gov_stream_admit_valid),
+    .gov_stream_admit_stream  (gov_stream_admit_stream),
+    .gov_stream_abort_valid   (gov_stream_abort_valid),
+    .gov_stream_abort_stream  (gov_stream_abort_stream),
+    .gov_stream_release_valid (gov_stream_release_valid),
+    .gov_stream_release_stream(gov_stream_release_stream),
+    .gov_done_valid           (gov_done_valid),
+    .gov_done_stream          (gov_done_stream),
+    .gov_error_valid          (gov_error_valid),
+    .gov_error_stream         (gov_error_stream),
+    .stats_stream             (stats_stream),
+    .gov_stats_state          (gov_stats_state),
+    .gov_stats_held           (gov_stats_held),
+    .gov_stats_done_left      (gov_stats_done_left),
+    .gov_stats_admit_stamp    (gov_stats_admit_stamp),
+    .gov_stats_end_stamp      (gov_stats_end_stamp),
+    .gov_stats_now            (gov_stats_now),
+    .gov_stats_weight         (gov_stats_weight),
+    .stats_gov_clear_valid    (stats_gov_clear_valid),
+    .stats_gov_clear_stream   (stats_gov_clear_stream)
+  );
+
+  // Power governor
+  fz_governor u_governor (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .regs_ctrl_cfg            (regs_ctrl_cfg),
+    .dist_gov_repair_done     (dist_repair_done),
+    .stream_gov_open_valid    (stream_gov_open_valid),
+    .stream_gov_open_stream   (stream_gov_open_stream),
+    .stream_gov_open_addr     (stream_gov_open_addr),
+    .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_end_valid     (stream_gov_end_valid),
+    .stream_gov_end_stream    (stream_gov_end_stream),
+    .gov_stream_admit_valid   (gov_stream_admit_valid),
+    .gov_stream_admit_stream  (gov_stream_admit_stream),
+    .gov_stream_abort_valid   (gov_stream_abort_valid),
+    .gov_stream_abort_stream  (gov_stream_abort_stream),
+    .gov_stream_release_valid (gov_stream_release_valid),
+    .gov_stream_release_stream(gov_stream_release_stream),
+    .gov_done_valid           (gov_done_valid),
+    .gov_done_stream          (gov_done_stream),
+    .gov_error_valid          (gov_error_valid),
+    .gov_error_stream         (gov_error_stream),
+    .sink_gov_done_valid      (sink_gov_done_valid),
+    .sink_gov_done_stream     (sink_gov_done_stream),
+    .sink_gov_loaded_valid    (sink_loaded_valid),
+    .sink_gov_loaded_tile     (sink_loaded_tile),
+    .sink_gov_loaded_type     (sink_loaded_type),
+    .regs_gov_req             (regs_gov_req),
+    .gov_regs_rsp             (gov_regs_rsp),
+    .stats_stream             (stats_stream),
+    .gov_stats_state          (gov_stats_state),
+    .gov_stats_held           (gov_stats_held),
+    .gov_stats_done_left      (gov_stats_done_left),
+    .gov_stats_admit_stamp    (gov_stats_admit_stamp),
+    .gov_stats_end_stamp      (gov_stats_end_stamp),
+    .gov_stats_now            (gov_stats_now),
+    .gov_stats_weight         (gov_stats_weight),
+    .stats_gov_clear_valid    (stats_gov_clear_valid),
+    .stats_gov_clear_stream   (stats_gov_clear_stream),
+    .ctrl_regs_status         (ctrl_regs_status)
+  );
+
+  // Response sink
+  fz_resp_sink u_sink (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .mesh_ctrl_flit      (mesh_ctrl_flit),
+    .ctrl_mesh_credit    (ctrl_mesh_credit),
+    .sink_egress_valid   (sink_egress_valid),
+    .sink_egress_data    (sink_egress_data),
+    .sink_egress_last    (sink_egress_last),
+    .sink_egress_reserved(sink_egress_reserved),
+    .egress_sink_free    (egress_sink_free),
+    .sink_regs_drop      (sink_regs_drop),
+    .sink_gov_done_valid (sink_gov_done_valid),
+    .sink_gov_done_stream(sink_gov_done_stream),
+    .sink_loaded_valid   (sink_loaded_valid),
+    .sink_loaded_tile    (sink_loaded_tile),
+    .sink_loaded_type    (sink_loaded_type),
+    .sink_stats_valid    (sink_stats_valid),
+    .sink_stats_stream   (sink_stats_stream),
+    .sink_stats_drop     (sink_stats_drop),
+    .sink_stats_counts   (sink_stats_counts)
+  );
+
+  // Repair distributor, fed an empty image until the fuse reader is built
+  fz_repair_dist u_repair_dist (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .reader_dist_valid(1'b0),
+    .dist_reader_ready(dist_reader_ready),
+    .reader_dist_tile ('0),
+    .reader_dist_data ('0),
+    .reader_dist_end  (1'b1),
+    .dist_inject_valid(dist_inject_valid),
+    .inject_dist_ready(inject_dist_ready),
+    .dist_inject_data (dist_inject_data),
+    .dist_inject_head (dist_inject_head),
+    .dist_inject_tail (dist_inject_tail),
+    .sink_loaded_valid(sink_loaded_valid),
+    .dist_repair_done (dist_repair_done)
+  );
+
+endmodule

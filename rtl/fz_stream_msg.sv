@@ -1,0 +1,178 @@
+// Tester credits and stream events for egress
+
+module fz_stream_msg
+  import fz_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+
+  // Message causes, one pulse each
+  input  logic                  inject_setup_valid,
+  input  logic [STREAM_W-1:0]   inject_setup_stream,
+  input  logic                  inject_slots_free_valid,
+  input  logic [STREAM_W-1:0]   inject_slots_free_stream,
+  input  logic                  ingress_reject_valid,
+  input  logic [STREAM_W-1:0]   ingress_reject_stream,
+  input  logic                  gov_done_valid,
+  input  logic [STREAM_W-1:0]   gov_done_stream,
+  input  logic                  gov_error_valid,
+  input  logic [STREAM_W-1:0]   gov_error_stream,
+
+  // Controller-made packets, waiting for egress
+  output logic                  msg_egress_valid,
+  input  logic                  egress_msg_ready,
+  output fz_egress_msg_t        msg_egress_msg,
+
+  // Messages of a stream's last use still waiting
+  output logic [STREAMS-1:0]    msg_ingress_busy
+);
+
+  localparam int unsigned CREDIT_COUNT_W = 3;
+
+  logic [STREAMS-1:0]      admitted_q;
+  logic [STREAMS-1:0]      done_q;
+  logic [STREAMS-1:0]      error_q;
+  logic [STREAMS-1:0]      rejected_q;
+  logic [CREDIT_COUNT_W-1:0] credits_q [STREAMS];
+  logic [STREAMS-1:0]      credit_pending;
+  logic [STREAMS-1:0]      request;
+  logic [STREAMS-1:0]      grant;
+  logic [STREAM_W-1:0]     grant_stream;
+  logic                    load;
+  fz_egress_msg_t          next_msg;
+  logic                    take_admitted;
+  logic                    take_credit;
+  logic                    take_rejected;
+  logic                    take_done;
+  logic                    take_error;
+  logic                    out_valid_q;
+  fz_egress_msg_t          out_msg_q;
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pending
+    assign credit_pending[stream] = (credits_q[stream] != '0);
+  end
+
+  assign request = admitted_q | done_q | error_q | rejected_q | credit_pending;
+
+  fz_rr_arb #(
+    .N(STREAMS)
+  ) u_arb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(request),
+    .advance(load),
+    .grant  (grant)
+  );
+
+  always_comb begin
+    grant_stream = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        grant_stream |= STREAM_W'(stream);
+      end
+    end
+  end
+
+  // Load the output register when it is empty or being taken
+  assign load = (request != '0) && (!out_valid_q || egress_msg_ready);
+
+  // Within a stream: admitted, then credits, then rejected, then done or error
+  always_comb begin
+    take_admitted = admitted_q[grant_stream];
+    take_credit = !take_admitted && credit_pending[grant_stream];
+    take_rejected = !take_admitted && !take_credit && rejected_q[grant_stream];
+    take_error = !take_admitted && !take_credit && !take_rejected && error_q[grant_stream];
+    take_done = !take_admitted && !take_credit && !take_rejected && !take_error;
+
+    next_msg.subtype = RESP_EVENT;
+    next_msg.stream = grant_stream;
+    next_msg.has_payload = 1'b0;
+    next_msg.payload = '0;
+    next_msg.aux = EVENT_DONE;
+    if (take_admitted) begin
+      next_msg.aux = EVENT_ADMITTED;
+    end else if (take_credit) begin
+      next_msg.subtype = RESP_CREDIT;
+      next_msg.aux = '0;
+      next_msg.has_payload = 1'b1;
+      next_msg.payload = 32'(credits_q[grant_stream]);
+    end else if (take_rejected) begin
+      next_msg.aux = EVENT_REJECTED;
+    end else if (take_error) begin
+      next_msg.aux = EVENT_ERROR;
+    end
+  end
+
+  // Pending causes per stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= '0;
+      done_q <= '0;
+      error_q <= '0;
+      rejected_q <= '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        credits_q[stream] <= '0;
+      end
+    end else begin
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        logic granted;
+        logic credit_in;
+        granted = load && grant[stream];
+        credit_in = inject_slots_free_valid && (inject_slots_free_stream == STREAM_W'(stream));
+
+        if (inject_setup_valid && (inject_setup_stream == STREAM_W'(stream))) begin
+          admitted_q[stream] <= 1'b1;
+        end else if (granted && take_admitted) begin
+          admitted_q[stream] <= 1'b0;
+        end
+
+        if (gov_done_valid && (gov_done_stream == STREAM_W'(stream))) begin
+          done_q[stream] <= 1'b1;
+        end else if (granted && take_done) begin
+          done_q[stream] <= 1'b0;
+        end
+
+        if (gov_error_valid && (gov_error_stream == STREAM_W'(stream))) begin
+          error_q[stream] <= 1'b1;
+        end else if (granted && take_error) begin
+          error_q[stream] <= 1'b0;
+        end
+
+        if (ingress_reject_valid && (ingress_reject_stream == STREAM_W'(stream))) begin
+          rejected_q[stream] <= 1'b1;
+        end else if (granted && take_rejected) begin
+          rejected_q[stream] <= 1'b0;
+        end
+
+        // Coalesce credits returned while the stream waits for egress
+        credits_q[stream] <= ((granted && take_credit) ? '0 : credits_q[stream])
+                           + CREDIT_COUNT_W'(credit_in);
+      end
+    end
+  end
+
+  // Output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_msg_q <= '0;
+    end else if (load) begin
+      out_valid_q <= 1'b1;
+      out_msg_q <= next_msg;
+    end else if (egress_msg_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign msg_egress_valid = out_valid_q;
+  assign msg_egress_msg = out_msg_q;
+
+  // A stream number stays in use until its last messages have left
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_busy
+    assign msg_ingress_busy[stream] = admitted_q[stream] || done_q[stream] || error_q[stream]
+                                   || credit_pending[stream]
+                                   || (out_valid_q && (out_msg_q.stream == STREAM_W'(stream))
+                                       && (out_msg_q.aux != EVENT_REJECTED));
+  end
+
+endmodule

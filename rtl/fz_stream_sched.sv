@@ -1,0 +1,183 @@
+// Stream injection scheduler
+
+module fz_stream_sched
+  import fz_pkg::*;
+#(
+  localparam int unsigned DESC_W = 1 + 4 + STREAM_W + 2 + 3
+) (
+  input  logic                        clk,
+  input  logic                        rst_n,
+
+  // Stream life
+  input  logic                        ingress_open_valid,
+  input  logic [STREAM_W-1:0]         ingress_open_stream,
+  input  logic                        gov_stream_admit_valid,
+  input  logic [STREAM_W-1:0]         gov_stream_admit_stream,
+  input  logic                        gov_stream_abort_valid,
+  input  logic [STREAM_W-1:0]         gov_stream_abort_stream,
+  input  logic                        gov_stream_release_valid,
+  input  logic [STREAM_W-1:0]         gov_stream_release_stream,
+  input  logic [STREAMS-1:0]          table_closed,
+
+  // Buffered packets
+  input  logic [STREAMS-1:0]          slots_ready,
+  input  logic [STREAMS-1:0]          slots_empty,
+  input  logic [STREAMS-1:0][1:0]     slots_head_slot,
+  input  logic [STREAMS-1:0][2:0]     slots_head_length,
+  input  logic [STREAMS-1:0]          pace_sched_ok,
+
+  // Picks
+  output logic                        sched_slots_grant_valid,
+  output logic [STREAM_W-1:0]         sched_slots_grant_stream,
+  output logic                        sched_pace_start_valid,
+  output logic [STREAM_W-1:0]         sched_pace_start_stream,
+  output logic                        sched_pace_add_valid,
+  output logic [STREAM_W-1:0]         sched_pace_add_stream,
+  output logic [2:0]                  sched_pace_add_words,
+
+  // Packet descriptors to the injector
+  output logic                        sched_inject_valid,
+  input  logic                        inject_sched_ready,
+  output logic [DESC_W-1:0]           sched_inject_desc,
+
+  // Per-stream flags for status
+  output logic [STREAMS-1:0]          sched_admitted,
+  output logic [STREAMS-1:0]          sched_end_sent
+);
+
+  localparam int unsigned DESC_DEPTH = 2;
+
+  typedef struct packed {
+    logic                is_data;
+    fz_marker_e          marker;
+    logic [STREAM_W-1:0] stream;
+    logic [1:0]          slot;
+    logic [2:0]          words;
+  } desc_t;
+
+  logic [STREAMS-1:0]  admitted_q;
+  logic [STREAMS-1:0]  setup_sent_q;
+  logic [STREAMS-1:0]  end_sent_q;
+  logic [STREAMS-1:0]  abort_wanted_q;
+  logic [STREAMS-1:0]  setup_request;
+  logic [STREAMS-1:0]  data_request;
+  logic [STREAMS-1:0]  end_request;
+  logic [STREAMS-1:0]  abort_request;
+  logic [STREAMS-1:0]  request;
+  logic [STREAMS-1:0]  grant;
+  logic [STREAM_W-1:0] grant_stream;
+  logic                pick;
+  logic                desc_ready;
+  desc_t               desc;
+
+  // Requests from registered state
+  assign setup_request = admitted_q & ~setup_sent_q;
+  assign data_request = admitted_q & setup_sent_q & slots_ready & pace_sched_ok;
+  assign end_request = admitted_q & setup_sent_q & table_closed & slots_empty & ~end_sent_q;
+  assign abort_request = abort_wanted_q & end_sent_q;
+  assign request = setup_request | data_request | end_request | abort_request;
+
+  fz_rr_arb #(
+    .N(STREAMS)
+  ) u_arb (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(request),
+    .advance(pick),
+    .grant  (grant)
+  );
+
+  // Encode the winner
+  always_comb begin
+    grant_stream = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        grant_stream |= STREAM_W'(stream);
+      end
+    end
+  end
+
+  assign pick = (request != '0) && desc_ready;
+
+  // Pick the packet kind of the winner
+  always_comb begin
+    desc.is_data = 1'b0;
+    desc.marker = MARKER_NONE;
+    desc.stream = grant_stream;
+    desc.slot = slots_head_slot[grant_stream];
+    desc.words = slots_head_length[grant_stream];
+    if (setup_request[grant_stream]) begin
+      desc.marker = MARKER_SETUP;
+    end else if (data_request[grant_stream]) begin
+      desc.is_data = 1'b1;
+    end else if (end_request[grant_stream]) begin
+      desc.marker = MARKER_END;
+    end else begin
+      desc.marker = MARKER_ABORT;
+    end
+  end
+
+  // Descriptor queue
+  fz_fifo #(
+    .WIDTH(DESC_W),
+    .DEPTH(DESC_DEPTH)
+  ) u_desc_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (pick),
+    .in_ready (desc_ready),
+    .in_data  (desc),
+    .out_valid(sched_inject_valid),
+    .out_ready(inject_sched_ready),
+    .out_data (sched_inject_desc),
+    .count    ()
+  );
+
+  assign sched_slots_grant_valid = pick && desc.is_data;
+  assign sched_slots_grant_stream = grant_stream;
+  assign sched_pace_start_valid = pick && (desc.marker == MARKER_SETUP);
+  assign sched_pace_start_stream = grant_stream;
+  assign sched_pace_add_valid = pick && desc.is_data;
+  assign sched_pace_add_stream = grant_stream;
+  assign sched_pace_add_words = desc.words;
+
+  // Marker flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admitted_q <= '0;
+      setup_sent_q <= '0;
+      end_sent_q <= '0;
+      abort_wanted_q <= '0;
+    end else begin
+      if (ingress_open_valid) begin
+        admitted_q[ingress_open_stream] <= 1'b0;
+        setup_sent_q[ingress_open_stream] <= 1'b0;
+        end_sent_q[ingress_open_stream] <= 1'b0;
+        abort_wanted_q[ingress_open_stream] <= 1'b0;
+      end
+      if (gov_stream_release_valid) begin
+        admitted_q[gov_stream_release_stream] <= 1'b0;
+        abort_wanted_q[gov_stream_release_stream] <= 1'b0;
+      end
+      if (gov_stream_admit_valid) begin
+        admitted_q[gov_stream_admit_stream] <= 1'b1;
+      end
+      if (gov_stream_abort_valid) begin
+        abort_wanted_q[gov_stream_abort_stream] <= 1'b1;
+      end
+      if (pick && (desc.marker == MARKER_SETUP)) begin
+        setup_sent_q[grant_stream] <= 1'b1;
+      end
+      if (pick && (desc.marker == MARKER_END)) begin
+        end_sent_q[grant_stream] <= 1'b1;
+      end
+      if (pick && (desc.marker == MARKER_ABORT)) begin
+        abort_wanted_q[grant_stream] <= 1'b0;
+      end
+    end
+  end
+
+  assign sched_admitted = admitted_q;
+  assign sched_end_sent = end_sent_q;
+
+endmodule
