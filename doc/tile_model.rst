@@ -462,10 +462,10 @@ until the memory model is added.
 Unit test
 ---------
 
-The test ``dv/tile/tile_model.test`` runs the testbench
-``fz_tile_model_tb`` (file list ``dv/tile/tile_tb.f``) on seeds 1, 2 and 3,
-and ``make test`` runs it with the other tests. It also builds and runs under
-Verilator. Its expected values come from SystemVerilog operators in the
+The manifest ``dv/tile/tile_model.test`` declares the testbench
+``fz_tile_model_tb`` (file list ``dv/tile/tile_tb.f``) on seeds 1, 2 and 3
+for the test runner behind ``make test``. The testbench also builds and runs
+under Verilator. Its expected values come from SystemVerilog operators in the
 testbench (``+``, shifts, ``>>>`` and ``*``) and from the cell offsets in
 this document, not from the model's own struct. It checks:
 
@@ -484,5 +484,7 @@ this document, not from the model's own struct. It checks:
 * a reset in the middle of a load, followed by a shift on the first edge
   after reset.
 
-The core has not yet been synthesized to a gate netlist, and no fault
-simulation has been run against it.
+The core (``dv/tile/tile_core.f``, top ``fz_tile_core``) has been checked by
+hand with the synthesis lint for latches, loops and undriven nets, and
+synthesized once with Yosys. No gate netlist is kept, and no fault simulation
+has been run against the core yet.
