@@ -9,6 +9,7 @@ module fz_tile_booth_select (
     output logic product_bit
 );
 
-  assign product_bit = ((select_one & multiplicand_bit) | (select_two & multiplicand_lower_bit)) ^ negate;
+  assign product_bit = ((select_one & multiplicand_bit)
+                        | (select_two & multiplicand_lower_bit)) ^ negate;
 
 endmodule
