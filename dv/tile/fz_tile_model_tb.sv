@@ -183,7 +183,8 @@ module fz_tile_model_tb;
     total = {1'b0, operands.add_a} + {1'b0, operand_b} + 33'(operands.add_carry_in);
     cells[OFF_ADD_SUM+:32] = total[31:0];
     cells[OFF_ADD_CARRY_OUT] = total[32];
-    cells[OFF_ADD_OVERFLOW] = (operands.add_a[31] == operand_b[31]) && (total[31] != operands.add_a[31]);
+    cells[OFF_ADD_OVERFLOW] = (operands.add_a[31] == operand_b[31])
+                              && (total[31] != operands.add_a[31]);
     cells[OFF_ADD_ZERO] = (total[31:0] == 32'd0);
 
     cells[OFF_SHIFT_RESULT+:64] =
