@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+# Top-level test case generator
+
+import argparse
+import pathlib
+import sys
+
+import casefile as cf
+import network as nw
+import packets as pk
+import registers as rg
+from scenario import LOST_STROBE_LIMIT_PPM, Scenario
+
+CASE_DIR = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
+
+
+def mixed_types(build):
+    # Four types in bands of columns, so that a type filter selects a ragged set
+    return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
+
+
+def boot_case(build):
+    case = Scenario(f"boot_{build.name}", build, mixed_types(build),
+                    "repair boot from a blank fuse array", 101, 60000)
+    case.boot()
+    case.out.apb_read(rg.STATUS, 0, rg.STATUS_REPAIR_DONE)
+    case.finish_boot()
+    for addr in rg.ERROR_COUNTERS:
+        case.out.apb_read(addr, 0)
+    for index in sorted({0, build.tiles - 1, build.tiles // 2 + 1}):
+        case.read_node(index, nw.NODE_ID)
+    case.out.wait_drain(4000)
+    return case
+
+
+def multicast_case(build):
+    grid = build.grid
+    case = Scenario(f"multicast_{build.name}", build, mixed_types(build),
+                    "multicast streams over rectangles and tile types, and a one-tile stream",
+                    202, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    everything = case.everything()
+    case.configure_nodes(everything, fail_limit=16, offset=4)
+
+    # Stagger capture offsets over one rectangle, acknowledged
+    rect = pk.Rect(0, 0, 2, 1, pk.TYPE_ANY)
+    for position, index in enumerate(case.chip.members(rect)):
+        case.write_node(index, nw.NODE_CAPTURE_OFFSET, [2 + 6 * position], ack=True)
+    case.out.wait_drain(4000)
+
+    # Rectangle with every type
+    spec = case.make_stream(3, rect, patterns=4, divisor=4, window=96, fails=3)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Type filter over the whole grid, ragged packets addressed elsewhere
+    typed = pk.Rect(0, 0, grid - 1, grid - 1, 1)
+    spec = case.make_stream(17, typed, patterns=3, shift_count=20, divisor=6, window=80, fails=2,
+                            packet_sizes=[3, 7, 1, 5])
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.send_stream(spec, data_rect=pk.Rect(0, 0, 0, 0, pk.TYPE_ANY))
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # One tile
+    single = pk.Rect(1, 1, 1, 1, pk.TYPE_ANY)
+    spec = case.make_stream(40, single, patterns=3, divisor=2, window=64, fails=2)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Load-only records over a typed sub-rectangle
+    typed = pk.Rect(1, 0, grid - 1, grid - 1, 2)
+    spec = case.make_stream(63, typed, patterns=2, divisor=8, window=64,
+                            fmt=pk.FORMAT_LOAD_ONLY)
+    sequence, results = case.expect_stream(spec)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Compare-disabled stream over the same rectangle as the first
+    spec = case.make_stream(4, rect, patterns=2, divisor=4, window=96, fails=4, compare=0)
+    sequence, results = case.expect_stream(spec)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Per-node counters of the first tile after its last stream
+    first = case.chip.members(rect)[0]
+    case.read_node(first, nw.NODE_SCRATCH)
+    case.read_node(first, nw.NODE_ID)
+    case.out.wait_drain(4000)
+    return case
+
+
+def concurrent_case(build):
+    grid = build.grid
+    case = Scenario(f"concurrent_{build.name}", build, mixed_types(build),
+                    "disjoint streams admitted together and an overlapping stream that waits",
+                    303, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4)
+    case.out.wait_drain(2000)
+
+    half = grid // 2
+    left = pk.Rect(0, 0, half - 1, grid - 1, pk.TYPE_ANY)
+    right = pk.Rect(half, 0, grid - 1, grid - 1, pk.TYPE_ANY)
+    middle = pk.Rect(half - 1, 1, half, 2, pk.TYPE_ANY)
+    first = case.make_stream(10, left, patterns=3, divisor=4, window=96, fails=2)
+    second = case.make_stream(11, right, patterns=6, divisor=4, window=96, fails=2)
+    plan = nw.Admission(case.chip, 0xFFFF).plan([first, second])
+    assert plan == {10: [], 11: []}
+
+    # The overlapping stream runs on the tile states left by the first two
+    for spec in (first, second):
+        sequence, results = case.expect_stream(spec)
+        case.expect_fails(spec, results)
+    third = case.make_stream(12, middle, patterns=3, divisor=4, window=96, fails=2)
+    plan = nw.Admission(case.chip, 0xFFFF).plan([first, second, third])
+    assert sorted(plan[12]) == [10, 11]
+    sequence, results = case.expect_stream(third)
+    case.expect_fails(third, results)
+
+    case.out.expect_order(10, pk.EVENT_ADMITTED, 11, pk.EVENT_DONE)
+    case.out.expect_order(11, pk.EVENT_ADMITTED, 10, pk.EVENT_DONE)
+    case.out.expect_order(10, pk.EVENT_DONE, 12, pk.EVENT_ADMITTED)
+    case.out.expect_order(11, pk.EVENT_DONE, 12, pk.EVENT_ADMITTED)
+
+    # Open all three, fill the waiting stream's credits, then feed the admitted pair
+    for spec in (first, second, third):
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    third_packets = third.data_packets()
+    for packet in third_packets[:nw.START_CREDITS]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    first_packets = first.data_packets()
+    second_packets = second.data_packets()
+    for position in range(max(len(first_packets), len(second_packets))):
+        for packets in (first_packets, second_packets):
+            if position < len(packets):
+                case.out.packet(packets[position], cf.PKT_WAIT_CREDIT)
+    case.out.packet(first.close_packet())
+    case.out.packet(second.close_packet())
+
+    # A packet sent without credit is held until the waiting stream moves
+    case.out.packet(third_packets[nw.START_CREDITS], cf.PKT_HELD, 11, pk.EVENT_DONE)
+    for packet in third_packets[nw.START_CREDITS + 1:]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(third.close_packet())
+    total = sum(case.stream_cycles(spec) for spec in (first, second, third))
+    case.out.wait_drain(total)
+    return case
+
+
+def errors_case(build):
+    grid = build.grid
+    case = Scenario(f"errors_{build.name}", build, mixed_types(build),
+                    "malformed ingress packets, reserved tags, bad commands and data without a stream",
+                    404, 200000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4)
+    case.out.wait_drain(2000)
+    counts = {addr: 0 for addr in rg.ERROR_COUNTERS}
+    drop = cf.PKT_NO_STALL
+
+    # Length field against TLAST
+    early = pk.unicast_write(1, 0, nw.NODE_SCRATCH, [0x11111111, 0x22222222, 0x33333333])
+    case.out.raw_packet(early.words[:2], drop)
+    late = pk.unicast_write(1, 0, nw.NODE_SCRATCH, [0x44444444])
+    case.out.raw_packet(late.words + [0x55555555, 0x66666666], drop)
+    counts[rg.ERR_BAD_LENGTH] += 2
+
+    # Classes a tester may not send
+    for pkt_class in (pk.CLASS_REPAIR, pk.CLASS_RESPONSE, pk.CLASS_SPARE):
+        words = [pk.header(pkt_class, 1, pk.unicast_addressing(0, 0, 0), 0), 0x12345678]
+        case.out.raw_packet(words, drop)
+        counts[rg.ERR_BAD_CLASS] += 1
+
+    # Coordinates and rectangles
+    if grid < 16:
+        case.out.packet(pk.unicast_read(grid, 0, nw.NODE_ID, 1, 3), drop)
+        case.out.packet(pk.multicast_write(pk.Rect(0, 0, grid, 1, pk.TYPE_ANY), nw.NODE_SCRATCH,
+                                           [0x77]), drop)
+        counts[rg.ERR_BAD_COORD] += 2
+    case.out.packet(pk.multicast_write(pk.Rect(2, 0, 1, 1, pk.TYPE_ANY), nw.NODE_SCRATCH, [0x78]),
+                    drop)
+    case.out.packet(pk.multicast_write(pk.Rect(0, 2, 1, 1, pk.TYPE_ANY), nw.NODE_SCRATCH, [0x79]),
+                    drop)
+    counts[rg.ERR_BAD_RECT] += 2
+
+    # Reserved tags on a read and an acknowledged write
+    case.out.packet(pk.unicast_read(0, 0, nw.NODE_ID, 1, 40), drop)
+    case.out.packet(pk.unicast_write(0, 0, nw.NODE_SCRATCH, [0x7A], 33, ack=True), drop)
+    counts[rg.ERR_BAD_TAG] += 2
+
+    # An unacknowledged write may use any tag
+    target = build.index(1, 1)
+    case.out.packet(pk.unicast_write(1, 1, nw.NODE_SCRATCH, [0xCAFE0001], 45))
+    case.chip.write_register(target, nw.NODE_SCRATCH, 0xCAFE0001)
+
+    # Data for a stream that is not open
+    orphan = pk.make_packet(pk.CLASS_SCAN, case.everything().addressing(), 20, [1, 2, 3])
+    case.out.packet(orphan, drop)
+    counts[rg.ERR_NO_STREAM] += 1
+
+    # Bad commands around a stream that runs to the end
+    rect = pk.Rect(0, 0, 1, 0, pk.TYPE_ANY)
+    spec = case.make_stream(5, rect, patterns=2, divisor=4, window=96, fails=1)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    unknown = pk.make_packet(pk.CLASS_STREAM, rect.addressing(), 6,
+                             [pk.stream_word0(3), pk.stream_word1(96, 38)])
+    case.out.expect_egress(pk.stream_event(6, pk.EVENT_REJECTED))
+    case.out.packet(unknown, drop)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    case.out.expect_egress(pk.stream_event(5, pk.EVENT_REJECTED))
+    second_open = pk.open_command(5, pk.Rect(2, 2, 3, 3, pk.TYPE_ANY), shift_count=20)
+    case.out.packet(second_open, drop)
+    case.out.expect_egress(pk.stream_event(9, pk.EVENT_REJECTED), cf.EGRESS_MAY_DROP)
+    case.out.packet(pk.close_command(9, rect), drop)
+    counts[rg.ERR_BAD_COMMAND] += 3
+    for packet in spec.data_packets():
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(spec.close_packet())
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Traffic still flows, and every counter moved by its own cases only
+    case.read_node(target, nw.NODE_SCRATCH)
+    case.out.wait_drain(4000)
+    for addr, count in counts.items():
+        case.out.apb_read(addr, count)
+    case.out.apb_read(rg.UNMAPPED, 0, 0, slverr=1)
+    return case
+
+
+def backpressure_case(build):
+    case = Scenario(f"backpressure_{build.name}", build, mixed_types(build),
+                    "egress backpressure during fail logging and register reads", 505, 600000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    everything = case.everything()
+    case.configure_nodes(everything, fail_limit=6, offset=4)
+    for index in range(build.tiles):
+        case.write_node(index, nw.NODE_SCRATCH, [0x5C000000 + index])
+    case.out.wait_drain(4000)
+    case.out.apb_read_save(rg.ERR_EGRESS_DROP, 0)
+
+    # Many failing slots on every tile while egress is mostly stalled
+    spec = case.make_stream(7, everything, patterns=3, divisor=4, window=96, fails=12)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results, cf.EGRESS_MAY_DROP)
+    case.out.egress_ready(1, 15)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    packets = spec.data_packets()
+    for position, packet in enumerate(packets):
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+        if position == 2:
+            for index in range(0, build.tiles, max(1, build.tiles // 8)):
+                case.read_node(index, nw.NODE_SCRATCH)
+    case.out.packet(spec.close_packet())
+    for index in range(1, build.tiles, max(1, build.tiles // 8)):
+        case.read_node(index, nw.NODE_SCRATCH)
+    case.out.wait_drain(case.stream_cycles(spec) * 4)
+    case.out.egress_ready(1, 0)
+    case.out.check_drops(rg.ERR_EGRESS_DROP, 0)
+
+    # Compare counts and overflows of every tile
+    for index, result in results.items():
+        tx, ty = case.coords(index)
+        tag = case.next_tag()
+        case.out.expect_egress(pk.read_data(tx, ty, tag, nw.NODE_FAILING_SLOTS,
+                                            [result.failing_slots, result.overflows, 0,
+                                             result.patterns]))
+        case.out.packet(pk.unicast_read(tx, ty, nw.NODE_FAILING_SLOTS, 4, tag))
+    case.out.wait_drain(8000)
+    return case
+
+
+def reset_case(build):
+    case = Scenario(f"reset_{build.name}", build, mixed_types(build),
+                    "stream opened in the first cycle after reset and a core reset in mid-traffic",
+                    606, 400000)
+    rect = pk.Rect(0, 0, build.grid - 1, 1, pk.TYPE_ANY)
+
+    # Open a stream in the first cycle after reset; it waits for repair-done
+    spec = case.make_stream(1, rect, patterns=2, divisor=4, window=96, fails=2)
+    case.boot()
+    sequence, results = case.expect_stream(spec, offsets_checked=False)
+    case.expect_fails(spec, results)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
+    for packet in spec.data_packets():
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(spec.close_packet())
+    case.finish_boot(check_table=False)
+    case.out.wait_drain(case.stream_cycles(spec))
+
+    # Reset the core under a long stream, then read a counter in the first cycle after
+    case.budget(0xFFFF)
+    long_spec = case.make_stream(2, case.everything(), patterns=20, divisor=4, window=96, fails=0)
+    case.out.packet(long_spec.open_packet(), cf.PKT_OPEN)
+    for packet in long_spec.data_packets()[:6]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.idle(300)
+    case.out.abandon()
+    case.boot(reset_flags=cf.RESET_APB_FIRST, apb_addr=rg.ERR_NO_STREAM, apb_expected=0)
+    case.finish_boot(check_table=False)
+
+    # A fresh stream after the reset runs from cleared tiles
+    case.budget(0xFFFF)
+    spec = case.make_stream(2, rect, patterns=2, divisor=4, window=96, fails=2)
+    sequence, results = case.expect_stream(spec, offsets_checked=False)
+    case.expect_fails(spec, results)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+    return case
+
+
+def lost_strobe_case(build):
+    case = Scenario(f"lost_strobe_{build.name}", build, [0] * build.tiles,
+                    "one group of every tile at divisor 4, lost strobes measured", 707, 200000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4)
+    spec = case.make_stream(0, case.everything(), patterns=12, divisor=4, window=64, fails=0)
+    sequence, results = case.expect_stream(spec)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.out.check_lost(sequence, LOST_STROBE_LIMIT_PPM)
+    return case
+
+
+CASES = {
+    "boot": boot_case,
+    "multicast": multicast_case,
+    "concurrent": concurrent_case,
+    "errors": errors_case,
+    "backpressure": backpressure_case,
+    "reset": reset_case,
+    "lost_strobe": lost_strobe_case,
+}
+
+BUILD_LIST = {
+    "boot": ["small", "large"],
+    "multicast": ["small", "large"],
+    "concurrent": ["small"],
+    "errors": ["small"],
+    "backpressure": ["small"],
+    "reset": ["small"],
+    "lost_strobe": ["large"],
+}
+
+
+def generate_all():
+    files = {}
+    for name, builder in CASES.items():
+        for build_name in BUILD_LIST[name]:
+            case = builder(nw.BUILDS[build_name])
+            files[f"{name}_{build_name}.hex"] = case.text()
+    return files
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the top-level test cases.")
+    parser.add_argument("--out", type=pathlib.Path, default=CASE_DIR)
+    args = parser.parse_args()
+    args.out.mkdir(parents=True, exist_ok=True)
+    for name, text in generate_all().items():
+        (args.out / name).write_text(text)
+        print(f"wrote {args.out / name} ({text.count(chr(10))} lines)")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

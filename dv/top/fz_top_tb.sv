@@ -1,0 +1,281 @@
+// Top-level testbench
+
+module fz_top_tb;
+  import fz_pkg::*;
+  import fz_top_tb_pkg::*;
+
+  localparam int unsigned CASE_WORDS = 1 << 21;
+
+  logic clk;
+  logic tck;
+  logic trst_n;
+
+  fz_axis_if   ingress (.clk(clk));
+  fz_axis_if   egress (.clk(clk));
+  fz_apb_if    apb (.clk(clk));
+  fz_tb_ctl_if ctl (.clk(clk));
+
+  fz_tile_ctl_t [NUM_TILES-1:0] tile_ctl;
+  fz_tile_sts_t [NUM_TILES-1:0] tile_sts;
+  fz_tile_sts_t [NUM_TILES-1:0] model_sts;
+
+  logic                       irq;
+  logic                       tdo;
+  logic                       tdo_en;
+  logic                       fuse_read_en;
+  logic [FUSE_ADDR_W-1:0]     fuse_read_addr;
+  logic [31:0]                fuse_read_data;
+  logic                       fuse_prog_pulse;
+  logic [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr;
+
+  logic [31:0] case_words[CASE_WORDS];
+
+  fz_tester            tester;
+  fz_apb_driver        apb_driver;
+  fz_egress_scoreboard egress_board;
+  fz_tile_scoreboard   tile_board;
+  fz_case_runner       runner;
+
+  // Clocks
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial begin
+    tck = 1'b0;
+    forever #10 tck = ~tck;
+  end
+
+  // Device under test
+  fz_top dut (
+    .clk            (clk),
+    .rst_n          (ctl.rst_n),
+    .s_axis_tvalid  (ingress.tvalid),
+    .s_axis_tready  (ingress.tready),
+    .s_axis_tdata   (ingress.tdata),
+    .s_axis_tlast   (ingress.tlast),
+    .m_axis_tvalid  (egress.tvalid),
+    .m_axis_tready  (egress.tready),
+    .m_axis_tdata   (egress.tdata),
+    .m_axis_tlast   (egress.tlast),
+    .psel           (apb.psel),
+    .penable        (apb.penable),
+    .pwrite         (apb.pwrite),
+    .paddr          (apb.paddr),
+    .pwdata         (apb.pwdata),
+    .pstrb          (apb.pstrb),
+    .pprot          (apb.pprot),
+    .prdata         (apb.prdata),
+    .pready         (apb.pready),
+    .pslverr        (apb.pslverr),
+    .irq            (irq),
+    .tck            (tck),
+    .trst_n         (trst_n),
+    .tms            (1'b1),
+    .tdi            (1'b0),
+    .tdo            (tdo),
+    .tdo_en         (tdo_en),
+    .fuse_read_en   (fuse_read_en),
+    .fuse_read_addr (fuse_read_addr),
+    .fuse_read_data (fuse_read_data),
+    .fuse_prog_pulse(fuse_prog_pulse),
+    .fuse_prog_addr (fuse_prog_addr),
+    .tile_ctl       (tile_ctl),
+    .tile_sts       (tile_sts)
+  );
+
+  // Blank fuse array
+  assign fuse_read_data = '0;
+
+  // Tiles and their monitors
+  for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile
+    logic scan_enable_q;
+    logic capture_req_q;
+    logic repair_update_q;
+
+    fz_tile_model u_tile (
+      .clk  (clk),
+      .rst_n(ctl.rst_n),
+      .ctl  (tile_ctl[tile]),
+      .sts  (model_sts[tile])
+    );
+
+    always_comb begin
+      tile_sts[tile] = model_sts[tile];
+      tile_sts[tile].tile_type = ctl.tile_type[tile];
+    end
+
+    always @(posedge clk) begin
+      if (tile_board != null && ctl.rst_n === 1'b1) begin
+        if (tile_ctl[tile].shift_strobe === 1'b1)
+          tile_board.on_strobe(tile, tile_ctl[tile].scan_in, tile_ctl[tile].scan_enable);
+        if (scan_enable_q === 1'b1 && tile_ctl[tile].scan_enable === 1'b0)
+          tile_board.on_scan_enable_fall(tile);
+        if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
+          tile_board.on_capture_request(tile);
+        if (tile_ctl[tile].repair_shift === 1'b1)
+          tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si);
+        if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
+
+        // Compare the applied repair field one cycle after the update
+        if (repair_update_q === 1'b1 && tile_board.tiles[tile].repair_expected) begin
+          bit same;
+          same = 1;
+          for (int b = 0; b < REPAIR_FIELD_BITS; b++)
+            if (u_tile.repair_applied[b] !== tile_board.tiles[tile].repair_bits[b]) same = 0;
+          fz_log::check(same, $sformatf("tile %0d: applied repair field differs from the model",
+                                        tile));
+        end
+      end
+      repair_update_q <= tile_ctl[tile].repair_update;
+      scan_enable_q <= tile_ctl[tile].scan_enable;
+      capture_req_q <= tile_ctl[tile].capture_req;
+    end
+  end
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    fz_log::cycle <= fz_log::cycle + 1;
+    if (runner != null && runner.max_cycles != 0 && fz_log::cycle > runner.max_cycles) begin
+      $display("RESULT: FAIL (watchdog at cycle %0d, step %0d, %0d errors)", fz_log::cycle,
+               runner.steps, fz_log::errors);
+      $fatal(1, "cycle watchdog expired");
+    end
+  end
+
+  // Outputs held quiet in reset
+  int unsigned reset_age;
+  always @(posedge clk) begin
+    bit in_reset;
+    in_reset = (ctl.rst_n === 1'b0) || (reset_age >= 1 && reset_age <= 2);
+    if (in_reset && runner != null) begin
+      bit quiet;
+      quiet = (ingress.tready === 1'b0) && (egress.tvalid === 1'b0) && (apb.pready === 1'b0)
+              && (fuse_read_en === 1'b0) && (fuse_prog_pulse === 1'b0);
+      for (int i = 0; i < NUM_TILES; i++) begin
+        if (tile_ctl[i].shift_strobe !== 1'b0 || tile_ctl[i].capture_req !== 1'b0
+            || tile_ctl[i].mem_read !== 1'b0 || tile_ctl[i].mem_write !== 1'b0
+            || tile_ctl[i].repair_shift !== 1'b0 || tile_ctl[i].repair_update !== 1'b0)
+          quiet = 0;
+      end
+      fz_log::check(quiet, "a port or tile output is active in core reset");
+    end
+    if (ctl.rst_n !== 1'b1) reset_age <= 0;
+    else if (reset_age < 3) reset_age <= reset_age + 1;
+  end
+
+  // Port rules
+  logic        egress_stalled_q;
+  logic [32:0] egress_beat_q;
+  always @(posedge clk) begin
+    if (runner != null && ctl.rst_n === 1'b1) begin
+      if (egress_stalled_q)
+        fz_log::check(egress.tvalid === 1'b1 && {egress.tlast, egress.tdata} === egress_beat_q,
+                      "egress beat changed or withdrawn before TREADY");
+      if (fuse_prog_pulse === 1'b1) fz_log::check(0, "fuse program pulse with no session to write");
+      if (tdo_en === 1'b1) fz_log::check(0, "TDO enabled with the TAP in Test-Logic-Reset");
+    end
+    egress_stalled_q <= (ctl.rst_n === 1'b1) && egress.tvalid === 1'b1 && egress.tready !== 1'b1;
+    egress_beat_q <= {egress.tlast, egress.tdata};
+  end
+
+  // Egress monitor
+  initial begin
+    fz_packet packet;
+    packet = new();
+    forever begin
+      @(posedge clk);
+      if (ctl.rst_n !== 1'b1) begin
+        packet = new();
+      end else if (egress.tvalid === 1'b1 && egress.tready === 1'b1 && egress_board != null) begin
+        packet.words.push_back(egress.tdata);
+        if (egress.tlast === 1'b1 || packet.words.size() > MAX_PKT_FLITS) begin
+          packet.seen_cycle = fz_log::cycle;
+          egress_board.observe(packet);
+          packet = new();
+        end
+      end
+    end
+  end
+
+  // Test sequence
+  initial begin
+    string case_path;
+    int    file;
+    string prefixes[3];
+
+    ctl.rst_n = 1'b0;
+    trst_n = 1'b0;
+    foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
+    ingress.tvalid = 1'b0;
+    ingress.tdata = '0;
+    ingress.tlast = 1'b0;
+    egress.tready = 1'b0;
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = '0;
+    apb.pwdata = '0;
+    apb.pstrb = '0;
+    apb.pprot = '0;
+
+    if (!$value$plusargs("case=%s", case_path)) begin
+      $display("RESULT: FAIL (no +case= file given)");
+      $fatal(1, "no case file");
+    end
+
+    // Find the case file from the repository root or from a run folder below it
+    prefixes[0] = "";
+    prefixes[1] = "../../";
+    prefixes[2] = "../../../";
+    file = 0;
+    foreach (prefixes[i]) begin
+      if (file == 0) begin
+        file = $fopen({prefixes[i], case_path}, "r");
+        if (file != 0) case_path = {prefixes[i], case_path};
+      end
+    end
+    if (file == 0) begin
+      $display("RESULT: FAIL (case file %s not found)", case_path);
+      $fatal(1, "case file not found");
+    end
+    $fclose(file);
+    $readmemh(case_path, case_words);
+    $display("case %s on the %s build, %0d tiles", case_path, IS_SMALL ? "small" : "large",
+             NUM_TILES);
+
+    tester = new(ingress, egress);
+    apb_driver = new(apb);
+    egress_board = new(tester);
+    tile_board = new();
+    runner = new(ctl, tester, apb_driver, egress_board, tile_board);
+    begin
+      int unsigned length;
+      length = 1;
+      while (length < CASE_WORDS && !$isunknown(case_words[length])
+             && case_words[length][31:24] != OP_END)
+        length += 1 + case_words[length][23:0];
+      for (int i = 0; i <= length && i < CASE_WORDS; i++) runner.words.push_back(case_words[i]);
+    end
+
+    fork
+      tester.run_ready();
+    join_none
+    repeat (4) @(posedge tck);
+    trst_n <= 1'b1;
+
+    runner.run();
+
+    $display("steps run: %0d, fail entries seen: %0d, egress stall cycles: %0d", runner.steps,
+             egress_board.fail_entries, tester.stall_cycles);
+    if (fz_log::errors == 0 && fz_log::checks != 0) begin
+      $display("RESULT: PASS (%0d checks)", fz_log::checks);
+      $finish;
+    end else begin
+      $display("RESULT: FAIL (%0d errors in %0d checks)", fz_log::errors, fz_log::checks);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

@@ -1,0 +1,34 @@
+// Top-level testbench interfaces
+
+interface fz_axis_if (
+  input logic clk
+);
+  logic        tvalid;
+  logic        tready;
+  logic [31:0] tdata;
+  logic        tlast;
+endinterface
+
+interface fz_apb_if (
+  input logic clk
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface
+
+interface fz_tb_ctl_if
+  import fz_pkg::*;
+(
+  input logic clk
+);
+  logic       rst_n;
+  logic [3:0] tile_type[NUM_TILES];
+endinterface

@@ -1,0 +1,891 @@
+// Top-level testbench classes
+
+package fz_top_tb_pkg;
+  import fz_pkg::*;
+
+  // Case file steps, as written by the reference model
+  localparam int unsigned CASE_MAGIC = 32'h465A4331;
+
+  localparam int unsigned OP_END = 'h00;
+  localparam int unsigned OP_BUILD = 'h01;
+  localparam int unsigned OP_TILE_TYPES = 'h02;
+  localparam int unsigned OP_EXP_EGRESS = 'h03;
+  localparam int unsigned OP_EXP_CREDITS = 'h04;
+  localparam int unsigned OP_EXP_SEQUENCE = 'h05;
+  localparam int unsigned OP_EXP_TILE_SCAN = 'h06;
+  localparam int unsigned OP_EXP_REPAIR = 'h07;
+  localparam int unsigned OP_EXP_CAPTURE = 'h08;
+  localparam int unsigned OP_EXP_ORDER = 'h09;
+  localparam int unsigned OP_EXP_CAPTURE_ORDER = 'h0A;
+  localparam int unsigned OP_CHECK_LOST = 'h0B;
+  localparam int unsigned OP_NOTE = 'h0C;
+  localparam int unsigned OP_PACKET = 'h20;
+  localparam int unsigned OP_IDLE = 'h21;
+  localparam int unsigned OP_APB_WRITE = 'h22;
+  localparam int unsigned OP_APB_READ = 'h23;
+  localparam int unsigned OP_APB_POLL = 'h24;
+  localparam int unsigned OP_WAIT_EVENT = 'h25;
+  localparam int unsigned OP_WAIT_DRAIN = 'h26;
+  localparam int unsigned OP_EGRESS_READY = 'h27;
+  localparam int unsigned OP_CORE_RESET = 'h28;
+  localparam int unsigned OP_ABANDON = 'h29;
+  localparam int unsigned OP_APB_READ_SAVE = 'h2A;
+  localparam int unsigned OP_CHECK_DROPS = 'h2B;
+
+  localparam int unsigned PKT_WAIT_CREDIT = 1;
+  localparam int unsigned PKT_HELD = 2;
+  localparam int unsigned PKT_OPEN = 4;
+  localparam int unsigned PKT_RESET_EDGE = 8;
+  localparam int unsigned PKT_NO_STALL = 16;
+  localparam int unsigned EGRESS_MAY_DROP = 1;
+  localparam int unsigned RESET_APB_FIRST = 1;
+  localparam int unsigned ALL_TILES = 'hFFFF;
+
+  // Check counting and messages
+  class fz_log;
+    static int unsigned checks = 0;
+    static int unsigned errors = 0;
+    static longint unsigned cycle = 0;
+
+    static function void check(bit ok, string what);
+      checks++;
+      if (!ok) begin
+        errors++;
+        if (errors <= 200) $display("ERROR [cycle %0d] %s", cycle, what);
+      end
+    endfunction
+
+    static function void note(string what);
+      $display("[cycle %0d] %s", cycle, what);
+    endfunction
+  endclass
+
+  // Packet words with header field access
+  class fz_packet;
+    logic [31:0] words[$];
+    bit          may_drop;
+    longint      seen_cycle;
+
+    function int unsigned pkt_class();
+      return words[0][31:29];
+    endfunction
+
+    function int unsigned length();
+      return words[0][28:26];
+    endfunction
+
+    function int unsigned stream();
+      return words[0][5:0];
+    endfunction
+
+    function int unsigned tx();
+      return words[0][25:22];
+    endfunction
+
+    function int unsigned ty();
+      return words[0][21:18];
+    endfunction
+
+    function int unsigned subtype();
+      return words[0][17:14];
+    endfunction
+
+    function int unsigned aux();
+      return words[0][13:6];
+    endfunction
+
+    function bit same(fz_packet other);
+      if (other.words.size() != words.size()) return 0;
+      foreach (words[i]) if (words[i] !== other.words[i]) return 0;
+      return 1;
+    endfunction
+
+    function string image();
+      string text;
+      text = $sformatf("class %0d len %0d", pkt_class(), length());
+      foreach (words[i]) text = {text, $sformatf(" %08h", words[i])};
+      return text;
+    endfunction
+  endclass
+
+  class fz_packet_list;
+    fz_packet items[$];
+  endclass
+
+  // Ingress tester with credits and egress ready control
+  class fz_tester;
+    virtual fz_axis_if ingress;
+    virtual fz_axis_if egress;
+    int credits[STREAMS];
+    int unsigned ready_high;
+    int unsigned ready_low;
+    int unsigned ready_percent;
+    longint unsigned stall_cycles;
+
+    function new(virtual fz_axis_if ingress, virtual fz_axis_if egress);
+      this.ingress = ingress;
+      this.egress = egress;
+      foreach (credits[i]) credits[i] = 0;
+      ready_high = 1;
+      ready_low = 0;
+      ready_percent = 0;
+      stall_cycles = 0;
+    endfunction
+
+    function void idle();
+      ingress.tvalid <= 1'b0;
+      ingress.tlast <= 1'b0;
+      ingress.tdata <= '0;
+    endfunction
+
+    // Send one packet; returns the cycle its header was taken
+    task send(logic [31:0] words[$], output longint unsigned header_cycle,
+              output bit header_first_cycle_ready, output int unsigned stalls);
+      header_first_cycle_ready = 0;
+      stalls = 0;
+      header_cycle = 0;
+      for (int i = 0; i < words.size(); i++) begin
+        bit first_try;
+        first_try = 1;
+        ingress.tvalid <= 1'b1;
+        ingress.tdata <= words[i];
+        ingress.tlast <= (i == words.size() - 1);
+        do begin
+          @(posedge ingress.clk);
+          if (i == 0 && first_try) header_first_cycle_ready = ingress.tready;
+          if (ingress.tready !== 1'b1) stalls++;
+          first_try = 0;
+        end while (ingress.tready !== 1'b1);
+        if (i == 0) header_cycle = fz_log::cycle;
+      end
+      idle();
+    endtask
+
+    task wait_credit(int unsigned stream);
+      while (credits[stream] <= 0) @(posedge ingress.clk);
+    endtask
+
+    function void set_ready(int unsigned high, int unsigned low, int unsigned percent);
+      ready_high = high;
+      ready_low = low;
+      ready_percent = percent;
+    endfunction
+
+    // Drive egress TREADY by the current pattern
+    task run_ready();
+      int unsigned phase;
+      phase = 0;
+      forever begin
+        bit ready;
+        if (ready_percent != 0) begin
+          ready = ($urandom_range(99) < ready_percent);
+        end else if (ready_low == 0) begin
+          ready = 1;
+        end else begin
+          ready = (phase < ready_high);
+          phase = (phase + 1) % (ready_high + ready_low);
+        end
+        egress.tready <= ready;
+        @(posedge egress.clk);
+        if (egress.tvalid === 1'b1 && egress.tready !== 1'b1) stall_cycles++;
+      end
+    endtask
+  endclass
+
+  // APB4 driver
+  class fz_apb_driver;
+    virtual fz_apb_if apb;
+
+    function new(virtual fz_apb_if apb);
+      this.apb = apb;
+    endfunction
+
+    function void idle();
+      apb.psel <= 1'b0;
+      apb.penable <= 1'b0;
+      apb.pwrite <= 1'b0;
+      apb.paddr <= '0;
+      apb.pwdata <= '0;
+      apb.pstrb <= '0;
+      apb.pprot <= '0;
+    endfunction
+
+    task access(bit write, logic [15:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                output bit slverr);
+      apb.psel <= 1'b1;
+      apb.penable <= 1'b0;
+      apb.pwrite <= write;
+      apb.paddr <= addr;
+      apb.pwdata <= wdata;
+      apb.pstrb <= 4'hf;
+      apb.pprot <= 3'b000;
+      @(posedge apb.clk);
+      apb.penable <= 1'b1;
+      do @(posedge apb.clk); while (apb.pready !== 1'b1);
+      rdata = apb.prdata;
+      slverr = apb.pslverr;
+      idle();
+    endtask
+
+    task write(logic [15:0] addr, logic [31:0] wdata, output bit slverr);
+      logic [31:0] unused;
+      access(1'b1, addr, wdata, unused, slverr);
+    endtask
+
+    task read(logic [15:0] addr, output logic [31:0] rdata, output bit slverr);
+      access(1'b0, addr, '0, rdata, slverr);
+    endtask
+  endclass
+
+  // Egress scoreboard
+  class fz_egress_scoreboard;
+    fz_packet_list fail_lists[int];
+    fz_packet      others[$];
+    int unsigned   event_stream[$];
+    int unsigned   event_code[$];
+    longint        event_cycle[$];
+    bit            event_optional[$];
+    longint        seen_event[int];
+    int unsigned   order_words[$];
+    int unsigned   credits_expected[STREAMS];
+    int unsigned   credits_returned[STREAMS];
+    int unsigned   dropped;
+    int unsigned   fail_entries;
+    fz_tester      tester;
+
+    function new(fz_tester tester);
+      this.tester = tester;
+      clear();
+    endfunction
+
+    function void clear();
+      fail_lists.delete();
+      others.delete();
+      event_stream.delete();
+      event_code.delete();
+      event_cycle.delete();
+      event_optional.delete();
+      order_words.delete();
+      foreach (credits_expected[i]) begin
+        credits_expected[i] = 0;
+        credits_returned[i] = 0;
+      end
+      dropped = 0;
+    endfunction
+
+    function void expect_packet(fz_packet packet);
+      if (packet.pkt_class() == CLASS_RESPONSE && packet.subtype() == RESP_FAIL) begin
+        int key;
+        key = packet.tx() * 16 * STREAMS + packet.ty() * STREAMS + packet.stream();
+        if (!fail_lists.exists(key)) fail_lists[key] = new();
+        fail_lists[key].items.push_back(packet);
+      end else if (packet.pkt_class() == CLASS_RESPONSE && packet.subtype() == RESP_EVENT) begin
+        event_stream.push_back(packet.stream());
+        event_code.push_back(packet.aux());
+        event_cycle.push_back(-1);
+        event_optional.push_back(packet.may_drop);
+      end else begin
+        others.push_back(packet);
+      end
+    endfunction
+
+    function void expect_order(int unsigned first_stream, int unsigned first_event,
+                               int unsigned second_stream, int unsigned second_event);
+      order_words.push_back(first_stream * 256 + first_event);
+      order_words.push_back(second_stream * 256 + second_event);
+    endfunction
+
+    function bit event_seen(int unsigned stream, int unsigned code);
+      return seen_event.exists(stream * 256 + code);
+    endfunction
+
+    function void observe(fz_packet packet);
+      bit matched;
+      fz_log::check(packet.words.size() == packet.length() + 1,
+                    $sformatf("egress TLAST after %0d words, header says %0d: %s",
+                              packet.words.size(), packet.length() + 1, packet.image()));
+      fz_log::check(packet.pkt_class() == CLASS_RESPONSE,
+                    $sformatf("egress packet of class %0d: %s", packet.pkt_class(), packet.image()));
+      if (packet.pkt_class() != CLASS_RESPONSE) return;
+      case (packet.subtype())
+        RESP_CREDIT: begin
+          fz_log::check(packet.words.size() == 2 && packet.tx() == 0 && packet.ty() == 0
+                        && packet.aux() == 0,
+                        $sformatf("malformed tester credit: %s", packet.image()));
+          if (packet.words.size() >= 2) begin
+            credits_returned[packet.stream()] += packet.words[1];
+            tester.credits[packet.stream()] += int'(packet.words[1]);
+            fz_log::check(credits_returned[packet.stream()] <= credits_expected[packet.stream()],
+                          $sformatf("stream %0d: %0d credits returned, %0d data packets sent",
+                                    packet.stream(), credits_returned[packet.stream()],
+                                    credits_expected[packet.stream()]));
+          end
+        end
+        RESP_EVENT: begin
+          matched = 0;
+          seen_event[packet.stream() * 256 + packet.aux()] = fz_log::cycle;
+          foreach (event_stream[i]) begin
+            if (!matched && event_cycle[i] < 0 && event_stream[i] == packet.stream()
+                && event_code[i] == packet.aux()) begin
+              event_cycle[i] = fz_log::cycle;
+              matched = 1;
+            end
+          end
+          fz_log::check(matched, $sformatf("unexpected stream event %0d of stream %0d",
+                                           packet.aux(), packet.stream()));
+          if (matched) fz_log::note($sformatf("egress: stream %0d event %0d", packet.stream(),
+                                              packet.aux()));
+        end
+        RESP_FAIL: begin
+          int key;
+          key = packet.tx() * 16 * STREAMS + packet.ty() * STREAMS + packet.stream();
+          matched = 0;
+          fail_entries++;
+          if (fail_lists.exists(key)) begin
+            fz_packet_list list;
+            list = fail_lists[key];
+            while (!matched && list.items.size() != 0) begin
+              if (list.items[0].same(packet)) begin
+                matched = 1;
+              end else if (list.items[0].may_drop) begin
+                dropped++;
+              end else begin
+                break;
+              end
+              void'(list.items.pop_front());
+            end
+          end
+          fz_log::check(matched, $sformatf("fail entry not expected in this order: %s",
+                                           packet.image()));
+        end
+        default: begin
+          matched = 0;
+          foreach (others[i]) begin
+            if (!matched && others[i].same(packet)) begin
+              others.delete(i);
+              matched = 1;
+            end
+          end
+          fz_log::check(matched, $sformatf("unexpected egress packet: %s", packet.image()));
+        end
+      endcase
+    endfunction
+
+    function bit drained();
+      foreach (fail_lists[key]) begin
+        foreach (fail_lists[key].items[i]) if (!fail_lists[key].items[i].may_drop) return 0;
+      end
+      if (others.size() != 0) return 0;
+      foreach (event_cycle[i]) if (event_cycle[i] < 0 && !event_optional[i]) return 0;
+      foreach (credits_expected[i]) if (credits_returned[i] != credits_expected[i]) return 0;
+      return 1;
+    endfunction
+
+    // Check what is left and the event order, then forget the expectations
+    function void finish(bit abandon);
+      foreach (fail_lists[key]) begin
+        foreach (fail_lists[key].items[i]) begin
+          if (fail_lists[key].items[i].may_drop) dropped++;
+          else if (!abandon)
+            fz_log::check(0, $sformatf("fail entry never seen: %s",
+                                       fail_lists[key].items[i].image()));
+        end
+        fail_lists[key].items.delete();
+      end
+      if (!abandon) begin
+        foreach (others[i])
+          fz_log::check(0, $sformatf("egress packet never seen: %s", others[i].image()));
+        foreach (event_cycle[i])
+          if (event_cycle[i] < 0 && !event_optional[i])
+            fz_log::check(0, $sformatf("stream %0d event %0d never seen", event_stream[i],
+                                       event_code[i]));
+        foreach (credits_expected[i])
+          if (credits_returned[i] != credits_expected[i])
+            fz_log::check(0, $sformatf("stream %0d: %0d credits returned for %0d data packets",
+                                       i, credits_returned[i], credits_expected[i]));
+        for (int i = 0; i + 1 < order_words.size(); i += 2) begin
+          int unsigned first;
+          int unsigned second;
+          first = order_words[i];
+          second = order_words[i + 1];
+          fz_log::check(seen_event.exists(first) && seen_event.exists(second)
+                        && seen_event[first] < seen_event[second],
+                        $sformatf("stream %0d event %0d must leave before stream %0d event %0d",
+                                  first / 256, first % 256, second / 256, second % 256));
+        end
+      end
+      others.delete();
+      event_stream.delete();
+      event_code.delete();
+      event_cycle.delete();
+      event_optional.delete();
+      order_words.delete();
+      seen_event.delete();
+      foreach (credits_expected[i]) begin
+        credits_expected[i] = 0;
+        credits_returned[i] = 0;
+      end
+    endfunction
+  endclass
+
+  // Scan-in scan of one stream
+  class fz_sequence;
+    byte unsigned data[$];
+    int unsigned  divisor;
+    int unsigned  shift_count;
+    int unsigned  window;
+    longint unsigned slots;
+    longint unsigned lost;
+    int unsigned  tiles_done;
+  endclass
+
+  // Monitor state of one tile
+  class fz_tile_state;
+    int unsigned  sequence_ids[$];
+    int unsigned  position;
+    int unsigned  in_pattern;
+    longint       last_strobe;
+    longint       window_start;
+    bit           window_due;
+    bit           window_open;
+    int           expected_offset;
+    int unsigned  expected_captures;
+    int unsigned  captures;
+    longint       first_capture;
+    bit           repair_expected;
+    bit           repair_bits[$];
+    int unsigned  repair_position;
+    int unsigned  repair_loads;
+    int unsigned  strobe_errors;
+  endclass
+
+  // Tile-side scoreboard
+  class fz_tile_scoreboard;
+    fz_sequence   sequences[int];
+    fz_tile_state tiles[NUM_TILES];
+    int unsigned  capture_order[$];
+    int unsigned  capture_errors;
+
+    function new();
+      foreach (tiles[i]) tiles[i] = new();
+      abandon();
+    endfunction
+
+    function void abandon();
+      foreach (tiles[i]) begin
+        tiles[i].sequence_ids.delete();
+        tiles[i].position = 0;
+        tiles[i].in_pattern = 0;
+        tiles[i].window_due = 0;
+        tiles[i].window_open = 0;
+        tiles[i].expected_offset = -1;
+        tiles[i].expected_captures = 0;
+        tiles[i].captures = 0;
+        tiles[i].first_capture = -1;
+        tiles[i].repair_expected = 0;
+        tiles[i].repair_bits.delete();
+        tiles[i].repair_position = 0;
+        tiles[i].repair_loads = 0;
+      end
+      capture_order.delete();
+    endfunction
+
+    function void on_strobe(int unsigned tile, logic [7:0] scan_in, logic scan_enable);
+      fz_tile_state state;
+      fz_sequence   scan;
+      longint       gap;
+      longint       lost;
+      state = tiles[tile];
+      fz_log::check(scan_enable === 1'b1,
+                    $sformatf("tile %0d: shift strobe with scan enable low", tile));
+      if (state.sequence_ids.size() == 0) begin
+        state.strobe_errors++;
+        fz_log::check(0, $sformatf("tile %0d: shift strobe with no record expected", tile));
+        return;
+      end
+      scan = sequences[state.sequence_ids[0]];
+      fz_log::check(scan_in === scan.data[state.position],
+                    $sformatf("tile %0d record %0d: scan-in %02h, expected %02h", tile,
+                              state.position, scan_in, scan.data[state.position]));
+
+      // Count the slots left empty before this strobe
+      lost = 0;
+      if (state.position != 0) begin
+        if (state.in_pattern == 0) begin
+          gap = longint'(fz_log::cycle) - (state.window_start + scan.window);
+          if (gap > 0) lost = gap / scan.divisor;
+        end else begin
+          gap = longint'(fz_log::cycle) - state.last_strobe;
+          fz_log::check(gap >= scan.divisor,
+                        $sformatf("tile %0d: strobes %0d cycles apart at divisor %0d", tile, gap,
+                                  scan.divisor));
+          if (gap >= scan.divisor) lost = gap / scan.divisor - 1;
+        end
+      end
+      scan.lost += lost;
+      scan.slots += lost + 1;
+
+      state.last_strobe = fz_log::cycle;
+      state.position++;
+      state.in_pattern++;
+      if (state.in_pattern == scan.shift_count) begin
+        state.in_pattern = 0;
+        state.window_due = 1;
+      end
+      if (state.position == scan.data.size()) begin
+        void'(state.sequence_ids.pop_front());
+        state.position = 0;
+        state.in_pattern = 0;
+        scan.tiles_done++;
+      end
+    endfunction
+
+    function void on_scan_enable_fall(int unsigned tile);
+      fz_tile_state state;
+      state = tiles[tile];
+      if (state.window_due) begin
+        state.window_due = 0;
+        state.window_open = 1;
+        state.window_start = fz_log::cycle;
+      end
+    endfunction
+
+    function void on_capture_request(int unsigned tile);
+      fz_tile_state state;
+      state = tiles[tile];
+      state.captures++;
+      if (state.first_capture < 0) begin
+        state.first_capture = fz_log::cycle;
+        capture_order.push_back(tile);
+      end
+      fz_log::check(state.window_open, $sformatf("tile %0d: capture request outside a window",
+                                                 tile));
+      if (state.window_open && state.expected_offset >= 0)
+        fz_log::check(longint'(fz_log::cycle) - state.window_start == state.expected_offset,
+                      $sformatf("tile %0d: capture request %0d cycles into the window, offset %0d",
+                                tile, longint'(fz_log::cycle) - state.window_start,
+                                state.expected_offset));
+      state.window_open = 0;
+    endfunction
+
+    function void on_repair_shift(int unsigned tile, logic bit_in);
+      fz_tile_state state;
+      state = tiles[tile];
+      if (!state.repair_expected) begin
+        fz_log::check(0, $sformatf("tile %0d: repair shift with no repair expected", tile));
+        return;
+      end
+      if (state.repair_position < state.repair_bits.size())
+        fz_log::check(bit_in === state.repair_bits[state.repair_position],
+                      $sformatf("tile %0d: repair bit %0d is %b, expected %b", tile,
+                                state.repair_position, bit_in,
+                                state.repair_bits[state.repair_position]));
+      state.repair_position++;
+    endfunction
+
+    function void on_repair_update(int unsigned tile);
+      fz_tile_state state;
+      state = tiles[tile];
+      fz_log::check(state.repair_expected && state.repair_position == REPAIR_FIELD_BITS,
+                    $sformatf("tile %0d: repair update after %0d shifts", tile,
+                              state.repair_position));
+      state.repair_position = 0;
+      state.repair_loads++;
+    endfunction
+
+    function bit drained();
+      foreach (tiles[i]) begin
+        if (tiles[i].sequence_ids.size() != 0) return 0;
+        if (tiles[i].captures < tiles[i].expected_captures) return 0;
+        if (tiles[i].repair_expected && tiles[i].repair_loads == 0) return 0;
+      end
+      return 1;
+    endfunction
+
+    function void finish_checks(int unsigned expected_order[$]);
+      int unsigned seen[$];
+      foreach (capture_order[i])
+        foreach (expected_order[j]) if (expected_order[j] == capture_order[i]) seen.push_back(capture_order[i]);
+      if (expected_order.size() != 0) begin
+        bit in_order;
+        in_order = (seen.size() == expected_order.size());
+        foreach (seen[i]) if (in_order && seen[i] != expected_order[i]) in_order = 0;
+        fz_log::check(in_order, "capture requests out of offset order");
+      end
+      foreach (tiles[i]) begin
+        fz_tile_state state;
+        state = tiles[i];
+        if (state.sequence_ids.size() != 0)
+          fz_log::check(0, $sformatf("tile %0d: stopped at record %0d of sequence %0d", i,
+                                     state.position, state.sequence_ids[0]));
+        fz_log::check(state.captures == state.expected_captures,
+                      $sformatf("tile %0d: %0d capture requests, expected %0d", i,
+                                state.captures, state.expected_captures));
+        if (state.repair_expected)
+          fz_log::check(state.repair_loads == 1,
+                        $sformatf("tile %0d: repair chain loaded %0d times", i,
+                                  state.repair_loads));
+        state.expected_captures = 0;
+        state.captures = 0;
+        state.first_capture = -1;
+        state.repair_expected = 0;
+        state.repair_loads = 0;
+        state.repair_position = 0;
+      end
+      capture_order.delete();
+    endfunction
+  endclass
+
+  // Case file interpreter
+  class fz_case_runner;
+    virtual fz_tb_ctl_if ctl;
+    fz_tester            tester;
+    fz_apb_driver        apb;
+    fz_egress_scoreboard egress;
+    fz_tile_scoreboard   tiles;
+    logic [31:0]         words[$];
+    int unsigned         pc;
+    logic [31:0]         saved[int];
+    int unsigned         capture_order_expected[$];
+    int unsigned         lost_checks[$];
+    int unsigned         max_cycles;
+    int unsigned         steps;
+
+    function new(virtual fz_tb_ctl_if ctl, fz_tester tester, fz_apb_driver apb,
+                 fz_egress_scoreboard egress, fz_tile_scoreboard tiles);
+      this.ctl = ctl;
+      this.tester = tester;
+      this.apb = apb;
+      this.egress = egress;
+      this.tiles = tiles;
+      max_cycles = 0;
+      steps = 0;
+    endfunction
+
+    function logic [31:0] arg(int unsigned index);
+      return words[pc + 1 + index];
+    endfunction
+
+    task wait_cycles(int unsigned cycles);
+      repeat (cycles) @(posedge ctl.clk);
+    endtask
+
+    task apb_read_checked(logic [15:0] addr, output logic [31:0] rdata, output bit slverr);
+      apb.read(addr, rdata, slverr);
+      fz_log::note($sformatf("apb read %04h = %08h%s", addr, rdata, slverr ? " (slverr)" : ""));
+    endtask
+
+    task run_packet(int unsigned count);
+      logic [31:0]     packet[$];
+      logic [31:0]     flags;
+      longint unsigned header_cycle;
+      bit              first_ready;
+      int unsigned     stalls;
+      int unsigned     stream;
+      flags = arg(0);
+      for (int i = 1; i < count; i++) packet.push_back(arg(i));
+      stream = packet[0][5:0];
+      if ((flags & PKT_OPEN) != 0) tester.credits[stream] = STREAM_START_CREDITS;
+      if (packet[0][31:29] == CLASS_SCAN) begin
+        if ((flags & PKT_WAIT_CREDIT) != 0) tester.wait_credit(stream);
+        tester.credits[stream]--;
+      end
+      // Vary the gap between packets by seed, except where the first cycle matters
+      if ((flags & PKT_RESET_EDGE) == 0 && $urandom_range(3) == 0)
+        wait_cycles($urandom_range(4, 1));
+      tester.send(packet, header_cycle, first_ready, stalls);
+      if ((flags & PKT_NO_STALL) != 0)
+        fz_log::check(stalls == 0, $sformatf("ingress stalled %0d cycles on a packet it must drop",
+                                             stalls));
+      if ((flags & PKT_RESET_EDGE) != 0)
+        fz_log::check(first_ready, "ingress not ready in the first cycle after reset");
+      if ((flags & PKT_HELD) != 0)
+        fz_log::check(egress.event_seen(flags[13:8], flags[23:16]),
+                      $sformatf("packet without credit taken before stream %0d event %0d",
+                                flags[13:8], flags[23:16]));
+    endtask
+
+    task wait_drain(int unsigned timeout);
+      int unsigned waited;
+      waited = 0;
+      while (!(egress.drained() && tiles.drained()) && waited < timeout) begin
+        @(posedge ctl.clk);
+        waited++;
+      end
+      fz_log::check(waited < timeout, $sformatf("expected traffic incomplete after %0d cycles",
+                                               timeout));
+      // Let late or extra responses arrive before the books are closed
+      wait_cycles(200);
+      egress.finish(0);
+      tiles.finish_checks(capture_order_expected);
+      capture_order_expected.delete();
+      fz_log::note("drained");
+    endtask
+
+    task core_reset(int unsigned cycles, int unsigned flags, logic [15:0] addr,
+                    logic [31:0] expected);
+      logic [31:0] rdata;
+      bit          slverr;
+      fz_log::note($sformatf("core reset for %0d cycles", cycles));
+      ctl.rst_n <= 1'b0;
+      wait_cycles(cycles);
+      ctl.rst_n <= 1'b1;
+      wait_cycles(2);
+      if ((flags & RESET_APB_FIRST) != 0) begin
+        apb.read(addr, rdata, slverr);
+        fz_log::check(!slverr && rdata === expected,
+                      $sformatf("first access after reset: %04h = %08h, expected %08h", addr,
+                                rdata, expected));
+      end
+    endtask
+
+    task run();
+      bit done;
+      done = 0;
+      pc = 0;
+      fz_log::check(words.size() > 0 && words[0] == CASE_MAGIC, "case file has no magic word");
+      if (words.size() == 0 || words[0] != CASE_MAGIC) return;
+      pc = 1;
+      while (!done) begin
+        int unsigned op;
+        int unsigned count;
+        logic [31:0] rdata;
+        bit          slverr;
+        if (pc >= words.size() || $isunknown(words[pc])) begin
+          fz_log::check(0, "case file ends without an end step");
+          return;
+        end
+        op = words[pc][31:24];
+        count = words[pc][23:0];
+        steps++;
+        case (op)
+          OP_END: done = 1;
+          OP_BUILD: begin
+            fz_log::check(arg(0) == (IS_SMALL ? 1 : 0) && arg(1) == NUM_TILES,
+                          "case file written for the other build");
+            max_cycles = arg(2);
+          end
+          OP_TILE_TYPES: for (int i = 0; i < NUM_TILES; i++) ctl.tile_type[i] = arg(i);
+          OP_EXP_EGRESS: begin
+            fz_packet packet;
+            packet = new();
+            packet.may_drop = arg(0) & EGRESS_MAY_DROP;
+            for (int i = 1; i < count; i++) packet.words.push_back(arg(i));
+            egress.expect_packet(packet);
+          end
+          OP_EXP_CREDITS: egress.credits_expected[arg(0)] += arg(1);
+          OP_EXP_SEQUENCE: begin
+            fz_sequence scan;
+            scan = new();
+            scan.divisor = arg(2);
+            scan.shift_count = arg(3);
+            scan.window = arg(4);
+            for (int i = 0; i < arg(1); i++) scan.data.push_back(arg(5 + i / 4) >> (8 * (i % 4)));
+            tiles.sequences[arg(0)] = scan;
+          end
+          OP_EXP_TILE_SCAN: begin
+            if (arg(0) == ALL_TILES) begin
+              for (int t = 0; t < NUM_TILES; t++)
+                for (int i = 1; i < count; i++) tiles.tiles[t].sequence_ids.push_back(arg(i));
+            end else begin
+              for (int i = 1; i < count; i++) tiles.tiles[arg(0)].sequence_ids.push_back(arg(i));
+            end
+          end
+          OP_EXP_REPAIR: begin
+            for (int t = 0; t < NUM_TILES; t++) begin
+              if (arg(0) == ALL_TILES || arg(0) == t) begin
+                tiles.tiles[t].repair_expected = 1;
+                tiles.tiles[t].repair_bits.delete();
+                for (int b = 0; b < REPAIR_FIELD_BITS; b++)
+                  tiles.tiles[t].repair_bits.push_back(arg(1 + b / 32) >> (b % 32));
+              end
+            end
+          end
+          OP_EXP_CAPTURE: begin
+            tiles.tiles[arg(0)].expected_offset = arg(1);
+            tiles.tiles[arg(0)].expected_captures += arg(2);
+          end
+          OP_EXP_ORDER: egress.expect_order(arg(0), arg(1), arg(2), arg(3));
+          OP_EXP_CAPTURE_ORDER: for (int i = 0; i < count; i++) capture_order_expected.push_back(arg(i));
+          OP_CHECK_LOST: begin
+            fz_sequence scan;
+            if (!tiles.sequences.exists(arg(0))) begin
+              fz_log::check(0, $sformatf("lost strobe check of unknown sequence %0d", arg(0)));
+            end else begin
+              scan = tiles.sequences[arg(0)];
+              fz_log::note($sformatf("lost strobes, sequence %0d at divisor %0d: %0d of %0d slots (%0d ppm) over %0d tiles",
+                                     arg(0), scan.divisor, scan.lost, scan.slots,
+                                     scan.slots == 0 ? 0 : scan.lost * 1000000 / scan.slots,
+                                     scan.tiles_done));
+              fz_log::check(scan.slots != 0 && scan.lost * 1000000 < arg(1) * scan.slots,
+                            $sformatf("lost strobe target of %0d ppm missed", arg(1)));
+            end
+          end
+          OP_NOTE: fz_log::note($sformatf("step %0d", arg(0)));
+          OP_PACKET: run_packet(count);
+          OP_IDLE: wait_cycles(arg(0));
+          OP_APB_WRITE: begin
+            apb.write(arg(0), arg(1), slverr);
+            fz_log::check(!slverr, $sformatf("apb write %04h answered with pslverr", arg(0)));
+          end
+          OP_APB_READ: begin
+            apb_read_checked(arg(0), rdata, slverr);
+            fz_log::check(slverr == arg(3)[0] && (slverr || (rdata & arg(2)) === (arg(1) & arg(2))),
+                          $sformatf("apb read %04h = %08h slverr %0d, expected %08h mask %08h slverr %0d",
+                                    arg(0), rdata, slverr, arg(1), arg(2), arg(3)));
+          end
+          OP_APB_READ_SAVE: begin
+            apb_read_checked(arg(0), rdata, slverr);
+            fz_log::check(!slverr, $sformatf("apb read %04h answered with pslverr", arg(0)));
+            saved[arg(1)] = rdata;
+          end
+          OP_APB_POLL: begin
+            int unsigned waited;
+            waited = 0;
+            do begin
+              apb.read(arg(0), rdata, slverr);
+              waited += 4;
+            end while (!((rdata & arg(1)) === arg(2)) && waited < arg(3));
+            fz_log::check((rdata & arg(1)) === arg(2),
+                          $sformatf("apb %04h never reached %08h under mask %08h (last %08h)",
+                                    arg(0), arg(2), arg(1), rdata));
+            if ((rdata & arg(1)) === arg(2))
+              fz_log::note($sformatf("apb %04h reached %08h", arg(0), rdata));
+          end
+          OP_WAIT_EVENT: begin
+            int unsigned waited;
+            waited = 0;
+            while (!egress.event_seen(arg(0), arg(1)) && waited < arg(2)) begin
+              @(posedge ctl.clk);
+              waited++;
+            end
+            fz_log::check(waited < arg(2), $sformatf("stream %0d event %0d not seen in %0d cycles",
+                                                    arg(0), arg(1), arg(2)));
+          end
+          OP_WAIT_DRAIN: wait_drain(arg(0));
+          OP_EGRESS_READY: tester.set_ready(arg(0), arg(1), arg(2));
+          OP_CORE_RESET: core_reset(arg(0), arg(1), arg(2), arg(3));
+          OP_ABANDON: begin
+            egress.finish(1);
+            tiles.abandon();
+            foreach (tester.credits[i]) tester.credits[i] = 0;
+            fz_log::note("expectations abandoned");
+          end
+          OP_CHECK_DROPS: begin
+            apb_read_checked(arg(0), rdata, slverr);
+            fz_log::check(!slverr && saved.exists(arg(1)) && rdata - saved[arg(1)] == egress.dropped,
+                          $sformatf("egress drop counter moved by %0d, %0d fail entries missing",
+                                    rdata - saved[arg(1)], egress.dropped));
+            fz_log::note($sformatf("egress drops: %0d", egress.dropped));
+          end
+          default: begin
+            fz_log::check(0, $sformatf("unknown case step %02h", op));
+            return;
+          end
+        endcase
+        pc += count + 1;
+      end
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,7 @@
+-f rtl/fz_large.f
+-f dv/checkers.f
+-f dv/node/fz_node_checker.f
+-f dv/tile/tile.f
+dv/top/fz_top_tb_if.sv
+dv/top/fz_top_tb_pkg.sv
+dv/top/fz_top_tb.sv
