@@ -148,7 +148,9 @@ module fz_regs
 
   // Find the target of an address
   function automatic target_e decode_target(input logic [APB_ADDR_W-1:0] addr);
-    if ((addr >= REG_REPAIR_WINDOW) && (addr < REG_TILE_WINDOW)) begin
+    if (addr[1:0] != 2'b00) begin
+      return TARGET_NONE;
+    end else if ((addr >= REG_REPAIR_WINDOW) && (addr < REG_TILE_WINDOW)) begin
       return TARGET_REPAIR;
     end else if ((addr >= REG_TILE_WINDOW) && (addr < (REG_TILE_WINDOW + TILE_WINDOW_BYTES))) begin
       return TARGET_TILE;
@@ -203,9 +205,7 @@ module fz_regs
     local_writable = 1'b0;
     local_rdata = '0;
 
-    if (serve_addr[1:0] != 2'b00) begin
-      local_known = 1'b0;
-    end else if ((serve_addr >= REG_ERR_BAD_LENGTH) && (serve_addr <= REG_ERR_EGRESS_DROP)) begin
+    if ((serve_addr >= REG_ERR_BAD_LENGTH) && (serve_addr <= REG_ERR_EGRESS_DROP)) begin
       local_writable = 1'b1;
       local_rdata = error_count_q[error_index(serve_addr)];
     end else begin
