@@ -3,31 +3,31 @@
 module fz_port_egress
   import fz_pkg::*;
 (
-  input  logic                              clk,
-  input  logic                              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Test port egress
-  output logic                              m_axis_tvalid,
-  input  logic                              m_axis_tready,
-  output logic [FLIT_W-1:0]                 m_axis_tdata,
-  output logic                              m_axis_tlast,
+    // Test port egress
+    output logic              m_axis_tvalid,
+    input  logic              m_axis_tready,
+    output logic [FLIT_W-1:0] m_axis_tdata,
+    output logic              m_axis_tlast,
 
-  // Response packets from the sink
-  input  logic                              sink_egress_valid,
-  input  logic [FLIT_W-1:0]                 sink_egress_data,
-  input  logic                              sink_egress_last,
-  input  logic                              sink_egress_reserved,
-  output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free,
+    // Response packets from the sink
+    input  logic                              sink_egress_valid,
+    input  logic [                FLIT_W-1:0] sink_egress_data,
+    input  logic                              sink_egress_last,
+    input  logic                              sink_egress_reserved,
+    output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free,
 
-  // Controller messages
-  input  logic                              msg_egress_valid,
-  output logic                              egress_msg_ready,
-  input  fz_egress_msg_t                    msg_egress_msg,
+    // Controller messages
+    input  logic           msg_egress_valid,
+    output logic           egress_msg_ready,
+    input  fz_egress_msg_t msg_egress_msg,
 
-  // Room reserved for read responses
-  input  logic                              merge_egress_reserve,
-  input  logic [3:0]                        merge_egress_reserve_words,
-  output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room
+    // Room reserved for read responses
+    input  logic                              merge_egress_reserve,
+    input  logic [                       3:0] merge_egress_reserve_words,
+    output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room
 );
 
   localparam int unsigned PTR_W = $clog2(EGRESS_WORDS);
@@ -42,41 +42,44 @@ module fz_port_egress
     OUT_PAYLOAD  = 2'd2
   } out_state_e;
 
-  logic [FLIT_W-1:0]   buffer_data_q [EGRESS_WORDS];
-  logic                buffer_last_q [EGRESS_WORDS];
-  logic [PTR_W-1:0]    write_ptr_q;
-  logic [PTR_W-1:0]    read_ptr_q;
-  logic [COUNT_W-1:0]  stored_q;
-  logic [COUNT_W-1:0]  allocated_q;
-  logic [COUNT_W-1:0]  reserved_q;
-  logic [COUNT_W-1:0]  packets_q;
-  logic                sink_at_head_q;
+  logic           [ FLIT_W-1:0] buffer_data_q    [EGRESS_WORDS];
+  logic                         buffer_last_q    [EGRESS_WORDS];
+  logic           [  PTR_W-1:0] write_ptr_q;
+  logic           [  PTR_W-1:0] read_ptr_q;
+  logic           [COUNT_W-1:0] stored_q;
+  logic           [COUNT_W-1:0] allocated_q;
+  logic           [COUNT_W-1:0] reserved_q;
+  logic           [COUNT_W-1:0] packets_q;
+  logic                         sink_at_head_q;
 
-  out_state_e          out_state_q;
-  logic                out_valid_q;
-  logic [FLIT_W-1:0]   out_data_q;
-  logic                out_last_q;
+  out_state_e                   out_state_q;
+  logic                         out_valid_q;
+  logic           [ FLIT_W-1:0] out_data_q;
+  logic                         out_last_q;
 
-  logic                sink_write;
-  logic                sink_head;
-  fz_header_t          sink_header;
-  logic [COUNT_W-1:0]  sink_words;
-  logic [COUNT_W-1:0]  sink_claim;
-  logic [COUNT_W-1:0]  sink_release;
-  logic [COUNT_W-1:0]  free_words;
-  logic                buffer_read;
-  logic                buffer_read_last;
+  logic                         sink_write;
+  logic                         sink_head;
+  // Only the length of a sink header is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_header_t                   sink_header;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [COUNT_W-1:0] sink_words;
+  logic           [COUNT_W-1:0] sink_claim;
+  logic           [COUNT_W-1:0] sink_release;
+  logic           [COUNT_W-1:0] free_words;
+  logic                         buffer_read;
+  logic                         buffer_read_last;
 
-  logic [SOURCES-1:0]  request;
-  logic [SOURCES-1:0]  grant;
-  logic                out_load;
-  logic                out_start;
-  out_state_e          out_state_next;
-  logic                load_enable;
-  logic [FLIT_W-1:0]   load_data;
-  logic                load_last;
-  fz_header_t          msg_header;
-  fz_ucast_addr_t      msg_address;
+  logic           [SOURCES-1:0] request;
+  logic           [SOURCES-1:0] grant;
+  logic                         out_load;
+  logic                         out_start;
+  out_state_e                   out_state_next;
+  logic                         load_enable;
+  logic           [ FLIT_W-1:0] load_data;
+  logic                         load_last;
+  fz_header_t                   msg_header;
+  fz_ucast_addr_t               msg_address;
 
   // Sink side, a whole packet is claimed at its head
   assign sink_write = sink_egress_valid && (stored_q != COUNT_W'(EGRESS_WORDS));
@@ -146,13 +149,13 @@ module fz_port_egress
   assign out_start = out_load && (request != '0);
 
   fz_rr_arb #(
-    .N(SOURCES)
+      .N(SOURCES)
   ) u_out_arb (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(request),
-    .advance(out_start),
-    .grant  (grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(out_start),
+      .grant  (grant)
   );
 
   // Pack a controller message as a response
@@ -210,7 +213,7 @@ module fz_port_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_state_q <= OUT_BOUNDARY;
-      read_ptr_q <= '0;
+      read_ptr_q  <= '0;
       out_valid_q <= 1'b0;
     end else begin
       out_state_q <= out_state_next;
@@ -231,7 +234,7 @@ module fz_port_egress
   end
 
   assign m_axis_tvalid = out_valid_q;
-  assign m_axis_tdata = out_data_q;
-  assign m_axis_tlast = out_last_q;
+  assign m_axis_tdata  = out_data_q;
+  assign m_axis_tlast  = out_last_q;
 
 endmodule

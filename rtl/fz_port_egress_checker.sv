@@ -5,65 +5,68 @@
 module fz_port_egress_checker
   import fz_pkg::*;
 (
-  input logic                              clk,
-  input logic                              rst_n,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] stored_q,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] allocated_q,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] reserved_q,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] packets_q,
-  input logic                              sink_egress_valid,
-  input logic                              sink_egress_reserved,
-  input logic                              sink_at_head_q,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] sink_words,
-  input logic                              merge_egress_reserve,
-  input logic [3:0]                        merge_egress_reserve_words,
-  input logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
-  input logic                              buffer_read
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] stored_q,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] allocated_q,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] reserved_q,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] packets_q,
+    input logic                              sink_egress_valid,
+    input logic                              sink_egress_reserved,
+    input logic                              sink_at_head_q,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] sink_words,
+    input logic                              merge_egress_reserve,
+    input logic [                       3:0] merge_egress_reserve_words,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
+    input logic                              buffer_read
 );
 
   localparam int unsigned COUNT_W = $clog2(EGRESS_WORDS + 1);
 
   // Counts stay inside the buffer
-  a_allocated_max: assert property (@(posedge clk) disable iff (!rst_n)
-    allocated_q <= COUNT_W'(EGRESS_WORDS));
-  a_stored_allocated: assert property (@(posedge clk) disable iff (!rst_n)
-    (stored_q + reserved_q) <= allocated_q);
-  a_packets_stored: assert property (@(posedge clk) disable iff (!rst_n)
-    packets_q <= stored_q);
+  a_allocated_max :
+  assert property (@(posedge clk) disable iff (!rst_n) allocated_q <= COUNT_W'(EGRESS_WORDS));
+  a_stored_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (stored_q + reserved_q) <= allocated_q);
+  a_packets_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) packets_q <= stored_q);
 
   // Never push into a full buffer
-  a_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sink_egress_valid |-> (stored_q != COUNT_W'(EGRESS_WORDS)));
 
   // A read response arrives only against its reservation
-  a_release_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
     sink_egress_valid && sink_at_head_q && sink_egress_reserved |-> reserved_q >= sink_words);
 
   // Reserve only within the room offered
-  a_reserve_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_reserve_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
     merge_egress_reserve |-> COUNT_W'(merge_egress_reserve_words) <= egress_merge_room);
 
   // Reads only from a stored word
-  a_read_stored: assert property (@(posedge clk) disable iff (!rst_n)
-    buffer_read |-> (stored_q != '0));
+  a_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_read |-> (stored_q != '0));
 
 endmodule
 
 bind fz_port_egress fz_port_egress_checker u_checker (
-  .clk                       (clk),
-  .rst_n                     (rst_n),
-  .stored_q                  (stored_q),
-  .allocated_q               (allocated_q),
-  .reserved_q                (reserved_q),
-  .packets_q                 (packets_q),
-  .sink_egress_valid         (sink_egress_valid),
-  .sink_egress_reserved      (sink_egress_reserved),
-  .sink_at_head_q            (sink_at_head_q),
-  .sink_words                (sink_words),
-  .merge_egress_reserve      (merge_egress_reserve),
-  .merge_egress_reserve_words(merge_egress_reserve_words),
-  .egress_merge_room         (egress_merge_room),
-  .buffer_read               (buffer_read)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .stored_q                  (stored_q),
+    .allocated_q               (allocated_q),
+    .reserved_q                (reserved_q),
+    .packets_q                 (packets_q),
+    .sink_egress_valid         (sink_egress_valid),
+    .sink_egress_reserved      (sink_egress_reserved),
+    .sink_at_head_q            (sink_at_head_q),
+    .sink_words                (sink_words),
+    .merge_egress_reserve      (merge_egress_reserve),
+    .merge_egress_reserve_words(merge_egress_reserve_words),
+    .egress_merge_room         (egress_merge_room),
+    .buffer_read               (buffer_read)
 );
 
 `endif

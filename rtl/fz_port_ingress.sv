@@ -3,27 +3,27 @@
 module fz_port_ingress
   import fz_pkg::*;
 #(
-  parameter int unsigned WORDS = 2 * MAX_PKT_FLITS
+    parameter int unsigned WORDS = 2 * MAX_PKT_FLITS
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Source words
-  input  logic               in_valid,
-  output logic               in_ready,
-  input  logic [FLIT_W-1:0]  in_data,
-  input  logic               in_last,
-  input  logic               in_abandon,
+    // Source words
+    input  logic              in_valid,
+    output logic              in_ready,
+    input  logic [FLIT_W-1:0] in_data,
+    input  logic              in_last,
+    input  logic              in_abandon,
 
-  // Checked whole packets
-  output logic               out_valid,
-  input  logic               out_ready,
-  output logic [FLIT_W-1:0]  out_data,
-  output logic               out_head,
-  output logic               out_tail,
+    // Checked whole packets
+    output logic              out_valid,
+    input  logic              out_ready,
+    output logic [FLIT_W-1:0] out_data,
+    output logic              out_head,
+    output logic              out_tail,
 
-  // Drop causes, one pulse per dropped packet
-  output fz_ingress_errors_t ingress_errors
+    // Drop causes, one pulse per dropped packet
+    output fz_ingress_errors_t ingress_errors
 );
 
   localparam int unsigned PTR_W = $clog2(WORDS);
@@ -36,30 +36,32 @@ module fz_port_ingress
   } write_state_e;
 
   // Pointers carry one wrap bit
-  write_state_e        write_state_q;
-  logic [PTR_W:0]      write_ptr_q;
-  logic [PTR_W:0]      commit_ptr_q;
-  logic [PTR_W:0]      read_ptr_q;
-  logic [2:0]          write_word_q;
-  logic [2:0]          write_length_q;
-  logic                read_at_head_q;
-  fz_ingress_errors_t  errors_q;
+  write_state_e                    write_state_q;
+  logic               [   PTR_W:0] write_ptr_q;
+  logic               [   PTR_W:0] commit_ptr_q;
+  logic               [   PTR_W:0] read_ptr_q;
+  logic               [       2:0] write_word_q;
+  logic               [       2:0] write_length_q;
+  logic                            read_at_head_q;
+  fz_ingress_errors_t              errors_q;
 
-  logic [FLIT_W-1:0]   store_data_q [WORDS];
-  logic                store_last_q [WORDS];
+  logic               [FLIT_W-1:0] store_data_q     [WORDS];
+  logic                            store_last_q     [WORDS];
 
-  logic                space;
-  logic                accept;
-  logic                commit;
-  logic                rewind;
-  fz_header_t          header;
-  fz_ingress_errors_t  header_errors;
-  logic                header_bad;
-  logic                store_enable;
-  write_state_e        write_state_next;
-  fz_ingress_errors_t  errors_next;
+  logic                            space;
+  logic                            accept;
+  logic                            commit;
+  logic                            rewind;
+  fz_header_t                      header;
+  fz_ingress_errors_t              header_errors;
+  logic                            header_bad;
+  logic                            store_enable;
+  write_state_e                    write_state_next;
+  fz_ingress_errors_t              errors_next;
 
-  // Classify a header by the first failing check
+  // Classify a header by the first failing check. The length, tile type and
+  // register address play no part in it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic fz_ingress_errors_t check_header(input fz_header_t head);
     fz_ingress_errors_t result;
     fz_mcast_addr_t     mcast;
@@ -82,16 +84,16 @@ module fz_port_ingress
     case (head.pkt_class)
       CLASS_STREAM, CLASS_SCAN, CLASS_MC_WRITE: begin
         coord_ok = coord_in_build(mcast.tx0) && coord_in_build(mcast.ty0) &&
-                   coord_in_build(mcast.tx1) && coord_in_build(mcast.ty1);
+            coord_in_build(mcast.tx1) && coord_in_build(mcast.ty1);
         rect_ok = (mcast.tx0 <= mcast.tx1) && (mcast.ty0 <= mcast.ty1);
       end
       CLASS_UC_WRITE: begin
         coord_ok = coord_in_build(ucast.tx) && coord_in_build(ucast.ty);
-        tag_ok = !(field.ack && head.stream[STREAM_W-1]);
+        tag_ok   = !(field.ack && head.stream[STREAM_W-1]);
       end
       CLASS_UC_READ: begin
         coord_ok = coord_in_build(ucast.tx) && coord_in_build(ucast.ty);
-        tag_ok = !head.stream[STREAM_W-1];
+        tag_ok   = !head.stream[STREAM_W-1];
         // A read of eight words asks for a response longer than a packet
         count_ok = (field.count <= READ_COUNT_MAX);
       end
@@ -112,6 +114,7 @@ module fz_port_ingress
     end
     return result;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Take a word while it has room or the packet is being dropped
   assign space = ((write_ptr_q - read_ptr_q) != (PTR_W + 1)'(WORDS));
@@ -215,9 +218,9 @@ module fz_port_ingress
 
   // Read committed words in order
   assign out_valid = (read_ptr_q != commit_ptr_q);
-  assign out_data = store_data_q[read_ptr_q[PTR_W-1:0]];
-  assign out_tail = store_last_q[read_ptr_q[PTR_W-1:0]];
-  assign out_head = read_at_head_q;
+  assign out_data  = store_data_q[read_ptr_q[PTR_W-1:0]];
+  assign out_tail  = store_last_q[read_ptr_q[PTR_W-1:0]];
+  assign out_head  = read_at_head_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

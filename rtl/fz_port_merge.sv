@@ -3,45 +3,45 @@
 module fz_port_merge
   import fz_pkg::*;
 (
-  input  logic                       clk,
-  input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Checked packets from the test port
-  input  logic                       axi_merge_valid,
-  output logic                       merge_axi_ready,
-  input  logic [FLIT_W-1:0]          axi_merge_data,
-  input  logic                       axi_merge_head,
-  input  logic                       axi_merge_tail,
-  input  fz_ingress_errors_t         axi_merge_errors,
+    // Checked packets from the test port
+    input  logic                            axi_merge_valid,
+    output logic                            merge_axi_ready,
+    input  logic               [FLIT_W-1:0] axi_merge_data,
+    input  logic                            axi_merge_head,
+    input  logic                            axi_merge_tail,
+    input  fz_ingress_errors_t              axi_merge_errors,
 
-  // Checked packets from the TAP
-  input  logic                       tap_merge_valid,
-  output logic                       merge_tap_ready,
-  input  logic [FLIT_W-1:0]          tap_merge_data,
-  input  logic                       tap_merge_head,
-  input  logic                       tap_merge_tail,
-  input  fz_ingress_errors_t         tap_merge_errors,
+    // Checked packets from the TAP
+    input  logic                            tap_merge_valid,
+    output logic                            merge_tap_ready,
+    input  logic               [FLIT_W-1:0] tap_merge_data,
+    input  logic                            tap_merge_head,
+    input  logic                            tap_merge_tail,
+    input  fz_ingress_errors_t              tap_merge_errors,
 
-  // Egress room for read responses
-  input  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
-  output logic                       merge_egress_reserve,
-  output logic [3:0]                 merge_egress_reserve_words,
+    // Egress room for read responses
+    input  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
+    output logic                              merge_egress_reserve,
+    output logic [                       3:0] merge_egress_reserve_words,
 
-  // Stream commands and scan data
-  output logic                       bridge_stream_valid,
-  input  logic                       stream_bridge_ready,
-  output logic [FLIT_W-1:0]          bridge_stream_data,
-  output logic                       bridge_stream_head,
-  output logic                       bridge_stream_tail,
+    // Stream commands and scan data
+    output logic              bridge_stream_valid,
+    input  logic              stream_bridge_ready,
+    output logic [FLIT_W-1:0] bridge_stream_data,
+    output logic              bridge_stream_head,
+    output logic              bridge_stream_tail,
 
-  // Register accesses to the injector
-  output logic                       bridge_inject_valid,
-  input  logic                       inject_bridge_ready,
-  output logic [FLIT_W-1:0]          bridge_inject_data,
-  output logic                       bridge_inject_head,
-  output logic                       bridge_inject_tail,
+    // Register accesses to the injector
+    output logic              bridge_inject_valid,
+    input  logic              inject_bridge_ready,
+    output logic [FLIT_W-1:0] bridge_inject_data,
+    output logic              bridge_inject_head,
+    output logic              bridge_inject_tail,
 
-  output fz_ingress_errors_t         bridge_regs_errors
+    output fz_ingress_errors_t bridge_regs_errors
 );
 
   localparam int unsigned SOURCE_AXI = 0;
@@ -49,52 +49,55 @@ module fz_port_merge
   localparam int unsigned SOURCES = 2;
   localparam int unsigned ROOM_W = $clog2(EGRESS_WORDS + 1);
 
-  logic [SOURCES-1:0]  request;
-  logic [SOURCES-1:0]  grant;
-  logic                busy_q;
-  logic                owner_q;
-  logic                to_stream_q;
-  logic                select;
+  logic               [SOURCES-1:0] request;
+  logic               [SOURCES-1:0] grant;
+  logic                             busy_q;
+  logic                             owner_q;
+  logic                             to_stream_q;
+  logic                             select;
 
-  logic                select_valid;
-  logic [FLIT_W-1:0]   select_data;
-  logic                select_head;
-  logic                select_tail;
-  fz_header_t          select_header;
-  fz_ucast_addr_t      select_address;
-  fz_reg_field_t       select_field;
-  logic                to_stream;
-  logic                read_head;
-  logic                room_ok;
-  logic                stream_load_ok;
-  logic                inject_load_ok;
-  logic                transfer;
+  logic                             select_valid;
+  logic               [ FLIT_W-1:0] select_data;
+  logic                             select_head;
+  logic                             select_tail;
+  // Only the class and read count of a header are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_header_t                       select_header;
+  fz_ucast_addr_t                   select_address;
+  fz_reg_field_t                    select_field;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             to_stream;
+  logic                             read_head;
+  logic                             room_ok;
+  logic                             stream_load_ok;
+  logic                             inject_load_ok;
+  logic                             transfer;
 
-  logic                stream_valid_q;
-  logic [FLIT_W-1:0]   stream_data_q;
-  logic                stream_head_q;
-  logic                stream_tail_q;
-  logic                inject_valid_q;
-  logic [FLIT_W-1:0]   inject_data_q;
-  logic                inject_head_q;
-  logic                inject_tail_q;
+  logic                             stream_valid_q;
+  logic               [ FLIT_W-1:0] stream_data_q;
+  logic                             stream_head_q;
+  logic                             stream_tail_q;
+  logic                             inject_valid_q;
+  logic               [ FLIT_W-1:0] inject_data_q;
+  logic                             inject_head_q;
+  logic                             inject_tail_q;
 
-  fz_ingress_errors_t  tap_errors_pending_q;
-  fz_ingress_errors_t  tap_errors_all;
-  fz_ingress_errors_t  errors_q;
+  fz_ingress_errors_t               tap_errors_pending_q;
+  fz_ingress_errors_t               tap_errors_all;
+  fz_ingress_errors_t               errors_q;
 
   // Arbitrate whole packets between the two sources
   assign request[SOURCE_AXI] = !busy_q && axi_merge_valid && axi_merge_head;
   assign request[SOURCE_TAP] = !busy_q && tap_merge_valid && tap_merge_head;
 
   fz_rr_arb #(
-    .N(SOURCES)
+      .N(SOURCES)
   ) u_source_arb (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(request),
-    .advance(transfer && !busy_q),
-    .grant  (grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(request),
+      .advance(transfer && !busy_q),
+      .grant  (grant)
   );
 
   assign select = busy_q ? owner_q : grant[SOURCE_TAP];
@@ -102,14 +105,14 @@ module fz_port_merge
   always_comb begin
     if (select) begin
       select_valid = busy_q ? tap_merge_valid : request[SOURCE_TAP];
-      select_data = tap_merge_data;
-      select_head = tap_merge_head;
-      select_tail = tap_merge_tail;
+      select_data  = tap_merge_data;
+      select_head  = tap_merge_head;
+      select_tail  = tap_merge_tail;
     end else begin
       select_valid = busy_q ? axi_merge_valid : request[SOURCE_AXI];
-      select_data = axi_merge_data;
-      select_head = axi_merge_head;
-      select_tail = axi_merge_tail;
+      select_data  = axi_merge_data;
+      select_head  = axi_merge_head;
+      select_tail  = axi_merge_tail;
     end
   end
 
@@ -123,8 +126,7 @@ module fz_port_merge
 
   // A read response is its header and count + 1 words
   assign merge_egress_reserve_words = {1'b0, select_field.count} + 4'd2;
-  assign room_ok = !read_head ||
-                   (egress_merge_room >= ROOM_W'(merge_egress_reserve_words));
+  assign room_ok = !read_head || (egress_merge_room >= ROOM_W'(merge_egress_reserve_words));
 
   assign stream_load_ok = !stream_valid_q || stream_bridge_ready;
   assign inject_load_ok = !inject_valid_q || inject_bridge_ready;

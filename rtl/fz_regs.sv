@@ -3,42 +3,45 @@
 module fz_regs
   import fz_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 slave
-  input  logic                  psel,
-  input  logic                  penable,
-  input  logic                  pwrite,
-  input  logic [APB_ADDR_W-1:0] paddr,
-  input  logic [31:0]           pwdata,
-  input  logic [3:0]            pstrb,
-  input  logic [2:0]            pprot,
-  output logic [31:0]           prdata,
-  output logic                  pready,
-  output logic                  pslverr,
-  output logic                  irq,
+    // APB4 slave. A request is served from its setup phase, so penable is not
+    // needed, and protection attributes are not checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [APB_ADDR_W-1:0] paddr,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [          31:0] prdata,
+    output logic                  pready,
+    output logic                  pslverr,
+    output logic                  irq,
 
-  // TAP register access
-  input  fz_reg_req_t           tap_regs_req,
-  output fz_reg_rsp_t           regs_tap_rsp,
+    // TAP register access
+    input  fz_reg_req_t tap_regs_req,
+    output fz_reg_rsp_t regs_tap_rsp,
 
-  // Controller configuration and status
-  output fz_ctrl_cfg_t          regs_ctrl_cfg,
-  input  fz_ctrl_status_t       ctrl_regs_status,
+    // Controller configuration and status
+    output fz_ctrl_cfg_t    regs_ctrl_cfg,
+    input  fz_ctrl_status_t ctrl_regs_status,
 
-  // Error events
-  input  fz_ingress_errors_t    bridge_regs_errors,
-  input  fz_stream_errors_t     stream_regs_errors,
-  input  logic                  sink_regs_drop,
+    // Error events
+    input fz_ingress_errors_t bridge_regs_errors,
+    input fz_stream_errors_t  stream_regs_errors,
+    input logic               sink_regs_drop,
 
-  // Unit windows
-  output fz_reg_req_t           regs_gov_req,
-  input  fz_reg_rsp_t           gov_regs_rsp,
-  output fz_reg_req_t           regs_stream_req,
-  input  fz_reg_rsp_t           stream_regs_rsp,
-  output fz_reg_req_t           regs_repair_req,
-  input  fz_reg_rsp_t           repair_regs_rsp
+    // Unit windows
+    output fz_reg_req_t regs_gov_req,
+    input  fz_reg_rsp_t gov_regs_rsp,
+    output fz_reg_req_t regs_stream_req,
+    input  fz_reg_rsp_t stream_regs_rsp,
+    output fz_reg_req_t regs_repair_req,
+    input  fz_reg_rsp_t repair_regs_rsp
 );
 
   // Identification
@@ -79,72 +82,75 @@ module fz_regs
   localparam int unsigned REQUESTER_TAP = 1;
 
   typedef enum logic [2:0] {
-    TARGET_LOCAL   = 3'd0,
-    TARGET_REPAIR  = 3'd1,
-    TARGET_TILE    = 3'd2,
-    TARGET_STREAM  = 3'd3,
-    TARGET_NONE    = 3'd4
+    TARGET_LOCAL  = 3'd0,
+    TARGET_REPAIR = 3'd1,
+    TARGET_TILE   = 3'd2,
+    TARGET_STREAM = 3'd3,
+    TARGET_NONE   = 3'd4
   } target_e;
 
   // Access engine
-  logic                  apb_served_q;
-  logic                  tap_served_q;
-  logic                  window_busy_q;
-  logic                  window_owner_q;
-  target_e               window_target_q;
+  logic                             apb_served_q;
+  logic                             tap_served_q;
+  logic                             window_busy_q;
+  logic                             window_owner_q;
+  target_e                          window_target_q;
 
-  logic                  apb_request;
-  logic                  tap_request;
-  logic                  serve;
-  logic                  serve_owner;
-  logic                  serve_write;
-  logic [APB_ADDR_W-1:0] serve_addr;
-  logic [31:0]           serve_wdata;
-  logic                  serve_full_strobe;
-  target_e               serve_target;
-  logic                  local_known;
-  logic                  local_writable;
-  logic [31:0]           local_rdata;
-  logic                  local_error;
-  logic                  local_write;
-  logic                  window_start;
-  fz_reg_rsp_t           window_rsp;
-  logic                  window_done;
+  logic                             apb_request;
+  logic                             tap_request;
+  logic                             serve;
+  logic                             serve_owner;
+  logic                             serve_write;
+  logic        [    APB_ADDR_W-1:0] serve_addr;
+  logic        [              31:0] serve_wdata;
+  logic                             serve_full_strobe;
+  target_e                          serve_target;
+  logic                             local_known;
+  logic                             local_writable;
+  logic        [              31:0] local_rdata;
+  logic                             local_error;
+  logic                             local_write;
+  logic                             window_start;
+  fz_reg_rsp_t                      window_rsp;
+  logic                             window_done;
 
-  logic                  apb_ready_q;
-  logic [31:0]           apb_rdata_q;
-  logic                  apb_error_q;
-  fz_reg_rsp_t           tap_rsp_q;
-  fz_reg_req_t           window_req_q;
+  logic                             apb_ready_q;
+  logic        [              31:0] apb_rdata_q;
+  logic                             apb_error_q;
+  fz_reg_rsp_t                      tap_rsp_q;
+  fz_reg_req_t                      window_req_q;
 
   // Registers
-  logic                  irq_enable_q;
-  logic [BUDGET_W-1:0]   budget_q;
-  logic [7:0]            age_limit_q;
-  logic [31:0]           stream_timeout_q;
-  logic [3:0]            fuse_read_latency_q;
-  logic [15:0]           fuse_pulse_width_q;
-  logic [3:0]            fuse_retry_limit_q;
-  logic [IRQ_CAUSES-1:0] irq_status_q;
-  logic [IRQ_CAUSES-1:0] irq_set;
-  logic                  irq_q;
-  fz_ctrl_status_t       status_prev_q;
+  logic                             irq_enable_q;
+  logic        [      BUDGET_W-1:0] budget_q;
+  logic        [               7:0] age_limit_q;
+  logic        [              31:0] stream_timeout_q;
+  logic        [               3:0] fuse_read_latency_q;
+  logic        [              15:0] fuse_pulse_width_q;
+  logic        [               3:0] fuse_retry_limit_q;
+  logic        [    IRQ_CAUSES-1:0] irq_status_q;
+  logic        [    IRQ_CAUSES-1:0] irq_set;
+  logic                             irq_q;
+  logic                             stream_error_prev_q;
+  logic                             stream_flagged_prev_q;
+  logic                             repair_done_prev_q;
+  logic                             budget_pending_prev_q;
 
-  logic [31:0]           cycle_lo_q;
-  logic [31:0]           cycle_hi_q;
-  logic                  cycle_lo_full_q;
-  logic [32:0]           weight_lo_sum;
-  logic [31:0]           weight_lo_q;
-  logic [31:0]           weight_hi_q;
-  logic [31:0]           cycle_hi_shadow_q [REQUESTERS];
-  logic [31:0]           weight_hi_shadow_q [REQUESTERS];
+  logic        [              31:0] cycle_lo_q;
+  logic        [              31:0] cycle_hi_q;
+  logic                             cycle_lo_full_q;
+  logic        [              32:0] weight_lo_sum;
+  logic        [              31:0] weight_lo_q;
+  logic        [              31:0] weight_hi_q;
+  logic        [              31:0] cycle_hi_shadow_q     [    REQUESTERS];
+  logic        [              31:0] weight_hi_shadow_q    [    REQUESTERS];
 
-  logic [31:0]           error_count_q [ERROR_COUNTERS];
-  logic [ERROR_COUNTERS-1:0] error_event;
-  logic [ERROR_COUNTERS-1:0] error_clear;
+  logic        [              31:0] error_count_q         [ERROR_COUNTERS];
+  logic        [ERROR_COUNTERS-1:0] error_event;
+  logic        [ERROR_COUNTERS-1:0] error_clear;
 
-  logic [31:0]           status_word;
-  logic [31:0]           irq_status_word;
+  logic        [              31:0] status_word;
+  logic        [              31:0] irq_status_word;
 
   // Find the target of an address
   function automatic target_e decode_target(input logic [APB_ADDR_W-1:0] addr);
@@ -256,8 +262,7 @@ module fz_regs
     end
   end
 
-  assign local_error = !local_known ||
-                       (serve_write && (!local_writable || !serve_full_strobe));
+  assign local_error = !local_known || (serve_write && (!local_writable || !serve_full_strobe));
   assign local_write = serve && (serve_target == TARGET_LOCAL) && serve_write && !local_error;
 
   // A partial write cannot be forwarded, so it is refused before the window
@@ -325,7 +330,7 @@ module fz_regs
       apb_ready_q <= 1'b0;
       apb_error_q <= 1'b0;
       apb_rdata_q <= '0;
-      tap_rsp_q <= '0;
+      tap_rsp_q   <= '0;
     end else begin
       apb_ready_q <= 1'b0;
       tap_rsp_q.ready <= 1'b0;
@@ -396,23 +401,27 @@ module fz_regs
   // Interrupt causes, set wins over a clear in the same cycle
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_STREAM_ERROR_BIT] = ctrl_regs_status.stream_error && !status_prev_q.stream_error;
-    irq_set[IRQ_STREAM_FLAGGED_BIT] = ctrl_regs_status.stream_flagged &&
-                                      !status_prev_q.stream_flagged;
+    irq_set[IRQ_STREAM_ERROR_BIT] = ctrl_regs_status.stream_error && !stream_error_prev_q;
+    irq_set[IRQ_STREAM_FLAGGED_BIT] = ctrl_regs_status.stream_flagged && !stream_flagged_prev_q;
     irq_set[IRQ_INGRESS_ERROR_BIT] = (bridge_regs_errors != '0) || (stream_regs_errors != '0);
     irq_set[IRQ_EGRESS_DROP_BIT] = sink_regs_drop;
-    irq_set[IRQ_REPAIR_DONE_BIT] = ctrl_regs_status.repair_done && !status_prev_q.repair_done;
-    irq_set[IRQ_BUDGET_REACHED_BIT] = !ctrl_regs_status.budget_pending &&
-                                      status_prev_q.budget_pending;
+    irq_set[IRQ_REPAIR_DONE_BIT] = ctrl_regs_status.repair_done && !repair_done_prev_q;
+    irq_set[IRQ_BUDGET_REACHED_BIT] = !ctrl_regs_status.budget_pending && budget_pending_prev_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      status_prev_q <= '0;
+      stream_error_prev_q <= 1'b0;
+      stream_flagged_prev_q <= 1'b0;
+      repair_done_prev_q <= 1'b0;
+      budget_pending_prev_q <= 1'b0;
       irq_status_q <= '0;
       irq_q <= 1'b0;
     end else begin
-      status_prev_q <= ctrl_regs_status;
+      stream_error_prev_q <= ctrl_regs_status.stream_error;
+      stream_flagged_prev_q <= ctrl_regs_status.stream_flagged;
+      repair_done_prev_q <= ctrl_regs_status.repair_done;
+      budget_pending_prev_q <= ctrl_regs_status.budget_pending;
       if (local_write && (serve_addr == REG_IRQ_STATUS)) begin
         irq_status_q <= (irq_status_q & ~serve_wdata[IRQ_CAUSES-1:0]) | irq_set;
       end else begin
@@ -458,7 +467,7 @@ module fz_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < REQUESTERS; i++) begin
-        cycle_hi_shadow_q[i] <= '0;
+        cycle_hi_shadow_q[i]  <= '0;
         weight_hi_shadow_q[i] <= '0;
       end
     end else if (serve && !serve_write) begin

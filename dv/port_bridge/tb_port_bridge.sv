@@ -50,129 +50,129 @@ module tb_port_bridge;
   localparam int unsigned CAUSE_TAG = 4;
   localparam int unsigned CAUSE_ABANDON = 5;
 
-  logic clk;
-  logic rst_n;
+  logic                                            clk;
+  logic                                            rst_n;
 
-  logic                              s_axis_tvalid;
-  logic                              s_axis_tready;
-  logic [31:0]                       s_axis_tdata;
-  logic                              s_axis_tlast;
-  logic                              m_axis_tvalid;
-  logic                              m_axis_tready;
-  logic [31:0]                       m_axis_tdata;
-  logic                              m_axis_tlast;
-  logic                              tap_bridge_valid;
-  logic                              bridge_tap_ready;
-  logic [31:0]                       tap_bridge_data;
-  logic                              tap_bridge_last;
-  logic                              tap_bridge_abandon;
-  logic                              bridge_stream_valid;
-  logic                              stream_bridge_ready;
-  logic [31:0]                       bridge_stream_data;
-  logic                              bridge_stream_head;
-  logic                              bridge_stream_tail;
-  logic                              bridge_inject_valid;
-  logic                              inject_bridge_ready;
-  logic [31:0]                       bridge_inject_data;
-  logic                              bridge_inject_head;
-  logic                              bridge_inject_tail;
-  logic                              sink_egress_valid;
-  logic [31:0]                       sink_egress_data;
-  logic                              sink_egress_last;
-  logic                              sink_egress_reserved;
-  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free;
-  logic                              msg_egress_valid;
-  logic                              egress_msg_ready;
-  fz_egress_msg_t                    msg_egress_msg;
-  fz_ingress_errors_t                bridge_regs_errors;
+  logic                                            s_axis_tvalid;
+  logic                                            s_axis_tready;
+  logic               [                      31:0] s_axis_tdata;
+  logic                                            s_axis_tlast;
+  logic                                            m_axis_tvalid;
+  logic                                            m_axis_tready;
+  logic               [                      31:0] m_axis_tdata;
+  logic                                            m_axis_tlast;
+  logic                                            tap_bridge_valid;
+  logic                                            bridge_tap_ready;
+  logic               [                      31:0] tap_bridge_data;
+  logic                                            tap_bridge_last;
+  logic                                            tap_bridge_abandon;
+  logic                                            bridge_stream_valid;
+  logic                                            stream_bridge_ready;
+  logic               [                      31:0] bridge_stream_data;
+  logic                                            bridge_stream_head;
+  logic                                            bridge_stream_tail;
+  logic                                            bridge_inject_valid;
+  logic                                            inject_bridge_ready;
+  logic               [                      31:0] bridge_inject_data;
+  logic                                            bridge_inject_head;
+  logic                                            bridge_inject_tail;
+  logic                                            sink_egress_valid;
+  logic               [                      31:0] sink_egress_data;
+  logic                                            sink_egress_last;
+  logic                                            sink_egress_reserved;
+  logic               [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free;
+  logic                                            msg_egress_valid;
+  logic                                            egress_msg_ready;
+  fz_egress_msg_t                                  msg_egress_msg;
+  fz_ingress_errors_t                              bridge_regs_errors;
 
   fz_port_bridge u_dut (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .s_axis_tvalid       (s_axis_tvalid),
-    .s_axis_tready       (s_axis_tready),
-    .s_axis_tdata        (s_axis_tdata),
-    .s_axis_tlast        (s_axis_tlast),
-    .m_axis_tvalid       (m_axis_tvalid),
-    .m_axis_tready       (m_axis_tready),
-    .m_axis_tdata        (m_axis_tdata),
-    .m_axis_tlast        (m_axis_tlast),
-    .tap_bridge_valid    (tap_bridge_valid),
-    .bridge_tap_ready    (bridge_tap_ready),
-    .tap_bridge_data     (tap_bridge_data),
-    .tap_bridge_last     (tap_bridge_last),
-    .tap_bridge_abandon  (tap_bridge_abandon),
-    .bridge_stream_valid (bridge_stream_valid),
-    .stream_bridge_ready (stream_bridge_ready),
-    .bridge_stream_data  (bridge_stream_data),
-    .bridge_stream_head  (bridge_stream_head),
-    .bridge_stream_tail  (bridge_stream_tail),
-    .bridge_inject_valid (bridge_inject_valid),
-    .inject_bridge_ready (inject_bridge_ready),
-    .bridge_inject_data  (bridge_inject_data),
-    .bridge_inject_head  (bridge_inject_head),
-    .bridge_inject_tail  (bridge_inject_tail),
-    .sink_egress_valid   (sink_egress_valid),
-    .sink_egress_data    (sink_egress_data),
-    .sink_egress_last    (sink_egress_last),
-    .sink_egress_reserved(sink_egress_reserved),
-    .egress_sink_free    (egress_sink_free),
-    .msg_egress_valid    (msg_egress_valid),
-    .egress_msg_ready    (egress_msg_ready),
-    .msg_egress_msg      (msg_egress_msg),
-    .bridge_regs_errors  (bridge_regs_errors)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .s_axis_tvalid       (s_axis_tvalid),
+      .s_axis_tready       (s_axis_tready),
+      .s_axis_tdata        (s_axis_tdata),
+      .s_axis_tlast        (s_axis_tlast),
+      .m_axis_tvalid       (m_axis_tvalid),
+      .m_axis_tready       (m_axis_tready),
+      .m_axis_tdata        (m_axis_tdata),
+      .m_axis_tlast        (m_axis_tlast),
+      .tap_bridge_valid    (tap_bridge_valid),
+      .bridge_tap_ready    (bridge_tap_ready),
+      .tap_bridge_data     (tap_bridge_data),
+      .tap_bridge_last     (tap_bridge_last),
+      .tap_bridge_abandon  (tap_bridge_abandon),
+      .bridge_stream_valid (bridge_stream_valid),
+      .stream_bridge_ready (stream_bridge_ready),
+      .bridge_stream_data  (bridge_stream_data),
+      .bridge_stream_head  (bridge_stream_head),
+      .bridge_stream_tail  (bridge_stream_tail),
+      .bridge_inject_valid (bridge_inject_valid),
+      .inject_bridge_ready (inject_bridge_ready),
+      .bridge_inject_data  (bridge_inject_data),
+      .bridge_inject_head  (bridge_inject_head),
+      .bridge_inject_tail  (bridge_inject_tail),
+      .sink_egress_valid   (sink_egress_valid),
+      .sink_egress_data    (sink_egress_data),
+      .sink_egress_last    (sink_egress_last),
+      .sink_egress_reserved(sink_egress_reserved),
+      .egress_sink_free    (egress_sink_free),
+      .msg_egress_valid    (msg_egress_valid),
+      .egress_msg_ready    (egress_msg_ready),
+      .msg_egress_msg      (msg_egress_msg),
+      .bridge_regs_errors  (bridge_regs_errors)
   );
 
   // Test state
-  int unsigned checks;
-  int unsigned failures;
-  int unsigned cycle;
+  int unsigned        checks;
+  int unsigned        failures;
+  int unsigned        cycle;
 
   // Traffic settings, changed per phase
-  int unsigned axi_gap_pct;
-  int unsigned tap_gap_pct;
-  int unsigned stream_ready_pct;
-  int unsigned inject_ready_pct;
-  int unsigned egress_ready_pct;
-  int unsigned fail_pct;
-  int unsigned msg_pct;
-  int unsigned read_delay_max;
+  int unsigned        axi_gap_pct;
+  int unsigned        tap_gap_pct;
+  int unsigned        stream_ready_pct;
+  int unsigned        inject_ready_pct;
+  int unsigned        egress_ready_pct;
+  int unsigned        fail_pct;
+  int unsigned        msg_pct;
+  int unsigned        read_delay_max;
 
   // Words to send as {last, data}
-  logic [32:0] axi_words[$];
-  int          axi_fates[$];
-  logic [32:0] tap_words[$];
-  int          tap_fates[$];
-  int          tap_abandon_at[$];
+  logic        [32:0] axi_words            [     $];
+  int                 axi_fates            [     $];
+  logic        [32:0] tap_words            [     $];
+  int                 tap_fates            [     $];
+  int                 tap_abandon_at       [     $];
 
   // Expected packets as {tail, data}
-  logic [32:0] exp_axi_stream[$];
-  logic [32:0] exp_axi_inject[$];
-  logic [32:0] exp_tap_stream[$];
-  logic [32:0] exp_tap_inject[$];
-  logic [32:0] exp_egress_sink[$];
-  logic [32:0] exp_egress_msg[$];
+  logic        [32:0] exp_axi_stream       [     $];
+  logic        [32:0] exp_axi_inject       [     $];
+  logic        [32:0] exp_tap_stream       [     $];
+  logic        [32:0] exp_tap_inject       [     $];
+  logic        [32:0] exp_egress_sink      [     $];
+  logic        [32:0] exp_egress_msg       [     $];
 
   // Words seen on outputs, per packet
-  logic [31:0] got_stream[$];
-  logic [31:0] got_inject[$];
-  logic [31:0] got_egress[$];
+  logic        [31:0] got_stream           [     $];
+  logic        [31:0] got_inject           [     $];
+  logic        [31:0] got_egress           [     $];
 
-  int unsigned exp_errors[CAUSES];
-  int unsigned got_errors[CAUSES];
+  int unsigned        exp_errors           [CAUSES];
+  int unsigned        got_errors           [CAUSES];
 
   // Response sink model
-  logic [31:0] pending_reads[$];
-  int unsigned pending_read_due[$];
-  logic [32:0] sink_words[$];
-  logic        sink_packet_reserved;
-  int          buffer_words;
-  int unsigned fail_drops;
-  int unsigned reads_sent;
-  int unsigned reads_answered;
-  int unsigned stall_cycles;
-  logic        axi_started;
-  logic        read_seen;
+  logic        [31:0] pending_reads        [     $];
+  int unsigned        pending_read_due     [     $];
+  logic        [32:0] sink_words           [     $];
+  logic               sink_packet_reserved;
+  int                 buffer_words;
+  int unsigned        fail_drops;
+  int unsigned        reads_sent;
+  int unsigned        reads_answered;
+  int unsigned        stall_cycles;
+  logic               axi_started;
+  logic               read_seen;
 
   // Clock and watchdog
   initial begin
@@ -278,7 +278,9 @@ module tb_port_bridge;
           header[21:18] = 4'(ty0);
           header[17:14] = 4'(tx1);
           header[13:10] = 4'(ty1);
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: header[25:22] = 4'($urandom_range(15, GRID));
             1: header[21:18] = 4'($urandom_range(15, GRID));
             2: header[17:14] = 4'($urandom_range(15, GRID));
@@ -299,7 +301,7 @@ module tb_port_bridge;
         header[21:18] = 4'($urandom_range(GRID - 1));
         if (kind == KIND_BAD_TAG_WRITE) begin
           header[17] = 1'b1;
-          header[5] = 1'b1;
+          header[5]  = 1'b1;
         end else if (header[17]) begin
           header[5] = 1'b0;
         end
@@ -334,10 +336,10 @@ module tb_port_bridge;
     // Place TLAST, off the length field for the length kinds
     if (kind == KIND_TLAST_EARLY) begin
       length = $urandom_range(7, 1);
-      total = $urandom_range(length, 1);
+      total  = $urandom_range(length, 1);
     end else if (kind == KIND_TLAST_LATE) begin
       length = $urandom_range(6);
-      total = $urandom_range(length + 6, length + 2);
+      total  = $urandom_range(length + 6, length + 2);
     end else begin
       total = length + 1;
     end
@@ -446,8 +448,8 @@ module tb_port_bridge;
       s_axis_tvalid <= 1'b1;
     end else if ((axi_words.size() > 0) && ($urandom_range(99) >= axi_gap_pct)) begin
       s_axis_tvalid <= 1'b1;
-      s_axis_tdata <= axi_words[0][31:0];
-      s_axis_tlast <= axi_words[0][32];
+      s_axis_tdata  <= axi_words[0][31:0];
+      s_axis_tlast  <= axi_words[0][32];
     end else begin
       s_axis_tvalid <= 1'b0;
     end
@@ -471,7 +473,7 @@ module tb_port_bridge;
       tap_bridge_valid <= 1'b1;
     end else if ((tap_words.size() > 0) && rst_n && ($urandom_range(99) >= tap_gap_pct)) begin
       if (tap_abandon_at[0] != 0) begin
-        tap_bridge_valid <= 1'b0;
+        tap_bridge_valid   <= 1'b0;
         tap_bridge_abandon <= 1'b1;
         exp_errors[CAUSE_ABANDON]++;
         tap_packet = {};
@@ -480,8 +482,8 @@ module tb_port_bridge;
         void'(tap_abandon_at.pop_front());
       end else begin
         tap_bridge_valid <= 1'b1;
-        tap_bridge_data <= tap_words[0][31:0];
-        tap_bridge_last <= tap_words[0][32];
+        tap_bridge_data  <= tap_words[0][31:0];
+        tap_bridge_last  <= tap_words[0][32];
       end
     end else begin
       tap_bridge_valid <= 1'b0;
@@ -553,8 +555,14 @@ module tb_port_bridge;
     if ((sink_words.size() == 0) && rst_n) begin
       if ((pending_reads.size() > 0) && (cycle >= pending_read_due[0])) begin
         count = pending_reads[0][16:14] + 1;
-        header = {3'd6, 3'(count), pending_reads[0][25:18], 4'd1, pending_reads[0][13:6],
-                  pending_reads[0][5:0]};
+        header = {
+          3'd6,
+          3'(count),
+          pending_reads[0][25:18],
+          4'd1,
+          pending_reads[0][13:6],
+          pending_reads[0][5:0]
+        };
         check(buffer_words + count + 1 <= EGRESS_LIMIT + 1, "read response has room");
         sink_words.push_back({1'b0, header});
         for (int i = 0; i < count; i++) begin
@@ -565,8 +573,15 @@ module tb_port_bridge;
         void'(pending_read_due.pop_front());
         reads_answered++;
       end else if ($urandom_range(99) < fail_pct) begin
-        header = {3'd6, 3'd2, 4'($urandom_range(GRID - 1)), 4'($urandom_range(GRID - 1)), 4'd0,
-                  8'd0, 6'($urandom())};
+        header = {
+          3'd6,
+          3'd2,
+          4'($urandom_range(GRID - 1)),
+          4'($urandom_range(GRID - 1)),
+          4'd0,
+          8'd0,
+          6'($urandom())
+        };
         if (egress_sink_free >= 3) begin
           sink_words.push_back({1'b0, header});
           sink_words.push_back({1'b0, 32'($urandom())});
@@ -602,10 +617,19 @@ module tb_port_bridge;
       message.has_payload = $urandom_range(1);
       message.payload = $urandom();
       msg_egress_valid <= 1'b1;
-      msg_egress_msg <= message;
-      exp_egress_msg.push_back({!message.has_payload,
-                                {3'd6, 2'b00, message.has_payload, 8'd0, message.subtype,
-                                 message.aux, message.stream}});
+      msg_egress_msg   <= message;
+      exp_egress_msg.push_back({
+                               !message.has_payload,
+                               {
+                                 3'd6,
+                                 2'b00,
+                                 message.has_payload,
+                                 8'd0,
+                                 message.subtype,
+                                 message.aux,
+                                 message.stream
+                               }
+                               });
       if (message.has_payload) begin
         exp_egress_msg.push_back({1'b1, message.payload});
       end
@@ -724,9 +748,8 @@ module tb_port_bridge;
     check(exp_egress_sink.size() == 0, {phase, ": buffered egress packets delivered"});
     check(exp_egress_msg.size() == 0, {phase, ": messages delivered"});
     for (int i = 0; i < CAUSES; i++) begin
-      check(exp_errors[i] == got_errors[i],
-            $sformatf("%s: cause %0d counted %0d, expected %0d", phase, i, got_errors[i],
-                      exp_errors[i]));
+      check(exp_errors[i] == got_errors[i], $sformatf(
+            "%s: cause %0d counted %0d, expected %0d", phase, i, got_errors[i], exp_errors[i]));
     end
     $display("[%0d] %s done: %0d checks, errors %0d/%0d/%0d/%0d/%0d/%0d", cycle, phase, checks,
              got_errors[0], got_errors[1], got_errors[2], got_errors[3], got_errors[4],
@@ -747,8 +770,8 @@ module tb_port_bridge;
     axi_words.push_back(words[0]);
     axi_fates.push_back(int'(packet_fate(words)));
     s_axis_tvalid = 1'b1;
-    s_axis_tdata = words[0][31:0];
-    s_axis_tlast = 1'b1;
+    s_axis_tdata  = words[0][31:0];
+    s_axis_tlast  = 1'b1;
     check(!s_axis_tready, "tready low in reset with tvalid high");
     @(negedge clk);
     check(!s_axis_tready, "tready low in reset with tvalid high");
@@ -776,7 +799,7 @@ module tb_port_bridge;
     $display("[%0d] back-to-back packets at one word per cycle", cycle);
     set_traffic(0, 100, 100, 100, 0, 0);
     stall_cycles = 0;
-    axi_started = 1'b0;
+    axi_started  = 1'b0;
     for (int i = 0; i < 400; i++) begin
       send_axi(kind_e'($urandom_range(KIND_UC_WRITE, KIND_STREAM)));
     end

@@ -26,82 +26,82 @@ module tb_regs;
   localparam int unsigned WINDOW_TILE = 1;
   localparam int unsigned WINDOW_STREAM = 2;
 
-  logic clk;
-  logic rst_n;
+  logic                                clk;
+  logic                                rst_n;
 
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic [31:0]           pwdata;
-  logic [3:0]            pstrb;
-  logic [2:0]            pprot;
-  logic [31:0]           prdata;
-  logic                  pready;
-  logic                  pslverr;
-  logic                  irq;
-  fz_reg_req_t           tap_regs_req;
-  fz_reg_rsp_t           regs_tap_rsp;
-  fz_ctrl_cfg_t          regs_ctrl_cfg;
-  fz_ctrl_status_t       ctrl_regs_status;
-  fz_ingress_errors_t    bridge_regs_errors;
-  fz_stream_errors_t     stream_regs_errors;
-  logic                  sink_regs_drop;
-  fz_reg_req_t           regs_gov_req;
-  fz_reg_rsp_t           gov_regs_rsp;
-  fz_reg_req_t           regs_stream_req;
-  fz_reg_rsp_t           stream_regs_rsp;
-  fz_reg_req_t           regs_repair_req;
-  fz_reg_rsp_t           repair_regs_rsp;
+  logic                                psel;
+  logic                                penable;
+  logic                                pwrite;
+  logic               [APB_ADDR_W-1:0] paddr;
+  logic               [          31:0] pwdata;
+  logic               [           3:0] pstrb;
+  logic               [           2:0] pprot;
+  logic               [          31:0] prdata;
+  logic                                pready;
+  logic                                pslverr;
+  logic                                irq;
+  fz_reg_req_t                         tap_regs_req;
+  fz_reg_rsp_t                         regs_tap_rsp;
+  fz_ctrl_cfg_t                        regs_ctrl_cfg;
+  fz_ctrl_status_t                     ctrl_regs_status;
+  fz_ingress_errors_t                  bridge_regs_errors;
+  fz_stream_errors_t                   stream_regs_errors;
+  logic                                sink_regs_drop;
+  fz_reg_req_t                         regs_gov_req;
+  fz_reg_rsp_t                         gov_regs_rsp;
+  fz_reg_req_t                         regs_stream_req;
+  fz_reg_rsp_t                         stream_regs_rsp;
+  fz_reg_req_t                         regs_repair_req;
+  fz_reg_rsp_t                         repair_regs_rsp;
 
   fz_regs u_dut (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .psel              (psel),
-    .penable           (penable),
-    .pwrite            (pwrite),
-    .paddr             (paddr),
-    .pwdata            (pwdata),
-    .pstrb             (pstrb),
-    .pprot             (pprot),
-    .prdata            (prdata),
-    .pready            (pready),
-    .pslverr           (pslverr),
-    .irq               (irq),
-    .tap_regs_req      (tap_regs_req),
-    .regs_tap_rsp      (regs_tap_rsp),
-    .regs_ctrl_cfg     (regs_ctrl_cfg),
-    .ctrl_regs_status  (ctrl_regs_status),
-    .bridge_regs_errors(bridge_regs_errors),
-    .stream_regs_errors(stream_regs_errors),
-    .sink_regs_drop    (sink_regs_drop),
-    .regs_gov_req      (regs_gov_req),
-    .gov_regs_rsp      (gov_regs_rsp),
-    .regs_stream_req   (regs_stream_req),
-    .stream_regs_rsp   (stream_regs_rsp),
-    .regs_repair_req   (regs_repair_req),
-    .repair_regs_rsp   (repair_regs_rsp)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .irq               (irq),
+      .tap_regs_req      (tap_regs_req),
+      .regs_tap_rsp      (regs_tap_rsp),
+      .regs_ctrl_cfg     (regs_ctrl_cfg),
+      .ctrl_regs_status  (ctrl_regs_status),
+      .bridge_regs_errors(bridge_regs_errors),
+      .stream_regs_errors(stream_regs_errors),
+      .sink_regs_drop    (sink_regs_drop),
+      .regs_gov_req      (regs_gov_req),
+      .gov_regs_rsp      (gov_regs_rsp),
+      .regs_stream_req   (regs_stream_req),
+      .stream_regs_rsp   (stream_regs_rsp),
+      .regs_repair_req   (regs_repair_req),
+      .repair_regs_rsp   (repair_regs_rsp)
   );
 
-  int unsigned checks;
-  int unsigned failures;
-  int unsigned cycle;
+  int unsigned               checks;
+  int unsigned               failures;
+  int unsigned               cycle;
 
   // Reference state kept by the testbench
-  reg_entry_t  reg_table[$];
-  logic [31:0] shadow[logic [15:0]];
-  longint unsigned cycles_since_reset;
-  longint unsigned cycle_base;
-  longint unsigned weight_sum;
-  int unsigned error_expected[9];
-  logic [31:0] window_mem[WINDOWS][logic [15:0]];
-  int unsigned window_delay_max;
-  fz_reg_req_t window_log[WINDOWS][$];
-  int unsigned window_served[WINDOWS];
-  int unsigned error_pulse_pct;
-  int unsigned weight_mode;
-  fz_ingress_errors_t manual_bridge_errors;
-  logic        manual_drop;
+  reg_entry_t                reg_table            [      $];
+  logic               [31:0] shadow               [logic     [15:0]];
+  longint unsigned           cycles_since_reset;
+  longint unsigned           cycle_base;
+  longint unsigned           weight_sum;
+  int unsigned               error_expected       [      9];
+  logic               [31:0] window_mem           [WINDOWS]          [logic [15:0]];
+  int unsigned               window_delay_max;
+  fz_reg_req_t               window_log           [WINDOWS]          [$];
+  int unsigned               window_served        [WINDOWS];
+  int unsigned               error_pulse_pct;
+  int unsigned               weight_mode;
+  fz_ingress_errors_t        manual_bridge_errors;
+  logic                      manual_drop;
 
   // Clock and watchdog
   initial begin
@@ -168,7 +168,8 @@ module tb_regs;
 
   // Window models: a word memory that answers after a random delay. Words whose
   // address bits 7:2 are all ones answer with an error.
-  function automatic logic [31:0] window_default(input int unsigned window, input logic [15:0] addr);
+  function automatic logic [31:0] window_default(input int unsigned window,
+                                                 input logic [15:0] addr);
     return {8'(window) ^ 8'h5a, 8'hc3, addr};
   endfunction
 
@@ -224,9 +225,8 @@ module tb_regs;
 
   // APB4 requester
   task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                            input logic [3:0] strobe, output logic [31:0] rdata,
-                            output bit error, output int unsigned waits,
-                            output longint unsigned setup_cycle);
+                            input logic [3:0] strobe, output logic [31:0] rdata, output bit error,
+                            output int unsigned waits, output longint unsigned setup_cycle);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -238,7 +238,7 @@ module tb_regs;
     setup_cycle = cycles_since_reset;
     @(negedge clk);
     penable = 1'b1;
-    waits = 0;
+    waits   = 0;
     forever begin
       @(posedge clk);
       if (pready) break;
@@ -351,9 +351,9 @@ module tb_regs;
     $display("[%0d] reset values and access types", cycle);
     foreach (reg_table[i]) begin
       apb_read(reg_table[i].addr, rdata, error);
-      check(!error && (rdata == reg_table[i].reset_value),
-            $sformatf("%s reset value %08h, expected %08h", reg_table[i].name, rdata,
-                      reg_table[i].reset_value));
+      check(!error && (rdata == reg_table[i].reset_value), $sformatf(
+            "%s reset value %08h, expected %08h", reg_table[i].name, rdata, reg_table[i].reset_value
+            ));
     end
     check(regs_ctrl_cfg.budget == 16'hffff, "budget output at reset");
     check(regs_ctrl_cfg.age_limit == 8'd16, "age limit output at reset");
@@ -380,15 +380,14 @@ module tb_regs;
       foreach (reg_table[i]) begin
         value = $urandom();
         apb_write(reg_table[i].addr, value, 4'b1111, error);
-        check(error == !reg_table[i].writable,
-              $sformatf("%s write error %0d", reg_table[i].name, error));
+        check(error == !reg_table[i].writable, $sformatf(
+              "%s write error %0d", reg_table[i].name, error));
         if (reg_table[i].writable) begin
           shadow[reg_table[i].addr] = value & reg_table[i].mask;
         end
         apb_read(reg_table[i].addr, rdata, error);
-        check(!error && (rdata == shadow[reg_table[i].addr]),
-              $sformatf("%s read %08h, expected %08h", reg_table[i].name, rdata,
-                        shadow[reg_table[i].addr]));
+        check(!error && (rdata == shadow[reg_table[i].addr]), $sformatf(
+              "%s read %08h, expected %08h", reg_table[i].name, rdata, shadow[reg_table[i].addr]));
       end
     end
     check(regs_ctrl_cfg.budget == shadow[16'h0010][15:0], "budget output follows the register");
@@ -403,8 +402,9 @@ module tb_regs;
     logic [31:0] rdata;
     bit error;
     $display("[%0d] read-only registers", cycle);
-    read_only = {16'h0000, 16'h0008, 16'h0014, 16'h0018, 16'h001c, 16'h0028, 16'h002c,
-                 16'h0030, 16'h0034};
+    read_only = {
+      16'h0000, 16'h0008, 16'h0014, 16'h0018, 16'h001c, 16'h0028, 16'h002c, 16'h0030, 16'h0034
+    };
     ctrl_regs_status.live_budget = 16'h1234;
     ctrl_regs_status.pausing_weight = 16'h0042;
     ctrl_regs_status.admission_held = 1'b1;
@@ -422,8 +422,8 @@ module tb_regs;
     apb_read(16'h001c, rdata, error);
     check(!error && (rdata == 32'h0042), "PAUSING_WEIGHT from status");
     apb_read(16'h0008, rdata, error);
-    check(!error && (rdata == (32'h1 << 2) + ctrl_regs_status.repair_done),
-          $sformatf("STATUS %08h", rdata));
+    check(!error && (rdata == (32'h1 << 2) + ctrl_regs_status.repair_done), $sformatf(
+          "STATUS %08h", rdata));
   endtask
 
   task automatic phase_errors();
@@ -431,8 +431,24 @@ module tb_regs;
     logic [31:0] rdata;
     bit error;
     $display("[%0d] error responses", cycle);
-    unmapped = {16'h0001, 16'h0006, 16'h0038, 16'h003c, 16'h004c, 16'h007c, 16'h00a4, 16'h00fc,
-                16'h03fc, 16'h0c00, 16'h0ffc, 16'h2000, 16'h8000, 16'hfffc, 16'h0402, 16'h1003};
+    unmapped = {
+      16'h0001,
+      16'h0006,
+      16'h0038,
+      16'h003c,
+      16'h004c,
+      16'h007c,
+      16'h00a4,
+      16'h00fc,
+      16'h03fc,
+      16'h0c00,
+      16'h0ffc,
+      16'h2000,
+      16'h8000,
+      16'hfffc,
+      16'h0402,
+      16'h1003
+    };
     foreach (unmapped[i]) begin
       check(!is_mapped(unmapped[i]), "test address is unmapped");
       apb_read(unmapped[i], rdata, error);
@@ -447,8 +463,8 @@ module tb_regs;
         apb_write(reg_table[i].addr, ~shadow[reg_table[i].addr], 4'($urandom_range(14)), error);
         check(error, $sformatf("partial write to %s answers an error", reg_table[i].name));
         apb_read(reg_table[i].addr, rdata, error);
-        check(!error && (rdata == shadow[reg_table[i].addr]),
-              $sformatf("partial write left %s unchanged", reg_table[i].name));
+        check(!error && (rdata == shadow[reg_table[i].addr]), $sformatf(
+              "partial write left %s unchanged", reg_table[i].name));
       end
     end
     for (int i = 0; i < 3; i++) begin
@@ -490,17 +506,18 @@ module tb_regs;
         apb_access(1'b0, addr, 0, 4'b0000, rdata, error, waits, setup_cycle);
         check(error == window_error(addr), $sformatf("window read %04h error %0d", addr, error));
         if (!error) begin
-          check(rdata == window_read(window, addr),
-                $sformatf("window read %04h gave %08h, expected %08h", addr, rdata,
-                          window_read(window, addr)));
+          check(rdata == window_read(window, addr), $sformatf(
+                "window read %04h gave %08h, expected %08h", addr, rdata, window_read(window, addr)
+                ));
         end
       end
       check(window_log[window].size() > 0, "window saw the request");
       if (window_log[window].size() > 0) begin
         logged = window_log[window].pop_back();
-        check((logged.addr == addr) && (logged.write == pwrite) &&
+        check(
+            (logged.addr == addr) && (logged.write == pwrite) &&
               (!logged.write || (logged.wdata == value)),
-              $sformatf("window request %04h forwarded as %04h", addr, logged.addr));
+            $sformatf("window request %04h forwarded as %04h", addr, logged.addr));
       end
       check(waits >= 1, "a window access takes a wait state");
     end
@@ -525,9 +542,8 @@ module tb_regs;
       check(!apb_error && !tap_error, "counter reads answer without error");
       check(apb_cycle == tap_cycle, "requests start in the same cycle");
       check(waits == 0, "APB served without wait states");
-      check(tap_data == apb_data + 1,
-            $sformatf("TAP read %0d, APB read %0d: TAP must follow APB by one cycle", tap_data,
-                      apb_data));
+      check(tap_data == apb_data + 1, $sformatf(
+            "TAP read %0d, APB read %0d: TAP must follow APB by one cycle", tap_data, apb_data));
       check(apb_data == 32'(apb_cycle + cycle_base), "APB counter value at its setup cycle");
 
       // Both write the budget; the TAP value lands last
@@ -559,8 +575,8 @@ module tb_regs;
     repeat (3) @(posedge clk);
     apb_read(16'h0030, low, error);
     apb_read(16'h0034, high, error);
-    check({high, low} == 64'(weight_sum),
-          $sformatf("weight accumulator %08h_%08h, expected %016h", high, low, weight_sum));
+    check({high, low} == 64'(weight_sum), $sformatf(
+          "weight accumulator %08h_%08h, expected %016h", high, low, weight_sum));
     check(high != 0, "weight accumulator carried into the high word");
 
     // Cycle counter across the low word carry, from a deposited start
@@ -574,8 +590,8 @@ module tb_regs;
       apb_access(1'b0, 16'h0028, 0, 4'b0000, low, error, waits, setup_cycle);
       expected = setup_cycle + cycle_base;
       apb_read(16'h002c, high, error);
-      check({high, low} == expected,
-            $sformatf("cycle counter %08h_%08h, expected %016h", high, low, expected));
+      check({high, low} == expected, $sformatf(
+            "cycle counter %08h_%08h, expected %016h", high, low, expected));
     end
 
     // Read low and high words around the wrap, at every phase of the read loop
@@ -592,9 +608,8 @@ module tb_regs;
         apb_access(1'b0, 16'h0028, 0, 4'b0000, low, error, waits, setup_cycle);
         expected = setup_cycle + cycle_base;
         apb_read(16'h002c, high, error);
-        check({high, low} == expected,
-              $sformatf("cycle counter near the wrap %08h_%08h, expected %016h", high, low,
-                        expected));
+        check({high, low} == expected, $sformatf(
+              "cycle counter near the wrap %08h_%08h, expected %016h", high, low, expected));
       end
     end
 
@@ -605,8 +620,8 @@ module tb_regs;
     repeat (2) @(posedge clk);
     for (int i = 0; i < 9; i++) begin
       apb_read(16'h0080 + 16'(4 * i), rdata, error);
-      check(!error && (rdata == error_expected[i]),
-            $sformatf("error counter %0d read %0d, expected %0d", i, rdata, error_expected[i]));
+      check(!error && (rdata == error_expected[i]), $sformatf(
+            "error counter %0d read %0d, expected %0d", i, rdata, error_expected[i]));
       apb_write(16'h0080 + 16'(4 * i), $urandom(), 4'b1111, error);
       error_expected[i] = 0;
       apb_read(16'h0080 + 16'(4 * i), rdata, error);
@@ -712,7 +727,7 @@ module tb_regs;
     check(!error && (rdata == 32'h8), $sformatf("set wins over clear, read %08h", rdata));
     apb_write(16'h000c, 32'h8, 4'b1111, error);
     apb_write(16'h0004, 32'h0, 4'b1111, error);
-    ctrl_regs_status.stream_error = 1'b0;
+    ctrl_regs_status.stream_error   = 1'b0;
     ctrl_regs_status.stream_flagged = 1'b0;
   endtask
 
@@ -762,7 +777,7 @@ module tb_regs;
     check(regs_tap_rsp.ready && !regs_tap_rsp.error, "TAP write in the first cycle after reset");
     @(negedge clk);
     tap_regs_req.valid = 1'b0;
-    shadow[16'h0020] = 32'h77;
+    shadow[16'h0020]   = 32'h77;
     tap_access(1'b0, 16'h0020, 0, tap_data, tap_error, tap_cycle);
     check(!tap_error && (tap_data == 32'h77), "TAP write took effect");
   endtask
@@ -811,7 +826,7 @@ module tb_regs;
         int unsigned waits;
         longint unsigned setup_cycle;
         addr = ($urandom_range(2) == 0) ? 16'h0010 : ($urandom_range(1) == 0) ? 16'h0020 :
-               16'h0800 + 16'($urandom_range(255) * 4);
+            16'h0800 + 16'($urandom_range(255) * 4);
         value = $urandom();
         write = $urandom_range(1);
         apb_access(write, addr, value, 4'b1111, rdata, error, waits, setup_cycle);
@@ -833,7 +848,7 @@ module tb_regs;
         bit write;
         longint unsigned start_cycle;
         addr = ($urandom_range(2) == 0) ? 16'h0024 : ($urandom_range(1) == 0) ? 16'h0044 :
-               16'h1000 + 16'($urandom_range(1023) * 4);
+            16'h1000 + 16'($urandom_range(1023) * 4);
         value = $urandom();
         write = $urandom_range(1);
         tap_access(write, addr, value, rdata, error, start_cycle);
@@ -876,7 +891,7 @@ module tb_regs;
     error_pulse_pct = 0;
     weight_mode = 0;
     for (int i = 0; i < WINDOWS; i++) begin
-      window_seen[i] = 1'b0;
+      window_seen[i]   = 1'b0;
       window_served[i] = 0;
     end
     build_table();
