@@ -213,7 +213,11 @@ module fz_regs
 
     if ((serve_addr >= REG_ERR_BAD_LENGTH) && (serve_addr <= REG_ERR_EGRESS_DROP)) begin
       local_writable = 1'b1;
-      local_rdata = error_count_q[error_index(serve_addr)];
+      for (int i = 0; i < ERROR_COUNTERS; i++) begin
+        if (error_index(serve_addr) == ERROR_INDEX_W'(i)) begin
+          local_rdata = error_count_q[i];
+        end
+      end
     end else begin
       case (serve_addr)
         REG_ID: local_rdata = ID_VALUE;
