@@ -1,0 +1,138 @@
+// Test node checker
+
+module fz_node_checker
+  import fz_pkg::*;
+(
+    input logic         clk,
+    input logic         rst_n,
+    input fz_flit_t     hub_node_flit,
+    input logic         node_hub_ready,
+    input fz_flit_t     node_hub_flit,
+    input logic         hub_node_ready,
+    input fz_tile_ctl_t node_tile_ctl,
+    input logic         clock_enable,
+    input logic         capture_ack_sync,
+
+    // Ingress
+    input logic accept_enable,
+    input logic in_packet,
+    input logic order_push,
+    input logic order_push_ready,
+
+    // Shifter
+    input logic        slot_strobe,
+    input logic        slot_lost,
+    input logic        slot_hold,
+    input logic        record_available,
+    input logic        stream_setup,
+    input logic        window_active,
+    input logic [31:0] shift_slots,
+    input logic [31:0] lost_strobes,
+
+    // Capture and compare
+    input logic timeout_now,
+    input logic fail_push,
+    input logic fail_fifo_ready
+);
+
+  logic out_of_reset_q;
+
+  // Skip the first edge after reset for the past-value checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Reset holds the port closed
+  assert property (@(posedge clk) !accept_enable |-> !node_hub_ready)
+  else $error("node ready while in reset");
+
+  assert property (@(posedge clk) !rst_n |-> !node_tile_ctl.shift_strobe && !node_tile_ctl.capture_req &&
+                   !node_tile_ctl.repair_shift && !node_hub_flit.valid)
+  else $error("node output active in reset");
+
+  // Ingress
+  assert property (@(posedge clk) disable iff (!rst_n) in_packet |-> node_hub_ready)
+  else $error("ready dropped inside a packet");
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_push_ready)
+  else $error("arrival order queue overflow");
+
+  // Slot accounting
+  assert property (@(posedge clk) disable iff (!rst_n) !(slot_strobe && slot_lost))
+  else $error("slot both strobed and lost");
+
+  assert property (@(posedge clk) disable iff (!rst_n) slot_hold |-> !slot_strobe && !slot_lost)
+  else $error("held slot counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   (slot_strobe || slot_lost) && !stream_setup |=> shift_slots == $past(shift_slots) + 32'd1)
+  else $error("shift slot counter missed a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   !slot_strobe && !slot_lost && !stream_setup |=> shift_slots == $past(shift_slots))
+  else $error("shift slot counter moved without a slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   !slot_lost && !stream_setup |=> lost_strobes == $past(lost_strobes))
+  else $error("lost strobe counted without a lost slot");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lost_strobes <= shift_slots)
+  else $error("more lost strobes than slots");
+
+  // Strobe only with a record
+  assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |-> record_available)
+  else $error("strobe without a record");
+
+  assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.shift_strobe |-> node_tile_ctl.scan_enable)
+  else $error("strobe with scan enable low");
+
+  assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.shift_strobe |=> !node_tile_ctl.shift_strobe)
+  else $error("strobes closer than two cycles");
+
+  // Scan enable low during capture
+  assert property (@(posedge clk) disable iff (!rst_n) window_active |-> !node_tile_ctl.scan_enable)
+  else $error("scan enable high inside a capture window");
+
+  assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.capture_req |-> window_active)
+  else $error("capture request outside a window");
+
+  // Capture handshake order
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   $rose(node_tile_ctl.capture_req) |-> !$past(capture_ack_sync))
+  else $error("capture request raised while the acknowledge was high");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   $fell(node_tile_ctl.capture_req) |-> $past(capture_ack_sync) || $past(timeout_now) || !window_active)
+  else $error("capture request dropped without acknowledge, timeout or window end");
+
+  // Fail entries always fit
+  assert property (@(posedge clk) disable iff (!rst_n) fail_push |-> fail_fifo_ready)
+  else $error("fail entry refused");
+
+  // Responses leave back to back and hold while refused
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   node_hub_flit.valid && !hub_node_ready |=> node_hub_flit.valid && $stable(node_hub_flit))
+  else $error("response flit changed while refused");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   node_hub_flit.valid && hub_node_ready && !node_hub_flit.tail |=>
+                   node_hub_flit.valid && !node_hub_flit.head)
+  else $error("response packet interrupted");
+
+  // Repair chain
+  assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.repair_update |-> !node_tile_ctl.repair_shift)
+  else $error("repair update during shift");
+
+  // An idle node keeps its tile outputs still
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) !clock_enable |=> $stable(node_tile_ctl))
+  else $error("tile outputs moved with the node clock gated");
+
+  // Inputs read for coverage of the protocol only
+  logic unused_inputs;
+  assign unused_inputs = ^{hub_node_flit};
+
+endmodule

@@ -1,0 +1,1057 @@
+// Test node testbench
+
+module tb_node;
+  import fz_pkg::*;
+  import fz_tile_pkg::*;
+
+  localparam logic [COORD_W-1:0] TILE_X = 4'd1;
+  localparam logic [COORD_W-1:0] TILE_Y = 4'd2;
+  localparam logic [3:0] TILE_TYPE = 4'd5;
+  localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
+  localparam int unsigned RESPONSE_WAIT_CYCLES = 400_000;
+  localparam int unsigned MAX_ERRORS = 20;
+  localparam int unsigned PAYLOAD_WORDS = MAX_PAYLOAD_FLITS;
+  localparam int unsigned LOAD_DIVISORS[4] = '{2, 3, 7, 16};
+
+  // Cycles from the capture request to the synchronized acknowledge, on top of
+  // the clock controller's own delay: its sample, the pulse, its acknowledge and
+  // the two synchronizer flops.
+  localparam int unsigned ACK_EXTRA_CYCLES = 5;
+
+  class tb_packet;
+    logic [31:0] words[$];
+    int unsigned gap_after;
+  endclass
+
+  typedef struct {
+    int unsigned      stream;
+    int unsigned      divisor;
+    int unsigned      shift_count;
+    int unsigned      window;
+    fz_format_e       format;
+    bit               compare_en;
+    int unsigned      records;
+    int unsigned      extra_bits;
+    int unsigned      mask_percent;
+    int unsigned      fail_limit;
+    int unsigned      offset;
+    int unsigned      timeout;
+    fz_capture_mode_e mode;
+    int unsigned      delay;
+    int unsigned      packet_gap_max;
+    bit               random_sizes;
+    int unsigned      stall_percent;
+    bit               check_timing;
+    bit               read_during;
+    bit               body_gap;
+  } stream_cfg_t;
+
+  // Strobe seen at the tile port
+  typedef struct {
+    longint unsigned          cycle;
+    logic [SCAN_CHANNELS-1:0] scan_in;
+    logic [SCAN_CHANNELS-1:0] scan_out;
+  } strobe_t;
+
+  // DUT and tile
+  logic         clk;
+  logic         rst_n;
+  logic         tile_rst_n;
+  fz_flit_t     hub_node_flit;
+  logic         node_hub_ready;
+  fz_flit_t     node_hub_flit;
+  logic         hub_node_ready;
+  fz_tile_ctl_t node_tile_ctl;
+  fz_tile_sts_t tile_node_sts;
+
+  fz_node #(
+    .TILE_X(TILE_X),
+    .TILE_Y(TILE_Y)
+  ) u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hub_node_flit (hub_node_flit),
+    .node_hub_ready(node_hub_ready),
+    .node_hub_flit (node_hub_flit),
+    .hub_node_ready(hub_node_ready),
+    .node_tile_ctl (node_tile_ctl),
+    .tile_node_sts (tile_node_sts)
+  );
+
+  fz_tile_model #(
+    .TILE_TYPE(TILE_TYPE)
+  ) u_tile (
+    .clk  (clk),
+    .rst_n(tile_rst_n),
+    .ctl  (node_tile_ctl),
+    .sts  (tile_node_sts)
+  );
+
+  longint unsigned cycle;
+  int unsigned     checks;
+  int unsigned     errors;
+
+  // Driver, receiver and monitor state
+  tb_packet        send_queue[$];
+  tb_packet        drive_packet;
+  int unsigned     drive_index;
+  int unsigned     drive_gap;
+  int unsigned     body_gap_percent;
+  tb_packet        response_queue[$];
+  tb_packet        receive_packet;
+  int unsigned     stall_percent;
+  bit              trace_on;
+  strobe_t         trace_strobes[$];
+  bit              trace_enable[$];
+  bit              trace_req[$];
+  bit              trace_ack[$];
+  longint unsigned trace_start;
+  int unsigned     repair_shifts;
+  int unsigned     offered_in_reset;
+
+  // Register model
+  logic [31:0]     model_regs[256];
+  logic [31:0]     model_counters[6];
+  logic [3:0]      model_status;
+
+  // Clock, cycle count and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("RESULT: FAIL (watchdog at cycle %0d)", cycle);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // Record a check
+  task automatic check(input bit condition, input string message);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("cycle %0d: %s", cycle, message);
+      if (errors >= MAX_ERRORS) begin
+        $display("RESULT: FAIL (%0d errors)", errors);
+        $fatal(1, "too many errors");
+      end
+    end
+  endtask
+
+  // Headers
+  function automatic logic [31:0] make_header(input fz_class_e packet_class, input int unsigned length,
+                                              input logic [19:0] addressing,
+                                              input logic [STREAM_W-1:0] stream);
+    fz_header_t header;
+    header.pkt_class = packet_class;
+    header.length = 3'(length);
+    header.addressing = addressing;
+    header.stream = stream;
+    return header;
+  endfunction
+
+  function automatic logic [19:0] unicast(input logic [11:0] field);
+    return {TILE_X, TILE_Y, field};
+  endfunction
+
+  function automatic logic [19:0] multicast_all();
+    fz_mcast_addr_t address;
+    address.tx0 = '0;
+    address.ty0 = '0;
+    address.tx1 = 4'hf;
+    address.ty1 = 4'hf;
+    address.tile_type = TILE_TYPE_ANY;
+    return address;
+  endfunction
+
+  function automatic logic [11:0] reg_field(input bit ack, input int unsigned count, input logic [7:0] addr);
+    fz_reg_field_t field;
+    field.ack = ack;
+    field.count = 3'(count - 1);
+    field.addr = addr;
+    return field;
+  endfunction
+
+  // Queue a packet for the hub side
+  task automatic send(input logic [31:0] words[$], input int unsigned gap_after = 0);
+    tb_packet packet = new();
+    packet.words = words;
+    packet.gap_after = gap_after;
+    send_queue.push_back(packet);
+  endtask
+
+  // Drive hub flits at the falling edge; a flit moves at the next rising edge when ready
+  initial begin
+    hub_node_flit = '0;
+    drive_packet = null;
+    forever begin
+      @(negedge clk);
+      hub_node_flit = '0;
+      if (!rst_n) begin
+        drive_packet = null;
+        drive_gap = 0;
+        send_queue.delete();
+        if ($urandom_range(1) == 1) begin
+          hub_node_flit.valid = 1'b1;
+          hub_node_flit.head = 1'b1;
+          hub_node_flit.tail = 1'b1;
+          hub_node_flit.data = make_header(CLASS_UC_READ, 0, unicast(reg_field(0, 1, NODE_REG_ID)), 6'd1);
+          #1;
+          offered_in_reset++;
+          check(!node_hub_ready, "node ready while in reset");
+        end
+        continue;
+      end
+      if (drive_gap != 0) begin
+        drive_gap--;
+        continue;
+      end
+      if ((drive_packet == null) && (send_queue.size() != 0)) begin
+        drive_packet = send_queue.pop_front();
+        drive_index = 0;
+      end
+      if (drive_packet == null) begin
+        continue;
+      end
+      if ((drive_index != 0) && ($urandom_range(99) < body_gap_percent)) begin
+        continue;
+      end
+      hub_node_flit.valid = 1'b1;
+      hub_node_flit.vc = VC_MCAST;
+      hub_node_flit.head = (drive_index == 0);
+      hub_node_flit.tail = (drive_index == drive_packet.words.size() - 1);
+      hub_node_flit.data = drive_packet.words[drive_index];
+      #1;
+      if (node_hub_ready) begin
+        drive_index++;
+        if (drive_index == drive_packet.words.size()) begin
+          drive_gap = drive_packet.gap_after;
+          drive_packet = null;
+        end
+      end
+    end
+  end
+
+  // Receive responses; ready may fall only before a head
+  initial begin
+    hub_node_ready = 1'b0;
+    receive_packet = null;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        hub_node_ready = 1'b0;
+        receive_packet = null;
+        continue;
+      end
+      hub_node_ready = (receive_packet != null) || ($urandom_range(99) >= stall_percent);
+      #1;
+      if (receive_packet != null) begin
+        check(node_hub_flit.valid, "gap inside a response packet");
+      end
+      if (node_hub_flit.valid && hub_node_ready) begin
+        check(node_hub_flit.vc == VC_RESP, "response not on the response VC");
+        check(node_hub_flit.head == (receive_packet == null), "response head flag out of place");
+        if (receive_packet == null) begin
+          receive_packet = new();
+        end
+        receive_packet.words.push_back(node_hub_flit.data);
+        if (node_hub_flit.tail) begin
+          check(receive_packet.words.size() == receive_packet.words[0][28:26] + 1,
+                "response length field disagrees with its tail");
+          response_queue.push_back(receive_packet);
+          receive_packet = null;
+        end
+      end
+    end
+  end
+
+  // Trace the tile port
+  initial begin
+    forever begin
+      @(negedge clk);
+      #1;
+      if (node_tile_ctl.repair_shift) begin
+        repair_shifts++;
+      end
+      if (trace_on) begin
+        trace_enable.push_back(node_tile_ctl.scan_enable);
+        trace_req.push_back(node_tile_ctl.capture_req);
+        trace_ack.push_back(tile_node_sts.capture_ack);
+        if (node_tile_ctl.shift_strobe) begin
+          trace_strobes.push_back('{cycle: cycle - trace_start, scan_in: node_tile_ctl.scan_in,
+                                    scan_out: tile_node_sts.scan_out});
+        end
+      end
+    end
+  end
+
+  // Wait for a response of one subtype, keeping the others in order
+  task automatic wait_response(input fz_resp_e subtype, output tb_packet packet);
+    longint unsigned start = cycle;
+    packet = null;
+    while (packet == null) begin
+      foreach (response_queue[index]) begin
+        fz_header_t header = fz_header_t'(response_queue[index].words[0]);
+        fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+        fz_resp_field_t field = fz_resp_field_t'(address.field);
+        if (field.subtype == subtype) begin
+          packet = response_queue[index];
+          response_queue.delete(index);
+          break;
+        end
+      end
+      if (packet == null) begin
+        if (cycle - start > RESPONSE_WAIT_CYCLES) begin
+          $display("RESULT: FAIL (no response of subtype %0d)", subtype);
+          $fatal(1, "response wait expired");
+        end
+        @(posedge clk);
+      end
+    end
+  endtask
+
+  // Check the common response header
+  task automatic check_response_header(input tb_packet packet, input fz_resp_e subtype,
+                                       input int unsigned length, input logic [7:0] aux,
+                                       input logic [STREAM_W-1:0] stream);
+    fz_header_t header = fz_header_t'(packet.words[0]);
+    fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+    fz_resp_field_t field = fz_resp_field_t'(address.field);
+    check(header.pkt_class == CLASS_RESPONSE, "response class");
+    check(header.length == 3'(length), $sformatf("response %0d length %0d, expected %0d", subtype,
+                                                 header.length, length));
+    check((address.tx == TILE_X) && (address.ty == TILE_Y), "response source tile");
+    check(field.subtype == subtype, "response subtype");
+    check(field.aux == aux, $sformatf("response %0d aux %0h, expected %0h", subtype, field.aux, aux));
+    check(header.stream == stream, $sformatf("response %0d stream %0d, expected %0d", subtype,
+                                             header.stream, stream));
+  endtask
+
+  // Register model
+  task automatic model_reset();
+    foreach (model_regs[addr]) begin
+      model_regs[addr] = '0;
+    end
+    model_regs[NODE_REG_FAIL_LIMIT] = 32'h0000_ffff;
+    foreach (model_counters[index]) begin
+      model_counters[index] = '0;
+    end
+    model_status = '0;
+  endtask
+
+  function automatic void model_write(input logic [7:0] addr, input logic [31:0] data);
+    case (addr)
+      NODE_REG_CONTROL: model_regs[addr] = {31'd0, data[0]};
+      NODE_REG_CAPTURE_OFFSET, NODE_REG_CAPTURE_TIMEOUT, NODE_REG_FAIL_LIMIT:
+      model_regs[addr] = {16'd0, data[15:0]};
+      NODE_REG_SCRATCH: model_regs[addr] = data;
+      default: begin
+      end
+    endcase
+  endfunction
+
+  function automatic logic [31:0] model_read(input logic [7:0] addr);
+    if (addr == NODE_REG_ID) begin
+      return {28'd0, TILE_TYPE};
+    end else if (addr == NODE_REG_STATUS) begin
+      return {28'd0, model_status};
+    end else if ((addr >= NODE_REG_SHIFT_SLOTS) && (addr <= NODE_REG_PATTERNS)) begin
+      return model_counters[addr-NODE_REG_SHIFT_SLOTS];
+    end
+    return model_regs[addr];
+  endfunction
+
+  // Register accesses through packets
+  task automatic reg_read(input logic [7:0] addr, input int unsigned count, input logic [5:0] tag,
+                          output logic [31:0] data[$]);
+    logic [31:0] words[$];
+    tb_packet response;
+    words.push_back(make_header(CLASS_UC_READ, 0, unicast(reg_field(0, count, addr)), tag));
+    send(words);
+    wait_response(RESP_READ_DATA, response);
+    check_response_header(response, RESP_READ_DATA, count, addr, tag);
+    data = response.words[1:$];
+  endtask
+
+  task automatic reg_read_check(input logic [7:0] addr, input int unsigned count, input string what);
+    logic [31:0] data[$];
+    reg_read(addr, count, 6'($urandom_range(31)), data);
+    for (int unsigned index = 0; index < count; index++) begin
+      logic [7:0] word_addr = addr + 8'(index);
+      logic [31:0] expected = model_read(word_addr);
+      check(data[index] === expected, $sformatf("%s: register %02h reads %08h, expected %08h", what,
+                                                word_addr, data[index], expected));
+    end
+  endtask
+
+  task automatic reg_write(input logic [7:0] addr, input logic [31:0] data[$], input bit ack);
+    logic [31:0] words[$];
+    logic [5:0] tag = 6'($urandom_range(31));
+    tb_packet response;
+    words.push_back(make_header(CLASS_UC_WRITE, data.size(), unicast(reg_field(ack, 1, addr)), tag));
+    foreach (data[index]) begin
+      words.push_back(data[index]);
+      model_write(addr + 8'(index), data[index]);
+    end
+    send(words);
+    if (ack) begin
+      wait_response(RESP_WRITE_ACK, response);
+      check_response_header(response, RESP_WRITE_ACK, 0, addr, tag);
+    end
+  endtask
+
+  task automatic reg_write_multicast(input logic [7:0] addr, input logic [31:0] data[$]);
+    logic [31:0] words[$];
+    words.push_back(make_header(CLASS_MC_WRITE, data.size() + 1, multicast_all(), 6'($urandom_range(31))));
+    words.push_back({24'd0, addr});
+    foreach (data[index]) begin
+      words.push_back(data[index]);
+      model_write(addr + 8'(index), data[index]);
+    end
+    send(words);
+  endtask
+
+  // Wait until the hub side has delivered everything queued
+  task automatic drain_sends();
+    while ((send_queue.size() != 0) || (drive_packet != null)) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic expect_no_responses(input string what);
+    repeat (50) @(posedge clk);
+    check(response_queue.size() == 0, $sformatf("%s: %0d unexpected responses", what, response_queue.size()));
+    response_queue.delete();
+  endtask
+
+  // Register accesses
+  task automatic test_registers();
+    logic [31:0] data[$];
+    logic [31:0] values[$];
+    $display("[%0d] registers: reset values", cycle);
+    reg_read_check(NODE_REG_ID, 7, "reset");
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "reset counters");
+    reg_read_check(8'h0e, 4, "unmapped");
+    reg_read_check(NODE_REG_MBIST_BASE, 3, "reserved MBIST");
+    reg_read_check(NODE_REG_SIGNATURE_BASE, 7, "reserved signature");
+    reg_read_check(8'hfe, 4, "address wrap");
+
+    $display("[%0d] registers: acknowledged writes", cycle);
+    values = '{$urandom()};
+    reg_write(NODE_REG_SCRATCH, values, 1);
+    reg_read_check(NODE_REG_SCRATCH, 1, "scratch");
+    values = '{$urandom(), $urandom(), $urandom(), 32'hffff_ffff, $urandom(), $urandom()};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    reg_read_check(NODE_REG_ID, 7, "burst write");
+
+    $display("[%0d] registers: read-only and unmapped writes are ignored", cycle);
+    values = '{$urandom(), $urandom(), $urandom()};
+    reg_write(NODE_REG_ID, values, 0);
+    values = '{$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()};
+    reg_write(NODE_REG_SHIFT_SLOTS, values, 1);
+    reg_write(NODE_REG_MBIST_BASE, values, 0);
+    reg_read_check(NODE_REG_ID, 7, "after ignored writes");
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 7, "counters after ignored writes");
+    reg_read_check(NODE_REG_MBIST_BASE, 7, "reserved after write");
+
+    $display("[%0d] registers: multicast writes", cycle);
+    values = '{$urandom(), $urandom()};
+    reg_write_multicast(NODE_REG_CAPTURE_TIMEOUT, values);
+    values = '{32'h1, $urandom()};
+    reg_write_multicast(NODE_REG_CONTROL, values);
+    reg_read_check(NODE_REG_CONTROL, 6, "multicast write");
+
+    $display("[%0d] registers: back-to-back reads with different tags", cycle);
+    for (int unsigned index = 0; index < 8; index++) begin
+      reg_read_check(8'($urandom_range(0, 15)), $urandom_range(1, 7), "random read");
+    end
+
+    // Restore quiet settings
+    values = '{32'h0, 32'h0, 32'h0, 32'h0, 32'hffff};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    expect_no_responses("registers");
+  endtask
+
+  // Repair chain loads in every packet order
+  task automatic test_repair();
+    int unsigned orders[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+    int unsigned offsets[3] = '{0, 7, 14};
+    int unsigned sizes[3] = '{7, 7, 6};
+    foreach (orders[order]) begin
+      logic [REPAIR_FIELD_BITS-1:0] field;
+      logic [31:0] updates_before = u_tile.repair_update_count;
+      tb_packet response;
+      int unsigned shifts_before = repair_shifts;
+      for (int unsigned word = 0; word < REPAIR_FIELD_WORDS; word++) begin
+        field[word*32+:32] = $urandom();
+      end
+      $display("[%0d] repair: packet order %0d %0d %0d", cycle, offsets[orders[order][0]],
+               offsets[orders[order][1]], offsets[orders[order][2]]);
+      for (int unsigned position = 0; position < 3; position++) begin
+        int unsigned part = orders[order][position];
+        logic [31:0] words[$];
+        words.push_back(make_header(CLASS_REPAIR, sizes[part], unicast(12'(offsets[part])),
+                                    6'($urandom_range(63))));
+        for (int unsigned word = 0; word < sizes[part]; word++) begin
+          words.push_back(field[(offsets[part]+word)*32+:32]);
+        end
+        send(words, $urandom_range(0, 30));
+        if ($urandom_range(1) == 1) begin
+          reg_read_check(NODE_REG_SCRATCH, 1, "read between repair packets");
+        end
+      end
+      wait_response(RESP_REPAIR_LOADED, response);
+      check_response_header(response, RESP_REPAIR_LOADED, 0, {4'd0, TILE_TYPE}, '0);
+      @(posedge clk);
+      check(u_tile.repair_update_count == updates_before + 1, "repair update not pulsed once");
+      check(u_tile.repair_applied == field, "repair chain contents differ from the field");
+      check(repair_shifts - shifts_before == REPAIR_FIELD_BITS, $sformatf(
+            "repair chain shifted %0d times", repair_shifts - shifts_before));
+      model_status[3] = 1'b1;
+    end
+    reg_read_check(NODE_REG_STATUS, 1, "status after repair");
+    expect_no_responses("repair");
+  endtask
+
+  // Build the stream's packets from its records
+  // Padding to whole words can complete one more record; it is added to the records.
+  task automatic build_stream(input stream_cfg_t cfg, inout logic [23:0] records[$],
+                              output tb_packet packets[$]);
+    bit stream_bits[$];
+    logic [31:0] payload[$];
+    int unsigned record_bits = (cfg.format == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
+    fz_stream_word0_t word0;
+    fz_stream_word1_t word1;
+    tb_packet packet;
+
+    foreach (records[index]) begin
+      for (int unsigned bit_index = 0; bit_index < record_bits; bit_index++) begin
+        stream_bits.push_back(records[index][bit_index]);
+      end
+    end
+    for (int unsigned index = 0; index < cfg.extra_bits; index++) begin
+      stream_bits.push_back(1'($urandom()));
+    end
+    while (stream_bits.size() % 32 != 0) begin
+      stream_bits.push_back(1'($urandom()));
+    end
+    for (int unsigned index = records.size(); index < stream_bits.size() / record_bits; index++) begin
+      logic [23:0] record = '0;
+      for (int unsigned bit_index = 0; bit_index < record_bits; bit_index++) begin
+        record[bit_index] = stream_bits[index*record_bits+bit_index];
+      end
+      records.push_back(record);
+    end
+    for (int unsigned word = 0; word < stream_bits.size() / 32; word++) begin
+      logic [31:0] value;
+      for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
+        value[bit_index] = stream_bits[word*32+bit_index];
+      end
+      payload.push_back(value);
+    end
+
+    // Setup marker
+    word0 = '0;
+    word0.kind = MARKER_SETUP;
+    word0.mode = MODE_SCAN;
+    word0.format = cfg.format;
+    word0.compare_en = cfg.compare_en;
+    word0.divisor = 5'(cfg.divisor);
+    word0.weight = 8'd1;
+    word1.capture_window = 16'(cfg.window);
+    word1.shift_count = 16'(cfg.shift_count);
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, SETUP_PAYLOAD, multicast_all(), 6'(cfg.stream)), word0, word1};
+    packets.push_back(packet);
+
+    // Data packets of seven words, or of random sizes
+    while (payload.size() != 0) begin
+      int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
+      if (size > payload.size()) begin
+        size = payload.size();
+      end
+      packet = new();
+      packet.words.push_back(make_header(CLASS_SCAN, size, multicast_all(), 6'(cfg.stream)));
+      repeat (size) packet.words.push_back(payload.pop_front());
+      packet.gap_after = (cfg.packet_gap_max != 0) ? $urandom_range(0, cfg.packet_gap_max) : 0;
+      packets.push_back(packet);
+    end
+
+    // End marker
+    word0 = '0;
+    word0.kind = MARKER_END;
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    packets.push_back(packet);
+  endtask
+
+  // Capture errors per window from the clock controller's behaviour
+  function automatic bit window_error(input stream_cfg_t cfg);
+    int unsigned latency = cfg.delay + ACK_EXTRA_CYCLES;
+    if (cfg.offset >= cfg.window) begin
+      return 1'b1;
+    end
+    if (cfg.mode != CAPTURE_NORMAL) begin
+      return 1'b1;
+    end
+    if ((cfg.timeout != 0) && (latency > cfg.timeout - 1)) begin
+      return 1'b1;
+    end
+    return (cfg.offset + latency > cfg.window - 1);
+  endfunction
+
+  // Run one stream and check it against the model
+  task automatic run_stream(input stream_cfg_t cfg, input string name);
+    logic [23:0] records[$];
+    tb_packet packets[$];
+    tb_packet response;
+    tb_packet fails[$];
+    logic [31:0] values[$];
+    int unsigned strobe_count;
+    int unsigned lost;
+    int unsigned windows;
+    int unsigned fail_count;
+    int unsigned logged;
+    int unsigned patterns;
+    int unsigned errors_expected;
+    int unsigned captures_before;
+    int unsigned expected_fails[$];
+    logic [31:0] expected_words[$];
+    logic [5:0] read_tag;
+
+    // Settings
+    values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
+    reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    u_tile.configure_capture(cfg.mode, cfg.delay);
+    captures_before = u_tile.capture_count;
+
+    // Records with random masks
+    for (int unsigned index = 0; index < cfg.records; index++) begin
+      logic [7:0] mask;
+      for (int unsigned channel = 0; channel < SCAN_CHANNELS; channel++) begin
+        mask[channel] = ($urandom_range(99) < cfg.mask_percent);
+      end
+      records.push_back({mask, 8'($urandom()), 8'($urandom())});
+    end
+    build_stream(cfg, records, packets);
+    cfg.records = records.size();
+    $display("[%0d] stream %s: divisor %0d, %0d records of %s, shift count %0d, window %0d, offset %0d",
+             cycle, name, cfg.divisor, cfg.records, (cfg.format == FORMAT_LOAD_ONLY) ? "8 bits" : "24 bits",
+             cfg.shift_count, cfg.window, cfg.offset);
+
+    // Shift it
+    trace_strobes.delete();
+    trace_enable.delete();
+    trace_req.delete();
+    trace_ack.delete();
+    @(negedge clk);
+    trace_start = cycle;
+    trace_on = 1'b1;
+    stall_percent = cfg.stall_percent;
+    body_gap_percent = cfg.body_gap ? 30 : 0;
+    read_tag = 6'($urandom_range(31));
+    foreach (packets[index]) begin
+      send_queue.push_back(packets[index]);
+      if (cfg.read_during && (index == 2)) begin
+        send('{make_header(CLASS_UC_READ, 0, unicast(reg_field(0, 1, NODE_REG_SCRATCH)), read_tag)});
+      end
+    end
+    wait_response(RESP_DONE, response);
+    stall_percent = 0;
+    body_gap_percent = 0;
+    repeat (4) @(posedge clk);
+    trace_on = 1'b0;
+
+    // A register read during the stream is served between its packets
+    if (cfg.read_during) begin
+      tb_packet read_response;
+      wait_response(RESP_READ_DATA, read_response);
+      check_response_header(read_response, RESP_READ_DATA, 1, NODE_REG_SCRATCH, read_tag);
+      check(read_response.words[1] == model_read(NODE_REG_SCRATCH), "scratch read during a stream");
+    end
+
+    // Fail entries must all come before the done response
+    foreach (response_queue[index]) begin
+      fz_header_t header = fz_header_t'(response_queue[index].words[0]);
+      fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+      fz_resp_field_t field = fz_resp_field_t'(address.field);
+      check(field.subtype == RESP_FAIL, "response other than a fail entry during a stream");
+      fails.push_back(response_queue[index]);
+    end
+    response_queue.delete();
+
+    // Strobes carry the records in order
+    strobe_count = trace_strobes.size();
+    check(strobe_count == cfg.records, $sformatf("%0d strobes for %0d records", strobe_count, cfg.records));
+    foreach (trace_strobes[index]) begin
+      if (index < records.size()) begin
+        check(trace_strobes[index].scan_in == records[index][7:0], $sformatf(
+              "strobe %0d scan-in %02h, expected %02h", index, trace_strobes[index].scan_in,
+              records[index][7:0]));
+      end
+    end
+
+    // Slot timing: slots every divisor cycles from the first strobe, a window after
+    // every shift count strobes, and the end where scan enable falls outside a window
+    lost = 0;
+    windows = 0;
+    if (cfg.check_timing && (strobe_count != 0)) begin
+      longint unsigned slot = trace_strobes[0].cycle;
+      int unsigned matched = 0;
+      while (slot < trace_enable.size()) begin
+        if ((matched < strobe_count) && (trace_strobes[matched].cycle == slot)) begin
+          matched++;
+          if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
+            longint unsigned window_start = slot + cfg.divisor;
+            longint unsigned request_rise = window_start + cfg.offset;
+            windows++;
+            for (longint unsigned at = window_start; at < window_start + cfg.window; at++) begin
+              if (at < trace_enable.size()) begin
+                check(!trace_enable[at], $sformatf("scan enable high at cycle %0d of a window", at - window_start));
+                if (at < request_rise) begin
+                  check(!trace_req[at], "capture request before the offset");
+                end
+              end
+            end
+            if ((cfg.offset < cfg.window) && (request_rise < trace_req.size())) begin
+              check(trace_req[request_rise], "capture request not raised at the offset");
+              if (cfg.mode == CAPTURE_NEVER) begin
+                int unsigned high_cycles = cfg.window - cfg.offset;
+                if ((cfg.timeout != 0) && (cfg.timeout < high_cycles)) begin
+                  high_cycles = cfg.timeout;
+                end
+                for (longint unsigned at = request_rise; at < request_rise + high_cycles + 1; at++) begin
+                  if (at < trace_req.size()) begin
+                    check(trace_req[at] == (at < request_rise + high_cycles), $sformatf(
+                          "capture request at cycle %0d after its rise, expected %0d cycles high",
+                          at - request_rise, high_cycles));
+                  end
+                end
+              end
+            end
+            slot = window_start + cfg.window;
+          end else begin
+            slot += cfg.divisor;
+          end
+        end else if (trace_enable[slot]) begin
+          lost++;
+          slot += cfg.divisor;
+        end else begin
+          break;
+        end
+      end
+      check(matched == strobe_count, $sformatf("only %0d of %0d strobes fell on slot cycles", matched,
+                                               strobe_count));
+      for (longint unsigned at = slot; at < trace_enable.size(); at++) begin
+        check(!trace_enable[at] && !trace_req[at], "scan enable or capture request after the stream end");
+      end
+    end
+
+    // Expected fails and counts
+    fail_count = 0;
+    patterns = (cfg.shift_count != 0) ? strobe_count / cfg.shift_count : 0;
+    if (!cfg.check_timing) begin
+      windows = (cfg.window != 0) ? patterns : 0;
+    end
+    check(windows == ((cfg.window != 0) ? patterns : 0), $sformatf("%0d capture windows for %0d patterns",
+                                                                    windows, patterns));
+    foreach (trace_strobes[index]) begin
+      logic [7:0] fail_bits = '0;
+      if ((index < records.size()) && cfg.compare_en && (cfg.format == FORMAT_COMPARE)) begin
+        fail_bits = (trace_strobes[index].scan_out ^ records[index][15:8]) & records[index][23:16];
+      end
+      if (fail_bits != '0) begin
+        int unsigned pattern = (cfg.shift_count != 0) ? index / cfg.shift_count : 0;
+        int unsigned shift_cycle = (cfg.shift_count != 0) ? index % cfg.shift_count : index % 65536;
+        if (fail_count < cfg.fail_limit) begin
+          expected_fails.push_back(pattern);
+          expected_fails.push_back({16'(shift_cycle), 8'd0, fail_bits});
+        end
+        fail_count++;
+      end
+    end
+    logged = expected_fails.size() / 2;
+    errors_expected = window_error(cfg) ? windows : 0;
+
+    // Fail entries
+    check(fails.size() == logged, $sformatf("%0d fail entries, expected %0d of %0d fails", fails.size(),
+                                            logged, fail_count));
+    foreach (fails[index]) begin
+      if (index < logged) begin
+        check_response_header(fails[index], RESP_FAIL, FAIL_PAYLOAD, '0, 6'(cfg.stream));
+        check((fails[index].words[1] == expected_fails[2*index]) &&
+              (fails[index].words[2] == expected_fails[2*index+1]), $sformatf(
+              "fail entry %0d is %08h %08h, expected %08h %08h", index, fails[index].words[1],
+              fails[index].words[2], expected_fails[2*index], expected_fails[2*index+1]));
+      end
+    end
+
+    // Done response
+    expected_words = '{strobe_count + lost, lost, fail_count, fail_count - logged, errors_expected};
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(cfg.stream));
+    foreach (expected_words[index]) begin
+      check(response.words[index+1] == expected_words[index], $sformatf("done word %0d is %0d, expected %0d",
+                                                                        index, response.words[index+1],
+                                                                        expected_words[index]));
+    end
+    if ((cfg.mode == CAPTURE_NORMAL) && !window_error(cfg)) begin
+      check(u_tile.capture_count - captures_before == windows, $sformatf(
+            "tile captured %0d times in %0d windows", u_tile.capture_count - captures_before, windows));
+    end
+
+    // Counters and status through registers
+    model_counters = '{strobe_count + lost, lost, fail_count, fail_count - logged, errors_expected, patterns};
+    model_status[0] = (fail_count != 0);
+    model_status[1] = 1'b0;
+    model_status[2] = (errors_expected != 0);
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "counters after the stream");
+    reg_read_check(NODE_REG_STATUS, 1, "status after the stream");
+    $display("[%0d] stream %s: %0d slots, %0d lost, %0d fails, %0d logged, %0d windows, %0d capture errors",
+             cycle, name, strobe_count + lost, lost, fail_count, logged, windows, errors_expected);
+    expect_no_responses(name);
+  endtask
+
+  // A stream with settings that capture cleanly
+  function automatic stream_cfg_t base_stream(input int unsigned divisor);
+    stream_cfg_t cfg;
+    cfg.stream = $urandom_range(0, 63);
+    cfg.divisor = divisor;
+    cfg.shift_count = $urandom_range(3, 24);
+    cfg.format = FORMAT_COMPARE;
+    cfg.compare_en = 1'b1;
+    cfg.records = cfg.shift_count * $urandom_range(2, 4) + $urandom_range(0, cfg.shift_count - 1);
+    cfg.extra_bits = $urandom_range(0, 23);
+    cfg.mask_percent = $urandom_range(5, 60);
+    cfg.fail_limit = 0;
+    cfg.mode = CAPTURE_NORMAL;
+    cfg.delay = $urandom_range(0, 6);
+    cfg.offset = $urandom_range(0, 12);
+    cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES + 3 + $urandom_range(0, 10);
+    cfg.timeout = 0;
+    cfg.packet_gap_max = 0;
+    cfg.random_sizes = 1'b0;
+    cfg.stall_percent = 0;
+    cfg.check_timing = 1'b1;
+    cfg.read_during = 1'b0;
+    cfg.body_gap = 1'b0;
+    return cfg;
+  endfunction
+
+  // Double buffering at every divisor, both formats and any packet size
+  task automatic test_continuity();
+    stream_cfg_t cfg;
+    for (int unsigned divisor = DIVISOR_MIN; divisor <= DIVISOR_MAX; divisor++) begin
+      cfg = base_stream(divisor);
+      run_stream(cfg, $sformatf("continuity/%0d", divisor));
+    end
+    foreach (LOAD_DIVISORS[index]) begin
+      cfg = base_stream(LOAD_DIVISORS[index]);
+      cfg.format = FORMAT_LOAD_ONLY;
+      cfg.records = cfg.shift_count * 12 + 5;
+      cfg.extra_bits = $urandom_range(0, 7);
+      run_stream(cfg, $sformatf("load-only/%0d", cfg.divisor));
+    end
+    for (int unsigned index = 0; index < 3; index++) begin
+      cfg = base_stream($urandom_range(2, 5));
+      cfg.random_sizes = 1'b1;
+      cfg.read_during = 1'b1;
+      run_stream(cfg, "packet sizes");
+    end
+    cfg = base_stream(3);
+    cfg.shift_count = 0;
+    run_stream(cfg, "no capture");
+    cfg = base_stream(5);
+    cfg.window = 0;
+    run_stream(cfg, "empty window");
+    cfg = base_stream(2);
+    cfg.records = 0;
+    cfg.extra_bits = 0;
+    run_stream(cfg, "no records");
+  endtask
+
+  // Staggered offsets, timeouts and late or missing acknowledges
+  task automatic test_capture();
+    stream_cfg_t cfg;
+    int unsigned offsets[5] = '{0, 3, 11, 25, 40};
+    foreach (offsets[index]) begin
+      cfg = base_stream(4);
+      cfg.shift_count = 10;
+      cfg.records = 45;
+      cfg.delay = 2;
+      cfg.window = 40;
+      cfg.offset = offsets[index];
+      run_stream(cfg, $sformatf("offset %0d", cfg.offset));
+    end
+    cfg = base_stream(3);
+    cfg.mode = CAPTURE_NEVER;
+    cfg.window = 30;
+    cfg.offset = 4;
+    run_stream(cfg, "never answered");
+    cfg = base_stream(6);
+    cfg.mode = CAPTURE_NEVER;
+    cfg.window = 30;
+    cfg.offset = 4;
+    cfg.timeout = 7;
+    run_stream(cfg, "timeout");
+    cfg = base_stream(2);
+    cfg.delay = 6;
+    cfg.window = 40;
+    cfg.offset = 2;
+    cfg.timeout = 5;
+    run_stream(cfg, "acknowledge after the timeout");
+    cfg = base_stream(2);
+    cfg.delay = 9;
+    cfg.offset = 6;
+    cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES - 3;
+    run_stream(cfg, "acknowledge after the window");
+    cfg = base_stream(5);
+    cfg.mode = CAPTURE_LATE;
+    cfg.window = 24;
+    cfg.offset = 1;
+    run_stream(cfg, "late acknowledge");
+    cfg = base_stream(4);
+    run_stream(cfg, "clean capture after errors");
+  endtask
+
+  // Compare, fail log limit and fail queue hold
+  task automatic test_compare();
+    stream_cfg_t cfg;
+    for (int unsigned divisor = DIVISOR_MIN; divisor <= 5; divisor++) begin
+      cfg = base_stream(divisor);
+      cfg.fail_limit = 16'hffff;
+      cfg.mask_percent = 70;
+      cfg.records = 150;
+      cfg.check_timing = 1'b0;
+      run_stream(cfg, $sformatf("full log/%0d", divisor));
+    end
+    cfg = base_stream(2);
+    cfg.fail_limit = 5;
+    cfg.mask_percent = 80;
+    cfg.records = 120;
+    cfg.stall_percent = 80;
+    cfg.check_timing = 1'b0;
+    run_stream(cfg, "log limit");
+    cfg = base_stream(3);
+    cfg.fail_limit = 16'hffff;
+    cfg.mask_percent = 90;
+    cfg.records = 100;
+    cfg.stall_percent = 95;
+    cfg.check_timing = 1'b0;
+    run_stream(cfg, "queue hold");
+    cfg = base_stream(2);
+    cfg.fail_limit = 16'hffff;
+    cfg.mask_percent = 3;
+    cfg.records = 200;
+    cfg.check_timing = 1'b0;
+    run_stream(cfg, "sparse masks");
+    cfg = base_stream(4);
+    cfg.fail_limit = 16'hffff;
+    cfg.compare_en = 1'b0;
+    cfg.mask_percent = 100;
+    run_stream(cfg, "compare disabled");
+  endtask
+
+  // Starved streams lose strobes
+  task automatic test_lost_strobes();
+    stream_cfg_t cfg;
+    for (int unsigned index = 0; index < 4; index++) begin
+      cfg = base_stream($urandom_range(2, 9));
+      cfg.records = 120;
+      cfg.packet_gap_max = 120;
+      cfg.random_sizes = 1'b1;
+      cfg.body_gap = 1'b1;
+      run_stream(cfg, "starved");
+    end
+  endtask
+
+  // Reset in mid-stream and an access in the first cycle after it
+  task automatic test_reset();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    logic [23:0] records[$];
+    for (int unsigned round = 0; round < 3; round++) begin
+      cfg = base_stream($urandom_range(2, 8));
+      cfg.records = 300;
+      for (int unsigned index = 0; index < cfg.records; index++) begin
+        records.push_back(24'($urandom()));
+      end
+      build_stream(cfg, records, packets);
+      foreach (packets[index]) begin
+        send_queue.push_back(packets[index]);
+      end
+      repeat ($urandom_range(40, 400)) @(posedge clk);
+      $display("[%0d] reset: in mid-stream, round %0d", cycle, round);
+      #3;
+      rst_n = 1'b0;
+      #1;
+      check((node_tile_ctl == '0) && !node_hub_flit.valid && !node_hub_ready, "node outputs active in reset");
+      repeat ($urandom_range(2, 6)) @(posedge clk);
+      response_queue.delete();
+      records.delete();
+      packets.delete();
+      model_reset();
+      @(posedge clk);
+      rst_n <= 1'b1;
+      reg_read_check(NODE_REG_ID, 7, "first access after reset");
+      reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "counters after reset");
+
+      // No shifting until the next setup marker
+      trace_strobes.delete();
+      trace_on = 1'b1;
+      repeat (100) @(posedge clk);
+      trace_on = 1'b0;
+      check(trace_strobes.size() == 0, "strobes after reset without a setup marker");
+      expect_no_responses("reset");
+      cfg = base_stream($urandom_range(2, 16));
+      run_stream(cfg, "after reset");
+    end
+  endtask
+
+  // Top-level sequence
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    // Assert reset after time zero so that every flop sees its falling edge
+    rst_n = 1'b1;
+    tile_rst_n = 1'b1;
+    #1;
+    rst_n = 1'b0;
+    tile_rst_n = 1'b0;
+    trace_on = 1'b0;
+    stall_percent = 0;
+    body_gap_percent = 0;
+    cycle = 0;
+    checks = 0;
+    errors = 0;
+    repair_shifts = 0;
+    offered_in_reset = 0;
+    model_reset();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    tile_rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_registers();
+    test_repair();
+    test_continuity();
+    test_capture();
+    test_compare();
+    test_lost_strobes();
+    test_reset();
+    check(offered_in_reset != 0, "no flit was offered during reset");
+
+    if (errors == 0) begin
+      $display("RESULT: PASS (%0d checks)", checks);
+    end else begin
+      $display("RESULT: FAIL (%0d errors in %0d checks)", errors, checks);
+      $fatal(1, "node test failed");
+    end
+    $finish;
+  end
+
+endmodule
