@@ -15,3 +15,7 @@ rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
 rtl/fz_ctrl.sv
+rtl/fz_stream_ctrl_checker.sv
+rtl/fz_governor_checker.sv
+rtl/fz_resp_sink_checker.sv
+rtl/fz_repair_dist_checker.sv

@@ -88,6 +88,11 @@ module fz_stream_inject
   logic                      return_last_q;
   logic [2:0]                words_left;
   logic                      read_last;
+  logic [STREAM_W-1:0]       read_stream;
+  logic [1:0]                read_slot;
+  logic [1:0]                read_pair;
+  logic                      read_wanted;
+  logic                      read_room;
   logic [QUEUE_COUNT_W-1:0]  return_count;
 
   queue_flit_t               queue_q [QUEUE_DEPTH];
@@ -120,12 +125,18 @@ module fz_stream_inject
     start_word0.kind = desc.marker;
   end
 
-  // Pair reads in the read cycles, with room kept for what is already on its way
-  assign words_left = words_q - {pair_q, 1'b0};
+  // Pair reads in the read cycles, with room kept for what is already on its way. The
+  // first read of a packet goes out with its header so back-to-back packets leave no gap.
+  assign read_stream = start ? desc.stream : stream_q;
+  assign read_slot = start ? desc.slot : slot_q;
+  assign read_pair = start ? 2'd0 : pair_q;
+  assign words_left = (start ? desc.words : words_q) - {read_pair, 1'b0};
   assign read_last = (words_left <= 3'd2);
-  assign inject_buffer_read = busy_q && !setup_tail_q && buffer_read_phase
-                           && (queue_count_q + return_count <= QUEUE_FULL - QUEUE_COUNT_W'(2));
-  assign inject_buffer_row = {stream_q, slot_q, pair_q};
+  assign read_wanted = start ? (desc.is_data && (desc.words != 3'd0)) : (busy_q && !setup_tail_q);
+  assign read_room = (queue_count_q + return_count + QUEUE_COUNT_W'(start)
+                      <= QUEUE_FULL - QUEUE_COUNT_W'(2));
+  assign inject_buffer_read = read_wanted && buffer_read_phase && read_room;
+  assign inject_buffer_row = {read_stream, read_slot, read_pair};
 
   // Flits pushed this cycle
   always_comb begin
@@ -176,8 +187,9 @@ module fz_stream_inject
         stream_q <= desc.stream;
         slot_q <= desc.slot;
         words_q <= desc.words;
-        pair_q <= '0;
-        busy_q <= desc.is_data ? (desc.words != 3'd0) : (desc.marker == MARKER_SETUP);
+        pair_q <= inject_buffer_read ? 2'd1 : 2'd0;
+        busy_q <= desc.is_data ? ((desc.words != 3'd0) && !(inject_buffer_read && read_last))
+                               : (desc.marker == MARKER_SETUP);
         setup_tail_q <= !desc.is_data && (desc.marker == MARKER_SETUP);
       end else if (setup_tail_q && (push_count != 2'd0) && !return_q) begin
         busy_q <= 1'b0;

@@ -1,0 +1,852 @@
+// Stream control testbench
+
+module tb_stream_ctrl;
+  import fz_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned LEAD_BITS = 3 * MAX_PAYLOAD_FLITS * FLIT_W;
+
+  logic clk;
+  logic rst_n;
+
+  // Bridge side
+  logic                  bridge_stream_valid;
+  logic                  stream_bridge_ready;
+  logic [FLIT_W-1:0]     bridge_stream_data;
+  logic                  bridge_stream_head;
+  logic                  bridge_stream_tail;
+  logic                  bridge_inject_valid;
+  logic                  inject_bridge_ready;
+  logic [FLIT_W-1:0]     bridge_inject_data;
+  logic                  bridge_inject_head;
+  logic                  bridge_inject_tail;
+  logic                  dist_inject_valid;
+  logic                  inject_dist_ready;
+  logic [FLIT_W-1:0]     dist_inject_data;
+  logic                  dist_inject_head;
+  logic                  dist_inject_tail;
+  fz_flit_t              ctrl_mesh_flit;
+  fz_credit_t            mesh_ctrl_credit;
+  logic                  msg_egress_valid;
+  logic                  egress_msg_ready;
+  fz_egress_msg_t        msg_egress_msg;
+  fz_stream_errors_t     stream_regs_errors;
+  fz_reg_req_t           regs_stream_req;
+  fz_reg_rsp_t           stream_regs_rsp;
+  logic                  sink_stats_valid;
+  logic [STREAM_W-1:0]   sink_stats_stream;
+  logic                  sink_stats_drop;
+  logic [4:0][31:0]      sink_stats_counts;
+  logic                  stream_gov_open_valid;
+  logic [STREAM_W-1:0]   stream_gov_open_stream;
+  fz_mcast_addr_t        stream_gov_open_addr;
+  logic [WEIGHT_W-1:0]   stream_gov_open_weight;
+  logic                  stream_gov_end_valid;
+  logic [STREAM_W-1:0]   stream_gov_end_stream;
+  logic                  gov_stream_admit_valid;
+  logic [STREAM_W-1:0]   gov_stream_admit_stream;
+  logic                  gov_stream_abort_valid;
+  logic [STREAM_W-1:0]   gov_stream_abort_stream;
+  logic                  gov_stream_release_valid;
+  logic [STREAM_W-1:0]   gov_stream_release_stream;
+  logic                  gov_done_valid;
+  logic [STREAM_W-1:0]   gov_done_stream;
+  logic                  gov_error_valid;
+  logic [STREAM_W-1:0]   gov_error_stream;
+  logic [STREAM_W-1:0]   stats_stream;
+  fz_stream_state_e      gov_stats_state;
+  logic                  stats_gov_clear_valid;
+  logic [STREAM_W-1:0]   stats_gov_clear_stream;
+
+  fz_stream_ctrl u_dut (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .bridge_stream_valid      (bridge_stream_valid),
+    .stream_bridge_ready      (stream_bridge_ready),
+    .bridge_stream_data       (bridge_stream_data),
+    .bridge_stream_head       (bridge_stream_head),
+    .bridge_stream_tail       (bridge_stream_tail),
+    .bridge_inject_valid      (bridge_inject_valid),
+    .inject_bridge_ready      (inject_bridge_ready),
+    .bridge_inject_data       (bridge_inject_data),
+    .bridge_inject_head       (bridge_inject_head),
+    .bridge_inject_tail       (bridge_inject_tail),
+    .dist_inject_valid        (dist_inject_valid),
+    .inject_dist_ready        (inject_dist_ready),
+    .dist_inject_data         (dist_inject_data),
+    .dist_inject_head         (dist_inject_head),
+    .dist_inject_tail         (dist_inject_tail),
+    .ctrl_mesh_flit           (ctrl_mesh_flit),
+    .mesh_ctrl_credit         (mesh_ctrl_credit),
+    .msg_egress_valid         (msg_egress_valid),
+    .egress_msg_ready         (egress_msg_ready),
+    .msg_egress_msg           (msg_egress_msg),
+    .stream_regs_errors       (stream_regs_errors),
+    .regs_stream_req          (regs_stream_req),
+    .stream_regs_rsp          (stream_regs_rsp),
+    .sink_stats_valid         (sink_stats_valid),
+    .sink_stats_stream        (sink_stats_stream),
+    .sink_stats_drop          (sink_stats_drop),
+    .sink_stats_counts        (sink_stats_counts),
+    .stream_gov_open_valid    (stream_gov_open_valid),
+    .stream_gov_open_stream   (stream_gov_open_stream),
+    .stream_gov_open_addr     (stream_gov_open_addr),
+    .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_end_valid     (stream_gov_end_valid),
+    .stream_gov_end_stream    (stream_gov_end_stream),
+    .gov_stream_admit_valid   (gov_stream_admit_valid),
+    .gov_stream_admit_stream  (gov_stream_admit_stream),
+    .gov_stream_abort_valid   (gov_stream_abort_valid),
+    .gov_stream_abort_stream  (gov_stream_abort_stream),
+    .gov_stream_release_valid (gov_stream_release_valid),
+    .gov_stream_release_stream(gov_stream_release_stream),
+    .gov_done_valid           (gov_done_valid),
+    .gov_done_stream          (gov_done_stream),
+    .gov_error_valid          (gov_error_valid),
+    .gov_error_stream         (gov_error_stream),
+    .stats_stream             (stats_stream),
+    .gov_stats_state          (gov_stats_state),
+    .gov_stats_held           (1'b0),
+    .gov_stats_done_left      (9'd0),
+    .gov_stats_admit_stamp    (32'd0),
+    .gov_stats_end_stamp      (32'd0),
+    .gov_stats_now            (32'd0),
+    .gov_stats_weight         (16'd0),
+    .stats_gov_clear_valid    (stats_gov_clear_valid),
+    .stats_gov_clear_stream   (stats_gov_clear_stream)
+  );
+
+  // Test state
+  typedef logic [31:0] packet_t[$];
+
+  int unsigned          seed;
+  int unsigned          cycle;
+  int unsigned          checks;
+  int unsigned          errors;
+
+  // Ingress flit queue
+  logic [33:0]          ingress_q[$];
+  int unsigned          ingress_taken;
+
+  // Reference model per stream
+  bit                   model_open[STREAMS];
+  bit                   model_closed[STREAMS];
+  fz_mcast_addr_t       model_addr[STREAMS];
+  logic [31:0]          model_word0[STREAMS];
+  logic [31:0]          model_word1[STREAMS];
+  packet_t              model_data[STREAMS][$];
+  int                   model_mesh_phase[STREAMS];
+  int                   tester_credits[STREAMS];
+  int unsigned          data_sent[STREAMS];
+  int unsigned          flits_sent[STREAMS];
+  int unsigned          data_seen[STREAMS];
+  int unsigned          credits_back[STREAMS];
+  int unsigned          admitted_events[STREAMS];
+  int unsigned          done_events[STREAMS];
+  int unsigned          rejected_events[STREAMS];
+  int unsigned          end_pulses[STREAMS];
+  int unsigned          open_pulses[STREAMS];
+  int unsigned          setup_cycle[STREAMS];
+  int unsigned          data_cycle[STREAMS][$];
+  int unsigned          data_bits[STREAMS][$];
+  fz_stream_state_e     model_state[STREAMS];
+  int unsigned          bad_command_count;
+  int unsigned          no_stream_count;
+
+  // Mesh side
+  logic [31:0]          mesh_packet[$];
+  int unsigned          mesh_flits;
+  int unsigned          mesh_credit_delay;
+  int unsigned          credit_due[$];
+  logic [1:0]           credit_vc[$];
+  int unsigned          egress_ready_percent;
+
+  // Governor stub requests
+  int unsigned          admit_q[$];
+  int unsigned          release_q[$];
+  int unsigned          abort_q[$];
+
+  // Watchdog and clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // Bridge driver, one flit per cycle while the queue holds flits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_stream_valid <= 1'b0;
+      bridge_stream_data <= '0;
+      bridge_stream_head <= 1'b0;
+      bridge_stream_tail <= 1'b0;
+    end else begin
+      if (bridge_stream_valid && stream_bridge_ready) begin
+        void'(ingress_q.pop_front());
+        ingress_taken++;
+      end
+      if (ingress_q.size() != 0) begin
+        bridge_stream_valid <= 1'b1;
+        {bridge_stream_head, bridge_stream_tail, bridge_stream_data} <= ingress_q[0];
+      end else begin
+        bridge_stream_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Mesh model: credits come back after a fixed delay per flit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mesh_ctrl_credit <= '0;
+      credit_due.delete();
+      credit_vc.delete();
+    end else begin
+      fz_credit_t credit;
+      credit = '0;
+      while ((credit_due.size() != 0) && (credit_due[0] <= cycle)) begin
+        credit[credit_vc[0]] = 1'b1;
+        void'(credit_due.pop_front());
+        void'(credit_vc.pop_front());
+      end
+      mesh_ctrl_credit <= credit;
+      if (ctrl_mesh_flit.valid) begin
+        credit_due.push_back(cycle + mesh_credit_delay);
+        credit_vc.push_back(ctrl_mesh_flit.vc);
+      end
+    end
+  end
+
+  // Mesh monitor against the reference model
+  always @(posedge clk) begin
+    if (rst_n && ctrl_mesh_flit.valid) begin
+      mesh_flits++;
+      check(ctrl_mesh_flit.head == (mesh_packet.size() == 0), "mesh head framing");
+      mesh_packet.push_back(ctrl_mesh_flit.data);
+      if (ctrl_mesh_flit.tail) begin
+        mesh_packet_done(ctrl_mesh_flit.vc);
+        mesh_packet.delete();
+      end
+    end
+  end
+
+  task automatic mesh_packet_done(input logic [1:0] vc);
+    fz_header_t header;
+    int         stream;
+    header = fz_header_t'(mesh_packet[0]);
+    stream = header.stream;
+    check(header.length == 3'(mesh_packet.size() - 1), "mesh length field");
+    if (header.pkt_class == CLASS_SCAN) begin
+      packet_t expected;
+      check(vc == VC_MCAST, "data on the multicast VC");
+      check(model_mesh_phase[stream] == 1, $sformatf("data of stream %0d after setup and before end", stream));
+      if (model_data[stream].size() == 0) begin
+        check(1'b0, $sformatf("unexpected data packet for stream %0d", stream));
+      end else begin
+        expected = model_data[stream].pop_front();
+        check(expected.size() == mesh_packet.size(), "data packet size");
+        for (int word = 0; word < expected.size() && word < mesh_packet.size(); word++) begin
+          check(expected[word] == mesh_packet[word],
+                $sformatf("stream %0d word %0d %h expected %h", stream, word, mesh_packet[word], expected[word]));
+        end
+        data_seen[stream]++;
+        data_cycle[stream].push_back(cycle);
+        data_bits[stream].push_back(32 * (mesh_packet.size() - 1));
+      end
+    end else if (header.pkt_class == CLASS_STREAM) begin
+      fz_stream_word0_t word0;
+      check(vc == VC_MCAST, "marker on the multicast VC");
+      check(header.addressing == model_addr[stream], "marker addressing");
+      word0 = fz_stream_word0_t'(mesh_packet[1]);
+      case (word0.kind)
+        MARKER_SETUP: begin
+          check(model_mesh_phase[stream] == 0, "setup first");
+          check(mesh_packet.size() == 3, "setup length");
+          check({4'(MARKER_SETUP), model_word0[stream][27:0]} == mesh_packet[1], "setup word 0");
+          check(model_word1[stream] == mesh_packet[2], "setup word 1");
+          model_mesh_phase[stream] = 1;
+          setup_cycle[stream] = cycle;
+        end
+        MARKER_END: begin
+          check(model_mesh_phase[stream] == 1, "end after setup");
+          check(model_closed[stream], "end only after CLOSE");
+          check(model_data[stream].size() == 0, $sformatf("end after the last data of stream %0d", stream));
+          model_mesh_phase[stream] = 2;
+        end
+        MARKER_ABORT: begin
+          check(model_mesh_phase[stream] == 2, "abort after end");
+          model_mesh_phase[stream] = 3;
+        end
+        default: check(1'b0, "unknown marker");
+      endcase
+    end else begin
+      check(1'b0, "unexpected class on the link");
+    end
+  endtask
+
+  // Egress message monitor
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egress_msg_ready <= 1'b0;
+    end else begin
+      if (msg_egress_valid && egress_msg_ready) begin
+        int stream;
+        stream = msg_egress_msg.stream;
+        if (msg_egress_msg.subtype == RESP_CREDIT) begin
+          check(msg_egress_msg.has_payload, "credit payload");
+          tester_credits[stream] += int'(msg_egress_msg.payload);
+          credits_back[stream] += msg_egress_msg.payload;
+          check(tester_credits[stream] <= STREAM_START_CREDITS, "credits never above four");
+          check(credits_back[stream] <= data_sent[stream], "credits only for sent packets");
+        end else if (msg_egress_msg.subtype == RESP_EVENT) begin
+          case (fz_event_e'(msg_egress_msg.aux))
+            EVENT_ADMITTED: begin
+              check(model_state[stream] != STREAM_QUEUED, "admitted event only after admission");
+              admitted_events[stream]++;
+            end
+            EVENT_DONE: done_events[stream]++;
+            EVENT_REJECTED: rejected_events[stream]++;
+            default: check(1'b0, "unexpected event");
+          endcase
+        end else begin
+          check(1'b0, "unexpected message subtype");
+        end
+      end
+      egress_msg_ready <= ($urandom_range(99) < egress_ready_percent);
+    end
+  end
+
+  // Error pulses and end notifications
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stream_regs_errors.bad_command) bad_command_count++;
+      if (stream_regs_errors.no_stream) no_stream_count++;
+      if (stream_gov_end_valid) end_pulses[stream_gov_end_stream]++;
+      if (stream_gov_open_valid) open_pulses[stream_gov_open_stream]++;
+    end
+  end
+
+  // Governor stub
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gov_stream_admit_valid <= 1'b0;
+      gov_stream_admit_stream <= '0;
+      gov_stream_release_valid <= 1'b0;
+      gov_stream_release_stream <= '0;
+      gov_stream_abort_valid <= 1'b0;
+      gov_stream_abort_stream <= '0;
+      gov_done_valid <= 1'b0;
+      gov_done_stream <= '0;
+      gov_error_valid <= 1'b0;
+      gov_error_stream <= '0;
+    end else begin
+      gov_stream_admit_valid <= (admit_q.size() != 0);
+      if (admit_q.size() != 0) begin
+        gov_stream_admit_stream <= admit_q[0];
+        model_state[admit_q[0]] = STREAM_ADMITTED;
+        void'(admit_q.pop_front());
+      end
+      gov_stream_release_valid <= (release_q.size() != 0);
+      gov_done_valid <= (release_q.size() != 0);
+      if (release_q.size() != 0) begin
+        gov_stream_release_stream <= release_q[0];
+        gov_done_stream <= release_q[0];
+        model_state[release_q[0]] = STREAM_DONE;
+        model_open[release_q[0]] = 1'b0;
+        void'(release_q.pop_front());
+      end
+      gov_stream_abort_valid <= (abort_q.size() != 0);
+      if (abort_q.size() != 0) begin
+        gov_stream_abort_stream <= abort_q[0];
+        void'(abort_q.pop_front());
+      end
+    end
+  end
+
+  assign gov_stats_state = model_state[stats_stream];
+
+  // Idle sources
+  assign bridge_inject_valid = 1'b0;
+  assign bridge_inject_data = '0;
+  assign bridge_inject_head = 1'b0;
+  assign bridge_inject_tail = 1'b0;
+  assign dist_inject_valid = 1'b0;
+  assign dist_inject_data = '0;
+  assign dist_inject_head = 1'b0;
+  assign dist_inject_tail = 1'b0;
+
+  // Packet helpers
+  function automatic logic [31:0] make_header(input fz_class_e packet_class, input int length,
+                                              input logic [19:0] addressing, input int stream);
+    fz_header_t header;
+    header.pkt_class = packet_class;
+    header.length = 3'(length);
+    header.addressing = addressing;
+    header.stream = STREAM_W'(stream);
+    return header;
+  endfunction
+
+  function automatic fz_mcast_addr_t random_rect();
+    fz_mcast_addr_t addr;
+    logic [3:0] a;
+    logic [3:0] b;
+    a = 4'($urandom_range(TILE_GRID_DIM - 1));
+    b = 4'($urandom_range(TILE_GRID_DIM - 1));
+    addr.tx0 = (a < b) ? a : b;
+    addr.tx1 = (a < b) ? b : a;
+    a = 4'($urandom_range(TILE_GRID_DIM - 1));
+    b = 4'($urandom_range(TILE_GRID_DIM - 1));
+    addr.ty0 = (a < b) ? a : b;
+    addr.ty1 = (a < b) ? b : a;
+    addr.tile_type = 4'($urandom_range(15));
+    return addr;
+  endfunction
+
+  task automatic push_packet(input logic [31:0] words[$]);
+    for (int word = 0; word < words.size(); word++) begin
+      ingress_q.push_back({(word == 0), (word == words.size() - 1), words[word]});
+    end
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_ingress_empty();
+    while (ingress_q.size() != 0) @(posedge clk);
+    wait_cycles(4);
+  endtask
+
+  // Commands
+  task automatic send_open(input int stream, input int divisor, input fz_format_e format,
+                           input int shift_count, input int window, input bit expect_ok);
+    fz_stream_word0_t word0;
+    fz_stream_word1_t word1;
+    fz_mcast_addr_t   addr;
+    logic [31:0]      words[$];
+    addr = random_rect();
+    word0 = '0;
+    word0.kind = CMD_OPEN;
+    word0.mode = MODE_SCAN;
+    word0.format = format;
+    word0.compare_en = 1'b1;
+    word0.divisor = 5'(divisor);
+    word0.weight = 8'($urandom_range(1, 255));
+    word1.capture_window = 16'(window);
+    word1.shift_count = 16'(shift_count);
+    words = '{make_header(CLASS_STREAM, 2, addr, stream), word0, word1};
+    if (expect_ok) begin
+      model_open[stream] = 1'b1;
+      model_closed[stream] = 1'b0;
+      model_addr[stream] = addr;
+      model_word0[stream] = word0;
+      model_word1[stream] = word1;
+      model_mesh_phase[stream] = 0;
+      model_data[stream].delete();
+      tester_credits[stream] = STREAM_START_CREDITS;
+      data_sent[stream] = 0;
+      flits_sent[stream] = 0;
+      data_seen[stream] = 0;
+      credits_back[stream] = 0;
+      data_cycle[stream].delete();
+      data_bits[stream].delete();
+      model_state[stream] = STREAM_QUEUED;
+    end
+    push_packet(words);
+  endtask
+
+  task automatic send_close(input int stream, input bit expect_ok);
+    fz_stream_word0_t word0;
+    logic [31:0]      words[$];
+    word0 = '0;
+    word0.kind = CMD_CLOSE;
+    words = '{make_header(CLASS_STREAM, 1, random_rect(), stream), word0};
+    if (expect_ok) begin
+      model_closed[stream] = 1'b1;
+    end
+    push_packet(words);
+  endtask
+
+  // Data packet; the model expects it only for an open stream
+  task automatic send_data(input int stream, input int length, input bit use_credit);
+    logic [31:0] words[$];
+    packet_t     expected;
+    if (use_credit) begin
+      while (tester_credits[stream] == 0) @(posedge clk);
+      tester_credits[stream]--;
+    end
+    words.push_back(make_header(CLASS_SCAN, length, random_rect(), stream));
+    expected.push_back(make_header(CLASS_SCAN, length, model_addr[stream], stream));
+    for (int word = 0; word < length; word++) begin
+      logic [31:0] value;
+      value = $urandom();
+      words.push_back(value);
+      expected.push_back(value);
+    end
+    if (!use_credit && model_open[stream] && !model_closed[stream]) begin
+      tester_credits[stream]--;
+    end
+    if (model_open[stream] && !model_closed[stream]) begin
+      model_data[stream].push_back(expected);
+      data_sent[stream]++;
+      flits_sent[stream] += length + 1;
+    end
+    push_packet(words);
+  endtask
+
+  // Register window read
+  task automatic read_stream_word(input int stream, input int word, output logic [31:0] value,
+                                  output logic error);
+    regs_stream_req.valid = 1'b1;
+    regs_stream_req.write = 1'b0;
+    regs_stream_req.addr = REG_STREAM_WINDOW + APB_ADDR_W'(64 * stream + 4 * word);
+    regs_stream_req.wdata = '0;
+    do @(posedge clk); while (!stream_regs_rsp.ready);
+    value = stream_regs_rsp.rdata;
+    error = stream_regs_rsp.error;
+    regs_stream_req = '0;
+  endtask
+
+  task automatic wait_stream_end(input int stream);
+    int unsigned limit;
+    limit = cycle + 50000;
+    while ((model_mesh_phase[stream] < 2) && (cycle < limit)) @(posedge clk);
+    check(model_mesh_phase[stream] == 2, $sformatf("stream %0d reached its end marker", stream));
+  endtask
+
+  task automatic finish_stream(input int stream);
+    wait_stream_end(stream);
+    wait_cycles(20);
+    release_q.push_back(stream);
+    wait_cycles(40);
+  endtask
+
+  // Statistics words 1 and 2 against the model
+  task automatic check_injection_counts(input int stream);
+    logic [31:0] value;
+    logic        error;
+    read_stream_word(stream, 1, value, error);
+    check(!error && (value == data_sent[stream]), $sformatf("packets injected of stream %0d: %0d expected %0d",
+                                                           stream, value, data_sent[stream]));
+    read_stream_word(stream, 2, value, error);
+    check(!error && (value == flits_sent[stream]), $sformatf("flits injected of stream %0d: %0d expected %0d",
+                                                            stream, value, flits_sent[stream]));
+  endtask
+
+  // Phase 1: several streams with random packets, credits and order
+  task automatic phase_order();
+    int streams[$];
+    $display("phase 1: order, markers and credits over %0d streams", 4);
+    egress_ready_percent = 50;
+    mesh_credit_delay = $urandom_range(1, 6);
+    for (int index = 0; index < 4; index++) begin
+      streams.push_back(index * 9 + 1);
+      send_open(streams[index], $urandom_range(2, 16), fz_format_e'($urandom_range(1)),
+                $urandom_range(4, 40), $urandom_range(0, 12), 1'b1);
+    end
+    wait_ingress_empty();
+    foreach (streams[index]) admit_q.push_back(streams[index]);
+    for (int packet = 0; packet < 12; packet++) begin
+      foreach (streams[index]) send_data(streams[index], $urandom_range(0, 7), 1'b1);
+    end
+    foreach (streams[index]) send_close(streams[index], 1'b1);
+    foreach (streams[index]) begin
+      finish_stream(streams[index]);
+      check(data_seen[streams[index]] == 12, "every data packet injected");
+      check(credits_back[streams[index]] == 12, "every credit returned");
+      check(admitted_events[streams[index]] == 1, "one admitted event");
+      check(done_events[streams[index]] == 1, "one done event");
+      check(end_pulses[streams[index]] == 1, "end reported to the governor");
+      check_injection_counts(streams[index]);
+    end
+  endtask
+
+  // Phase 2: a packet without credit is held until a credit appears
+  task automatic phase_hold();
+    int          stream;
+    int unsigned held_cycles;
+    int unsigned taken_before;
+    $display("phase 2: packet without credit held at ingress");
+    egress_ready_percent = 100;
+    stream = 40;
+    send_open(stream, 4, FORMAT_COMPARE, 16, 4, 1'b1);
+    wait_ingress_empty();
+    for (int packet = 0; packet < 4; packet++) send_data(stream, 7, 1'b1);
+    send_data(stream, 3, 1'b0);
+    wait_cycles(60);
+    taken_before = ingress_taken;
+    held_cycles = 0;
+    for (int step = 0; step < 200; step++) begin
+      @(posedge clk);
+      if (bridge_stream_valid && !stream_bridge_ready) held_cycles++;
+    end
+    check(held_cycles == 200, $sformatf("ingress held without credit (%0d of 200 cycles)", held_cycles));
+    check(ingress_taken == taken_before, "nothing taken while held");
+    check(data_seen[stream] == 0, "nothing injected before admission");
+    admit_q.push_back(stream);
+    wait_ingress_empty();
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+    check(data_seen[stream] == 5, "held packet injected after a credit returned");
+    check(credits_back[stream] == 5, "five credits returned");
+  endtask
+
+  // Phase 3: commands and data that must be dropped
+  task automatic phase_errors();
+    int unsigned bad_before;
+    int unsigned none_before;
+    int          stream;
+    $display("phase 3: bad commands and data for streams that are not open");
+    egress_ready_percent = 100;
+    bad_before = bad_command_count;
+    none_before = no_stream_count;
+    stream = 50;
+    send_data(51, 5, 1'b0);
+    send_data(1, 2, 1'b0);
+    send_open(stream, 8, FORMAT_LOAD_ONLY, 8, 0, 1'b1);
+    send_open(stream, 8, FORMAT_LOAD_ONLY, 8, 0, 1'b0);
+    send_close(52, 1'b0);
+    send_open(53, 1, FORMAT_COMPARE, 8, 0, 1'b0);
+    begin
+      logic [31:0] words[$];
+      words = '{make_header(CLASS_STREAM, 1, random_rect(), 54), 32'h7000_0000};
+      push_packet(words);
+    end
+    wait_ingress_empty();
+    wait_cycles(20);
+    check(no_stream_count - none_before == 2, "data for streams not open counted");
+    check(bad_command_count - bad_before == 4, $sformatf("bad commands counted (%0d)", bad_command_count - bad_before));
+    check(rejected_events[stream] == 1, "second OPEN rejected on egress");
+    check(rejected_events[53] == 1, "OPEN with a bad divisor rejected on egress");
+    check(rejected_events[52] == 0, "no rejected event for CLOSE");
+    admit_q.push_back(stream);
+    send_data(stream, 4, 1'b1);
+    send_close(stream, 1'b1);
+    send_data(stream, 4, 1'b0);
+    finish_stream(stream);
+    check(no_stream_count - none_before == 3, "data after CLOSE counted");
+    check(data_seen[stream] == 1, "only data before CLOSE injected");
+  endtask
+
+  // Phase 4: one flit per cycle into and out of the buffer
+  task automatic phase_throughput();
+    int          streams[$];
+    int unsigned start_cycle;
+    int unsigned start_taken;
+    int unsigned start_mesh;
+    real         in_rate;
+    real         out_rate;
+    $display("phase 4: one flit per cycle in and out of the buffer");
+    egress_ready_percent = 100;
+    // Router (0,0) reads its input at once, which gives the four-cycle credit loop
+    mesh_credit_delay = 0;
+    for (int index = 0; index < 8; index++) begin
+      streams.push_back(20 + index);
+      send_open(streams[index], 2, FORMAT_COMPARE, 1000, 0, 1'b1);
+    end
+    wait_ingress_empty();
+    foreach (streams[index]) admit_q.push_back(streams[index]);
+    wait_cycles(20);
+    fork
+      begin
+        for (int packet = 0; packet < 60; packet++) begin
+          foreach (streams[index]) send_data(streams[index], 7, 1'b1);
+        end
+      end
+      begin
+        wait_cycles(300);
+        start_cycle = cycle;
+        start_taken = ingress_taken;
+        start_mesh = mesh_flits;
+        wait_cycles(2000);
+        in_rate = real'(ingress_taken - start_taken) / real'(cycle - start_cycle);
+        out_rate = real'(mesh_flits - start_mesh) / real'(cycle - start_cycle);
+        $display("  ingress %0.3f flits per cycle, mesh %0.3f flits per cycle", in_rate, out_rate);
+        check(in_rate >= 0.97, $sformatf("ingress rate %0.3f", in_rate));
+        check(out_rate >= 0.97, $sformatf("mesh rate %0.3f", out_rate));
+      end
+    join
+    foreach (streams[index]) send_close(streams[index], 1'b1);
+    foreach (streams[index]) begin
+      finish_stream(streams[index]);
+      check(data_seen[streams[index]] == 60, "throughput packets all injected");
+    end
+  endtask
+
+  // Phase 5: injection paced to the consumption rate with a three-packet lead
+  task automatic phase_pacing();
+    int          stream;
+    int          divisor;
+    int          shift_count;
+    int          window;
+    fz_format_e  format;
+    real         record_bits;
+    real         rate;
+    real         measured;
+    int unsigned bits;
+    int          first;
+    int          last;
+    real         allowed;
+    $display("phase 5: pacing");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 3;
+    stream = 60;
+    divisor = $urandom_range(2, 16);
+    shift_count = $urandom_range(8, 200);
+    window = $urandom_range(0, 60);
+    format = fz_format_e'($urandom_range(1));
+    record_bits = (format == FORMAT_LOAD_ONLY) ? 8.0 : 24.0;
+    rate = record_bits * shift_count / (shift_count * divisor + window);
+    send_open(stream, divisor, format, shift_count, window, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    for (int packet = 0; packet < 40; packet++) send_data(stream, 7, 1'b1);
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+    check(data_seen[stream] == 40, "paced packets all injected");
+    first = 8;
+    last = 39;
+    bits = 0;
+    for (int packet = first; packet < last; packet++) bits += data_bits[stream][packet];
+    measured = real'(bits) / real'(data_cycle[stream][last] - data_cycle[stream][first]);
+    $display("  divisor %0d, shift count %0d, window %0d, %0d-bit records: %0.3f bits per cycle, expected %0.3f",
+             divisor, shift_count, window, int'(record_bits), measured, rate);
+    check((measured > rate * 0.95) && (measured < rate * 1.05),
+          $sformatf("pacing rate %0.3f against %0.3f", measured, rate));
+    // Lead: injected bits never run more than three packets (plus one in flight) ahead
+    bits = 0;
+    for (int packet = 0; packet < 40; packet++) begin
+      bits += data_bits[stream][packet];
+      allowed = rate * (data_cycle[stream][packet] - setup_cycle[stream]) + LEAD_BITS + 224.0;
+      check(real'(bits) <= allowed, $sformatf("lead at packet %0d: %0d bits, allowed %0.1f", packet, bits, allowed));
+    end
+  endtask
+
+  // Phase 6: statistics from responses, abort marker and reopen
+  task automatic phase_stats();
+    int          stream;
+    logic [31:0] value;
+    logic        error;
+    int unsigned sums[5];
+    int unsigned drops;
+    $display("phase 6: response statistics, abort marker and reopen");
+    stream = 33;
+    send_open(stream, 4, FORMAT_COMPARE, 16, 2, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    send_data(stream, 6, 1'b1);
+    send_close(stream, 1'b1);
+    wait_stream_end(stream);
+    abort_q.push_back(stream);
+    wait_cycles(30);
+    check(model_mesh_phase[stream] == 3, "abort marker after the end marker");
+    foreach (sums[word]) sums[word] = 0;
+    drops = 0;
+    for (int response = 0; response < 12; response++) begin
+      @(negedge clk);
+      sink_stats_valid = 1'b1;
+      sink_stats_stream = STREAM_W'(stream);
+      sink_stats_drop = (response % 4 == 3);
+      for (int word = 0; word < 5; word++) sink_stats_counts[word] = $urandom_range(1000);
+      if (sink_stats_drop) begin
+        drops++;
+      end else begin
+        for (int word = 0; word < 5; word++) sums[word] += sink_stats_counts[word];
+      end
+      @(negedge clk);
+      sink_stats_valid = 1'b0;
+      repeat (2) @(negedge clk);
+    end
+    wait_cycles(10);
+    for (int word = 5; word <= 10; word++) begin
+      int unsigned expected;
+      case (word)
+        5: expected = sums[0];
+        6: expected = sums[1];
+        7: expected = sums[2];
+        8: expected = sums[3];
+        9: expected = drops;
+        default: expected = sums[4];
+      endcase
+      read_stream_word(stream, word, value, error);
+      check(!error && (value == expected), $sformatf("statistics word %0d: %0d expected %0d", word, value, expected));
+    end
+    read_stream_word(stream, 0, value, error);
+    check(!error && (value[2:0] == STREAM_ADMITTED) && value[3] && value[4], "state word");
+    check_injection_counts(stream);
+    release_q.push_back(stream);
+    wait_cycles(40);
+    send_open(stream, 4, FORMAT_COMPARE, 16, 2, 1'b1);
+    wait_ingress_empty();
+    wait_cycles(10);
+    read_stream_word(stream, 7, value, error);
+    check(!error && (value == 0), "statistics cleared at OPEN");
+    check_injection_counts(stream);
+    admit_q.push_back(stream);
+    send_data(stream, 7, 1'b1);
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+    check(data_seen[stream] == 1, "reopened stream injects");
+  endtask
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+      $display("tb_stream_ctrl: seed %0d", seed);
+    end else begin
+      $display("tb_stream_ctrl: seed from the simulator");
+    end
+    rst_n = 1'b0;
+    regs_stream_req = '0;
+    sink_stats_valid = 1'b0;
+    sink_stats_stream = '0;
+    sink_stats_drop = 1'b0;
+    sink_stats_counts = '0;
+    mesh_credit_delay = 2;
+    egress_ready_percent = 100;
+    for (int stream = 0; stream < STREAMS; stream++) model_state[stream] = STREAM_FREE;
+    // A command offered in the first cycle after reset is taken
+    send_open(63, 4, FORMAT_COMPARE, 8, 0, 1'b1);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+    check(bridge_stream_valid && stream_bridge_ready, "ingress ready in the first cycle it is offered after reset");
+    wait_ingress_empty();
+    check(open_pulses[63] == 1, "OPEN in the first cycle after reset reaches the governor");
+    admit_q.push_back(63);
+    send_close(63, 1'b1);
+    finish_stream(63);
+
+    phase_order();
+    phase_hold();
+    phase_errors();
+    phase_throughput();
+    phase_pacing();
+    phase_stats();
+
+    wait_cycles(50);
+    if (errors == 0) begin
+      $display("RESULT: PASS (%0d checks)", checks);
+    end else begin
+      $display("RESULT: FAIL (%0d of %0d checks failed)", errors, checks);
+      $fatal(1, "tb_stream_ctrl failed");
+    end
+    $finish;
+  end
+
+endmodule

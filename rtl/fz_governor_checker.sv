@@ -1,0 +1,72 @@
+// Governor checker
+
+`ifndef SYNTHESIS
+
+module fz_governor_checker
+  import fz_pkg::*;
+(
+  input logic                  clk,
+  input logic                  rst_n,
+  input fz_ctrl_status_t       ctrl_regs_status,
+  input logic [BUDGET_W:0]     charged_q,
+  input logic [BUDGET_W-1:0]   live_q,
+  input logic                  admit_hold,
+  input logic                  admit_valid,
+  input logic [NUM_TILES-1:0]  admit_set,
+  input logic [NUM_TILES-1:0]  tiles_busy,
+  input logic                  release_valid,
+  input logic                  stream_gov_open_valid,
+  input logic [STREAM_W:0]     weight_queue_count,
+  input logic                  dist_gov_repair_done,
+  input fz_reg_req_t           regs_gov_req,
+  input fz_reg_rsp_t           gov_regs_rsp
+);
+
+  // Power invariant: admitted and pausing totals within the live budget every cycle
+  a_budget: assert property (@(posedge clk) disable iff (!rst_n)
+    32'(ctrl_regs_status.admitted_weight) + 32'(ctrl_regs_status.pausing_weight)
+      <= 32'(ctrl_regs_status.live_budget));
+  a_total_width: assert property (@(posedge clk) disable iff (!rst_n)
+    charged_q <= (BUDGET_W + 1)'(live_q));
+
+  // Admission only when allowed, and only onto free tiles
+  a_admit_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    admit_valid |-> !admit_hold && dist_gov_repair_done);
+  a_admit_disjoint: assert property (@(posedge clk) disable iff (!rst_n)
+    admit_valid |-> ((admit_set & tiles_busy) == '0));
+
+  // No admission before repair-done, so nothing is charged then
+  a_nothing_before_repair: assert property (@(posedge clk) disable iff (!rst_n)
+    !dist_gov_repair_done |-> (charged_q == '0));
+
+  // Weight queue never overflows
+  a_weight_queue: assert property (@(posedge clk) disable iff (!rst_n)
+    stream_gov_open_valid |-> weight_queue_count < (STREAM_W + 1)'(STREAMS));
+
+  // Register window answers once per request
+  a_tile_answer: assert property (@(posedge clk) disable iff (!rst_n)
+    gov_regs_rsp.ready |=> !gov_regs_rsp.ready);
+  a_tile_answer_requested: assert property (@(posedge clk) disable iff (!rst_n)
+    gov_regs_rsp.ready |-> $past(regs_gov_req.valid));
+
+endmodule
+
+bind fz_governor fz_governor_checker u_checker (
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .ctrl_regs_status     (ctrl_regs_status),
+  .charged_q            (charged_q),
+  .live_q               (live_q),
+  .admit_hold           (admit_hold),
+  .admit_valid          (admit_valid),
+  .admit_set            (admit_set),
+  .tiles_busy           (tiles_busy),
+  .release_valid        (release_valid),
+  .stream_gov_open_valid(stream_gov_open_valid),
+  .weight_queue_count   (weight_queue_count),
+  .dist_gov_repair_done (dist_gov_repair_done),
+  .regs_gov_req         (regs_gov_req),
+  .gov_regs_rsp         (gov_regs_rsp)
+);
+
+`endif
