@@ -3,7 +3,6 @@
 bind fz_node fz_node_checker u_checker (
     .clk             (clk),
     .rst_n           (rst_n),
-    .hub_node_flit   (hub_node_flit),
     .node_hub_ready  (node_hub_ready),
     .node_hub_flit   (node_hub_flit),
     .hub_node_ready  (hub_node_ready),

@@ -5,7 +5,6 @@ module fz_node_checker
 (
     input logic         clk,
     input logic         rst_n,
-    input fz_flit_t     hub_node_flit,
     input logic         node_hub_ready,
     input fz_flit_t     node_hub_flit,
     input logic         hub_node_ready,
@@ -130,9 +129,5 @@ module fz_node_checker
   // An idle node keeps its tile outputs still
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) !clock_enable |=> $stable(node_tile_ctl))
   else $error("tile outputs moved with the node clock gated");
-
-  // Inputs read for coverage of the protocol only
-  logic unused_inputs;
-  assign unused_inputs = ^{hub_node_flit};
 
 endmodule
