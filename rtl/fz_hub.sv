@@ -65,9 +65,10 @@ module fz_hub
   logic [UCAST_VCS-1:0]                ucast_active_q;
   logic [UCAST_VCS-1:0][NODES-1:0]     ucast_target_q;
 
-  // Buffer levels and the unicast push handshake are read by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [UCAST_VCS-1:0]                ucast_in_ready;
+
+  // Buffer levels are read by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [UCAST_VCS-1:0][UCAST_COUNT_W-1:0] ucast_count;
   logic [MERGE_COUNT_W-1:0]            merge_count;
   logic [CREDIT_W-1:0]                 merge_credits;
@@ -133,7 +134,9 @@ module fz_hub
     };
 
     // Gate the buffer clock while it is empty and nothing arrives
-    assign clock_enable = link_ucast_write[vc] || ucast_out_valid[vc];
+    // The buffer also needs edges while its push side is closed, because it
+    // opens on the first edge after reset.
+    assign clock_enable = link_ucast_write[vc] || ucast_out_valid[vc] || !ucast_in_ready[vc];
 
     fz_clk_gate u_clk_gate (
       .clk        (clk),

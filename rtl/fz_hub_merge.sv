@@ -30,6 +30,7 @@ module fz_hub_merge
     logic [FLIT_W-1:0] data;
   } merge_entry_t;
 
+  logic                 accept_q;
   logic                 locked_q;
   logic [NODES-1:0]     lock_node_q;
   logic                 credit_in_q;
@@ -81,7 +82,18 @@ module fz_hub_merge
     .grant  (grant)
   );
 
-  assign hub_node_ready = locked_q ? lock_node_q : grant;
+  // Hold ready low during reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_q <= 1'b0;
+    end else begin
+      accept_q <= 1'b1;
+    end
+  end
+
+  assign hub_node_ready = !accept_q ? '0
+                        : locked_q ? lock_node_q
+                        : grant;
 
   for (genvar node = 0; node < NODES; node++) begin : g_take
     assign node_take[node] = node_hub_flit[node].valid && hub_node_ready[node];

@@ -1,0 +1,2 @@
+dv/hub/fz_hub_checker.sv
+dv/hub/fz_hub_bind.sv
