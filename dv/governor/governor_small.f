@@ -1,0 +1,2 @@
++define+FZ_SMALL
+-f dv/governor/governor.f
