@@ -49,8 +49,6 @@ module fz_stream_stats
   localparam int unsigned EVENT_W = 1 + STREAM_W + DONE_WORDS * 32;
   localparam int unsigned EVENT_DEPTH = 4;
   localparam int unsigned ROW_W = COUNT_WORDS * 32;
-  localparam int unsigned WORD_SHIFT_SLOTS = 5;
-  localparam int unsigned WORD_CAPTURE_ERRORS = 10;
   localparam int unsigned COUNT_DROPS = 4;
   localparam int unsigned COUNT_CAPTURE_ERRORS = 5;
 
@@ -301,13 +299,14 @@ module fz_stream_stats
       4'd2: answer_data = look_flits_q;
       4'd3: answer_data = admitted_cycles;
       4'd4: answer_data = '0;
+      4'd5: answer_data = look_opened_q ? ram_rdata[0*32+:32] : '0;
+      4'd6: answer_data = look_opened_q ? ram_rdata[1*32+:32] : '0;
+      4'd7: answer_data = look_opened_q ? ram_rdata[2*32+:32] : '0;
+      4'd8: answer_data = look_opened_q ? ram_rdata[3*32+:32] : '0;
+      4'd9: answer_data = look_opened_q ? ram_rdata[COUNT_DROPS*32+:32] : '0;
+      4'd10: answer_data = look_opened_q ? ram_rdata[COUNT_CAPTURE_ERRORS*32+:32] : '0;
       4'd11: answer_data = 32'(look_weight_q);
-      default: begin
-        if ((access_word_q >= 4'(WORD_SHIFT_SLOTS)) && (access_word_q <= 4'(WORD_CAPTURE_ERRORS))
-            && look_opened_q) begin
-          answer_data = ram_rdata[(32'(access_word_q) - WORD_SHIFT_SLOTS)*32+:32];
-        end
-      end
+      default: answer_data = '0;
     endcase
   end
 
