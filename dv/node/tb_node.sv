@@ -44,6 +44,9 @@ module tb_node;
     bit               check_timing;
     bit               read_during;
     bit               body_gap;
+    bit               abort;
+    bit               pause_markers;
+    bit               expect_hold;
   } stream_cfg_t;
 
   // Strobe seen at the tile port
@@ -108,6 +111,7 @@ module tb_node;
   longint unsigned trace_start;
   int unsigned     repair_shifts;
   int unsigned     offered_in_reset;
+  int unsigned     hold_cycles;
 
   // Register model
   logic [31:0]     model_regs[256];
@@ -273,6 +277,9 @@ module tb_node;
     forever begin
       @(negedge clk);
       #1;
+      if (u_dut.u_shifter.slot_hold) begin
+        hold_cycles++;
+      end
       if (node_tile_ctl.repair_shift) begin
         repair_shifts++;
       end
@@ -567,9 +574,21 @@ module tb_node;
     packet.words = '{make_header(CLASS_STREAM, SETUP_PAYLOAD, multicast_all(), 6'(cfg.stream)), word0, word1};
     packets.push_back(packet);
 
-    // Data packets of seven words, or of random sizes
+    // Data packets of seven words, or of random sizes, with pause and resume markers
+    // after the second one when asked
     while (payload.size() != 0) begin
       int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
+      if (cfg.pause_markers && (packets.size() == 3)) begin
+        word0 = '0;
+        word0.kind = MARKER_PAUSE;
+        packet = new();
+        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+        packets.push_back(packet);
+        word0.kind = MARKER_RESUME;
+        packet = new();
+        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+        packets.push_back(packet);
+      end
       if (size > payload.size()) begin
         size = payload.size();
       end
@@ -580,9 +599,9 @@ module tb_node;
       packets.push_back(packet);
     end
 
-    // End marker
+    // End or abort marker
     word0 = '0;
-    word0.kind = MARKER_END;
+    word0.kind = cfg.abort ? MARKER_ABORT : MARKER_END;
     packet = new();
     packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
     packets.push_back(packet);
@@ -650,6 +669,7 @@ module tb_node;
     @(negedge clk);
     trace_start = cycle;
     trace_on = 1'b1;
+    hold_cycles = 0;
     stall_percent = cfg.stall_percent;
     body_gap_percent = cfg.body_gap ? 30 : 0;
     read_tag = 6'($urandom_range(31));
@@ -685,7 +705,12 @@ module tb_node;
 
     // Strobes carry the records in order
     strobe_count = trace_strobes.size();
-    check(strobe_count == cfg.records, $sformatf("%0d strobes for %0d records", strobe_count, cfg.records));
+    if (cfg.abort) begin
+      check((strobe_count <= cfg.records) && (strobe_count + 2 >= cfg.records), $sformatf(
+            "%0d strobes for %0d records before an abort", strobe_count, cfg.records));
+    end else begin
+      check(strobe_count == cfg.records, $sformatf("%0d strobes for %0d records", strobe_count, cfg.records));
+    end
     foreach (trace_strobes[index]) begin
       if (index < records.size()) begin
         check(trace_strobes[index].scan_in == records[index][7:0], $sformatf(
@@ -809,8 +834,11 @@ module tb_node;
     model_status[2] = (errors_expected != 0);
     reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "counters after the stream");
     reg_read_check(NODE_REG_STATUS, 1, "status after the stream");
-    $display("[%0d] stream %s: %0d slots, %0d lost, %0d fails, %0d logged, %0d windows, %0d capture errors",
-             cycle, name, strobe_count + lost, lost, fail_count, logged, windows, errors_expected);
+    if (cfg.expect_hold) begin
+      check(hold_cycles != 0, "the fail queue never held a slot");
+    end
+    $display("[%0d] stream %s: %0d slots, %0d lost, %0d fails, %0d logged, %0d windows, %0d capture errors, %0d held cycles",
+             cycle, name, strobe_count + lost, lost, fail_count, logged, windows, errors_expected, hold_cycles);
     expect_no_responses(name);
   endtask
 
@@ -837,6 +865,9 @@ module tb_node;
     cfg.check_timing = 1'b1;
     cfg.read_during = 1'b0;
     cfg.body_gap = 1'b0;
+    cfg.abort = 1'b0;
+    cfg.pause_markers = 1'b0;
+    cfg.expect_hold = 1'b0;
     return cfg;
   endfunction
 
@@ -933,6 +964,7 @@ module tb_node;
     cfg.records = 120;
     cfg.stall_percent = 80;
     cfg.check_timing = 1'b0;
+    cfg.expect_hold = 1'b1;
     run_stream(cfg, "log limit");
     cfg = base_stream(3);
     cfg.fail_limit = 16'hffff;
@@ -940,6 +972,7 @@ module tb_node;
     cfg.records = 100;
     cfg.stall_percent = 95;
     cfg.check_timing = 1'b0;
+    cfg.expect_hold = 1'b1;
     run_stream(cfg, "queue hold");
     cfg = base_stream(2);
     cfg.fail_limit = 16'hffff;
@@ -965,6 +998,107 @@ module tb_node;
       cfg.body_gap = 1'b1;
       run_stream(cfg, "starved");
     end
+  endtask
+
+  // Markers and packets outside the normal sequence
+  task automatic test_protocol();
+    stream_cfg_t cfg;
+    stream_cfg_t second;
+    tb_packet packets[$];
+    tb_packet second_packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    logic [23:0] second_records[$];
+    logic [31:0] values[$];
+    logic [31:0] words[$];
+    fz_stream_word0_t word0;
+
+    cfg = base_stream(3);
+    cfg.pause_markers = 1'b1;
+    run_stream(cfg, "pause and resume markers");
+    cfg = base_stream(4);
+    cfg.abort = 1'b1;
+    run_stream(cfg, "abort");
+
+    $display("[%0d] protocol: responses, spare class and stray flits are dropped", cycle);
+    send('{make_header(CLASS_RESPONSE, 2, unicast('0), 6'd3), $urandom(), $urandom()});
+    send('{make_header(CLASS_SPARE, 0, unicast('0), 6'd4)});
+    send('{make_header(CLASS_SPARE, 7, unicast('0), 6'd4), $urandom(), $urandom(), $urandom(), $urandom(),
+           $urandom(), $urandom(), $urandom()});
+    drain_sends();
+    reg_read_check(NODE_REG_ID, 7, "after dropped packets");
+
+    $display("[%0d] protocol: scan data and end markers without a stream are dropped", cycle);
+    word0 = '0;
+    word0.kind = MARKER_END;
+    send('{make_header(CLASS_SCAN, 3, multicast_all(), 6'd9), $urandom(), $urandom(), $urandom()});
+    send('{make_header(CLASS_STREAM, 1, multicast_all(), 6'd9), word0});
+    word0.kind = MARKER_ABORT;
+    send('{make_header(CLASS_STREAM, 1, multicast_all(), 6'd9), word0});
+    send('{make_header(CLASS_STREAM, 0, multicast_all(), 6'd9)});
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    drain_sends();
+    repeat (50) @(posedge clk);
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 0, "strobes without a stream");
+    expect_no_responses("packets without a stream");
+
+    $display("[%0d] protocol: short multicast write and repair packet at an unknown offset", cycle);
+    send('{make_header(CLASS_MC_WRITE, 1, multicast_all(), 6'd2), {24'd0, NODE_REG_SCRATCH}});
+    words = '{make_header(CLASS_REPAIR, 7, unicast(12'd3), 6'd0)};
+    repeat (7) words.push_back($urandom());
+    send(words);
+    drain_sends();
+    reg_read_check(NODE_REG_SCRATCH, 1, "after a multicast write without data");
+    expect_no_responses("unknown repair offset");
+
+    $display("[%0d] protocol: a setup marker ends the stream before it", cycle);
+    cfg = base_stream(3);
+    second = base_stream(5);
+    second.stream = (cfg.stream + 1) % 64;
+    values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
+    reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    u_tile.configure_capture(CAPTURE_NORMAL, cfg.delay);
+    second.offset = cfg.offset;
+    second.delay = cfg.delay;
+    second.window = cfg.window;
+    for (int unsigned index = 0; index < cfg.records; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    for (int unsigned index = 0; index < second.records; index++) begin
+      second_records.push_back(24'($urandom()));
+    end
+    build_stream(cfg, records, packets);
+    build_stream(second, second_records, second_packets);
+    void'(packets.pop_back());
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    foreach (packets[index]) begin
+      send_queue.push_back(packets[index]);
+    end
+    foreach (second_packets[index]) begin
+      send_queue.push_back(second_packets[index]);
+    end
+    wait_response(RESP_DONE, response);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(cfg.stream));
+    check((response.words[1] == records.size()) && (response.words[2] == 0) && (response.words[5] == 0),
+          $sformatf("first done response counts %0d slots, %0d lost, %0d capture errors for %0d records",
+                    response.words[1], response.words[2], response.words[5], records.size()));
+    check(response.words[3] == response.words[4], "fails and overflows differ with logging off");
+    wait_response(RESP_DONE, response);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(second.stream));
+    check((response.words[1] == second_records.size()) && (response.words[2] == 0),
+          "second done response counts");
+    trace_on = 1'b0;
+    check(trace_strobes.size() == records.size() + second_records.size(), "strobes across two streams");
+    foreach (trace_strobes[index]) begin
+      logic [7:0] expected = (index < records.size()) ? records[index][7:0] :
+                                                         second_records[index-records.size()][7:0];
+      check(trace_strobes[index].scan_in == expected, "scan-in across two streams");
+    end
+    response_queue.delete();
+    model_status = '0;
   endtask
 
   // Reset in mid-stream and an access in the first cycle after it
@@ -1030,6 +1164,7 @@ module tb_node;
     errors = 0;
     repair_shifts = 0;
     offered_in_reset = 0;
+    hold_cycles = 0;
     model_reset();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1042,6 +1177,7 @@ module tb_node;
     test_capture();
     test_compare();
     test_lost_strobes();
+    test_protocol();
     test_reset();
     check(offered_in_reset != 0, "no flit was offered during reset");
 
