@@ -149,6 +149,11 @@ module fz_ctrl
   assign tap_bridge_abandon = 1'b0;
   assign tap_regs_req = '0;
 
+  // Inputs left open until the TAP and the fuse path are built
+  logic unused_inputs;
+  assign unused_inputs = ^{tck, trst_n, tms, tdi, fuse_read_data, bridge_tap_ready, regs_tap_rsp,
+                           regs_repair_req, dist_reader_ready};
+
   // Keep the fuse macro idle until the fuse path is built
   assign fuse_read_en = 1'b0;
   assign fuse_read_addr = '0;

@@ -93,7 +93,6 @@ module fz_governor
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
   logic [NUM_TILES-1:0]           admit_set;
-  logic [STREAMS-1:0]             admit_listed;
 
   logic                           release_valid;
   logic [STREAM_W-1:0]            release_stream;
@@ -172,8 +171,7 @@ module fz_governor
     .tiles_busy       (tiles_busy),
     .admit_valid      (admit_valid),
     .admit_stream     (admit_stream),
-    .admit_set        (admit_set),
-    .admit_listed     (admit_listed)
+    .admit_set        (admit_set)
   );
 
   // Cycle time for stamps

@@ -30,10 +30,7 @@ module fz_governor_admit
   // Admission
   output logic                             admit_valid,
   output logic [STREAM_W-1:0]              admit_stream,
-  output logic [NUM_TILES-1:0]             admit_set,
-
-  // Queued streams for the checker
-  output logic [STREAMS-1:0]               admit_listed
+  output logic [NUM_TILES-1:0]             admit_set
 );
 
   logic [STREAM_W-1:0]   next_q [STREAMS];
@@ -171,6 +168,5 @@ module fz_governor_admit
     check_set_q <= cursor_set;
   end
 
-  assign admit_listed = listed_q;
 
 endmodule

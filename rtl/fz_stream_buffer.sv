@@ -25,10 +25,7 @@ module fz_stream_buffer
   output logic                    buffer_read_phase,
   input  logic                    inject_buffer_read,
   input  logic [ROW_W-1:0]        inject_buffer_row,
-  output logic [2*FLIT_W-1:0]     buffer_inject_data,
-
-  // Queue depth for the checker
-  output logic [2:0]              buffer_pair_count
+  output logic [2*FLIT_W-1:0]     buffer_inject_data
 );
 
   localparam int unsigned ROWS = STREAM_BUF_WORDS / 2;
@@ -71,7 +68,7 @@ module fz_stream_buffer
     .out_valid(pair_valid),
     .out_ready(pair_pop),
     .out_data (pair_out),
-    .count    (buffer_pair_count)
+    .count    ()
   );
 
   // Alternate write and read cycles. Both banks are accessed together at one row, so

@@ -115,7 +115,6 @@ module fz_stream_ctrl
   logic                           inject_buffer_read;
   logic [ROW_W-1:0]               inject_buffer_row;
   logic [2*FLIT_W-1:0]            buffer_inject_data;
-  logic [2:0]                     buffer_pair_count;
 
   logic                           sched_slots_grant_valid;
   logic [STREAM_W-1:0]            sched_slots_grant_stream;
@@ -128,7 +127,6 @@ module fz_stream_ctrl
   logic                           sched_inject_valid;
   logic                           inject_sched_ready;
   logic [DESC_W-1:0]              sched_inject_desc;
-  logic [STREAMS-1:0]             sched_admitted;
   logic [STREAMS-1:0]             sched_end_sent;
 
   logic                           inject_slots_free_valid;
@@ -222,8 +220,7 @@ module fz_stream_ctrl
     .buffer_read_phase           (buffer_read_phase),
     .inject_buffer_read          (inject_buffer_read),
     .inject_buffer_row           (inject_buffer_row),
-    .buffer_inject_data          (buffer_inject_data),
-    .buffer_pair_count           (buffer_pair_count)
+    .buffer_inject_data          (buffer_inject_data)
   );
 
   // Pacing
@@ -271,7 +268,6 @@ module fz_stream_ctrl
     .sched_inject_valid       (sched_inject_valid),
     .inject_sched_ready       (inject_sched_ready),
     .sched_inject_desc        (sched_inject_desc),
-    .sched_admitted           (sched_admitted),
     .sched_end_sent           (sched_end_sent)
   );
 

@@ -40,8 +40,7 @@ module fz_stream_sched
   input  logic                        inject_sched_ready,
   output logic [DESC_W-1:0]           sched_inject_desc,
 
-  // Per-stream flags for status
-  output logic [STREAMS-1:0]          sched_admitted,
+  // End marker sent, for the state word
   output logic [STREAMS-1:0]          sched_end_sent
 );
 
@@ -177,7 +176,6 @@ module fz_stream_sched
     end
   end
 
-  assign sched_admitted = admitted_q;
   assign sched_end_sent = end_sent_q;
 
 endmodule
