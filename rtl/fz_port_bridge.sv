@@ -4,7 +4,10 @@ module fz_port_bridge
   import fz_pkg::*;
 (
     input logic clk,
+    // The bound checker's disable iff samples the reset on the clock
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Test port ingress
     input  logic              s_axis_tvalid,

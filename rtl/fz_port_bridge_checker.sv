@@ -2,6 +2,9 @@
 
 `ifndef SYNTHESIS
 
+// A checker reads only some fields of the ports it watches
+/* verilator lint_off UNUSEDSIGNAL */
+
 module fz_port_bridge_checker
   import fz_pkg::*;
 (
@@ -235,5 +238,7 @@ bind fz_port_bridge fz_port_bridge_checker u_checker (
     .egress_msg_ready    (egress_msg_ready),
     .msg_egress_msg      (msg_egress_msg)
 );
+
+/* verilator lint_on UNUSEDSIGNAL */
 
 `endif

@@ -2,6 +2,9 @@
 
 `ifndef SYNTHESIS
 
+// A checker reads only some fields of the ports it watches
+/* verilator lint_off UNUSEDSIGNAL */
+
 module fz_port_egress_checker
   import fz_pkg::*;
 (
@@ -68,5 +71,7 @@ bind fz_port_egress fz_port_egress_checker u_checker (
     .egress_merge_room         (egress_merge_room),
     .buffer_read               (buffer_read)
 );
+
+/* verilator lint_on UNUSEDSIGNAL */
 
 `endif

@@ -4,7 +4,10 @@ module fz_regs
   import fz_pkg::*;
 (
     input logic clk,
+    // The bound checker's disable iff samples the reset on the clock
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_n,
+    /* verilator lint_on SYNCASYNCNET */
 
     // APB4 slave. A request is served from its setup phase, so penable is not
     // needed, and protection attributes are not checked.

@@ -2,6 +2,9 @@
 
 `ifndef SYNTHESIS
 
+// A checker reads only some fields of the ports it watches
+/* verilator lint_off UNUSEDSIGNAL */
+
 module fz_regs_checker
   import fz_pkg::*;
 (
@@ -109,5 +112,7 @@ bind fz_regs fz_regs_checker u_checker (
     .regs_repair_req(regs_repair_req),
     .repair_regs_rsp(repair_regs_rsp)
 );
+
+/* verilator lint_on UNUSEDSIGNAL */
 
 `endif
