@@ -178,7 +178,7 @@ module fz_port_ingress
     end
   end
 
-  // Write side state; a dropped packet rewinds to the last commit
+  // Write side state. A dropped packet rewinds to the last commit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_state_q <= WRITE_HEAD;

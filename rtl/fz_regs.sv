@@ -440,7 +440,7 @@ module fz_regs
 
   assign irq = irq_q;
 
-  // Cycle counter; the high word steps with the wrap of the low word
+  // Cycle counter, whose high word steps as the low word wraps
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_lo_q <= '0;
