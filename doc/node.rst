@@ -330,6 +330,10 @@ Limits of this release
   response is sent.
 * The harvested bit is stored and read back but does not yet stop shifting,
   capture or logging.
+* Two markers in a row inside a stream (a pause and a resume marker, for
+  example) pass the control slot one after the other, and the data packets
+  behind them wait for the second one. At small divisors this loses strobes,
+  which the node test shows at divisor 3.
 * The MBIST engine, redundancy analysis and the repair chain read-back are not
   built. An MBIST setup marker runs as a stream without records and ends with a
   done response of zero counts. The SRAM test port is held idle.
@@ -348,7 +352,11 @@ or timeout, random masks, the fail log limit, fail queue holds under response
 backpressure, starved streams with lost strobes, register reads and
 acknowledged, multicast, read-only and unmapped writes, repair packets in all
 six arrival orders with the chain contents checked, and reset in mid-stream
-followed by an access in the first cycle after it. The bound checker
+followed by an access in the first cycle after it. It also sends pause,
+resume and abort markers, a setup marker that ends the stream before it,
+scan data and markers without a stream, response and spare-class packets, a
+multicast write without data and a repair packet at an unknown offset. The
+bound checker
 ``fz_node_checker`` holds the concurrent assertions. The test also builds and
 runs under Verilator.
 
