@@ -128,6 +128,8 @@ module fz_stream_ctrl
   logic                           inject_sched_ready;
   logic [DESC_W-1:0]              sched_inject_desc;
   logic [STREAMS-1:0]             sched_end_sent;
+  logic [STREAMS-1:0]             sched_abort_pending;
+  logic [STREAMS-1:0]             number_busy;
 
   logic                           inject_slots_free_valid;
   logic [STREAM_W-1:0]            inject_slots_free_stream;
@@ -175,7 +177,7 @@ module fz_stream_ctrl
     .ingress_reject_valid      (ingress_reject_valid),
     .ingress_reject_stream     (ingress_reject_stream),
     .stream_regs_errors        (stream_regs_errors),
-    .msg_ingress_busy          (msg_ingress_busy),
+    .msg_ingress_busy          (number_busy),
     .gov_stream_release_valid  (gov_stream_release_valid),
     .gov_stream_release_stream (gov_stream_release_stream)
   );
@@ -236,7 +238,6 @@ module fz_stream_ctrl
     .sched_pace_add_valid   (sched_pace_add_valid),
     .sched_pace_add_stream  (sched_pace_add_stream),
     .sched_pace_add_words   (sched_pace_add_words),
-    .slots_head_length      (slots_head_length),
     .pace_sched_ok          (pace_sched_ok)
   );
 
@@ -268,7 +269,8 @@ module fz_stream_ctrl
     .sched_inject_valid       (sched_inject_valid),
     .inject_sched_ready       (inject_sched_ready),
     .sched_inject_desc        (sched_inject_desc),
-    .sched_end_sent           (sched_end_sent)
+    .sched_end_sent           (sched_end_sent),
+    .sched_abort_pending      (sched_abort_pending)
   );
 
   // Packet assembly
@@ -377,6 +379,9 @@ module fz_stream_ctrl
     .stats_gov_clear_stream(stats_gov_clear_stream),
     .stats_event_count     (stats_event_count)
   );
+
+  // A stream number stays taken while its messages wait for egress or its abort marker waits
+  assign number_busy = msg_ingress_busy | sched_abort_pending;
 
   // Open request to the governor
   assign stream_gov_open_valid = ingress_open_valid;

@@ -23,20 +23,17 @@ module fz_stream_pace
   input  logic [STREAM_W-1:0]            sched_pace_add_stream,
   input  logic [2:0]                     sched_pace_add_words,
 
-  // Next packet of each stream
-  input  logic [STREAMS-1:0][2:0]        slots_head_length,
-
   // Stream may send its next packet
   output logic [STREAMS-1:0]             pace_sched_ok
 );
 
   localparam int unsigned DEBT_W = 11;
   localparam int unsigned WORD_BITS_SHIFT = 5;
-  localparam logic [DEBT_W-1:0] LEAD_BITS = DEBT_W'(3 * MAX_PAYLOAD_FLITS * FLIT_W);
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
     logic              running_q;
     logic [DEBT_W-1:0] debt_q;
+    logic [DEBT_W-1:0] last_bits_q;
     logic [4:0]        divide_q;
     logic              capture_q;
     logic [15:0]       count_q;
@@ -48,7 +45,6 @@ module fz_stream_pace
     logic [DEBT_W-1:0] record_bits;
     logic [DEBT_W-1:0] debt_less;
     logic [DEBT_W-1:0] added_bits;
-    logic [DEBT_W-1:0] next_bits;
     logic              pattern_end;
     logic              window_end;
 
@@ -72,17 +68,22 @@ module fz_stream_pace
       if (!rst_n) begin
         running_q <= 1'b0;
         debt_q <= '0;
+        last_bits_q <= '0;
         divide_q <= '0;
         capture_q <= 1'b0;
         count_q <= '0;
       end else if (stop || start) begin
         running_q <= start;
         debt_q <= '0;
+        last_bits_q <= '0;
         divide_q <= '0;
         capture_q <= 1'b0;
         count_q <= '0;
       end else if (running_q) begin
         debt_q <= (consume ? debt_less : debt_q) + added_bits;
+        if (add) begin
+          last_bits_q <= added_bits;
+        end
         if (capture_q) begin
           divide_q <= '0;
           capture_q <= !window_end;
@@ -99,14 +100,14 @@ module fz_stream_pace
       end
     end
 
-    // Room for the next packet inside the three-packet lead
-    assign next_bits = debt_q + DEBT_W'({slots_head_length[stream], WORD_BITS_SHIFT'(0)});
-
+    // Allow packet k once packet k-2 is consumed, which is when its node slot frees, so a
+    // packet never waits in the shared hub input for a slot. The test is outstanding bits at
+    // or under the bits of the last packet sent.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pace_sched_ok[stream] <= 1'b0;
       end else begin
-        pace_sched_ok[stream] <= running_q && !add && (next_bits <= LEAD_BITS);
+        pace_sched_ok[stream] <= running_q && !add && (debt_q <= last_bits_q);
       end
     end
   end

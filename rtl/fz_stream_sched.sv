@@ -41,7 +41,10 @@ module fz_stream_sched
   output logic [DESC_W-1:0]           sched_inject_desc,
 
   // End marker sent, for the state word
-  output logic [STREAMS-1:0]          sched_end_sent
+  output logic [STREAMS-1:0]          sched_end_sent,
+
+  // Abort marker still to be sent, which holds the stream number
+  output logic [STREAMS-1:0]          sched_abort_pending
 );
 
   localparam int unsigned DESC_DEPTH = 2;
@@ -154,9 +157,10 @@ module fz_stream_sched
         end_sent_q[ingress_open_stream] <= 1'b0;
         abort_wanted_q[ingress_open_stream] <= 1'b0;
       end
+      // Keep a wanted abort through the release. A write of 0 to the state word can release
+      // the stream before its abort marker has left, and the nodes must still be stopped.
       if (gov_stream_release_valid) begin
         admitted_q[gov_stream_release_stream] <= 1'b0;
-        abort_wanted_q[gov_stream_release_stream] <= 1'b0;
       end
       if (gov_stream_admit_valid) begin
         admitted_q[gov_stream_admit_stream] <= 1'b1;
@@ -177,5 +181,6 @@ module fz_stream_sched
   end
 
   assign sched_end_sent = end_sent_q;
+  assign sched_abort_pending = abort_wanted_q;
 
 endmodule

@@ -149,6 +149,10 @@ module tb_stream_ctrl;
   int unsigned          setup_cycle[STREAMS];
   int unsigned          data_cycle[STREAMS][$];
   int unsigned          data_bits[STREAMS][$];
+  int unsigned          data_head_cycle[STREAMS][$];
+  int unsigned          abort_markers[STREAMS];
+  int unsigned          mesh_head_cycle;
+  bit                   mesh_credit_hold;
   fz_stream_state_e     model_state[STREAMS];
   int unsigned          bad_command_count;
   int unsigned          no_stream_count;
@@ -218,7 +222,9 @@ module tb_stream_ctrl;
     end else begin
       fz_credit_t credit;
       credit = '0;
-      while ((credit_due.size() != 0) && (credit_due[0] <= cycle)) begin
+      // Return at most one credit per VC and cycle; later ones wait for the next cycle
+      while (!mesh_credit_hold && (credit_due.size() != 0) && (credit_due[0] <= cycle)
+             && !credit[credit_vc[0]]) begin
         credit[credit_vc[0]] = 1'b1;
         void'(credit_due.pop_front());
         void'(credit_vc.pop_front());
@@ -236,6 +242,7 @@ module tb_stream_ctrl;
     if (rst_n && ctrl_mesh_flit.valid) begin
       mesh_flits++;
       check(ctrl_mesh_flit.head == (mesh_packet.size() == 0), "mesh head framing");
+      if (ctrl_mesh_flit.head) mesh_head_cycle = cycle;
       mesh_packet.push_back(ctrl_mesh_flit.data);
       if (ctrl_mesh_flit.tail) begin
         mesh_packet_done(ctrl_mesh_flit.vc);
@@ -266,6 +273,7 @@ module tb_stream_ctrl;
         data_seen[stream]++;
         data_cycle[stream].push_back(cycle);
         data_bits[stream].push_back(32 * (mesh_packet.size() - 1));
+        data_head_cycle[stream].push_back(mesh_head_cycle);
       end
     end else if (header.pkt_class == CLASS_STREAM) begin
       fz_stream_word0_t word0;
@@ -288,8 +296,11 @@ module tb_stream_ctrl;
           model_mesh_phase[stream] = 2;
         end
         MARKER_ABORT: begin
-          check(model_mesh_phase[stream] == 2, "abort after end");
+          check(model_mesh_phase[stream] == 2, $sformatf("abort of stream %0d after its end marker", stream));
+          check(mesh_packet.size() == 2, "abort length");
+          check({4'(MARKER_ABORT), model_word0[stream][27:0]} == mesh_packet[1], "abort word 0");
           model_mesh_phase[stream] = 3;
+          abort_markers[stream]++;
         end
         default: check(1'b0, "unknown marker");
       endcase
@@ -464,6 +475,7 @@ module tb_stream_ctrl;
       credits_back[stream] = 0;
       data_cycle[stream].delete();
       data_bits[stream].delete();
+      data_head_cycle[stream].delete();
       model_state[stream] = STREAM_QUEUED;
     end
     push_packet(words);
@@ -803,6 +815,158 @@ module tb_stream_ctrl;
     check(data_seen[stream] == 1, "reopened stream injects");
   endtask
 
+  // Phase 7: a release right after the abort request, while the link is stalled
+  task automatic phase_abort_release();
+    int          stream;
+    int          others[$];
+    int unsigned rejected_before;
+    int unsigned open_before;
+    int unsigned limit;
+    $display("phase 7: abort marker kept through an early release, stream number held until it leaves");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 2;
+    stream = 35;
+    send_open(stream, 4, FORMAT_COMPARE, 16, 2, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    send_data(stream, 5, 1'b1);
+    send_close(stream, 1'b1);
+    wait_stream_end(stream);
+    // Fill the link and the descriptor queue with three other streams
+    mesh_credit_hold = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      others.push_back(36 + index);
+      send_open(others[index], 16, FORMAT_LOAD_ONLY, 100, 0, 1'b1);
+    end
+    wait_ingress_empty();
+    foreach (others[index]) admit_q.push_back(others[index]);
+    foreach (others[index]) begin
+      send_data(others[index], 7, 1'b1);
+      send_data(others[index], 7, 1'b1);
+    end
+    wait_ingress_empty();
+    wait_cycles(40);
+    // Abort request, then the release of a state word write one cycle later
+    abort_q.push_back(stream);
+    wait_cycles(1);
+    release_q.push_back(stream);
+    wait_cycles(10);
+    rejected_before = rejected_events[stream];
+    open_before = open_pulses[stream];
+    send_open(stream, 4, FORMAT_COMPARE, 16, 2, 1'b0);
+    wait_ingress_empty();
+    wait_cycles(20);
+    check(open_pulses[stream] == open_before, "OPEN refused while the abort marker waits");
+    check(rejected_events[stream] == rejected_before + 1, "refused OPEN answered with a rejected event");
+    mesh_credit_hold = 1'b0;
+    limit = cycle + 2000;
+    while ((abort_markers[stream] == 0) && (cycle < limit)) @(posedge clk);
+    check(abort_markers[stream] == 1, $sformatf("abort marker of stream %0d sent after the early release", stream));
+    // The number is free once the marker has left
+    send_open(stream, 4, FORMAT_COMPARE, 16, 2, 1'b1);
+    wait_ingress_empty();
+    check(open_pulses[stream] == open_before + 1, "OPEN accepted after the abort marker left");
+    admit_q.push_back(stream);
+    send_data(stream, 3, 1'b1);
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+    check(abort_markers[stream] == 1, "no abort marker for the reopened stream");
+    foreach (others[index]) begin
+      send_close(others[index], 1'b1);
+      finish_stream(others[index]);
+      check(data_seen[others[index]] == 2, "stalled streams inject every packet");
+    end
+  endtask
+
+  // Node-time record schedule: slot of record r from the first record on
+  function automatic longint record_slot(input longint r, input int divisor, input int shift_count,
+                                         input int window);
+    return r * divisor + ((shift_count != 0) ? (r / shift_count) * window : 0);
+  endfunction
+
+  // Phase 8: injection times against the node slot rule, a slow and a fast stream together
+  task automatic phase_slot_pacing();
+    int         streams[2];
+    int         divisor[2];
+    int         shift_count[2];
+    int         window[2];
+    int         record_bits[2];
+    int         packets[2];
+    fz_format_e format[2];
+    $display("phase 8: packet k injected when the node slot of packet k-2 frees, and before it is needed");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 3;
+    // Slow load-only stream and fast compare stream, as two streams sharing a hub
+    streams = '{44, 45};
+    divisor[0] = $urandom_range(12, 16);
+    format[0] = FORMAT_LOAD_ONLY;
+    divisor[1] = $urandom_range(2, 3);
+    format[1] = FORMAT_COMPARE;
+    packets = '{6, 40};
+    for (int index = 0; index < 2; index++) begin
+      shift_count[index] = $urandom_range(4, 80);
+      window[index] = $urandom_range(0, 40);
+      record_bits[index] = (format[index] == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
+      send_open(streams[index], divisor[index], format[index], shift_count[index], window[index], 1'b1);
+      $display("  stream %0d: divisor %0d, %0d-bit records, shift count %0d, window %0d", streams[index],
+               divisor[index], record_bits[index], shift_count[index], window[index]);
+    end
+    wait_ingress_empty();
+    admit_q.push_back(streams[0]);
+    admit_q.push_back(streams[1]);
+    fork
+      for (int packet = 0; packet < packets[0]; packet++) send_data(streams[0], 7, 1'b1);
+      for (int packet = 0; packet < packets[1]; packet++) send_data(streams[1], $urandom_range(5, 7), 1'b1);
+    join
+    send_close(streams[0], 1'b1);
+    send_close(streams[1], 1'b1);
+    finish_stream(streams[1]);
+    finish_stream(streams[0]);
+    for (int index = 0; index < 2; index++) begin
+      int     stream;
+      longint first;
+      longint bits_before[$];
+      longint total;
+      longint min_early;
+      longint min_margin;
+      stream = streams[index];
+      check(data_seen[stream] == packets[index], "slot-paced packets all injected");
+      first = data_head_cycle[stream][0];
+      total = 0;
+      foreach (data_bits[stream][packet]) begin
+        bits_before.push_back(total);
+        total += data_bits[stream][packet];
+      end
+      min_early = 1 << 30;
+      min_margin = 1 << 30;
+      for (int packet = 2; packet < data_seen[stream]; packet++) begin
+        longint freed_record;
+        longint needed_record;
+        longint freed;
+        longint needed;
+        longint injected;
+        // Slot of packet k-2 frees once the record holding its last bit is shifted
+        freed_record = (bits_before[packet - 1] + record_bits[index] - 1) / record_bits[index] - 1;
+        // Packet k is needed at the slot of the record holding its first bit
+        needed_record = bits_before[packet] / record_bits[index];
+        freed = first + record_slot(freed_record, divisor[index], shift_count[index], window[index]);
+        needed = first + record_slot(needed_record, divisor[index], shift_count[index], window[index]);
+        injected = data_head_cycle[stream][packet];
+        if (injected - freed < min_early) min_early = injected - freed;
+        check(injected >= freed, $sformatf("stream %0d packet %0d injected at %0d, its slot frees at %0d", stream,
+                                           packet, injected, freed));
+        if (data_bits[stream][packet - 1] == 7 * FLIT_W) begin
+          if (needed - injected < min_margin) min_margin = needed - injected;
+          // The first payload word follows the header by one cycle and is fetched in the next
+          check(injected + 2 <= needed, $sformatf("stream %0d packet %0d injected at %0d, needed at %0d",
+                                                  stream, packet, injected, needed));
+        end
+      end
+      $display("  stream %0d: %0d packets, earliest injection %0d cycles after the slot frees, head %0d cycles before the need",
+               stream, data_seen[stream], min_early, min_margin);
+    end
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -817,6 +981,7 @@ module tb_stream_ctrl;
     sink_stats_drop = 1'b0;
     sink_stats_counts = '0;
     mesh_credit_delay = 2;
+    mesh_credit_hold = 1'b0;
     egress_ready_percent = 100;
     for (int stream = 0; stream < STREAMS; stream++) model_state[stream] = STREAM_FREE;
     // A command offered in the first cycle after reset is taken
@@ -838,6 +1003,8 @@ module tb_stream_ctrl;
     phase_throughput();
     phase_pacing();
     phase_stats();
+    phase_abort_release();
+    phase_slot_pacing();
 
     wait_cycles(50);
     if (errors == 0) begin
