@@ -444,6 +444,43 @@ module tb_governor;
     cfg.stream_timeout = '0;
   endtask
 
+  // Phase 5: a timed-out stream keeps its tokens and tiles until its nodes answer the abort
+  task automatic phase_timeout_hold();
+    int unsigned releases_before;
+    int unsigned done_before;
+    $display("phase 5: timeout with budget 100, weight 60 held against a stream of weight 80");
+    cfg.budget = 16'd100;
+    cfg.stream_timeout = 32'd200;
+    wait_cycles(4);
+    releases_before = release_count[5];
+    done_before = done_events[5];
+    // Stream 5 on two tiles at 30 each, stream 9 on four other tiles at 20 each
+    open(5, rect(2, 1, 3, 1, 15), 30);
+    wait_admitted(5, 100);
+    check(model_admitted[5] && model_weight[5] == 60, "stream 5 admitted with weight 60");
+    end_stream_now(5);
+    wait_cycles(400);
+    check(error_events[5] == 1 && abort_count[5] == 1, "timeout marks stream 5 error and asks for an abort");
+    look_stream = 5;
+    #1;
+    check(look_state == STREAM_ERROR && look_held, "stream 5 in error and held");
+    check(status.admitted_weight == 60, $sformatf("tokens of stream 5 stay charged (%0d)", status.admitted_weight));
+    open(9, rect(0, 2, 3, 2, 15), 20);
+    wait_cycles(100);
+    check(model_weight[9] == 80 && !model_admitted[9], "weight 80 not admitted while 60 is held");
+    // Done responses that answer the abort release the stream, the last one included
+    send_dones(5, model_tiles[5] - 1);
+    wait_cycles(20);
+    check(model_admitted[5] && !model_admitted[9], "one done response short: still held");
+    send_dones(5, 1);
+    wait_admitted(9, 100);
+    check(!model_admitted[5] && release_count[5] == releases_before + 1, "stream 5 released by its last done");
+    check(done_events[5] == done_before, "no done event after the error");
+    check(model_admitted[9], "stream of weight 80 admitted once 60 is released");
+    complete(9);
+    cfg.stream_timeout = '0;
+  endtask
+
   // Phase 4: random streams, completed by a node model
   task automatic phase_random();
     int opened[$];
@@ -531,6 +568,7 @@ module tb_governor;
     phase_reset_hold();
     phase_order();
     phase_timeout();
+    phase_timeout_hold();
     phase_random();
 
     wait_cycles(20);
