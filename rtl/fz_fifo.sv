@@ -24,11 +24,12 @@ module fz_fifo #(
   logic [PTR_W-1:0] write_ptr_q;
   logic [PTR_W-1:0] read_ptr_q;
   logic [COUNT_W-1:0] count_q;
+  logic active_q;
   logic push;
   logic pop;
 
-  // Handshake
-  assign in_ready = (count_q != FULL_COUNT);
+  // Handshake, closed until the first edge after reset
+  assign in_ready = active_q && (count_q != FULL_COUNT);
   assign out_valid = (count_q != '0);
   assign out_data = storage_q[read_ptr_q];
   assign count = count_q;
@@ -45,10 +46,12 @@ module fz_fifo #(
   // Advance pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_q <= 1'b0;
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
     end else begin
+      active_q <= 1'b1;
       if (push) begin
         write_ptr_q <= (write_ptr_q == LAST_SLOT) ? '0 : write_ptr_q + 1'b1;
       end

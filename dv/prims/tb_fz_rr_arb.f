@@ -1,0 +1,3 @@
+-f rtl/fz_common.f
+-f dv/checkers.f
+dv/prims/tb_fz_rr_arb.sv
