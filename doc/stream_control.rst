@@ -57,7 +57,7 @@ released and a done event goes out on egress.
      - completion timeout expired
 
 A stream is free for a new OPEN in state ``FREE`` or ``DONE``, and in state
-``ERROR`` once it has been released.
+``ERROR`` once it has been released and its abort marker has left.
 
 Commands
 --------
@@ -67,8 +67,9 @@ following hold:
 
 * word 0 kind is 1 and the packet has exactly two payload words,
 * the divisor is 2 to 16 and the mode is 0 (scan) or 1 (MBIST),
-* the stream is free, and no credit or event message of its previous use is
-  still waiting for egress.
+* the stream is free, no credit or event message of its previous use is still
+  waiting for egress, and no abort marker of its previous use is still waiting
+  for injection.
 
 An accepted OPEN stores the rectangle, tile type, per-tile weight, mode,
 format, compare enable, divisor, shift count and capture window, gives the
@@ -150,15 +151,35 @@ completion timeout expires.
 Markers carry the stream's OPEN rectangle and type. Kinds 3 and 4 (pause and
 resume) are reserved for the budget decrease.
 
-Each stream is paced to the rate at which its nodes consume records. The
-controller models the consumption: from the setup marker on, one record (24
-bits for compare records, 8 bits for load-only records) is consumed every
-divisor cycles while bits are outstanding, and after every shift count records
-no record is consumed for the capture window. A data packet is sent only while
-the outstanding bits plus the packet's own payload bits are at or under 672
-(three packets of seven words). For example, a compare stream with divisor 4,
-shift count 100 and capture window 20 is paced to 24 * 100 / (4 * 100 + 20),
-about 5.7 bits per cycle.
+Each stream is paced so that no node ever holds more than its two data slots
+of the stream. The controller models the consumption from the setup marker on:
+one record (24 bits for compare records, 8 bits for load-only records) is
+consumed every divisor cycles while bits are outstanding, and after every shift
+count records no record is consumed for the capture window. Packet k (counting
+from 0) is sent only once the model has consumed every bit of packet k - 2,
+which is the time the node frees the slot that packet k will use. In the
+controller this is the test that the outstanding bits are at or under the
+payload bits of the last packet sent, so the first two packets leave at once.
+
+The nodes start shifting when the first packet arrives, which is the mesh
+latency after it was sent, and every later packet takes the same latency. The
+rule therefore places packet k at the node no earlier than its slot frees, at
+any distance, and about one packet time before it is needed. The packet time
+of a full packet is 224 / R records (R the record bits) times the divisor,
+plus the capture window once every shift count records. For example, a
+compare stream with divisor 2 has a packet time of about 19 cycles, and a
+load-only stream with divisor 16 one of 448 cycles. A packet therefore never
+waits at the head of a hub's shared multicast input for a slot, and it cannot
+hold up another stream's packets there.
+
+The bound on the lead is two packets: at any time the bits sent but not yet
+consumed by the model are at most the payload of the last two packets.
+
+Pacing is open-loop. A node that runs behind the model, because a full fail
+queue holds its strobes, falls behind by that much, and its next packet then
+waits at the hub input for a slot. A packet that waits on the link behind
+other streams' packets arrives correspondingly later, and the fast stream
+loses strobes when that wait exceeds one packet time.
 
 Stream packets, the bridge's register packets (class 2 on VC 2, classes 3 and
 4 on VC 0) and repair packets (class 5 on VC 0) share the link into router
@@ -242,10 +263,22 @@ The completion timeout runs once the end marker has been sent. If the stream
 is not done ``STREAM_TIMEOUT`` cycles later, it goes to ``ERROR``, an error
 event is sent and an abort marker follows its end marker. Streams are checked
 one per cycle in turn, so the error is raised between 1 and 67 cycles after
-the timeout expires. A ``STREAM_TIMEOUT`` of 0 disables the check. The stream
-keeps its tiles, weight and number until every tile of its set has sent its
-done response, and is then released without another event. Writing 0 to its
-state word releases it at once.
+the timeout expires. A ``STREAM_TIMEOUT`` of 0 disables the check.
+
+A node that receives the abort marker stops the stream and answers with its
+done response, and a node that had already finished ignores the marker. The
+stream keeps its tokens, its tiles and its number until every tile of its set
+has sent its done response, or until a core reset. It is then released
+without another event. Its tokens stay in ``ADMITTED_WEIGHT`` all that time,
+so nodes that are still running stay charged and their tiles cannot be given
+to another stream, and a late done response can never be counted for a
+reopened stream.
+
+Writing 0 to its state word releases a stream in error at once. Use it only
+for a tile table that names a tile the stream never reached, because the
+tokens and tiles are given back while the nodes that did get the stream may
+still be running. The abort marker is sent even when this release comes first,
+and the stream number cannot be opened again until the marker has left.
 
 Events
 ------
@@ -393,14 +426,19 @@ run in every test.
      - word order and header rewrite, markers, credits, hold without credit,
        data for streams that are not open, bad commands and rejected events,
        one word per cycle into and out of the buffer with eight streams, pacing
-       rate within 5 % and the three-packet lead, statistics words, abort
-       marker, reopen, a command in the first cycle after reset
+       rate within 5 %, statistics words, abort marker, reopen, a command in the
+       first cycle after reset, an abort marker kept through a release in the
+       next cycle with the link stalled and an OPEN refused until it leaves,
+       injection times of a slow and a fast stream against the slot rule
+       computed from a node-time schedule
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
        tiles, a stream above the budget passed over, done release, timeout
-       with abort and late done responses, release by a state word write,
-       random streams against the budget invariant
+       with abort and late done responses, release by a state word write, a
+       timed-out stream of weight 60 holding off a stream of weight 80 under a
+       budget of 100 until its last done response, random streams against the
+       budget invariant
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
