@@ -108,7 +108,7 @@ module tb_fz_async_fifo;
       $error("wr_ready high during read reset");
     end
     resets_at_wr_edge <= {rd_rst_n, wr_rst_n};
-    if (wr_valid && wr_ready) begin
+    if (wr_rst_n && rd_rst_n && wr_valid && wr_ready) begin
       model_q.push_back(wr_data);
       writes += 1;
       checks += 1;
@@ -131,7 +131,7 @@ module tb_fz_async_fifo;
       $error("rd_valid high during write reset");
     end
     resets_at_rd_edge <= {rd_rst_n, wr_rst_n};
-    if (rd_valid && rd_ready) begin
+    if (wr_rst_n && rd_rst_n && rd_valid && rd_ready) begin
       reads += 1;
       checks += 1;
       if (model_q.size() == 0) begin

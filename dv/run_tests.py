@@ -1,0 +1,427 @@
+#!/usr/bin/env python3
+"""Run the simulation tests declared by dv/**/*.test manifests.
+
+A manifest holds "key: value" lines:
+
+  top:           testbench module
+  files:         file list (.f), relative to the repository root
+  seeds:         space-separated seeds, one run each
+  args:          plusargs for every run (optional)
+  build:         small or large (small adds +define+FZ_SMALL)
+  timeout:       seconds per run
+  verilator:     yes or no (whether the test also runs under Verilator)
+  random_state:  modules started from random two-state values (optional)
+  verilator_waiver: reason for building with -Wno-fatal under Verilator (optional)
+
+Each seed runs in build/tests/<name>_<seed>/. A run passes only when the
+simulator exits with 0 and its log has a line starting with "RESULT: PASS".
+The simulator command comes from FZ_SIM_CMD (set by the Makefile), or
+Verilator is used with --sim verilator. Tests listed in dv/known_failures.txt
+are reported as known failures and do not fail the run.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "tests"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+MODEL_DIR = ROOT / "dv" / "model"
+
+REQUIRED_KEYS = {"top", "files", "seeds"}
+OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state", "verilator_waiver"}
+DEFAULT_TIMEOUT = 300
+LOG_TAIL_LINES = 15
+
+
+class ManifestError(Exception):
+    pass
+
+
+def parse_manifest(path):
+    """Read one manifest into a dict, refusing unknown or missing keys."""
+    fields = {}
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        stripped = line.strip()
+        if not stripped or stripped.startswith("#"):
+            continue
+        if ":" not in stripped:
+            raise ManifestError(f"{path.name}:{number}: no 'key: value' in {stripped!r}")
+        key, value = stripped.split(":", 1)
+        key = key.strip()
+        if key not in REQUIRED_KEYS | OPTIONAL_KEYS:
+            raise ManifestError(f"{path.name}:{number}: unknown key {key!r}")
+        fields[key] = value.strip()
+    missing = REQUIRED_KEYS - fields.keys()
+    if missing:
+        raise ManifestError(f"{path.name}: missing {', '.join(sorted(missing))}")
+    fields["seeds"] = fields["seeds"].split()
+    if not fields["seeds"]:
+        raise ManifestError(f"{path.name}: no seeds")
+    for seed in fields["seeds"]:
+        if not seed.isdigit():
+            raise ManifestError(f"{path.name}: seed {seed!r} is not a number")
+    fields["build"] = fields.get("build", "large")
+    if fields["build"] not in ("small", "large"):
+        raise ManifestError(f"{path.name}: build must be small or large")
+    try:
+        fields["timeout"] = int(fields.get("timeout", DEFAULT_TIMEOUT))
+    except ValueError as error:
+        raise ManifestError(f"{path.name}: bad timeout") from error
+    fields["verilator"] = fields.get("verilator", "yes")
+    if fields["verilator"] not in ("yes", "no"):
+        raise ManifestError(f"{path.name}: verilator must be yes or no")
+    fields["random_state"] = fields.get("random_state", "").split()
+    fields["args"] = shlex.split(fields.get("args", ""))
+    return fields
+
+
+def flatten_file_list(path, seen=None):
+    """Expand a .f list and its nested lists into lines with absolute paths."""
+    seen = set() if seen is None else seen
+    if path in seen:
+        raise ManifestError(f"file list {path} includes itself")
+    seen.add(path)
+    if not path.is_file():
+        raise ManifestError(f"missing file list {path.relative_to(ROOT)}")
+    lines = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("//", 1)[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        words = shlex.split(line)
+        index = 0
+        while index < len(words):
+            word = words[index]
+            if word in ("-f", "-F") and index + 1 < len(words):
+                lines += flatten_file_list(ROOT / words[index + 1], seen)
+                index += 2
+                continue
+            if word.startswith("+incdir+"):
+                dirs = [str(ROOT / d) for d in word[len("+incdir+"):].split("+") if d]
+                lines.append("+incdir+" + "+".join(dirs))
+            elif word.startswith("+") or word.startswith("-"):
+                lines.append(word)
+            else:
+                source = ROOT / word
+                if not source.is_file():
+                    raise ManifestError(f"missing source {word}")
+                lines.append(str(source))
+            index += 1
+    seen.discard(path)
+    return lines
+
+
+def absolute_plusargs(args):
+    """Point +key=value arguments that name a repository file at its absolute path."""
+    result = []
+    for arg in args:
+        match = re.match(r"^(\+[^=]+=)(.+)$", arg)
+        if match and not os.path.isabs(match.group(2)) and (ROOT / match.group(2)).exists():
+            arg = match.group(1) + str(ROOT / match.group(2))
+        result.append(arg)
+    return result
+
+
+def load_known_failures():
+    """Return {(name, seed or None): reason} from dv/known_failures.txt."""
+    known = {}
+    if not KNOWN_FAILURES.exists():
+        return known
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), start=1):
+        stripped = line.strip()
+        if not stripped or stripped.startswith("#"):
+            continue
+        parts = stripped.split(None, 1)
+        if len(parts) < 2:
+            raise ManifestError(f"known_failures.txt:{number}: no reason given")
+        name, _, seed = parts[0].partition(":")
+        known[(name, seed or None)] = parts[1]
+    return known
+
+
+def known_reason(known, name, seed):
+    return known.get((name, seed)) or known.get((name, None))
+
+
+class Run:
+    def __init__(self, name, manifest, seed):
+        self.name = name
+        self.manifest = manifest
+        self.seed = seed
+        self.directory = BUILD / f"{name}_{seed}"
+        self.status = None
+        self.detail = ""
+        self.seconds = 0.0
+
+    @property
+    def label(self):
+        return f"{self.name}:{self.seed}"
+
+
+def write_file_list(run):
+    lines = flatten_file_list(ROOT / run.manifest["files"])
+    if run.manifest["build"] == "small":
+        lines.insert(0, "+define+FZ_SMALL")
+    run.directory.mkdir(parents=True, exist_ok=True)
+    file_list = run.directory / "files.f"
+    file_list.write_text("\n".join(lines) + "\n")
+    return file_list
+
+
+def simulator_command(run, file_list, template, random_template):
+    fields = {"files": str(file_list), "top": run.manifest["top"], "seed": run.seed}
+    command = shlex.split(template.format(**fields))
+    for module in run.manifest["random_state"]:
+        command += shlex.split(random_template.format(module=module, **fields))
+    return command
+
+
+def verilator_build(name, manifest, file_list, directory):
+    """Build the Verilator model of one test once for all of its seeds."""
+    obj = directory / "obj"
+    command = ["verilator", "--binary", "--timing", "--assert", "-j", "0",
+               "-f", str(file_list), "--top-module", manifest["top"],
+               "-Mdir", str(obj), "-o", "sim"]
+    if "verilator_waiver" in manifest:
+        command.append("-Wno-fatal")
+    log = directory / "verilator_build.log"
+    with open(log, "w") as out:
+        result = subprocess.run(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
+                                stdin=subprocess.DEVNULL, timeout=manifest["timeout"] * 4)
+    if result.returncode != 0:
+        raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
+    return obj / "sim"
+
+
+def execute(run, options, builds):
+    """Run one seed and judge it from the exit code and the RESULT line."""
+    start = time.monotonic()
+    if run.directory.exists():
+        shutil.rmtree(run.directory)
+    run.directory.mkdir(parents=True)
+    log_path = run.directory / "sim.log"
+    try:
+        file_list = write_file_list(run)
+        args = absolute_plusargs(run.manifest["args"]) + [f"+seed={run.seed}"]
+        if options.sim == "verilator":
+            binary = builds[run.name].result()
+            command = [str(binary), f"+verilator+seed+{run.seed}",
+                       "+verilator+rand+reset+2"] + args
+        else:
+            command = simulator_command(run, file_list, options.sim_cmd,
+                                        options.random_cmd) + args
+        (run.directory / "command.txt").write_text(shlex.join(command) + "\n")
+        with open(log_path, "w") as out:
+            result = subprocess.run(command, cwd=run.directory, stdout=out,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=run.manifest["timeout"])
+        text = log_path.read_text(errors="replace")
+        has_pass = any(line.startswith("RESULT: PASS") for line in text.splitlines())
+        if result.returncode == 0 and has_pass:
+            run.status = "pass"
+        else:
+            run.status = "fail"
+            run.detail = f"exit {result.returncode}" + ("" if has_pass else ", no RESULT: PASS")
+    except subprocess.TimeoutExpired:
+        run.status = "fail"
+        run.detail = f"timed out after {run.manifest['timeout']} s"
+    except (ManifestError, RuntimeError, OSError, subprocess.SubprocessError) as error:
+        run.status = "fail"
+        run.detail = str(error)
+    run.seconds = time.monotonic() - start
+    return run
+
+
+def log_tail(run):
+    path = run.directory / "sim.log"
+    if not path.exists():
+        return []
+    return path.read_text(errors="replace").splitlines()[-LOG_TAIL_LINES:]
+
+
+def model_tests_present():
+    if not MODEL_DIR.is_dir():
+        return False
+    return any(MODEL_DIR.rglob("test_*.py")) or any(MODEL_DIR.rglob("*_test.py"))
+
+
+def run_model_tests():
+    """Run the reference model's pytest suite and return (passed, failed, known, detail)."""
+    print("model: python3 -m pytest -q dv/model", flush=True)
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                                stdin=subprocess.DEVNULL, timeout=1200)
+    except subprocess.TimeoutExpired:
+        return 0, 1, 0, "pytest timed out"
+    output = result.stdout + result.stderr
+    summary = ""
+    for line in reversed(output.splitlines()):
+        if re.search(r"\d+ (passed|failed|error)", line):
+            summary = line
+            break
+    counts = {word: int(number) for number, word in
+              re.findall(r"(\d+) (passed|failed|errors?|xfailed|xpassed|skipped)", summary)}
+    passed = counts.get("passed", 0)
+    failed = counts.get("failed", 0) + counts.get("error", 0) + counts.get("errors", 0)
+    failed += counts.get("xpassed", 0)
+    known = counts.get("xfailed", 0)
+    if result.returncode != 0 and failed == 0:
+        failed = 1
+    if not summary:
+        tail = "\n".join(output.splitlines()[-LOG_TAIL_LINES:])
+        return passed, max(failed, 1), known, f"no pytest summary line:\n{tail}"
+    if failed:
+        tail = "\n".join(output.splitlines()[-LOG_TAIL_LINES:])
+        return passed, failed, known, tail
+    return passed, failed, known, summary.strip("= ")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
+    parser.add_argument("--sim", choices=["default", "verilator"], default="default")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
+    options = parser.parse_args()
+
+    manifests = sorted((ROOT / "dv").rglob("*.test"))
+    runs = []
+    failures = []
+    skipped = []
+    names = {}
+    for path in manifests:
+        name = path.stem
+        if options.patterns and not any(p in name for p in options.patterns):
+            continue
+        if name in names:
+            failures.append((f"{name}", f"manifest name also used by {names[name]}"))
+            continue
+        names[name] = path.relative_to(ROOT)
+        try:
+            manifest = parse_manifest(path)
+        except ManifestError as error:
+            failures.append((name, str(error)))
+            continue
+        if options.sim == "verilator" and manifest["verilator"] == "no":
+            skipped.append((name, "manifest says verilator: no"))
+            continue
+        for seed in manifest["seeds"]:
+            runs.append(Run(name, manifest, seed))
+
+    if options.list:
+        for run in runs:
+            print(run.label)
+        return 0
+
+    try:
+        known = load_known_failures()
+    except ManifestError as error:
+        print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    if options.sim == "default":
+        options.sim_cmd = os.environ.get("FZ_SIM_CMD", "").strip()
+        options.random_cmd = os.environ.get("FZ_SIM_RANDOM_INIT", "").strip()
+        if not options.sim_cmd:
+            print("error: FZ_SIM_CMD is not set; run through make test or give --sim verilator")
+            print("0 passed, 1 failed")
+            return 1
+        simulator = shlex.split(options.sim_cmd)[0]
+        if shutil.which(simulator) is None:
+            print(f"error: the simulator {simulator} is not on PATH")
+            print("0 passed, 1 failed")
+            return 1
+    elif shutil.which("verilator") is None:
+        print("error: verilator is not on PATH")
+        print("0 passed, 1 failed")
+        return 1
+
+    print(f"{len(runs)} runs from {len(names)} manifests, {options.jobs} jobs, "
+          f"simulator: {'Verilator' if options.sim == 'verilator' else 'default'}", flush=True)
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    passed = 0
+    failed = 0
+    known_failed = []
+    unexpected_passes = []
+    for name, detail in failures:
+        print(f"FAIL  {name}: {detail}", flush=True)
+        reason = known_reason(known, name, None)
+        if reason:
+            known_failed.append((name, reason))
+        else:
+            failed += 1
+    for name, reason in skipped:
+        print(f"SKIP  {name}: {reason}", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        builds = {}
+        if options.sim == "verilator":
+            for run in runs:
+                if run.name not in builds:
+                    directory = BUILD / f"{run.name}_verilator"
+                    directory.mkdir(parents=True, exist_ok=True)
+
+                    def build(run=run, directory=directory):
+                        file_list = write_file_list(
+                            Run(run.name, run.manifest, "verilator"))
+                        return verilator_build(run.name, run.manifest, file_list, directory)
+
+                    builds[run.name] = pool.submit(build)
+        futures = [pool.submit(execute, run, options, builds) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            run = future.result()
+            reason = known_reason(known, run.name, run.seed)
+            if run.status == "pass":
+                passed += 1
+                print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
+                if reason:
+                    unexpected_passes.append((run.label, reason))
+            elif reason:
+                known_failed.append((run.label, reason))
+                print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
+            else:
+                failed += 1
+                print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
+                for line in log_tail(run):
+                    print(f"      {line}")
+
+    if not options.patterns and not options.no_model and model_tests_present():
+        model_passed, model_failed, model_known, detail = run_model_tests()
+        passed += model_passed
+        failed += model_failed
+        state = "FAIL " if model_failed else "PASS "
+        print(f"{state} model: {model_passed} passed, {model_failed} failed, "
+              f"{model_known} expected failures", flush=True)
+        if model_failed:
+            for line in detail.splitlines():
+                print(f"      {line}")
+        for index in range(model_known):
+            known_failed.append((f"model xfail {index + 1}", "marked xfail in dv/model"))
+
+    for label, reason in unexpected_passes:
+        print(f"listed as a known failure but passed: {label} ({reason})")
+    if skipped:
+        print(f"{len(skipped)} manifests skipped: " + ", ".join(name for name, _ in skipped))
+    print(f"{len(known_failed)} known failures"
+          + (": " + ", ".join(label for label, _ in known_failed) if known_failed else ""))
+    print(f"{passed} passed, {failed} failed")
+    if failed or passed + len(known_failed) == 0:
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
