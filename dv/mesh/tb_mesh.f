@@ -1,0 +1,9 @@
+-f rtl/fz_common.f
+-f rtl/fz_router.f
+-f rtl/fz_hub.f
+rtl/fz_mesh.sv
+-f dv/checkers.f
+-f dv/hub/fz_hub_checker.f
+dv/mesh/tb_mesh_pkg.sv
+dv/mesh/fz_node_standin.sv
+dv/mesh/tb_mesh.sv
