@@ -517,10 +517,11 @@ weight fits under the live budget together with the admitted and pausing
 totals and its tile set is disjoint from every admitted or paused stream's.
 Queued streams are examined in age order and the oldest admissible one is
 admitted. A stream is charged before its setup marker leaves, and it is
-released when every tile of its set has sent its done response, or when it
-has nothing left to send and has not finished within ``STREAM_TIMEOUT``
-cycles. Every cycle, the admitted and pausing totals together are at or under
-the live budget.
+released when every tile of its set has sent its done response. A stream that
+has nothing left to send and has not finished within ``STREAM_TIMEOUT`` cycles
+is marked error and aborted, and stays held as described under Pause, abort
+and repair boot. Every cycle, the admitted and pausing totals together are at
+or under the live budget.
 
 Node behaviour at the tile ports
 --------------------------------
