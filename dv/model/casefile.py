@@ -33,6 +33,8 @@ OP_CORE_RESET = 0x28
 OP_ABANDON = 0x29
 OP_APB_READ_SAVE = 0x2A
 OP_CHECK_DROPS = 0x2B
+OP_APB_READ_DIFF = 0x2C
+OP_REPORT_LOST = 0x2D
 
 # Packet step flags
 PKT_WAIT_CREDIT = 1 << 0
@@ -40,6 +42,7 @@ PKT_HELD = 1 << 1
 PKT_OPEN = 1 << 2
 PKT_RESET_EDGE = 1 << 3
 PKT_NO_STALL = 1 << 4
+PKT_NO_GAP = 1 << 5
 
 # Egress expectation flags
 EGRESS_MAY_DROP = 1 << 0
@@ -151,8 +154,14 @@ class CaseWriter:
     def abandon(self):
         self.step(OP_ABANDON)
 
-    def check_drops(self, addr, slot):
-        self.step(OP_CHECK_DROPS, [addr, slot])
+    def check_drops(self, addr, slot=None):
+        self.step(OP_CHECK_DROPS, [addr, 0 if slot is None else slot, int(slot is not None)])
+
+    def apb_read_diff(self, first, second, expected):
+        self.step(OP_APB_READ_DIFF, [first, second, expected])
+
+    def report_lost(self, slots_addr, lost_addr, limit_ppm):
+        self.step(OP_REPORT_LOST, [slots_addr, lost_addr, limit_ppm])
 
     def text(self):
         self.step(OP_END)

@@ -24,6 +24,7 @@ def boot_case(build):
                     "repair boot from a blank fuse array", 101, 60000)
     case.boot()
     case.out.apb_read(rg.STATUS, 0, rg.STATUS_REPAIR_DONE)
+    case.out.apb_read(rg.ID, rg.ID_SMALL if build.name == "small" else rg.ID_LARGE)
     case.finish_boot()
     for addr in rg.ERROR_COUNTERS:
         case.out.apb_read(addr, 0)
@@ -56,6 +57,7 @@ def multicast_case(build):
     case.expect_fails(spec, results)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Type filter over the whole grid, ragged packets addressed elsewhere
     typed = pk.Rect(0, 0, grid - 1, grid - 1, 1)
@@ -65,6 +67,7 @@ def multicast_case(build):
     case.expect_fails(spec, results)
     case.send_stream(spec, data_rect=pk.Rect(0, 0, 0, 0, pk.TYPE_ANY))
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # One tile
     single = pk.Rect(1, 1, 1, 1, pk.TYPE_ANY)
@@ -73,6 +76,7 @@ def multicast_case(build):
     case.expect_fails(spec, results)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Load-only records over a typed sub-rectangle
     typed = pk.Rect(1, 0, grid - 1, grid - 1, 2)
@@ -81,12 +85,14 @@ def multicast_case(build):
     sequence, results = case.expect_stream(spec)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Compare-disabled stream over the same rectangle as the first
     spec = case.make_stream(4, rect, patterns=2, divisor=4, window=96, fails=4, compare=0)
     sequence, results = case.expect_stream(spec)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Per-node counters of the first tile after its last stream
     first = case.chip.members(rect)[0]
@@ -101,6 +107,47 @@ def concurrent_case(build):
     case = Scenario(f"concurrent_{build.name}", build, mixed_types(build),
                     "disjoint streams admitted together and an overlapping stream that waits",
                     303, 400000)
+    first, second, third = overlapping_streams(case)
+
+    # Open all three and fill the waiting stream's credits before the admitted pair's data
+    for spec in (first, second, third):
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    third_packets = third.data_packets()
+    for packet in third_packets[:nw.START_CREDITS]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    send_interleaved(case, first, second)
+    for packet in third_packets[nw.START_CREDITS:]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(third.close_packet())
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in (first, second, third)))
+    for spec, results in case.stream_results:
+        case.check_stream_stats(spec, results)
+    return case
+
+
+def credit_hold_case(build):
+    case = Scenario(f"credit_hold_{build.name}", build, mixed_types(build),
+                    "a data packet sent without credit for a stream that waits for admission",
+                    313, 400000)
+    first, second, third = overlapping_streams(case)
+    for spec in (first, second, third):
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    third_packets = third.data_packets()
+    for packet in third_packets[:nw.START_CREDITS]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    send_interleaved(case, first, second)
+
+    # The fifth packet has no credit until the waiting stream is admitted after the longer one
+    case.out.packet(third_packets[nw.START_CREDITS], cf.PKT_HELD, second.number, pk.EVENT_DONE)
+    for packet in third_packets[nw.START_CREDITS + 1:]:
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(third.close_packet())
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in (first, second, third)))
+    return case
+
+
+def overlapping_streams(case):
+    grid = case.build.grid
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(0xFFFF)
@@ -112,31 +159,29 @@ def concurrent_case(build):
     right = pk.Rect(half, 0, grid - 1, grid - 1, pk.TYPE_ANY)
     middle = pk.Rect(half - 1, 1, half, 2, pk.TYPE_ANY)
     first = case.make_stream(10, left, patterns=3, divisor=4, window=96, fails=2)
-    second = case.make_stream(11, right, patterns=6, divisor=4, window=96, fails=2)
-    plan = nw.Admission(case.chip, 0xFFFF).plan([first, second])
-    assert plan == {10: [], 11: []}
-
-    # The overlapping stream runs on the tile states left by the first two
+    second = case.make_stream(11, right, patterns=8, divisor=4, window=96, fails=2)
+    case.stream_results = []
     for spec in (first, second):
         sequence, results = case.expect_stream(spec)
         case.expect_fails(spec, results)
+        case.stream_results.append((spec, results))
+
+    # The overlapping stream runs on the tile states left by the first two
     third = case.make_stream(12, middle, patterns=3, divisor=4, window=96, fails=2)
     plan = nw.Admission(case.chip, 0xFFFF).plan([first, second, third])
-    assert sorted(plan[12]) == [10, 11]
+    assert plan == {10: [], 11: [], 12: [10, 11]}
     sequence, results = case.expect_stream(third)
     case.expect_fails(third, results)
+    case.stream_results.append((third, results))
 
     case.out.expect_order(10, pk.EVENT_ADMITTED, 11, pk.EVENT_DONE)
     case.out.expect_order(11, pk.EVENT_ADMITTED, 10, pk.EVENT_DONE)
     case.out.expect_order(10, pk.EVENT_DONE, 12, pk.EVENT_ADMITTED)
     case.out.expect_order(11, pk.EVENT_DONE, 12, pk.EVENT_ADMITTED)
+    return first, second, third
 
-    # Open all three, fill the waiting stream's credits, then feed the admitted pair
-    for spec in (first, second, third):
-        case.out.packet(spec.open_packet(), cf.PKT_OPEN)
-    third_packets = third.data_packets()
-    for packet in third_packets[:nw.START_CREDITS]:
-        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+
+def send_interleaved(case, first, second):
     first_packets = first.data_packets()
     second_packets = second.data_packets()
     for position in range(max(len(first_packets), len(second_packets))):
@@ -145,15 +190,6 @@ def concurrent_case(build):
                 case.out.packet(packets[position], cf.PKT_WAIT_CREDIT)
     case.out.packet(first.close_packet())
     case.out.packet(second.close_packet())
-
-    # A packet sent without credit is held until the waiting stream moves
-    case.out.packet(third_packets[nw.START_CREDITS], cf.PKT_HELD, 11, pk.EVENT_DONE)
-    for packet in third_packets[nw.START_CREDITS + 1:]:
-        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
-    case.out.packet(third.close_packet())
-    total = sum(case.stream_cycles(spec) for spec in (first, second, third))
-    case.out.wait_drain(total)
-    return case
 
 
 def errors_case(build):
@@ -175,6 +211,10 @@ def errors_case(build):
     late = pk.unicast_write(1, 0, nw.NODE_SCRATCH, [0x44444444])
     case.out.raw_packet(late.words + [0x55555555, 0x66666666], drop)
     counts[rg.ERR_BAD_LENGTH] += 2
+
+    # A read of eight words cannot be answered in one packet
+    case.out.packet(pk.unicast_read(1, 0, nw.NODE_ID, 8, 2), drop)
+    counts[rg.ERR_BAD_LENGTH] += 1
 
     # Classes a tester may not send
     for pkt_class in (pk.CLASS_REPAIR, pk.CLASS_RESPONSE, pk.CLASS_SPARE):
@@ -216,19 +256,25 @@ def errors_case(build):
     case.expect_fails(spec, results)
     unknown = pk.make_packet(pk.CLASS_STREAM, rect.addressing(), 6,
                              [pk.stream_word0(3), pk.stream_word1(96, 38)])
-    case.out.expect_egress(pk.stream_event(6, pk.EVENT_REJECTED))
     case.out.packet(unknown, drop)
     case.out.packet(spec.open_packet(), cf.PKT_OPEN)
     case.out.expect_egress(pk.stream_event(5, pk.EVENT_REJECTED))
     second_open = pk.open_command(5, pk.Rect(2, 2, 3, 3, pk.TYPE_ANY), shift_count=20)
     case.out.packet(second_open, drop)
-    case.out.expect_egress(pk.stream_event(9, pk.EVENT_REJECTED), cf.EGRESS_MAY_DROP)
+    case.out.expect_egress(pk.stream_event(8, pk.EVENT_REJECTED))
+    case.out.packet(pk.open_command(8, rect, divisor=17), drop)
     case.out.packet(pk.close_command(9, rect), drop)
-    counts[rg.ERR_BAD_COMMAND] += 3
+    counts[rg.ERR_BAD_COMMAND] += 4
     for packet in spec.data_packets():
         case.out.packet(packet, cf.PKT_WAIT_CREDIT)
     case.out.packet(spec.close_packet())
+
+    # Data after the close has no stream to go to
+    late_data = pk.make_packet(pk.CLASS_SCAN, rect.addressing(), 5, [0xFFFFFFFF])
+    case.out.packet(late_data, drop)
+    counts[rg.ERR_NO_STREAM] += 1
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Traffic still flows, and every counter moved by its own cases only
     case.read_node(target, nw.NODE_SCRATCH)
@@ -270,6 +316,7 @@ def backpressure_case(build):
     case.out.wait_drain(case.stream_cycles(spec) * 4)
     case.out.egress_ready(1, 0)
     case.out.check_drops(rg.ERR_EGRESS_DROP, 0)
+    case.check_stream_stats(spec, results, drops_counted=True)
 
     # Compare counts and overflows of every tile
     for index, result in results.items():
@@ -292,7 +339,7 @@ def reset_case(build):
     # Open a stream in the first cycle after reset; it waits for repair-done
     spec = case.make_stream(1, rect, patterns=2, divisor=4, window=96, fails=2)
     case.boot()
-    sequence, results = case.expect_stream(spec, offsets_checked=False)
+    sequence, results = case.expect_stream(spec)
     case.expect_fails(spec, results)
     case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
     for packet in spec.data_packets():
@@ -300,10 +347,12 @@ def reset_case(build):
     case.out.packet(spec.close_packet())
     case.finish_boot(check_table=False)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
 
     # Reset the core under a long stream, then read a counter in the first cycle after
     case.budget(0xFFFF)
     long_spec = case.make_stream(2, case.everything(), patterns=20, divisor=4, window=96, fails=0)
+    case.expect_stream(long_spec)
     case.out.packet(long_spec.open_packet(), cf.PKT_OPEN)
     for packet in long_spec.data_packets()[:6]:
         case.out.packet(packet, cf.PKT_WAIT_CREDIT)
@@ -315,10 +364,11 @@ def reset_case(build):
     # A fresh stream after the reset runs from cleared tiles
     case.budget(0xFFFF)
     spec = case.make_stream(2, rect, patterns=2, divisor=4, window=96, fails=2)
-    sequence, results = case.expect_stream(spec, offsets_checked=False)
+    sequence, results = case.expect_stream(spec)
     case.expect_fails(spec, results)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
     return case
 
 
@@ -334,6 +384,9 @@ def lost_strobe_case(build):
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
     case.out.check_lost(sequence, LOST_STROBE_LIMIT_PPM)
+    case.out.report_lost(rg.stream_word(0, rg.STREAM_SHIFT_SLOTS), rg.stream_word(0, rg.STREAM_LOST),
+                         LOST_STROBE_LIMIT_PPM)
+    case.check_stream_stats(spec, results)
     return case
 
 
@@ -341,6 +394,7 @@ CASES = {
     "boot": boot_case,
     "multicast": multicast_case,
     "concurrent": concurrent_case,
+    "credit_hold": credit_hold_case,
     "errors": errors_case,
     "backpressure": backpressure_case,
     "reset": reset_case,
@@ -351,6 +405,7 @@ BUILD_LIST = {
     "boot": ["small", "large"],
     "multicast": ["small", "large"],
     "concurrent": ["small"],
+    "credit_hold": ["small"],
     "errors": ["small"],
     "backpressure": ["small"],
     "reset": ["small"],

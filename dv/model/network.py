@@ -80,8 +80,11 @@ NODE_OVERFLOWS = 0x0B
 NODE_CAPTURE_ERRORS = 0x0C
 NODE_PATTERNS = 0x0D
 
-NODE_WRITABLE = {NODE_CONTROL, NODE_CAPTURE_OFFSET, NODE_CAPTURE_TIMEOUT, NODE_FAIL_LIMIT,
-                 NODE_SCRATCH}
+NODE_WRITABLE = {NODE_CONTROL: 0x1, NODE_CAPTURE_OFFSET: 0xFFFF, NODE_CAPTURE_TIMEOUT: 0xFFFF,
+                 NODE_FAIL_LIMIT: 0xFFFF, NODE_SCRATCH: 0xFFFFFFFF}
+NODE_LISTED = [NODE_ID, NODE_CONTROL, NODE_CAPTURE_OFFSET, NODE_CAPTURE_TIMEOUT, NODE_FAIL_LIMIT,
+               NODE_STATUS, NODE_SCRATCH, NODE_SHIFT_SLOTS, NODE_LOST_STROBES, NODE_FAILING_SLOTS,
+               NODE_OVERFLOWS, NODE_CAPTURE_ERRORS, NODE_PATTERNS]
 
 
 @dataclass
@@ -147,7 +150,10 @@ class Chip:
         self.registers = [self.reset_registers(index) for index in range(build.tiles)]
 
     def reset_registers(self, index):
-        return {NODE_ID: self.tile_types[index], NODE_CONTROL: 0, NODE_SCRATCH: 0}
+        registers = {addr: 0 for addr in NODE_LISTED}
+        registers[NODE_ID] = self.tile_types[index]
+        registers[NODE_FAIL_LIMIT] = 0xFFFF
+        return registers
 
     def core_reset(self):
         self.registers = [self.reset_registers(index) for index in range(self.build.tiles)]
@@ -174,8 +180,9 @@ class Chip:
     # Node registers
 
     def write_register(self, index, addr, value):
+        addr &= 0xFF
         if addr in NODE_WRITABLE:
-            self.registers[index][addr] = value & 0xFFFFFFFF
+            self.registers[index][addr] = value & NODE_WRITABLE[addr]
             if addr == NODE_CONTROL:
                 if value & 1:
                     self.harvested.add(index)
@@ -183,9 +190,8 @@ class Chip:
                     self.harvested.discard(index)
 
     def read_register(self, index, addr):
-        if addr not in self.registers[index]:
-            raise KeyError(f"register {addr:#x} of tile {index} is not modelled")
-        return self.registers[index][addr]
+        # Unlisted addresses read zero; the counters are set by run_stream.
+        return self.registers[index].get(addr & 0xFF, 0)
 
     def multicast_write(self, rect, addr, data):
         for index in self.members(rect):
@@ -217,8 +223,14 @@ class Chip:
                     failing_slots += 1
             if (slot + 1) % spec.shift_count == 0:
                 tile.capture()
-        return TileResult(spec.scan_in(), fails, failing_slots,
-                          max(0, failing_slots - fail_limit), spec.patterns)
+        result = TileResult(spec.scan_in(), fails, failing_slots,
+                            max(0, failing_slots - fail_limit), spec.patterns)
+        registers = self.registers[index]
+        registers[NODE_FAILING_SLOTS] = result.failing_slots
+        registers[NODE_OVERFLOWS] = result.overflows
+        registers[NODE_CAPTURE_ERRORS] = 0
+        registers[NODE_PATTERNS] = result.patterns
+        return result
 
 
 def disjoint(first, second):
@@ -243,20 +255,14 @@ class Admission:
             blockers = [other.number for other in admitted
                         if not disjoint(tiles, self.chip.members(other.rect))]
             load = sum(self.chip.stream_weight(other) for other in admitted)
-            if not blockers and not queued_blocks(self.chip, queued, spec) and load + weight <= self.budget:
+            # Queued streams hold no tiles, so a younger stream that fits goes ahead.
+            if not blockers and load + weight <= self.budget:
                 admitted.append(spec)
                 waits[spec.number] = []
             else:
                 queued.append(spec)
-                waits[spec.number] = blockers + [other.number for other in queued[:-1]
-                                                 if not disjoint(tiles, self.chip.members(other.rect))]
+                waits[spec.number] = blockers
         return waits
-
-
-def queued_blocks(chip, queued, spec):
-    # An older queued stream over the same tiles keeps its place in the age order.
-    tiles = chip.members(spec.rect)
-    return any(not disjoint(tiles, chip.members(other.rect)) for other in queued)
 
 
 def random_bytes(rng, count):

@@ -11,6 +11,7 @@ BUILD_CODES = {"large": 0, "small": 1}
 
 BOOT_TIMEOUT = 40000
 DEFAULT_FAIL_LIMIT = 16
+RESET_FAIL_LIMIT = 0xFFFF
 CAPTURE_TIMEOUT = 48
 LOST_STROBE_LIMIT_PPM = 10000
 
@@ -24,7 +25,7 @@ class Scenario:
         self.out.tile_types(tile_types)
         self.rng = nw.make_rng(seed)
         self.next_sequence = 1
-        self.fail_limit = [DEFAULT_FAIL_LIMIT] * build.tiles
+        self.fail_limit = [RESET_FAIL_LIMIT] * build.tiles
         self.capture_offset = [0] * build.tiles
         self.tag = 0
 
@@ -43,7 +44,7 @@ class Scenario:
         self.chip.core_reset()
         for tile in self.chip.tiles:
             tile.reset()
-        self.fail_limit = [DEFAULT_FAIL_LIMIT] * self.build.tiles
+        self.fail_limit = [RESET_FAIL_LIMIT] * self.build.tiles
         self.capture_offset = [0] * self.build.tiles
 
     def finish_boot(self, check_table=True):
@@ -173,6 +174,26 @@ class Scenario:
                 held_stream, held_event = held_after
             self.out.packet(packet, flags, held_stream, held_event)
         self.out.packet(spec.close_packet())
+
+    def check_stream_stats(self, spec, results, drops_counted=False):
+        """Read the stream window after the done event and compare with the model."""
+        members = self.chip.members(spec.rect)
+        packets = spec.data_packets()
+        word = lambda index: rg.stream_word(spec.number, index)
+        self.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                          0x01FF01FF)
+        self.out.apb_read(word(rg.STREAM_PACKETS), len(packets))
+        self.out.apb_read(word(rg.STREAM_FLITS), sum(len(packet.words) for packet in packets))
+        self.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
+                               len(spec.records) * len(members))
+        self.out.apb_read(word(rg.STREAM_FAILS), sum(result.failing_slots for result in results.values()))
+        self.out.apb_read(word(rg.STREAM_OVERFLOWS), sum(result.overflows for result in results.values()))
+        if drops_counted:
+            self.out.check_drops(word(rg.STREAM_EGRESS_DROPS))
+        else:
+            self.out.apb_read(word(rg.STREAM_EGRESS_DROPS), 0)
+        self.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), 0)
+        self.out.apb_read(word(rg.STREAM_WEIGHT), self.chip.stream_weight(spec))
 
     def stream_cycles(self, spec):
         return len(spec.records) * spec.divisor * 2 + spec.patterns * spec.capture_window + 4000

@@ -148,7 +148,8 @@ module fz_top_tb;
   int unsigned reset_age;
   always @(posedge clk) begin
     bit in_reset;
-    in_reset = (ctl.rst_n === 1'b0) || (reset_age >= 1 && reset_age <= 2);
+    // The logic leaves reset at the second edge after the pin rises
+    in_reset = (ctl.rst_n === 1'b0) || (reset_age <= 1);
     if (in_reset && runner != null) begin
       bit quiet;
       quiet = (ingress.tready === 1'b0) && (egress.tvalid === 1'b0) && (apb.pready === 1'b0)
@@ -159,7 +160,9 @@ module fz_top_tb;
             || tile_ctl[i].repair_shift !== 1'b0 || tile_ctl[i].repair_update !== 1'b0)
           quiet = 0;
       end
-      fz_log::check(quiet, "a port or tile output is active in core reset");
+      fz_log::check(quiet, $sformatf("a port or tile output is active in core reset (tready %b, tvalid %b, pready %b, fuse %b%b)",
+                                     ingress.tready, egress.tvalid, apb.pready, fuse_read_en,
+                                     fuse_prog_pulse));
     end
     if (ctl.rst_n !== 1'b1) reset_age <= 0;
     else if (reset_age < 3) reset_age <= reset_age + 1;

@@ -31,12 +31,15 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_ABANDON = 'h29;
   localparam int unsigned OP_APB_READ_SAVE = 'h2A;
   localparam int unsigned OP_CHECK_DROPS = 'h2B;
+  localparam int unsigned OP_APB_READ_DIFF = 'h2C;
+  localparam int unsigned OP_REPORT_LOST = 'h2D;
 
   localparam int unsigned PKT_WAIT_CREDIT = 1;
   localparam int unsigned PKT_HELD = 2;
   localparam int unsigned PKT_OPEN = 4;
   localparam int unsigned PKT_RESET_EDGE = 8;
   localparam int unsigned PKT_NO_STALL = 16;
+  localparam int unsigned PKT_NO_GAP = 32;
   localparam int unsigned EGRESS_MAY_DROP = 1;
   localparam int unsigned RESET_APB_FIRST = 1;
   localparam int unsigned ALL_TILES = 'hFFFF;
@@ -691,7 +694,7 @@ package fz_top_tb_pkg;
         tester.credits[stream]--;
       end
       // Vary the gap between packets by seed, except where the first cycle matters
-      if ((flags & PKT_RESET_EDGE) == 0 && $urandom_range(3) == 0)
+      if ((flags & (PKT_RESET_EDGE | PKT_NO_GAP)) == 0 && $urandom_range(3) == 0)
         wait_cycles($urandom_range(4, 1));
       tester.send(packet, header_cycle, first_ready, stalls);
       if ((flags & PKT_NO_STALL) != 0)
@@ -866,17 +869,47 @@ package fz_top_tb_pkg;
           OP_EGRESS_READY: tester.set_ready(arg(0), arg(1), arg(2));
           OP_CORE_RESET: core_reset(arg(0), arg(1), arg(2), arg(3));
           OP_ABANDON: begin
+            // Leave the edge first, so that no monitor of this edge sees cleared books
+            @(negedge ctl.clk);
             egress.finish(1);
             tiles.abandon();
             foreach (tester.credits[i]) tester.credits[i] = 0;
             fz_log::note("expectations abandoned");
           end
           OP_CHECK_DROPS: begin
+            logic [31:0] base;
             apb_read_checked(arg(0), rdata, slverr);
-            fz_log::check(!slverr && saved.exists(arg(1)) && rdata - saved[arg(1)] == egress.dropped,
-                          $sformatf("egress drop counter moved by %0d, %0d fail entries missing",
-                                    rdata - saved[arg(1)], egress.dropped));
+            base = 0;
+            if (arg(2) != 0) begin
+              fz_log::check(saved.exists(arg(1)), "drop check against a value never saved");
+              if (saved.exists(arg(1))) base = saved[arg(1)];
+            end
+            fz_log::check(!slverr && rdata - base == egress.dropped,
+                          $sformatf("drop count %04h moved by %0d, %0d fail entries missing", arg(0),
+                                    rdata - base, egress.dropped));
             fz_log::note($sformatf("egress drops: %0d", egress.dropped));
+          end
+          OP_APB_READ_DIFF: begin
+            logic [31:0] first;
+            bit          first_error;
+            apb_read_checked(arg(0), first, first_error);
+            apb_read_checked(arg(1), rdata, slverr);
+            fz_log::check(!first_error && !slverr && first - rdata == arg(2),
+                          $sformatf("apb %04h - %04h = %0d, expected %0d", arg(0), arg(1),
+                                    first - rdata, arg(2)));
+          end
+          OP_REPORT_LOST: begin
+            logic [31:0] slots;
+            bit          slots_error;
+            apb_read_checked(arg(0), slots, slots_error);
+            apb_read_checked(arg(1), rdata, slverr);
+            fz_log::note($sformatf("lost strobes by the node counters: %0d of %0d shift slots (%0d ppm)",
+                                   rdata, slots,
+                                   slots == 0 ? 0 : longint'(rdata) * 1000000 / longint'(slots)));
+            fz_log::check(!slots_error && !slverr && slots != 0
+                          && longint'(rdata) * 1000000 < longint'(arg(2)) * longint'(slots),
+                          $sformatf("lost strobe target of %0d ppm missed by the node counters",
+                                    arg(2)));
           end
           default: begin
             fz_log::check(0, $sformatf("unknown case step %02h", op));
