@@ -201,7 +201,10 @@ Past the limit a failing slot only increments the overflow counter. The node
 holds the next slot while the log is still open and the queue, counting the
 entry of the slot being compared, is full. Fail entries are therefore never
 dropped inside the node. A ``FAIL_LIMIT`` of 0 disables logging and never
-holds a slot.
+holds a slot. One fail entry takes four cycles of the response port (three
+flits and one cycle to pick the next response), so with responses taken at
+once a stream is held only while it fails more often than once every four
+cycles.
 
 Registers
 ---------

@@ -964,8 +964,17 @@ module tb_node;
     cfg.records = 120;
     cfg.stall_percent = 80;
     cfg.check_timing = 1'b0;
-    cfg.expect_hold = 1'b1;
     run_stream(cfg, "log limit");
+
+    // A limit well past the queue depth with responses rarely taken fills the queue
+    cfg = base_stream(2);
+    cfg.fail_limit = 12;
+    cfg.mask_percent = 80;
+    cfg.records = 120;
+    cfg.stall_percent = 97;
+    cfg.check_timing = 1'b0;
+    cfg.expect_hold = 1'b1;
+    run_stream(cfg, "log limit with hold");
     cfg = base_stream(3);
     cfg.fail_limit = 16'hffff;
     cfg.mask_percent = 90;
