@@ -22,6 +22,26 @@ module fz_async_fifo_checker #(
     input logic [PTR_W-1:0] wr_gray_rd_sync
 );
 
+  logic wr_out_of_reset_q;
+  logic rd_out_of_reset_q;
+
+  // Track reset per side, including pulses that fall between two edges
+  always_ff @(posedge wr_clk or negedge wr_side_rst_n) begin
+    if (!wr_side_rst_n) begin
+      wr_out_of_reset_q <= 1'b0;
+    end else begin
+      wr_out_of_reset_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge rd_clk or negedge rd_side_rst_n) begin
+    if (!rd_side_rst_n) begin
+      rd_out_of_reset_q <= 1'b0;
+    end else begin
+      rd_out_of_reset_q <= 1'b1;
+    end
+  end
+
   function automatic logic [PTR_W-1:0] gray_to_bin(input logic [PTR_W-1:0] gray);
     logic [PTR_W-1:0] bin;
     bin[PTR_W-1] = gray[PTR_W-1];
@@ -42,11 +62,13 @@ module fz_async_fifo_checker #(
 
   // One bit changes per crossing pointer step
   wr_gray_one_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n) $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1)
+  assert property (@(posedge wr_clk) disable iff (!wr_side_rst_n)
+      wr_out_of_reset_q |-> $countones(wr_gray_q ^ $past(wr_gray_q)) <= 1)
   else $error("fz_async_fifo: write Gray pointer changed more than one bit");
 
   rd_gray_one_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n) $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1)
+  assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
+      rd_out_of_reset_q |-> $countones(rd_gray_q ^ $past(rd_gray_q)) <= 1)
   else $error("fz_async_fifo: read Gray pointer changed more than one bit");
 
   // Occupancy seen from each side stays within depth
@@ -73,7 +95,7 @@ module fz_async_fifo_checker #(
   // Head word holds until read
   rd_head_stable :
   assert property (@(posedge rd_clk) disable iff (!rd_side_rst_n)
-      rd_valid && !rd_ready |=> rd_valid && $stable(rd_data))
+      rd_out_of_reset_q && $past(rd_valid && !rd_ready) |-> rd_valid && $stable(rd_data))
   else $error("fz_async_fifo: head word changed before read");
 
   // Nothing moves while a side is in reset. The first edge is skipped because a reset

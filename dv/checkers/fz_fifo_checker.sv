@@ -58,16 +58,17 @@ module fz_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (count != '0) |-> out_valid)
   else $error("fz_fifo: not valid with words stored");
 
-  // Count follows the transfers
+  // Count follows the transfers. Sampled with the reset tracker because a reset pulse
+  // between two edges is not seen by every simulator's disable iff.
   count_tracks_transfers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)))
+      out_of_reset_q |-> count == $past(count) + COUNT_W'($past(push)) - COUNT_W'($past(pop)))
   else $error("fz_fifo: count does not follow push and pop");
 
   // Head word holds until popped
   head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data))
+      out_of_reset_q && $past(out_valid && !out_ready) |-> out_valid && $stable(out_data))
   else $error("fz_fifo: head word changed before pop");
 
 endmodule

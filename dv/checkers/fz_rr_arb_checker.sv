@@ -10,6 +10,17 @@ module fz_rr_arb_checker #(
     input logic [N-1:0] grant
 );
 
+  logic out_of_reset_q;
+
+  // Track reset, including pulses that fall between two edges
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
   // Grant shape
   grant_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
@@ -26,12 +37,12 @@ module fz_rr_arb_checker #(
   // Advancing hands the grant on
   advance_moves_on :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && $onehot(grant) && $onehot(request) ##1 (request == $past(request)) |-> grant == $past(grant))
+      advance && $onehot(grant) && $onehot(request) ##1 out_of_reset_q && (request == $past(request)) |-> grant == $past(grant))
   else $error("fz_rr_arb: lone requester lost its grant");
 
   not_twice_with_rivals :
   assert property (@(posedge clk) disable iff (!rst_n)
-      advance && (grant != '0) && ((request & ~grant) != '0) ##1 (request == $past(request))
+      advance && (grant != '0) && ((request & ~grant) != '0) ##1 out_of_reset_q && (request == $past(request))
       |-> grant != $past(grant))
   else $error("fz_rr_arb: same winner twice while others wait");
 

@@ -126,7 +126,7 @@ module tb_fz_fifo;
 
   // Reset asynchronously in mid-cycle and release on a falling edge
   task automatic pulse_reset(input int unsigned low_cycles);
-    repeat ($urandom_range(PERIOD - 1) + 1) #1;
+    repeat ($urandom_range(PERIOD - 1, 1)) #1;
     rst_n = 1'b0;
     repeat (low_cycles) @(negedge clk);
     rst_n = 1'b1;

@@ -133,7 +133,7 @@ module tb_fz_rr_arb;
     repeat (RANDOM_CYCLES / 2) @(posedge clk);
 
     $display("reset in mid-traffic");
-    repeat ($urandom_range(PERIOD - 1) + 1) #1;
+    repeat ($urandom_range(PERIOD - 1, 1)) #1;
     rst_n = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
