@@ -1,0 +1,2 @@
+dv/router/fz_router_checker.sv
+dv/router/fz_router_bind.sv
