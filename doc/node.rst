@@ -363,6 +363,5 @@ bound checker
 ``fz_node_checker`` holds the concurrent assertions. The test also builds and
 runs under Verilator.
 
-The test also passes from random flop values in ``fz_node``, given the
-simulator's random initial state option. The test manifest has no key for
-simulator options, so ``make test`` does not run this case.
+Every seed starts ``fz_node`` from random flop values (the manifest's
+``random_state`` key).

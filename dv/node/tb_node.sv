@@ -8,7 +8,7 @@ module tb_node;
   localparam logic [COORD_W-1:0] TILE_Y = 4'd2;
   localparam logic [3:0] TILE_TYPE = 4'd5;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
-  localparam int unsigned RESPONSE_WAIT_CYCLES = 400_000;
+  localparam longint unsigned RESPONSE_WAIT_CYCLES = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
   localparam int unsigned PAYLOAD_WORDS = MAX_PAYLOAD_FLITS;
   localparam int unsigned LOAD_DIVISORS[4] = '{2, 3, 7, 16};
@@ -51,7 +51,7 @@ module tb_node;
 
   // Strobe seen at the tile port
   typedef struct {
-    longint unsigned          cycle;
+    int unsigned              cycle;
     logic [SCAN_CHANNELS-1:0] scan_in;
     logic [SCAN_CHANNELS-1:0] scan_out;
   } strobe_t;
@@ -263,7 +263,7 @@ module tb_node;
         end
         receive_packet.words.push_back(node_hub_flit.data);
         if (node_hub_flit.tail) begin
-          check(receive_packet.words.size() == receive_packet.words[0][28:26] + 1,
+          check(receive_packet.words.size() == int'(receive_packet.words[0][28:26]) + 1,
                 "response length field disagrees with its tail");
           response_queue.push_back(receive_packet);
           receive_packet = null;
@@ -288,7 +288,7 @@ module tb_node;
         trace_req.push_back(node_tile_ctl.capture_req);
         trace_ack.push_back(tile_node_sts.capture_ack);
         if (node_tile_ctl.shift_strobe) begin
-          trace_strobes.push_back('{cycle: cycle - trace_start, scan_in: node_tile_ctl.scan_in,
+          trace_strobes.push_back('{cycle: int'(cycle - trace_start), scan_in: node_tile_ctl.scan_in,
                                     scan_out: tile_node_sts.scan_out});
         end
       end
@@ -366,7 +366,7 @@ module tb_node;
     end else if (addr == NODE_REG_STATUS) begin
       return {28'd0, model_status};
     end else if ((addr >= NODE_REG_SHIFT_SLOTS) && (addr <= NODE_REG_PATTERNS)) begin
-      return model_counters[addr-NODE_REG_SHIFT_SLOTS];
+      return model_counters[3'(addr-NODE_REG_SHIFT_SLOTS)];
     end
     return model_regs[addr];
   endfunction
@@ -724,16 +724,16 @@ module tb_node;
     lost = 0;
     windows = 0;
     if (cfg.check_timing && (strobe_count != 0)) begin
-      longint unsigned slot = trace_strobes[0].cycle;
+      int unsigned slot = trace_strobes[0].cycle;
       int unsigned matched = 0;
       while (slot < trace_enable.size()) begin
         if ((matched < strobe_count) && (trace_strobes[matched].cycle == slot)) begin
           matched++;
           if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
-            longint unsigned window_start = slot + cfg.divisor;
-            longint unsigned request_rise = window_start + cfg.offset;
+            int unsigned window_start = slot + cfg.divisor;
+            int unsigned request_rise = window_start + cfg.offset;
             windows++;
-            for (longint unsigned at = window_start; at < window_start + cfg.window; at++) begin
+            for (int unsigned at = window_start; at < window_start + cfg.window; at++) begin
               if (at < trace_enable.size()) begin
                 check(!trace_enable[at], $sformatf("scan enable high at cycle %0d of a window", at - window_start));
                 if (at < request_rise) begin
@@ -748,7 +748,7 @@ module tb_node;
                 if ((cfg.timeout != 0) && (cfg.timeout < high_cycles)) begin
                   high_cycles = cfg.timeout;
                 end
-                for (longint unsigned at = request_rise; at < request_rise + high_cycles + 1; at++) begin
+                for (int unsigned at = request_rise; at < request_rise + high_cycles + 1; at++) begin
                   if (at < trace_req.size()) begin
                     check(trace_req[at] == (at < request_rise + high_cycles), $sformatf(
                           "capture request at cycle %0d after its rise, expected %0d cycles high",
@@ -770,7 +770,7 @@ module tb_node;
       end
       check(matched == strobe_count, $sformatf("only %0d of %0d strobes fell on slot cycles", matched,
                                                strobe_count));
-      for (longint unsigned at = slot; at < trace_enable.size(); at++) begin
+      for (int unsigned at = slot; at < trace_enable.size(); at++) begin
         check(!trace_enable[at] && !trace_req[at], "scan enable or capture request after the stream end");
       end
     end
@@ -952,7 +952,7 @@ module tb_node;
     stream_cfg_t cfg;
     for (int unsigned divisor = DIVISOR_MIN; divisor <= 5; divisor++) begin
       cfg = base_stream(divisor);
-      cfg.fail_limit = 16'hffff;
+      cfg.fail_limit = 32'hffff;
       cfg.mask_percent = 70;
       cfg.records = 150;
       cfg.check_timing = 1'b0;
@@ -976,7 +976,7 @@ module tb_node;
     cfg.expect_hold = 1'b1;
     run_stream(cfg, "log limit with hold");
     cfg = base_stream(3);
-    cfg.fail_limit = 16'hffff;
+    cfg.fail_limit = 32'hffff;
     cfg.mask_percent = 90;
     cfg.records = 100;
     cfg.stall_percent = 95;
@@ -984,13 +984,13 @@ module tb_node;
     cfg.expect_hold = 1'b1;
     run_stream(cfg, "queue hold");
     cfg = base_stream(2);
-    cfg.fail_limit = 16'hffff;
+    cfg.fail_limit = 32'hffff;
     cfg.mask_percent = 3;
     cfg.records = 200;
     cfg.check_timing = 1'b0;
     run_stream(cfg, "sparse masks");
     cfg = base_stream(4);
-    cfg.fail_limit = 16'hffff;
+    cfg.fail_limit = 32'hffff;
     cfg.compare_en = 1'b0;
     cfg.mask_percent = 100;
     run_stream(cfg, "compare disabled");
