@@ -43,6 +43,7 @@ PKT_OPEN = 1 << 2
 PKT_RESET_EDGE = 1 << 3
 PKT_NO_STALL = 1 << 4
 PKT_NO_GAP = 1 << 5
+PKT_QUEUE = 1 << 6
 
 # Egress expectation flags
 EGRESS_MAY_DROP = 1 << 0

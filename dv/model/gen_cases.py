@@ -43,7 +43,7 @@ def multicast_case(build):
     case.finish_boot(check_table=False)
     case.budget(0xFFFF)
     everything = case.everything()
-    case.configure_nodes(everything, fail_limit=16, offset=4)
+    case.configure_nodes(everything, fail_limit=16, offset=4, multicast=True)
 
     # Stagger capture offsets over one rectangle, acknowledged
     rect = pk.Rect(0, 0, 2, 1, pk.TYPE_ANY)
@@ -294,7 +294,7 @@ def backpressure_case(build):
     everything = case.everything()
     case.configure_nodes(everything, fail_limit=6, offset=4)
     for index in range(build.tiles):
-        case.write_node(index, nw.NODE_SCRATCH, [0x5C000000 + index])
+        case.write_node(index, nw.NODE_SCRATCH, [0x0AC00000 + index])
     case.out.wait_drain(4000)
     case.out.apb_read_save(rg.ERR_EGRESS_DROP, 0)
 
@@ -372,13 +372,37 @@ def reset_case(build):
     return case
 
 
+def payload_case(build):
+    case = Scenario(f"payload_{build.name}", build, mixed_types(build),
+                    "register payload words with every value of the class bits", 909, 100000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    tiles = [build.index(1, 1), build.index(2, 1), build.index(0, 3), build.index(3, 0)]
+    for pkt_class in range(8):
+        value = (pkt_class << 29) | (7 << 26) | 0x00ABCD00 | pkt_class
+        index = tiles[pkt_class % len(tiles)]
+        case.write_node(index, nw.NODE_SCRATCH, [value], ack=True)
+        case.out.wait_drain(2000)
+        case.read_node(index, nw.NODE_SCRATCH)
+        case.out.wait_drain(2000)
+
+    # Multicast register write of one word, read back from inside and outside its rectangle
+    rect = pk.Rect(1, 1, 1, 1, pk.TYPE_ANY)
+    case.out.packet(pk.multicast_write(rect, nw.NODE_SCRATCH, [0x00001234]))
+    case.chip.multicast_write(rect, nw.NODE_SCRATCH, [0x00001234])
+    case.out.idle(200)
+    case.read_node(build.index(0, 0), nw.NODE_SCRATCH)
+    case.read_node(build.index(1, 1), nw.NODE_SCRATCH)
+    case.out.wait_drain(2000)
+    return case
+
+
 def lost_strobe_case(build):
     case = Scenario(f"lost_strobe_{build.name}", build, [0] * build.tiles,
                     "one group of every tile at divisor 4, lost strobes measured", 707, 200000)
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(0xFFFF)
-    case.configure_nodes(case.everything(), fail_limit=16, offset=4)
     spec = case.make_stream(0, case.everything(), patterns=12, divisor=4, window=64, fails=0)
     sequence, results = case.expect_stream(spec)
     case.send_stream(spec)
@@ -390,6 +414,53 @@ def lost_strobe_case(build):
     return case
 
 
+def shared_hub_case(build, slow_divisor=16, fast_window=10, name="shared_hub"):
+    case = Scenario(f"{name}_{build.name}", build, [0] * build.tiles,
+                    "a slow and a fast stream on two nodes of one hub, no lost strobes",
+                    808, 200000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    last = build.grid - 1
+    slow_rect = pk.Rect(last - 1, last - 1, last - 1, last - 1, pk.TYPE_ANY)
+    fast_rect = pk.Rect(last, last - 1, last, last - 1, pk.TYPE_ANY)
+    slow_records = 12 * 7 * 32 // 8
+    fast_records = 120 * 7 * 32 // 24
+    slow = case.make_stream(10, slow_rect, patterns=-(-slow_records // 100), shift_count=100,
+                            divisor=slow_divisor, window=0, fmt=pk.FORMAT_LOAD_ONLY, compare=0,
+                            record_count=slow_records)
+    fast = case.make_stream(11, fast_rect, patterns=-(-fast_records // 200), shift_count=200,
+                            divisor=2, window=fast_window, fails=0, mask_all=0,
+                            record_count=fast_records)
+    sequences = []
+    for spec in (slow, fast):
+        sequence, results = case.expect_stream(spec, offsets_checked=False)
+        sequences.append(sequence)
+
+    # Both streams open before any data; each packet goes as soon as its stream has credit
+    for spec in (slow, fast):
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
+    slow_packets = slow.data_packets()
+    fast_packets = fast.data_packets()
+    for position in range(len(fast_packets)):
+        if position % 10 == 0 and position // 10 < len(slow_packets):
+            case.out.packet(slow_packets[position // 10], cf.PKT_QUEUE)
+        case.out.packet(fast_packets[position], cf.PKT_QUEUE)
+    for spec in (slow, fast):
+        case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
+    case.out.wait_drain(case.stream_cycles(slow) + case.stream_cycles(fast))
+    for sequence in sequences:
+        case.out.check_lost(sequence, 1)
+    for spec in (slow, fast):
+        case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_SHIFT_SLOTS), len(spec.records))
+        case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_LOST), 0)
+    return case
+
+
+def shared_hub_variant_case(build):
+    return shared_hub_case(build, slow_divisor=8, fast_window=0, name="shared_hub_variant")
+
+
 CASES = {
     "boot": boot_case,
     "multicast": multicast_case,
@@ -399,6 +470,9 @@ CASES = {
     "backpressure": backpressure_case,
     "reset": reset_case,
     "lost_strobe": lost_strobe_case,
+    "payload": payload_case,
+    "shared_hub": shared_hub_case,
+    "shared_hub_variant": shared_hub_variant_case,
 }
 
 BUILD_LIST = {
@@ -410,6 +484,9 @@ BUILD_LIST = {
     "backpressure": ["small"],
     "reset": ["small"],
     "lost_strobe": ["large"],
+    "payload": ["small", "large"],
+    "shared_hub": ["large"],
+    "shared_hub_variant": ["large"],
 }
 
 

@@ -125,6 +125,10 @@ class StreamSpec:
     def patterns(self):
         return len(self.records) // self.shift_count
 
+    @property
+    def windows(self):
+        return self.patterns if self.capture_window else 0
+
 
 @dataclass
 class TileResult:
@@ -221,7 +225,7 @@ class Chip:
                     if failing_slots < fail_limit:
                         fails.append((pattern, cycle, channels))
                     failing_slots += 1
-            if (slot + 1) % spec.shift_count == 0:
+            if (slot + 1) % spec.shift_count == 0 and spec.capture_window:
                 tile.capture()
         result = TileResult(spec.scan_in(), fails, failing_slots,
                             max(0, failing_slots - fail_limit), spec.patterns)

@@ -61,12 +61,17 @@ class Scenario:
     # Node registers
 
     def configure_nodes(self, rect, fail_limit=DEFAULT_FAIL_LIMIT, offset=0,
-                        timeout=CAPTURE_TIMEOUT):
-        self.out.packet(pk.multicast_write(rect, nw.NODE_CAPTURE_OFFSET, [offset, timeout, fail_limit]))
-        self.chip.multicast_write(rect, nw.NODE_CAPTURE_OFFSET, [offset, timeout, fail_limit])
-        for index in self.chip.members(rect):
-            self.fail_limit[index] = fail_limit
-            self.capture_offset[index] = offset
+                        timeout=CAPTURE_TIMEOUT, multicast=False):
+        data = [offset, timeout, fail_limit]
+        if multicast:
+            self.out.packet(pk.multicast_write(rect, nw.NODE_CAPTURE_OFFSET, data))
+            self.chip.multicast_write(rect, nw.NODE_CAPTURE_OFFSET, data)
+            for index in self.chip.members(rect):
+                self.fail_limit[index] = fail_limit
+                self.capture_offset[index] = offset
+        else:
+            for index in self.chip.members(rect):
+                self.write_node(index, nw.NODE_CAPTURE_OFFSET, data)
 
     def write_node(self, index, addr, data, ack=False):
         tx, ty = self.coords(index)
@@ -96,7 +101,7 @@ class Scenario:
 
     def make_stream(self, number, rect, patterns, shift_count=CHAIN_LENGTH, divisor=4,
                     window=96, weight=1, fails=2, fmt=pk.FORMAT_COMPARE, compare=1,
-                    packet_sizes=None):
+                    packet_sizes=None, record_count=None, mask_all=None):
         members = self.chip.members(rect)
         states = {}
         for index in members:
@@ -119,8 +124,16 @@ class Scenario:
                 same = all(out == outs[0] for out in outs)
                 mask = 0xFF if same else 0
                 records.append(pk.compare_record(value, outs[0], mask))
-            for copy in copies:
-                copy.capture()
+            if window:
+                for copy in copies:
+                    copy.capture()
+
+        # Cut to a record count that is not a whole number of patterns
+        if record_count is not None:
+            records = records[:record_count]
+        if mask_all is not None:
+            records = [record & ~(0xFF << 16) | (mask_all << 16) if fmt == pk.FORMAT_COMPARE else record
+                       for record in records]
 
         # Flip expected bits in a few compared slots
         if fmt == pk.FORMAT_COMPARE and fails:
@@ -147,7 +160,7 @@ class Scenario:
         for index in members:
             self.out.expect_tile_scan(index, [sequence])
             self.out.expect_capture(index, self.capture_offset[index] if offsets_checked else 0xFFFFFFFF,
-                                    spec.patterns)
+                                    spec.windows)
             results[index] = self.chip.run_stream(index, spec, self.fail_limit[index])
         self.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_ADMITTED))
         self.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_DONE))

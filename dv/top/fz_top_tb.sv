@@ -264,6 +264,7 @@ module fz_top_tb;
 
     fork
       tester.run_ready();
+      tester.run_queue();
     join_none
     repeat (4) @(posedge tck);
     trst_n <= 1'b1;

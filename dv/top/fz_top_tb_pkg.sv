@@ -40,6 +40,7 @@ package fz_top_tb_pkg;
   localparam int unsigned PKT_RESET_EDGE = 8;
   localparam int unsigned PKT_NO_STALL = 16;
   localparam int unsigned PKT_NO_GAP = 32;
+  localparam int unsigned PKT_QUEUE = 64;
   localparam int unsigned EGRESS_MAY_DROP = 1;
   localparam int unsigned RESET_APB_FIRST = 1;
   localparam int unsigned ALL_TILES = 'hFFFF;
@@ -162,6 +163,46 @@ package fz_top_tb_pkg;
         if (i == 0) header_cycle = fz_log::cycle;
       end
       idle();
+    endtask
+
+    // Packets queued per stream and sent as their credits come back
+    fz_packet queued[$];
+    bit       sending;
+
+    task run_queue();
+      forever begin
+        int    pick;
+        bit    blocked[int];
+        pick = -1;
+        foreach (queued[i]) begin
+          int key;
+          key = (queued[i].pkt_class() <= CLASS_SCAN) ? int'(queued[i].stream()) : -1;
+          if (pick < 0 && !blocked.exists(key)) begin
+            if (queued[i].pkt_class() == CLASS_SCAN && credits[queued[i].stream()] <= 0)
+              blocked[key] = 1;
+            else
+              pick = i;
+          end
+        end
+        if (pick < 0) begin
+          @(posedge ingress.clk);
+        end else begin
+          fz_packet        packet;
+          longint unsigned header_cycle;
+          bit              first_ready;
+          int unsigned     stalls;
+          packet = queued[pick];
+          queued.delete(pick);
+          if (packet.pkt_class() == CLASS_SCAN) credits[packet.stream()]--;
+          sending = 1;
+          send(packet.words, header_cycle, first_ready, stalls);
+          sending = 0;
+        end
+      end
+    endtask
+
+    task wait_queue_empty();
+      while (queued.size() != 0 || sending) @(posedge ingress.clk);
     endtask
 
     task wait_credit(int unsigned stream);
@@ -514,7 +555,7 @@ package fz_top_tb_pkg;
       // Count the slots left empty before this strobe
       lost = 0;
       if (state.position != 0) begin
-        if (state.in_pattern == 0) begin
+        if (state.in_pattern == 0 && scan.window != 0) begin
           gap = longint'(fz_log::cycle) - (state.window_start + scan.window);
           if (gap > 0) lost = gap / scan.divisor;
         end else begin
@@ -531,7 +572,7 @@ package fz_top_tb_pkg;
       state.last_strobe = fz_log::cycle;
       state.position++;
       state.in_pattern++;
-      if (state.in_pattern == scan.shift_count) begin
+      if (state.in_pattern == scan.shift_count && scan.window != 0) begin
         state.in_pattern = 0;
         state.window_due = 1;
       end
@@ -688,6 +729,15 @@ package fz_top_tb_pkg;
       flags = arg(0);
       for (int i = 1; i < count; i++) packet.push_back(arg(i));
       stream = packet[0][5:0];
+      if ((flags & PKT_QUEUE) != 0) begin
+        fz_packet queued;
+        queued = new();
+        queued.words = packet;
+        if ((flags & PKT_OPEN) != 0) tester.credits[stream] = STREAM_START_CREDITS;
+        tester.queued.push_back(queued);
+        return;
+      end
+      tester.wait_queue_empty();
       if ((flags & PKT_OPEN) != 0) tester.credits[stream] = STREAM_START_CREDITS;
       if (packet[0][31:29] == CLASS_SCAN) begin
         if ((flags & PKT_WAIT_CREDIT) != 0) tester.wait_credit(stream);
@@ -711,7 +761,7 @@ package fz_top_tb_pkg;
     task wait_drain(int unsigned timeout);
       int unsigned waited;
       waited = 0;
-      while (!(egress.drained() && tiles.drained()) && waited < timeout) begin
+      while (!(egress.drained() && tiles.drained() && tester.queued.size() == 0) && waited < timeout) begin
         @(posedge ctl.clk);
         waited++;
       end
