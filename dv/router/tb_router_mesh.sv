@@ -34,6 +34,7 @@ module tb_router_mesh
     bit              expect_at[ENDS];
     bit              done_at[ENDS];
     int unsigned     remaining;
+    int unsigned     order;
     int unsigned     hop_router[$];
     int unsigned     hop_port[$];
     int unsigned     hop_vc[$];
@@ -121,6 +122,8 @@ module tb_router_mesh
   int unsigned     next_ucast_id;
   int unsigned     next_mcast_id;
   int unsigned     next_word;
+  int unsigned     next_order;
+  int              sink_last_order[ENDS];
   router_packet    table_by_key[int unsigned];
 
   router_packet    source_queue[ENDS][NUM_VCS][$];
@@ -272,6 +275,7 @@ module tb_router_mesh
       fail($sformatf("packet key %0h reused while in flight", packet.key));
     end
     table_by_key[packet.key] = packet;
+    packet.order = next_order++;
     source_queue[packet.source][packet.vc].push_back(packet);
   endtask
 
@@ -304,6 +308,12 @@ module tb_router_mesh
               $sformatf("end %0d: unicast packet on VC %0d", s, v));
       end else begin
         check(v == packet.vc, $sformatf("end %0d: packet of VC %0d on VC %0d", s, packet.vc, v));
+      end
+      // Multicast packets from the controller keep their order at every end
+      if (v == MCAST) begin
+        check(int'(packet.order) > sink_last_order[s],
+              $sformatf("end %0d: multicast packet %0h overtook an older one", s, key));
+        sink_last_order[s] = packet.order;
       end
       sink_current[s][v] = packet;
       sink_index[s][v] = 0;
@@ -466,6 +476,9 @@ module tb_router_mesh
       end
     end
     table_by_key.delete();
+    for (int s = 0; s < ENDS; s++) begin
+      sink_last_order[s] = -1;
+    end
     repeat (cycles) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -679,6 +692,31 @@ module tb_router_mesh
     drain("escape and return");
   endtask
 
+  // One hub of the tree stops taking flits while multicast packets over the
+  // whole grid and over the East column follow each other; every packet must
+  // arrive, in order, once the hub takes flits again.
+  task automatic test_mcast_stall(input int unsigned packets);
+    int unsigned held;
+    set_sinks(1'b0, 100);
+    sink_random_hold = 1'b0;
+    source_idle_percent = 0;
+    held = 0;
+    sink_hold[held] = 1'b1;
+    for (int unsigned n = 0; n < packets; n++) begin
+      if (n % 2 == 0) begin
+        enqueue(make_mcast(0, 0, GRID_X - 1, GRID_Y - 1, random_length()));
+      end else begin
+        enqueue(make_mcast(GRID_X - SPAN, 0, GRID_X - 1, GRID_Y - 1, random_length()));
+      end
+    end
+    repeat (500) @(posedge clk);
+    check(table_by_key.size() != 0, "multicast stall: every packet passed a held hub");
+    $display("[%0d] multicast stall: %0d packets wait behind the held hub", cycle,
+             table_by_key.size());
+    sink_hold[held] = 1'b0;
+    drain("multicast stall");
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned packets;
@@ -689,6 +727,7 @@ module tb_router_mesh
     next_ucast_id = 0;
     next_mcast_id = 0;
     next_word = 0;
+    next_order = 0;
     delivered_packets = 0;
     sink_random_hold = 1'b0;
     source_idle_percent = 0;
@@ -715,6 +754,7 @@ module tb_router_mesh
       "mcast_rate": test_mcast_rate(packets);
       "unicast_rate": test_unicast_rate(packets);
       "escape": test_escape();
+      "mcast_stall": test_mcast_stall(packets);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) @(posedge clk);
