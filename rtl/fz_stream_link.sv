@@ -57,6 +57,7 @@ module fz_stream_link
   logic                               send_head;
   logic                               send_tail;
   logic [VC_W-1:0]                    send_vc;
+  logic [VC_W-1:0]                    active_vc_q;
   logic [CREDIT_W-1:0]                credit_q [NUM_VCS];
   fz_credit_t                         credit_return_q;
   fz_flit_t                           flit_q;
@@ -94,18 +95,21 @@ module fz_stream_link
   );
 
   // Send a flit of the granted or running packet
+  // The VC is taken from the head only, because body words are opaque data
   always_comb begin
     send_source = active_q ? active_source_q : grant;
     send_data = '0;
     send_head = 1'b0;
     send_tail = 1'b0;
-    send_vc = '0;
+    send_vc = active_vc_q;
     for (int source = 0; source < SOURCES; source++) begin
       if (send_source[source]) begin
         send_data = source_data[source];
         send_head = source_head[source];
         send_tail = source_tail[source];
-        send_vc = source_vc[source];
+        if (!active_q) begin
+          send_vc = source_vc[source];
+        end
       end
     end
   end
@@ -123,10 +127,12 @@ module fz_stream_link
     if (!rst_n) begin
       active_q <= 1'b0;
       active_source_q <= '0;
+      active_vc_q <= '0;
     end else if (send) begin
       active_q <= !send_tail;
       if (start) begin
         active_source_q <= grant;
+        active_vc_q <= send_vc;
       end
     end
   end
