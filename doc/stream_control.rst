@@ -347,7 +347,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
      - Meaning
    * - 0
      - state
-     - 2:0 state, 3 closed, 4 end marker sent, 7:5 buffered packets, 8 held in
+     - 2:0 state, 3 closed (kept until the next OPEN), 4 end marker sent, 7:5 buffered packets, 8 held in
        error, 24:16 done responses still expected
    * - 1
      - packets injected

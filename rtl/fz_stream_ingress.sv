@@ -292,9 +292,9 @@ module fz_stream_ingress
       allocated_q <= '0;
       closed_q <= '0;
     end else begin
+      // Keep the closed flag after release so the state word still shows it
       if (gov_stream_release_valid) begin
         allocated_q[gov_stream_release_stream] <= 1'b0;
-        closed_q[gov_stream_release_stream] <= 1'b0;
       end
       if (cmd_done && done_open_ok) begin
         allocated_q[done_stream] <= 1'b1;
