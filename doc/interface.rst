@@ -501,10 +501,12 @@ Credits
 
 Every stream starts with four packet credits at OPEN. A data packet uses one
 credit. The controller returns credits in tester-credit responses as packets
-leave its stream buffer, and may return several in one response. A data
-packet sent without a credit is held at ingress (``s_axis_tready`` low) until
-a credit is returned, and this never blocks behind a stream that waits for
-admission or is paused. A data packet for a stream that is not open is
+leave its stream buffer, and may return several in one response. With
+credits, ingress never waits on a stream that waits for admission or is
+paused. A data packet sent without a credit is held in the port bridge until
+a credit of its stream is returned. The bridge buffers 16 ingress words, so
+``s_axis_tready`` falls once those are taken, and every later ingress packet
+waits behind the held one. A data packet for a stream that is not open is
 dropped and counted in ``ERR_NO_STREAM``.
 
 Admission and power
