@@ -1,0 +1,51 @@
+# Fitzroy-PSN layout configuration for ASAP7
+
+export PLATFORM = asap7
+
+# Select the block: small (whole small build), cluster or ctrl (large build)
+FZ_BLOCK ?= small
+
+ifeq ($(FZ_BLOCK),small)
+  export DESIGN_NAME = fz_top
+  export DESIGN_NICKNAME = fz_small
+  export VERILOG_DEFINES = -D FZ_SMALL
+  FZ_FILE_LIST = rtl/fz_small.f
+else ifeq ($(FZ_BLOCK),cluster)
+  export DESIGN_NAME = fz_cluster_tile
+  export DESIGN_NICKNAME = fz_cluster
+  FZ_FILE_LIST = rtl/fz_large_cluster.f
+else ifeq ($(FZ_BLOCK),ctrl)
+  export DESIGN_NAME = fz_ctrl
+  export DESIGN_NICKNAME = fz_ctrl
+  FZ_FILE_LIST = rtl/fz_large_ctrl.f
+else
+  $(error FZ_BLOCK must be small, cluster or ctrl, not '$(FZ_BLOCK)')
+endif
+
+FZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Take the gate netlist of the synthesis step
+FZ_SYNTH_DIR ?= $(FZ_ROOT)/build/synth/$(DESIGN_NICKNAME)
+export SYNTH_NETLIST_FILES = $(FZ_SYNTH_DIR)/$(DESIGN_NAME).v
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(FZ_ROOT)/syn/fz.sdc
+
+# Time at the slow corner and check hold at the fast one
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Add the RAM macros of fz_ram_sp
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Size the core
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60

@@ -1,0 +1,107 @@
+# Fitzroy-PSN block constraints
+
+# Units are picoseconds, as in the ASAP7 libraries.
+set clk_period 1876
+set tck_period 20000
+
+# Port budgets as shares of the period
+set core_input_max [expr {round(0.25 * $clk_period)}]
+set core_input_min 40
+set core_output_max [expr {round(0.25 * $clk_period)}]
+set core_output_min -20
+set tap_input_max [expr {round(0.20 * $tck_period)}]
+set tap_input_min 500
+set tap_output_max [expr {round(0.20 * $tck_period)}]
+set tap_output_min -200
+
+# Bits of one fz_tile_sts_t element and the place of capture_ack in it
+set tile_sts_width 86
+set capture_ack_bit 77
+
+set design $::env(DESIGN_NAME)
+
+# Create the clocks
+create_clock -name clk -period $clk_period [get_ports clk]
+set have_tck [expr {[llength [get_ports -quiet tck]] > 0}]
+if {$have_tck} {
+  create_clock -name tck -period $tck_period [get_ports tck]
+}
+
+# Both clocks come from unrelated sources. Every crossing goes through the
+# dual-clock FIFO or a synchronizer, so no path between them is timed.
+if {$have_tck} {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+}
+
+# Sort the ports by domain
+set tap_input_names {tms tdi}
+set tap_output_names {tdo tdo_en}
+set reset_names {rst_n trst_n}
+set tap_inputs {}
+set core_inputs {}
+foreach port [all_inputs -no_clocks] {
+  set base [regsub {\[.*} [get_full_name $port] {}]
+  if {$base in $tap_input_names} {
+    lappend tap_inputs $port
+  } elseif {$base ni $reset_names} {
+    lappend core_inputs $port
+  }
+}
+set tap_outputs {}
+set core_outputs {}
+foreach port [all_outputs] {
+  set base [regsub {\[.*} [get_full_name $port] {}]
+  if {$base in $tap_output_names} {
+    lappend tap_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+set reset_inputs [get_ports -quiet $reset_names]
+
+# Apply core port delays
+set_input_delay -clock clk -max $core_input_max $core_inputs
+set_input_delay -clock clk -min $core_input_min $core_inputs
+set_output_delay -clock clk -max $core_output_max $core_outputs
+set_output_delay -clock clk -min $core_output_min $core_outputs
+
+# Apply TAP port delays
+if {$have_tck} {
+  if {[llength $tap_inputs] > 0} {
+    set_input_delay -clock tck -max $tap_input_max $tap_inputs
+    set_input_delay -clock tck -min $tap_input_min $tap_inputs
+  }
+  if {[llength $tap_outputs] > 0} {
+    set_output_delay -clock tck -max $tap_output_max $tap_outputs
+    set_output_delay -clock tck -min $tap_output_min $tap_outputs
+  }
+}
+
+# The whole chip top takes raw resets into fz_reset_sync, which asserts at
+# once and releases on its own clock, so the reset ports are cut there.
+# Blocks below it get a reset that was already released by such a
+# synchronizer, so their reset ports are timed like data to recovery and
+# removal.
+if {$design eq "fz_top"} {
+  set_false_path -from $reset_inputs
+} else {
+  set_input_delay -clock clk -max $core_input_max [get_ports -quiet rst_n]
+  set_input_delay -clock clk -min $core_input_min [get_ports -quiet rst_n]
+  if {$have_tck && [llength [get_ports -quiet trst_n]] > 0} {
+    set_input_delay -clock tck -max $tap_input_max [get_ports trst_n]
+    set_input_delay -clock tck -min $tap_input_min [get_ports trst_n]
+  }
+}
+
+# The capture acknowledge comes from the tile clock controller with no
+# timing relation to clk and enters the two-flop fz_sync of its node, so its
+# port bits are not timed. Each node holds its request until the acknowledge
+# is seen, so an extra cycle of synchronizer latency loses nothing.
+set tile_index 0
+while {[llength [get_ports -quiet "tile_sts\[[expr {$tile_index * $tile_sts_width + $capture_ack_bit}]\]"]] > 0} {
+  set_false_path -from [get_ports "tile_sts\[[expr {$tile_index * $tile_sts_width + $capture_ack_bit}]\]"]
+  incr tile_index
+}
+
+# Load the outputs
+set_load 2.0 [all_outputs]

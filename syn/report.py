@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Synthesis and timing summary of Fitzroy-PSN blocks."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SYNTH_KEYS = ("cells", "registers", "area", "setup_slack_synth")
+TIMING_KEYS = tuple(f"{kind}_slack {corner}" for corner in CORNERS for kind in ("setup", "hold"))
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_pairs(path, keys, key_words):
+    """Read 'key value' lines and require exactly the expected keys."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if not words:
+            continue
+        if len(words) != key_words + 1:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        key = " ".join(words[:key_words])
+        try:
+            values[key] = float(words[-1])
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: unparsed value: {line}") from error
+    missing = [key for key in keys if key not in values]
+    if missing:
+        raise ReportError(f"{path}: no {', '.join(missing)}")
+    return values
+
+
+def read_paths(path, count):
+    """Pick the worst setup ends from a path report, with their start points."""
+    if not path.is_file():
+        raise ReportError(f"{path}: missing")
+    paths = []
+    start = None
+    for line in path.read_text().splitlines():
+        found = re.match(r"Startpoint: (\S+)", line)
+        if found:
+            start = found.group(1)
+            continue
+        found = re.match(r"Endpoint: (\S+)", line)
+        if found:
+            end = found.group(1)
+            continue
+        found = re.match(r"\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", line)
+        if found:
+            if start is None:
+                raise ReportError(f"{path}: slack without a start point")
+            paths.append((float(found.group(1)), start, end))
+            start = None
+    if not paths:
+        raise ReportError(f"{path}: no paths")
+    return sorted(paths)[:count]
+
+
+def read_layout(block_dir, nickname):
+    """Read the final metrics of the stock flow."""
+    metrics = sorted(block_dir.parent.glob(f"orfs_*/logs/asap7/{nickname}/base/6_report.json"))
+    if not metrics:
+        raise ReportError(f"{block_dir}: no layout metrics")
+    data = json.loads(metrics[-1].read_text())
+    wanted = {
+        "setup WC": "finish__timing__setup__ws",
+        "hold": "finish__timing__hold__ws",
+        "DRC": "detailedroute__route__drc_errors",
+    }
+    result = {}
+    for label, key in wanted.items():
+        if key not in data:
+            raise ReportError(f"{metrics[-1]}: no {key}")
+        result[label] = data[key]
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("blocks", nargs="+", type=Path, help="build folder of each block")
+    parser.add_argument("--paths", type=int, default=10, help="worst paths listed for a block that misses")
+    parser.add_argument("--layout", action="store_true", help="add the results of the layout")
+    args = parser.parse_args()
+
+    rows = []
+    failing = []
+    try:
+        for block_dir in args.blocks:
+            print(f"report: reading {block_dir}")
+            synth = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+            timing = read_pairs(block_dir / "timing_summary.txt", TIMING_KEYS, 2)
+            commit_file = block_dir / "commit.txt"
+            commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
+            row = {"block": block_dir.name, "commit": commit, **synth, **timing}
+            if args.layout:
+                row["layout"] = read_layout(block_dir, block_dir.name)
+            rows.append(row)
+            if timing["setup_slack WC"] < 0:
+                failing.append((block_dir.name, read_paths(block_dir / "timing_paths_wc.txt", args.paths)))
+    except ReportError as error:
+        print(f"report: {error}", file=sys.stderr)
+        return 1
+
+    header = ("block", "commit", "cells", "area (um2)", "setup WC", "setup BC", "hold WC", "hold BC")
+    print(" | ".join(header))
+    for row in rows:
+        print(" | ".join([
+            row["block"],
+            row["commit"],
+            f"{row['cells']:.0f}",
+            f"{row['area']:.1f}",
+            f"{row['setup_slack WC']:.1f}",
+            f"{row['setup_slack BC']:.1f}",
+            f"{row['hold_slack WC']:.1f}",
+            f"{row['hold_slack BC']:.1f}",
+        ]))
+        if "layout" in row:
+            layout = row["layout"]
+            print(f"  layout: setup {layout['setup WC']}, hold {layout['hold']}, DRC {layout['DRC']}")
+    print("Slacks in ps, from the gate netlist before placement with ideal clocks.")
+
+    for name, paths in failing:
+        print(f"\n{name}: worst setup paths at WC")
+        for slack, start, end in paths:
+            print(f"  {slack:8.1f}  {start} -> {end}")
+
+    misses = [row["block"] for row in rows if min(row[key] for key in TIMING_KEYS) < 0]
+    if misses:
+        print(f"report: negative slack in {', '.join(misses)}")
+        return 1
+    print("report: every block meets setup and hold")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
