@@ -1,5 +1,6 @@
 rtl/fz_node_ingress.sv
 rtl/fz_node_shifter.sv
+rtl/fz_node_phase.sv
 rtl/fz_node_capture.sv
 rtl/fz_node_compare.sv
 rtl/fz_node_regs.sv

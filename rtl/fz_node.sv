@@ -65,6 +65,7 @@ module fz_node
   logic                                                    shifter_busy;
 
   // Capture
+  logic                                                    phase_capture_match_next;
   logic                                                    capture_tile_req;
   logic                                                    capture_shifter_error;
 
@@ -88,6 +89,7 @@ module fz_node
   logic [              2:0]                                regs_resp_length;
   logic [             31:0]                                regs_resp_read_data;
   logic [             15:0]                                regs_capture_offset;
+  logic [              3:0]                                regs_capture_period;
   logic [             15:0]                                regs_capture_timeout;
   logic [             15:0]                                regs_fail_limit;
   // The harvested bit is held for software and does not yet change shifting.
@@ -196,6 +198,16 @@ module fz_node
       .shifter_busy                (shifter_busy)
   );
 
+  // The capture phase counter stays on the free-running clock, so every node
+  // counts the same cycles from the common reset release.
+  fz_node_phase u_phase (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_capture_offset     (regs_capture_offset),
+      .regs_capture_period     (regs_capture_period),
+      .phase_capture_match_next(phase_capture_match_next)
+  );
+
   fz_node_capture u_capture (
       .clk                       (gated_clk),
       .rst_n                     (rst_n),
@@ -203,7 +215,9 @@ module fz_node
       .shifter_window_active_next(shifter_window_active_next),
       .shifter_window_index_next (shifter_window_index_next),
       .regs_capture_offset       (regs_capture_offset),
+      .regs_capture_period       (regs_capture_period),
       .regs_capture_timeout      (regs_capture_timeout),
+      .phase_capture_match_next  (phase_capture_match_next),
       .tile_capture_ack_sync     (capture_ack_sync),
       .capture_tile_req          (capture_tile_req),
       .capture_shifter_error     (capture_shifter_error)
@@ -250,6 +264,7 @@ module fz_node
       .resp_regs_read_addr         (resp_regs_read_addr),
       .regs_resp_read_data         (regs_resp_read_data),
       .regs_capture_offset         (regs_capture_offset),
+      .regs_capture_period         (regs_capture_period),
       .regs_capture_timeout        (regs_capture_timeout),
       .regs_fail_limit             (regs_fail_limit),
       .regs_harvested              (regs_harvested),

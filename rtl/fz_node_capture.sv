@@ -11,7 +11,9 @@ module fz_node_capture (
 
     // Settings
     input logic [15:0] regs_capture_offset,
+    input logic [ 3:0] regs_capture_period,
     input logic [15:0] regs_capture_timeout,
+    input logic        phase_capture_match_next,
 
     // Clock controller handshake
     input  logic tile_capture_ack_sync,
@@ -29,6 +31,7 @@ module fz_node_capture (
   logic        timeout_now;
   logic        window_end;
   logic        window_end_error;
+  logic        rise_point;
   logic        acked_d;
   logic        timed_out_d;
   logic        req_d;
@@ -45,13 +48,18 @@ module fz_node_capture (
 
   assign capture_shifter_error = timeout_now || window_end_error;
 
-  // Request from the offset until acknowledged, timed out or the window ends.
-  // The request rises only while the synchronized acknowledge is low, so a late
-  // acknowledge from an earlier window is never taken for this one.
+  // Cycles where the request may rise: the global phase of the offset, or with a
+  // period of 0 every window cycle from the offset on
+  assign rise_point = (regs_capture_period == '0) ?
+                      (shifter_window_index_next >= regs_capture_offset) : phase_capture_match_next;
+
+  // Request until acknowledged, timed out or the window ends. The request rises
+  // only while the synchronized acknowledge is low, so a late acknowledge from an
+  // earlier window is never taken for this one, and a blocked phase waits a period.
   assign acked_d = shifter_window_active_next && (acked_q || ack_seen);
   assign timed_out_d = shifter_window_active_next && (timed_out_q || timeout_now);
-  assign req_d = shifter_window_active_next && (shifter_window_index_next >= regs_capture_offset) &&
-                 !acked_d && !timed_out_d && (req_q || !tile_capture_ack_sync);
+  assign req_d = shifter_window_active_next && !acked_d && !timed_out_d &&
+                 (req_q || (rise_point && !tile_capture_ack_sync));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -23,6 +23,7 @@ module fz_node_regs
 
     // Settings
     output logic [15:0] regs_capture_offset,
+    output logic [ 3:0] regs_capture_period,
     output logic [15:0] regs_capture_timeout,
     output logic [15:0] regs_fail_limit,
     output logic        regs_harvested,
@@ -57,6 +58,7 @@ module fz_node_regs
 
   logic                          harvested_q;
   logic           [        15:0] capture_offset_q;
+  logic           [         3:0] capture_period_q;
   logic           [        15:0] capture_timeout_q;
   logic           [        15:0] fail_limit_q;
   logic           [        31:0] scratch_q;
@@ -145,6 +147,7 @@ module fz_node_regs
     if (!rst_n) begin
       harvested_q <= 1'b0;
       capture_offset_q <= '0;
+      capture_period_q <= '0;
       capture_timeout_q <= '0;
       fail_limit_q <= FAIL_LIMIT_RESET;
       scratch_q <= '0;
@@ -152,6 +155,7 @@ module fz_node_regs
       case (write_addr_q)
         NODE_REG_CONTROL: harvested_q <= write_data[0];
         NODE_REG_CAPTURE_OFFSET: capture_offset_q <= write_data[15:0];
+        NODE_REG_CAPTURE_PERIOD: capture_period_q <= write_data[3:0];
         NODE_REG_CAPTURE_TIMEOUT: capture_timeout_q <= write_data[15:0];
         NODE_REG_FAIL_LIMIT: fail_limit_q <= write_data[15:0];
         NODE_REG_SCRATCH: scratch_q <= write_data;
@@ -178,6 +182,7 @@ module fz_node_regs
         compare_fail_sticky
       };
       NODE_REG_SCRATCH: regs_resp_read_data = scratch_q;
+      NODE_REG_CAPTURE_PERIOD: regs_resp_read_data = {28'd0, capture_period_q};
       NODE_REG_SHIFT_SLOTS: regs_resp_read_data = shifter_shift_slots;
       NODE_REG_LOST_STROBES: regs_resp_read_data = shifter_lost_strobes;
       NODE_REG_FAILS: regs_resp_read_data = compare_fails;
@@ -194,6 +199,7 @@ module fz_node_regs
   assign regs_resp_addr = resp_addr_q;
   assign regs_resp_length = resp_length_q;
   assign regs_capture_offset = capture_offset_q;
+  assign regs_capture_period = capture_period_q;
   assign regs_capture_timeout = capture_timeout_q;
   assign regs_fail_limit = fail_limit_q;
   assign regs_harvested = harvested_q;

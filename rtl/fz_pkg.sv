@@ -260,6 +260,7 @@ package fz_pkg;
   localparam logic [7:0] NODE_REG_FAIL_LIMIT = 8'h04;
   localparam logic [7:0] NODE_REG_STATUS = 8'h05;
   localparam logic [7:0] NODE_REG_SCRATCH = 8'h06;
+  localparam logic [7:0] NODE_REG_CAPTURE_PERIOD = 8'h07;
   localparam logic [7:0] NODE_REG_SHIFT_SLOTS = 8'h08;
   localparam logic [7:0] NODE_REG_LOST_STROBES = 8'h09;
   localparam logic [7:0] NODE_REG_FAILS = 8'h0a;

@@ -7,6 +7,8 @@ module tb_node;
   localparam logic [COORD_W-1:0] TILE_X = 4'd1;
   localparam logic [COORD_W-1:0] TILE_Y = 4'd2;
   localparam logic [3:0] TILE_TYPE = 4'd5;
+  localparam logic [COORD_W-1:0] PEER_X = 4'd2;
+  localparam logic [COORD_W-1:0] PEER_Y = 4'd2;
   localparam longint unsigned WATCHDOG_CYCLES = 4_000_000;
   localparam longint unsigned RESPONSE_WAIT_CYCLES = 400_000;
   localparam int unsigned MAX_ERRORS = 20;
@@ -17,6 +19,10 @@ module tb_node;
   // the clock controller's own delay: its sample, the pulse, its acknowledge and
   // the two synchronizer flops.
   localparam int unsigned ACK_EXTRA_CYCLES = 5;
+
+  // A request cannot rise in a cycle whose acknowledge, three cycles earlier at the
+  // port, was still high: two synchronizer flops and the request flop.
+  localparam int unsigned ACK_BLOCK_CYCLES = 3;
 
   class tb_packet;
     logic [31:0] words[$];
@@ -35,6 +41,7 @@ module tb_node;
     int unsigned      mask_percent;
     int unsigned      fail_limit;
     int unsigned      offset;
+    int unsigned      period_log2;
     int unsigned      timeout;
     fz_capture_mode_e mode;
     int unsigned      delay;
@@ -90,7 +97,38 @@ module tb_node;
     .sts  (tile_node_sts)
   );
 
+  // Second node on the same clock and reset, for capture stagger between tiles
+  fz_flit_t     peer_hub_flit;
+  logic         peer_hub_ready;
+  fz_flit_t     peer_resp_flit;
+  fz_tile_ctl_t peer_tile_ctl;
+  fz_tile_sts_t peer_tile_sts;
+
+  fz_node #(
+    .TILE_X(PEER_X),
+    .TILE_Y(PEER_Y)
+  ) u_peer (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .hub_node_flit (peer_hub_flit),
+    .node_hub_ready(peer_hub_ready),
+    .node_hub_flit (peer_resp_flit),
+    .hub_node_ready(rst_n),
+    .node_tile_ctl (peer_tile_ctl),
+    .tile_node_sts (peer_tile_sts)
+  );
+
+  fz_tile_model #(
+    .TILE_TYPE(TILE_TYPE)
+  ) u_peer_tile (
+    .clk  (clk),
+    .rst_n(tile_rst_n),
+    .ctl  (peer_tile_ctl),
+    .sts  (peer_tile_sts)
+  );
+
   longint unsigned cycle;
+  int unsigned     global_cycle;
   int unsigned     checks;
   int unsigned     errors;
 
@@ -109,9 +147,20 @@ module tb_node;
   bit              trace_req[$];
   bit              trace_ack[$];
   longint unsigned trace_start;
+  int unsigned     trace_global[$];
+  strobe_t         peer_strobes[$];
+  bit              peer_enable[$];
+  bit              peer_req[$];
+  bit              peer_ack[$];
+  tb_packet        peer_send_queue[$];
+  tb_packet        peer_drive_packet;
+  int unsigned     peer_drive_index;
+  tb_packet        peer_response_queue[$];
+  tb_packet        peer_receive_packet;
   int unsigned     repair_shifts;
   int unsigned     offered_in_reset;
   int unsigned     hold_cycles;
+  int unsigned     hold_release;
 
   // Register model
   logic [31:0]     model_regs[256];
@@ -122,6 +171,11 @@ module tb_node;
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Cycles since the release of reset, counted apart from the design
+  always @(posedge clk) begin
+    global_cycle <= rst_n ? global_cycle + 1 : 0;
   end
 
   always @(posedge clk) begin
@@ -250,7 +304,8 @@ module tb_node;
         receive_packet = null;
         continue;
       end
-      hub_node_ready = (receive_packet != null) || ($urandom_range(99) >= stall_percent);
+      hub_node_ready = (receive_packet != null) ||
+                       ((hold_cycles >= hold_release) && ($urandom_range(99) >= stall_percent));
       #1;
       if (receive_packet != null) begin
         check(node_hub_flit.valid, "gap inside a response packet");
@@ -272,6 +327,63 @@ module tb_node;
     end
   end
 
+  // Drive the second node without gaps
+  initial begin
+    peer_hub_flit = '0;
+    peer_drive_packet = null;
+    forever begin
+      @(negedge clk);
+      peer_hub_flit = '0;
+      if (!rst_n) begin
+        peer_drive_packet = null;
+        peer_send_queue.delete();
+        continue;
+      end
+      if ((peer_drive_packet == null) && (peer_send_queue.size() != 0)) begin
+        peer_drive_packet = peer_send_queue.pop_front();
+        peer_drive_index = 0;
+      end
+      if (peer_drive_packet == null) begin
+        continue;
+      end
+      peer_hub_flit.valid = 1'b1;
+      peer_hub_flit.vc = VC_MCAST;
+      peer_hub_flit.head = (peer_drive_index == 0);
+      peer_hub_flit.tail = (peer_drive_index == peer_drive_packet.words.size() - 1);
+      peer_hub_flit.data = peer_drive_packet.words[peer_drive_index];
+      #1;
+      if (peer_hub_ready) begin
+        peer_drive_index++;
+        if (peer_drive_index == peer_drive_packet.words.size()) begin
+          peer_drive_packet = null;
+        end
+      end
+    end
+  end
+
+  // Collect the second node's responses, always ready out of reset
+  initial begin
+    peer_receive_packet = null;
+    forever begin
+      @(negedge clk);
+      #1;
+      if (!rst_n) begin
+        peer_receive_packet = null;
+        continue;
+      end
+      if (peer_resp_flit.valid) begin
+        if (peer_receive_packet == null) begin
+          peer_receive_packet = new();
+        end
+        peer_receive_packet.words.push_back(peer_resp_flit.data);
+        if (peer_resp_flit.tail) begin
+          peer_response_queue.push_back(peer_receive_packet);
+          peer_receive_packet = null;
+        end
+      end
+    end
+  end
+
   // Trace the tile port
   initial begin
     forever begin
@@ -284,6 +396,14 @@ module tb_node;
         repair_shifts++;
       end
       if (trace_on) begin
+        trace_global.push_back(global_cycle);
+        peer_enable.push_back(peer_tile_ctl.scan_enable);
+        peer_req.push_back(peer_tile_ctl.capture_req);
+        peer_ack.push_back(peer_tile_sts.capture_ack);
+        if (peer_tile_ctl.shift_strobe) begin
+          peer_strobes.push_back('{cycle: int'(cycle - trace_start), scan_in: peer_tile_ctl.scan_in,
+                                   scan_out: peer_tile_sts.scan_out});
+        end
         trace_enable.push_back(node_tile_ctl.scan_enable);
         trace_req.push_back(node_tile_ctl.capture_req);
         trace_ack.push_back(tile_node_sts.capture_ack);
@@ -354,6 +474,7 @@ module tb_node;
       NODE_REG_CONTROL: model_regs[addr] = {31'd0, data[0]};
       NODE_REG_CAPTURE_OFFSET, NODE_REG_CAPTURE_TIMEOUT, NODE_REG_FAIL_LIMIT:
       model_regs[addr] = {16'd0, data[15:0]};
+      NODE_REG_CAPTURE_PERIOD: model_regs[addr] = {28'd0, data[3:0]};
       NODE_REG_SCRATCH: model_regs[addr] = data;
       default: begin
       end
@@ -440,6 +561,7 @@ module tb_node;
     logic [31:0] values[$];
     $display("[%0d] registers: reset values", cycle);
     reg_read_check(NODE_REG_ID, 7, "reset");
+    reg_read_check(NODE_REG_CAPTURE_PERIOD, 1, "reset");
     reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "reset counters");
     reg_read_check(8'h0e, 4, "unmapped");
     reg_read_check(NODE_REG_MBIST_BASE, 3, "reserved MBIST");
@@ -450,9 +572,9 @@ module tb_node;
     values = '{$urandom()};
     reg_write(NODE_REG_SCRATCH, values, 1);
     reg_read_check(NODE_REG_SCRATCH, 1, "scratch");
-    values = '{$urandom(), $urandom(), $urandom(), 32'hffff_ffff, $urandom(), $urandom()};
+    values = '{$urandom(), $urandom(), $urandom(), 32'hffff_ffff, $urandom(), $urandom(), $urandom()};
     reg_write(NODE_REG_CONTROL, values, 1);
-    reg_read_check(NODE_REG_ID, 7, "burst write");
+    reg_read_check(NODE_REG_CONTROL, 7, "burst write");
 
     $display("[%0d] registers: read-only and unmapped writes are ignored", cycle);
     values = '{$urandom(), $urandom(), $urandom()};
@@ -477,7 +599,7 @@ module tb_node;
     end
 
     // Restore quiet settings
-    values = '{32'h0, 32'h0, 32'h0, 32'h0, 32'hffff};
+    values = '{32'h0, 32'h0, 32'h0, 32'h0, 32'hffff, 32'h0, 32'h0};
     reg_write(NODE_REG_CONTROL, values, 1);
     expect_no_responses("registers");
   endtask
@@ -607,10 +729,33 @@ module tb_node;
     packets.push_back(packet);
   endtask
 
-  // Capture errors per window from the clock controller's behaviour
-  function automatic bit window_error(input stream_cfg_t cfg);
+  // Request rise inside a window, -1 when the window ends first. With a period the
+  // request waits for the global phase of its offset, else for the offset itself.
+  function automatic int rise_in_window(input int unsigned start, input int unsigned length,
+                                        input int unsigned offset, input int unsigned period_log2,
+                                        ref int unsigned cycles[$], ref bit ack[$]);
+    int unsigned period = 1 << period_log2;
+    for (int unsigned at = start; at < start + length; at++) begin
+      bit phase_match;
+      if (at >= cycles.size()) begin
+        return -1;
+      end
+      if (period_log2 == 0) begin
+        phase_match = (at - start >= offset);
+      end else begin
+        phase_match = ((cycles[at] % period) == (offset % period));
+      end
+      if (phase_match && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
+        return int'(at);
+      end
+    end
+    return -1;
+  endfunction
+
+  // Capture error of one window from its request rise and the clock controller's behaviour
+  function automatic bit window_failed(input stream_cfg_t cfg, input int rise_index);
     int unsigned latency = cfg.delay + ACK_EXTRA_CYCLES;
-    if (cfg.offset >= cfg.window) begin
+    if (rise_index < 0) begin
       return 1'b1;
     end
     if (cfg.mode != CAPTURE_NORMAL) begin
@@ -619,7 +764,24 @@ module tb_node;
     if ((cfg.timeout != 0) && (latency > cfg.timeout - 1)) begin
       return 1'b1;
     end
-    return (cfg.offset + latency > cfg.window - 1);
+    return (rise_index + latency > cfg.window - 1);
+  endfunction
+
+  // Capture errors known from the settings alone: 0 in no window, 1 in every window,
+  // 2 when they depend on the phase of each window
+  function automatic int unsigned window_error_static(input stream_cfg_t cfg);
+    int unsigned latency = cfg.delay + ACK_EXTRA_CYCLES;
+    int unsigned latest_rise = (cfg.period_log2 == 0) ? cfg.offset : (1 << cfg.period_log2) - 1;
+    if ((cfg.mode != CAPTURE_NORMAL) || ((cfg.timeout != 0) && (latency > cfg.timeout - 1))) begin
+      return 1;
+    end
+    if (latest_rise + latency <= cfg.window - 1) begin
+      return 0;
+    end
+    if ((cfg.period_log2 == 0) || (latency > cfg.window - 1)) begin
+      return 1;
+    end
+    return 2;
   endfunction
 
   // Run one stream and check it against the model
@@ -636,7 +798,10 @@ module tb_node;
     int unsigned logged;
     int unsigned patterns;
     int unsigned errors_expected;
+    int unsigned window_errors;
     int unsigned captures_before;
+    int unsigned expected_rises[$];
+    int unsigned observed_rises[$];
     int unsigned expected_fails[$];
     logic [31:0] expected_words[$];
     logic [5:0] read_tag;
@@ -644,6 +809,8 @@ module tb_node;
     // Settings
     values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
     reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    values = '{32'(cfg.period_log2)};
+    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
     u_tile.configure_capture(cfg.mode, cfg.delay);
     captures_before = u_tile.capture_count;
 
@@ -657,15 +824,20 @@ module tb_node;
     end
     build_stream(cfg, records, packets);
     cfg.records = records.size();
-    $display("[%0d] stream %s: divisor %0d, %0d records of %s, shift count %0d, window %0d, offset %0d",
+    $display("[%0d] stream %s: divisor %0d, %0d records of %s, shift count %0d, window %0d, offset %0d, period %0d",
              cycle, name, cfg.divisor, cfg.records, (cfg.format == FORMAT_LOAD_ONLY) ? "8 bits" : "24 bits",
-             cfg.shift_count, cfg.window, cfg.offset);
+             cfg.shift_count, cfg.window, cfg.offset, (cfg.period_log2 == 0) ? 0 : (1 << cfg.period_log2));
 
     // Shift it
     trace_strobes.delete();
     trace_enable.delete();
     trace_req.delete();
     trace_ack.delete();
+    trace_global.delete();
+    peer_strobes.delete();
+    peer_enable.delete();
+    peer_req.delete();
+    peer_ack.delete();
     @(negedge clk);
     trace_start = cycle;
     trace_on = 1'b1;
@@ -723,6 +895,7 @@ module tb_node;
     // every shift count strobes, and the end where scan enable falls outside a window
     lost = 0;
     windows = 0;
+    window_errors = 0;
     if (cfg.check_timing && (strobe_count != 0)) begin
       int unsigned slot = trace_strobes[0].cycle;
       int unsigned matched = 0;
@@ -731,29 +904,31 @@ module tb_node;
           matched++;
           if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
             int unsigned window_start = slot + cfg.divisor;
-            int unsigned request_rise = window_start + cfg.offset;
+            int rise = rise_in_window(window_start, cfg.window, cfg.offset, cfg.period_log2, trace_global,
+                                      trace_ack);
             windows++;
+            window_errors += window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
+            if (rise >= 0) begin
+              expected_rises.push_back(rise);
+            end
             for (int unsigned at = window_start; at < window_start + cfg.window; at++) begin
               if (at < trace_enable.size()) begin
                 check(!trace_enable[at], $sformatf("scan enable high at cycle %0d of a window", at - window_start));
-                if (at < request_rise) begin
-                  check(!trace_req[at], "capture request before the offset");
+                if ((rise < 0) || (int'(at) < rise)) begin
+                  check(!trace_req[at], "capture request before its phase");
                 end
               end
             end
-            if ((cfg.offset < cfg.window) && (request_rise < trace_req.size())) begin
-              check(trace_req[request_rise], "capture request not raised at the offset");
-              if (cfg.mode == CAPTURE_NEVER) begin
-                int unsigned high_cycles = cfg.window - cfg.offset;
-                if ((cfg.timeout != 0) && (cfg.timeout < high_cycles)) begin
-                  high_cycles = cfg.timeout;
-                end
-                for (int unsigned at = request_rise; at < request_rise + high_cycles + 1; at++) begin
-                  if (at < trace_req.size()) begin
-                    check(trace_req[at] == (at < request_rise + high_cycles), $sformatf(
-                          "capture request at cycle %0d after its rise, expected %0d cycles high",
-                          at - request_rise, high_cycles));
-                  end
+            if ((rise >= 0) && (cfg.mode == CAPTURE_NEVER)) begin
+              int unsigned high_cycles = window_start + cfg.window - rise;
+              if ((cfg.timeout != 0) && (cfg.timeout < high_cycles)) begin
+                high_cycles = cfg.timeout;
+              end
+              for (int unsigned at = rise; at < rise + high_cycles + 1; at++) begin
+                if (at < trace_req.size()) begin
+                  check(trace_req[at] == (at < rise + high_cycles), $sformatf(
+                        "capture request at cycle %0d after its rise, expected %0d cycles high",
+                        at - rise, high_cycles));
                 end
               end
             end
@@ -773,8 +948,21 @@ module tb_node;
       for (int unsigned at = slot; at < trace_enable.size(); at++) begin
         check(!trace_enable[at] && !trace_req[at], "scan enable or capture request after the stream end");
       end
-    end
 
+      // Every request rise is one the rule predicts, at its global phase
+      for (int unsigned at = 1; at < trace_req.size(); at++) begin
+        if (trace_req[at] && !trace_req[at-1]) begin
+          observed_rises.push_back(at);
+          if (cfg.period_log2 != 0) begin
+            check((trace_global[at] % (1 << cfg.period_log2)) == (cfg.offset % (1 << cfg.period_log2)),
+                  $sformatf("capture request rose at global cycle %0d, off the phase of offset %0d",
+                            trace_global[at], cfg.offset));
+          end
+        end
+      end
+      check(observed_rises == expected_rises, $sformatf("capture requests rose at %p, expected %p",
+                                                        observed_rises, expected_rises));
+    end
     // Expected fails and counts
     fail_count = 0;
     patterns = (cfg.shift_count != 0) ? strobe_count / cfg.shift_count : 0;
@@ -799,7 +987,12 @@ module tb_node;
       end
     end
     logged = expected_fails.size() / 2;
-    errors_expected = window_error(cfg) ? windows : 0;
+    if (cfg.check_timing) begin
+      errors_expected = window_errors;
+    end else begin
+      check(window_error_static(cfg) != 2, "stream without a timing check has phase-dependent capture errors");
+      errors_expected = (window_error_static(cfg) == 1) ? windows : 0;
+    end
 
     // Fail entries
     check(fails.size() == logged, $sformatf("%0d fail entries, expected %0d of %0d fails", fails.size(),
@@ -822,7 +1015,7 @@ module tb_node;
                                                                         index, response.words[index+1],
                                                                         expected_words[index]));
     end
-    if ((cfg.mode == CAPTURE_NORMAL) && !window_error(cfg)) begin
+    if ((cfg.mode == CAPTURE_NORMAL) && (errors_expected == 0)) begin
       check(u_tile.capture_count - captures_before == windows, $sformatf(
             "tile captured %0d times in %0d windows", u_tile.capture_count - captures_before, windows));
     end
@@ -857,7 +1050,12 @@ module tb_node;
     cfg.mode = CAPTURE_NORMAL;
     cfg.delay = $urandom_range(0, 6);
     cfg.offset = $urandom_range(0, 12);
-    cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES + 3 + $urandom_range(0, 10);
+    cfg.period_log2 = $urandom_range(0, 5);
+    if (cfg.period_log2 == 0) begin
+      cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES + 3 + $urandom_range(0, 10);
+    end else begin
+      cfg.window = (1 << cfg.period_log2) + cfg.delay + ACK_EXTRA_CYCLES + 3 + $urandom_range(0, 10);
+    end
     cfg.timeout = 0;
     cfg.packet_gap_max = 0;
     cfg.random_sizes = 1'b0;
@@ -907,6 +1105,7 @@ module tb_node;
   task automatic test_capture();
     stream_cfg_t cfg;
     int unsigned offsets[5] = '{0, 3, 11, 25, 40};
+    int unsigned periods[5] = '{1, 2, 4, 5, 6};
     foreach (offsets[index]) begin
       cfg = base_stream(4);
       cfg.shift_count = 10;
@@ -914,37 +1113,393 @@ module tb_node;
       cfg.delay = 2;
       cfg.window = 40;
       cfg.offset = offsets[index];
+      cfg.period_log2 = 0;
       run_stream(cfg, $sformatf("offset %0d", cfg.offset));
     end
+    foreach (offsets[index]) begin
+      cfg = base_stream(4);
+      cfg.shift_count = 10;
+      cfg.records = 45;
+      cfg.delay = 2;
+      cfg.window = 40;
+      cfg.offset = offsets[index];
+      cfg.period_log2 = periods[index];
+      run_stream(cfg, $sformatf("offset %0d at its global phase", cfg.offset));
+    end
+    cfg = base_stream(3);
+    cfg.shift_count = 7;
+    cfg.records = 60;
+    cfg.period_log2 = 6;
+    cfg.window = 24;
+    cfg.offset = $urandom_range(0, 63);
+    run_stream(cfg, "window shorter than the period");
     cfg = base_stream(3);
     cfg.mode = CAPTURE_NEVER;
     cfg.window = 30;
     cfg.offset = 4;
+    cfg.period_log2 = 0;
     run_stream(cfg, "never answered");
     cfg = base_stream(6);
     cfg.mode = CAPTURE_NEVER;
     cfg.window = 30;
     cfg.offset = 4;
     cfg.timeout = 7;
+    cfg.period_log2 = 0;
     run_stream(cfg, "timeout");
+    cfg = base_stream(6);
+    cfg.mode = CAPTURE_NEVER;
+    cfg.window = 30;
+    cfg.offset = 5;
+    cfg.timeout = 7;
+    cfg.period_log2 = 3;
+    run_stream(cfg, "timeout at the global phase");
     cfg = base_stream(2);
     cfg.delay = 6;
     cfg.window = 40;
     cfg.offset = 2;
     cfg.timeout = 5;
+    cfg.period_log2 = 0;
     run_stream(cfg, "acknowledge after the timeout");
     cfg = base_stream(2);
     cfg.delay = 9;
     cfg.offset = 6;
+    cfg.period_log2 = 0;
     cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES - 3;
     run_stream(cfg, "acknowledge after the window");
     cfg = base_stream(5);
     cfg.mode = CAPTURE_LATE;
     cfg.window = 24;
     cfg.offset = 1;
+    cfg.period_log2 = 0;
     run_stream(cfg, "late acknowledge");
+    cfg = base_stream(5);
+    cfg.mode = CAPTURE_LATE;
+    cfg.window = 24;
+    cfg.offset = 1;
+    cfg.period_log2 = 2;
+    run_stream(cfg, "late acknowledge at the global phase");
     cfg = base_stream(4);
     run_stream(cfg, "clean capture after errors");
+  endtask
+
+  // Capture windows of one node from its strobes; check that every request rises
+  // where the capture rule puts it, and return the global cycles of the rises
+  task automatic check_node_capture(input string who, input stream_cfg_t cfg, ref strobe_t strobes[$],
+                                    ref bit enable[$], ref bit req[$], ref bit ack[$],
+                                    output int unsigned starts[$], output int unsigned rises[$]);
+    int unsigned expected[$];
+    int unsigned observed[$];
+    int unsigned period = 1 << cfg.period_log2;
+    starts.delete();
+    rises.delete();
+    for (int unsigned group = 1; group * cfg.shift_count <= strobes.size(); group++) begin
+      int unsigned start = strobes[group*cfg.shift_count-1].cycle + cfg.divisor;
+      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack);
+      starts.push_back(start);
+      check(rise >= 0, $sformatf("%s: no capture request phase in the window at cycle %0d", who, start));
+      if (rise >= 0) begin
+        expected.push_back(rise);
+      end
+      for (int unsigned at = start; (at < start + cfg.window) && (at < enable.size()); at++) begin
+        check(!enable[at], $sformatf("%s: scan enable high at cycle %0d of a window", who, at - start));
+      end
+    end
+    for (int unsigned at = 1; at < req.size(); at++) begin
+      if (req[at] && !req[at-1]) begin
+        observed.push_back(at);
+        rises.push_back(trace_global[at]);
+        check((trace_global[at] % period) == (cfg.offset % period), $sformatf(
+              "%s: capture request rose at global cycle %0d, off the phase of offset %0d", who,
+              trace_global[at], cfg.offset));
+      end
+    end
+    check(observed == expected, $sformatf("%s: capture requests rose at %p, expected %p", who, observed,
+                                          expected));
+  endtask
+
+  // Count the failing slots of one node from its strobes
+  function automatic int unsigned count_fails(ref strobe_t strobes[$], ref logic [23:0] records[$]);
+    int unsigned fails = 0;
+    foreach (strobes[index]) begin
+      if ((index < records.size()) &&
+          (((strobes[index].scan_out ^ records[index][15:8]) & records[index][23:16]) != '0)) begin
+        fails++;
+      end
+    end
+    return fails;
+  endfunction
+
+  // Write registers of the second node, unacknowledged
+  task automatic peer_write(input logic [7:0] addr, input logic [31:0] data[$]);
+    tb_packet packet = new();
+    packet.words.push_back(make_header(CLASS_UC_WRITE, data.size(), {PEER_X, PEER_Y, reg_field(0, 1, addr)},
+                                       6'($urandom_range(31))));
+    foreach (data[index]) begin
+      packet.words.push_back(data[index]);
+    end
+    peer_send_queue.push_back(packet);
+  endtask
+
+  // Run one stream on both nodes and check that their capture requests never rise
+  // in the same cycle. The first node starts main_delay cycles later, and with
+  // hold_target set its responses wait until its fail queue has held that many
+  // cycles. The first failing_records records fail on every channel.
+  task automatic run_pair(input string name, input stream_cfg_t cfg, input int unsigned peer_offset,
+                          input int unsigned peer_fail_limit, input int unsigned main_delay,
+                          input int unsigned hold_target, input int unsigned failing_records,
+                          input bit expect_meet, inout logic [23:0] records[$], output int final_skew);
+    stream_cfg_t peer_cfg = cfg;
+    tb_packet packets[$];
+    tb_packet period_write;
+    tb_packet response;
+    tb_packet peer_done;
+    logic [31:0] values[$];
+    int unsigned main_starts[$];
+    int unsigned main_rises[$];
+    int unsigned peer_starts[$];
+    int unsigned peer_rises[$];
+    int unsigned main_fails;
+    int unsigned peer_fails;
+    int unsigned fail_entries;
+    int unsigned old_rule_meets;
+    int skews[$];
+    longint unsigned start;
+
+    // Offsets per node, then the period to both with one multicast write
+    peer_cfg.offset = peer_offset;
+    peer_cfg.fail_limit = peer_fail_limit;
+    values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
+    reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    values = '{32'(peer_cfg.offset), 32'(peer_cfg.timeout), 32'(peer_cfg.fail_limit)};
+    peer_write(NODE_REG_CAPTURE_OFFSET, values);
+    period_write = new();
+    period_write.words = '{make_header(CLASS_MC_WRITE, 2, multicast_all(), 6'($urandom_range(31))),
+                           {24'd0, NODE_REG_CAPTURE_PERIOD}, 32'(cfg.period_log2)};
+    model_write(NODE_REG_CAPTURE_PERIOD, 32'(cfg.period_log2));
+    send_queue.push_back(period_write);
+    peer_send_queue.push_back(period_write);
+    drain_sends();
+    while ((peer_send_queue.size() != 0) || (peer_drive_packet != null)) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    reg_read_check(NODE_REG_CAPTURE_OFFSET, 6, $sformatf("%s settings", name));
+    u_tile.configure_capture(CAPTURE_NORMAL, cfg.delay);
+    u_peer_tile.configure_capture(CAPTURE_NORMAL, cfg.delay);
+
+    // The same records for both tiles, kept from an earlier run when given
+    for (int unsigned index = records.size(); index < cfg.records; index++) begin
+      logic [7:0] mask;
+      for (int unsigned channel = 0; channel < SCAN_CHANNELS; channel++) begin
+        mask[channel] = (index < failing_records) || ($urandom_range(99) < cfg.mask_percent);
+      end
+      records.push_back({mask, 8'($urandom()), 8'($urandom())});
+    end
+    build_stream(cfg, records, packets);
+    $display("[%0d] stagger %s: divisor %0d, %0d records, shift count %0d, window %0d, period %0d, offsets %0d and %0d, start delay %0d",
+             cycle, name, cfg.divisor, records.size(), cfg.shift_count, cfg.window, 1 << cfg.period_log2,
+             cfg.offset, peer_cfg.offset, main_delay);
+
+    // Start the second node, then the first one main_delay cycles later
+    trace_strobes.delete();
+    trace_enable.delete();
+    trace_req.delete();
+    trace_ack.delete();
+    trace_global.delete();
+    peer_strobes.delete();
+    peer_enable.delete();
+    peer_req.delete();
+    peer_ack.delete();
+    peer_response_queue.delete();
+    @(negedge clk);
+    trace_start = cycle;
+    trace_on = 1'b1;
+    hold_cycles = 0;
+    hold_release = hold_target;
+    stall_percent = cfg.stall_percent;
+    #2;
+    foreach (packets[index]) begin
+      peer_send_queue.push_back(packets[index]);
+    end
+    repeat (main_delay) @(negedge clk);
+    #2;
+    foreach (packets[index]) begin
+      send_queue.push_back(packets[index]);
+    end
+
+    // Wait for both done responses
+    wait_response(RESP_DONE, response);
+    stall_percent = 0;
+    hold_release = 0;
+    start = cycle;
+    peer_done = null;
+    while (peer_done == null) begin
+      foreach (peer_response_queue[index]) begin
+        fz_header_t header = fz_header_t'(peer_response_queue[index].words[0]);
+        fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+        fz_resp_field_t field = fz_resp_field_t'(address.field);
+        if (field.subtype == RESP_DONE) begin
+          peer_done = peer_response_queue[index];
+        end
+      end
+      if (cycle - start > RESPONSE_WAIT_CYCLES) begin
+        $display("RESULT: FAIL (no done response from the second node)");
+        $fatal(1, "response wait expired");
+      end
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    trace_on = 1'b0;
+
+    // Both nodes shift every record
+    check(trace_strobes.size() == records.size(), $sformatf("%s: first node shifted %0d of %0d records", name,
+                                                           trace_strobes.size(), records.size()));
+    check(peer_strobes.size() == records.size(), $sformatf("%s: second node shifted %0d of %0d records", name,
+                                                          peer_strobes.size(), records.size()));
+
+    // Each node requests capture at its own phase
+    check_node_capture("first node", cfg, trace_strobes, trace_enable, trace_req, trace_ack, main_starts,
+                       main_rises);
+    check_node_capture("second node", peer_cfg, peer_strobes, peer_enable, peer_req, peer_ack, peer_starts,
+                       peer_rises);
+    check(main_rises.size() == records.size() / cfg.shift_count, $sformatf(
+          "%s: %0d capture requests for %0d patterns", name, main_rises.size(), records.size() / cfg.shift_count));
+    check(peer_rises.size() == main_rises.size(), $sformatf("%s: %0d and %0d capture requests", name,
+                                                            main_rises.size(), peer_rises.size()));
+
+    // No two requests of the pair rise in the same cycle
+    foreach (main_rises[index]) begin
+      foreach (peer_rises[other]) begin
+        check(main_rises[index] != peer_rises[other], $sformatf(
+              "%s: both nodes raised capture requests at global cycle %0d", name, main_rises[index]));
+      end
+    end
+
+    // Window skew, and the windows where offsets counted from each window would meet
+    old_rule_meets = 0;
+    foreach (main_starts[index]) begin
+      if (index < peer_starts.size()) begin
+        skews.push_back(int'(main_starts[index]) - int'(peer_starts[index]));
+        if (main_starts[index] + cfg.offset == peer_starts[index] + peer_cfg.offset) begin
+          old_rule_meets++;
+        end
+      end
+    end
+    if (expect_meet) begin
+      check(old_rule_meets == main_starts.size(), $sformatf(
+            "%s: windows skewed as %p, not by the offset difference", name, skews));
+    end
+    if (hold_target != 0) begin
+      check(hold_cycles >= hold_target, $sformatf("%s: the fail queue held %0d cycles", name, hold_cycles));
+    end
+    if (cfg.stall_percent != 0) begin
+      check(hold_cycles != 0, $sformatf("%s: the fail queue never held a slot", name));
+      check((skews.size() > 1) && (skews[$] != skews[0]), $sformatf("%s: holds left the window skews at %p",
+                                                                     name, skews));
+    end
+    final_skew = (skews.size() != 0) ? skews[$] : 0;
+
+    // Done responses of both nodes
+    main_fails = count_fails(trace_strobes, records);
+    peer_fails = count_fails(peer_strobes, records);
+    fail_entries = 0;
+    foreach (response_queue[index]) begin
+      fz_header_t header = fz_header_t'(response_queue[index].words[0]);
+      fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+      fz_resp_field_t field = fz_resp_field_t'(address.field);
+      check(field.subtype == RESP_FAIL, $sformatf("%s: response other than a fail entry", name));
+      fail_entries++;
+    end
+    response_queue.delete();
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(cfg.stream));
+    check((response.words[1] == records.size()) && (response.words[2] == 0) &&
+          (response.words[3] == main_fails) && (response.words[5] == 0), $sformatf(
+          "%s: first node done response %0d %0d %0d %0d %0d", name, response.words[1], response.words[2],
+          response.words[3], response.words[4], response.words[5]));
+    check(fail_entries == ((main_fails < cfg.fail_limit) ? main_fails : cfg.fail_limit), $sformatf(
+          "%s: %0d fail entries for %0d fails", name, fail_entries, main_fails));
+    check((peer_done.words[1] == records.size()) && (peer_done.words[2] == 0) &&
+          (peer_done.words[3] == peer_fails) && (peer_done.words[5] == 0), $sformatf(
+          "%s: second node done response %0d %0d %0d %0d %0d", name, peer_done.words[1], peer_done.words[2],
+          peer_done.words[3], peer_done.words[4], peer_done.words[5]));
+    check(peer_response_queue.size() == 1 + ((peer_fails < peer_cfg.fail_limit) ? peer_fails :
+                                                                                  peer_cfg.fail_limit),
+          $sformatf("%s: second node sent %0d responses", name, peer_response_queue.size()));
+    peer_response_queue.delete();
+    model_counters = '{records.size(), 0, main_fails, main_fails - fail_entries, 0,
+                       records.size() / cfg.shift_count};
+    model_status = {model_status[3], 1'b0, 1'b0, main_fails != 0};
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 6, $sformatf("%s counters", name));
+    $display("[%0d] stagger %s: %0d windows each, skews %p, %0d held cycles, %0d windows where window-relative offsets meet",
+             cycle, name, main_starts.size(), skews, hold_cycles, old_rule_meets);
+    expect_no_responses(name);
+  endtask
+
+  // Two tiles whose windows are skewed by a start delay or by fail queue holds
+  task automatic test_stagger();
+    stream_cfg_t cfg;
+    logic [23:0] records[$];
+    int skew;
+    int held_skew;
+
+    // A later start by the offset difference (16-cycle period)
+    cfg = base_stream(4);
+    cfg.shift_count = 8;
+    cfg.records = 64;
+    cfg.extra_bits = 0;
+    cfg.delay = 3;
+    cfg.period_log2 = 4;
+    cfg.offset = 0;
+    cfg.window = 16 + cfg.delay + ACK_EXTRA_CYCLES + 2;
+    cfg.fail_limit = 0;
+    run_pair("start delay", cfg, 8, 0, 8, 0, 0, 1'b1, records, skew);
+
+    // Two routers further away at three cycles per hop (8-cycle period)
+    cfg = base_stream(5);
+    cfg.shift_count = 6;
+    cfg.records = 48;
+    cfg.extra_bits = 0;
+    cfg.delay = 2;
+    cfg.period_log2 = 3;
+    cfg.offset = 0;
+    cfg.window = 8 + cfg.delay + ACK_EXTRA_CYCLES + 4;
+    cfg.fail_limit = 0;
+    records.delete();
+    run_pair("mesh distance", cfg, 6, 0, 6, 0, 0, 1'b1, records, skew);
+
+    // The first pattern fails everywhere and the fail queue holds it for 8 cycles.
+    // The first run measures the skew the holds leave, and the second gives the
+    // other node that skew as its offset, where window-relative offsets would meet.
+    cfg = base_stream(2);
+    cfg.shift_count = 10;
+    cfg.records = 80;
+    cfg.extra_bits = 0;
+    cfg.delay = 2;
+    cfg.period_log2 = 5;
+    cfg.offset = 0;
+    cfg.window = 32 + cfg.delay + ACK_EXTRA_CYCLES + 1;
+    cfg.fail_limit = 32'hffff;
+    cfg.mask_percent = 0;
+    records.delete();
+    run_pair("fail queue holds, first run", cfg, 8, 0, 0, 8, 10, 1'b0, records, held_skew);
+    check((held_skew > 0) && (held_skew % 32 != 0), $sformatf("fail queue holds left a skew of %0d", held_skew));
+    run_pair("fail queue holds", cfg, cfg.offset + held_skew, 0, 0, 8, 10, 1'b1, records, skew);
+    check(skew == held_skew, $sformatf("fail queue holds left a skew of %0d, then %0d", held_skew, skew));
+
+    // Random holds and a start delay, with an offset past the period
+    cfg = base_stream(3);
+    cfg.shift_count = 7;
+    cfg.records = 120;
+    cfg.extra_bits = 0;
+    cfg.delay = 4;
+    cfg.period_log2 = 5;
+    cfg.offset = 3;
+    cfg.window = 32 + cfg.delay + ACK_EXTRA_CYCLES + 6;
+    cfg.fail_limit = 32'hffff;
+    cfg.mask_percent = 90;
+    cfg.stall_percent = 95;
+    records.delete();
+    run_pair("random holds and start delay", cfg, 49, 0, 5, 0, 0, 1'b0, records, skew);
   endtask
 
   // Compare, fail log limit and fail queue hold
@@ -1068,8 +1623,11 @@ module tb_node;
     second.stream = (cfg.stream + 1) % 64;
     values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
     reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    values = '{32'(cfg.period_log2)};
+    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
     u_tile.configure_capture(CAPTURE_NORMAL, cfg.delay);
     second.offset = cfg.offset;
+    second.period_log2 = cfg.period_log2;
     second.delay = cfg.delay;
     second.window = cfg.window;
     for (int unsigned index = 0; index < cfg.records; index++) begin
@@ -1174,6 +1732,7 @@ module tb_node;
     repair_shifts = 0;
     offered_in_reset = 0;
     hold_cycles = 0;
+    hold_release = 0;
     model_reset();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1184,6 +1743,7 @@ module tb_node;
     test_repair();
     test_continuity();
     test_capture();
+    test_stagger();
     test_compare();
     test_lost_strobes();
     test_protocol();
