@@ -1,5 +1,10 @@
 // Top-level testbench
 
+// Testbench code mixes int and packed fields on purpose, so widths are not linted here.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off SIDEEFFECT */
+
 module fz_top_tb;
   import fz_pkg::*;
   import fz_top_tb_pkg::*;
@@ -283,3 +288,7 @@ module fz_top_tb;
   end
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on SIDEEFFECT */

@@ -1,5 +1,10 @@
 // Top-level testbench classes
 
+// Testbench code mixes int and packed fields on purpose, so widths are not linted here.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off SIDEEFFECT */
+
 package fz_top_tb_pkg;
   import fz_pkg::*;
 
@@ -972,3 +977,7 @@ package fz_top_tb_pkg;
   endclass
 
 endpackage
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on SIDEEFFECT */
