@@ -19,6 +19,8 @@ The node is built from these modules:
      - three packet slots, the ready rule and the arrival order of stream packets
    * - ``fz_node_shifter``
      - setup and end markers, record unpacking, slot timing and capture windows
+   * - ``fz_node_phase``
+     - the global cycle count and the capture phase match
    * - ``fz_node_capture``
      - the capture request and acknowledge handshake
    * - ``fz_node_compare``
@@ -124,16 +126,45 @@ W cycles of the window, and the first slot of the next pattern is taken in the
 cycle after the window. Without lost strobes and holds a pattern therefore
 lasts S x divisor + W cycles, whatever the capture offset.
 
+Capture requests are staggered by a global phase, so that tiles whose windows
+open at different cycles still capture apart. Every node counts clock cycles
+from the release of its reset on the free-running clock, and cycle 0 is the
+first cycle with ``rst_n`` high. All nodes leave reset in the same cycle, so
+the count is the same in every node. ``CAPTURE_PERIOD`` sets the stagger
+period P as a power of two, P = 2 to the power of ``CAPTURE_PERIOD`` (2 to
+32,768 cycles), and ``CAPTURE_OFFSET`` modulo P is the node's phase. Write the period to every node with one multicast write, and give the
+nodes that must capture apart offsets that differ modulo P.
+
 Inside a window, with window cycle 0 the first cycle with ``scan_enable`` low:
 
-* ``capture_req`` rises in window cycle ``CAPTURE_OFFSET``, or later while the
-  synchronized ``capture_ack`` is still high from an earlier handshake.
+* ``capture_req`` rises in the first window cycle whose global count modulo P
+  equals ``CAPTURE_OFFSET`` modulo P. A matching cycle is skipped while the
+  synchronized acknowledge of an earlier handshake is still high (that is,
+  when ``capture_ack`` was high at the port three cycles before), and the
+  request then waits for the next matching cycle.
 * It falls in the cycle after the synchronized acknowledge is seen high.
 * With ``CAPTURE_TIMEOUT`` T not zero, it falls after T cycles high when no
   acknowledge was seen, and the window counts one capture error.
 * It is low again in the first cycle after the window. A window that ends
-  without an acknowledge, including one whose offset is at or past W, counts
-  one capture error unless it already timed out.
+  without an acknowledge, including one in which no matching cycle came,
+  counts one capture error unless it already timed out.
+
+Two nodes whose offsets differ modulo P therefore never raise ``capture_req``
+in the same cycle, whatever the phase of their windows. A fail queue hold or a
+longer path through the mesh moves a node's window but not the cycles in which
+its request may rise.
+
+The request rises within the first P cycles of the window. A window of at
+least P + L cycles, where L is the number of cycles from the request to the
+synchronized acknowledge, captures in every pattern. A shorter window captures
+only in the patterns whose window reaches the node's phase in time, and counts
+a capture error in the others.
+
+With ``CAPTURE_PERIOD`` at 0 the offset counts from the node's own window
+instead. ``capture_req`` then rises in window cycle ``CAPTURE_OFFSET``, or
+later while the synchronized acknowledge is still high, and a window whose
+offset is at or past W counts one capture error. Note that under this rule two
+nodes whose windows are skewed by their offset difference capture together.
 
 The acknowledge passes a two-flop synchronizer, so it is seen two cycles after
 it rises at the port. Every capture error sets the sticky capture error bit in
@@ -257,6 +288,11 @@ and a write to it, or to a read-only register, is ignored.
      - RW
      - 0
      - no effect
+   * - 0x07
+     - ``CAPTURE_PERIOD``
+     - RW
+     - 0
+     - log2 of the capture stagger period in 3:0, 0 for offsets counted from the window
    * - 0x08
      - ``SHIFT_SLOTS``
      - RO
@@ -316,8 +352,8 @@ Clock gating and reset
 
 The node's clock gate is enabled while the node holds or is receiving a
 packet, runs a stream, writes registers, loads the repair chain or has a
-response to send. The slot storage, the ready logic and the acknowledge
-synchronizer run on the free-running clock. A gated node keeps every tile
+response to send. The slot storage, the ready logic, the acknowledge
+synchronizer and the capture phase counter run on the free-running clock. A gated node keeps every tile
 output steady.
 
 A node reset clears every slot, the arrival order, the stream, the fail queue,
@@ -329,6 +365,12 @@ setup marker.
 Limits of this release
 ----------------------
 
+* ``CAPTURE_PERIOD`` resets to 0, which keeps offsets counted from each
+  node's own window. Until you write a period, tiles whose windows are skewed
+  can capture together.
+* The capture phase assumes that every node leaves reset in the same clock
+  cycle, as it does from the single reset synchronizer at the top. A reset
+  tree that releases nodes in different cycles shifts their phases.
 * Pause and resume markers are consumed and have no effect, and no paused
   response is sent.
 * The harvested bit is stored and read back but does not yet stop shifting,
@@ -351,16 +393,25 @@ testbench that is written from the rules in this chapter. It covers double
 buffering at every divisor from 2 to 16 with the exact slot and window timing,
 load-only streams, random packet sizes and gaps, staggered capture offsets, a
 clock controller that never answers, answers late or answers after the window
-or timeout, random masks, the fail log limit, fail queue holds under response
+or timeout, capture at the global phase for periods of 2 to 64 cycles and
+windows shorter than the period, random masks, the fail log limit, fail queue holds under response
 backpressure, starved streams with lost strobes, register reads and
 acknowledged, multicast, read-only and unmapped writes, repair packets in all
 six arrival orders with the chain contents checked, and reset in mid-stream
 followed by an access in the first cycle after it. It also sends pause,
 resume and abort markers, a setup marker that ends the stream before it,
 scan data and markers without a stream, response and spare-class packets, a
-multicast write without data and a repair packet at an unknown offset. The
-bound checker
-``fz_node_checker`` holds the concurrent assertions. The test also builds and
+multicast write without data and a repair packet at an unknown offset. 
+A second node on the same clock and reset runs the same streams in the
+stagger cases. Its windows are skewed against the first node's by a start
+delay equal to the offset difference (8 cycles at period 16, and 6 cycles at
+period 8 for two routers of mesh distance), by fail queue holds that leave a
+skew used as the offset difference, and by random holds together with a start
+delay. The testbench counts cycles from reset release on its own and checks
+that every request rise is the one the phase rule gives for its window, and
+that the two nodes never raise their requests in the same cycle. The bound
+checker ``fz_node_checker`` holds the concurrent assertions, among them that a
+request rises only at the global phase of its offset. The test also builds and
 runs under Verilator.
 
 Every seed starts ``fz_node`` from random flop values (the manifest's

@@ -9,6 +9,8 @@ bind fz_node fz_node_checker u_checker (
     .node_tile_ctl   (node_tile_ctl),
     .clock_enable    (clock_enable),
     .capture_ack_sync(capture_ack_sync),
+    .capture_offset  (regs_capture_offset),
+    .capture_period  (regs_capture_period),
     .accept_enable   (u_ingress.accept_enable_q),
     .in_packet       (u_ingress.in_packet_q),
     .order_push      (u_ingress.order_push),

@@ -11,6 +11,8 @@ module fz_node_checker
     input fz_tile_ctl_t node_tile_ctl,
     input logic         clock_enable,
     input logic         capture_ack_sync,
+    input logic [ 15:0] capture_offset,
+    input logic [  3:0] capture_period,
 
     // Ingress
     input logic accept_enable,
@@ -34,7 +36,9 @@ module fz_node_checker
     input logic fail_fifo_ready
 );
 
-  logic out_of_reset_q;
+  logic        out_of_reset_q;
+  logic [15:0] global_cycle_q;
+  logic [15:0] phase_mask;
 
   // Skip the first edge after reset for the past-value checks
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,6 +48,17 @@ module fz_node_checker
       out_of_reset_q <= 1'b1;
     end
   end
+
+  // Count cycles from reset release, apart from the node's own counter
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      global_cycle_q <= '0;
+    end else begin
+      global_cycle_q <= global_cycle_q + 16'd1;
+    end
+  end
+
+  assign phase_mask = 16'((32'd1 << capture_period) - 32'd1);
 
   // Reset holds the port closed
   assert property (@(posedge clk) !accept_enable |-> !node_hub_ready)
@@ -103,6 +118,13 @@ module fz_node_checker
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
                    $rose(node_tile_ctl.capture_req) |-> !$past(capture_ack_sync))
   else $error("capture request raised while the acknowledge was high");
+
+  // The request rises only at the global phase of its offset. The settings are
+  // taken from the cycle before, when the rise was decided.
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   $rose(node_tile_ctl.capture_req) && ($past(capture_period) != '0) |->
+                   ((global_cycle_q ^ $past(capture_offset)) & $past(phase_mask)) == '0)
+  else $error("capture request rose off the global phase of its offset");
 
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
                    $fell(node_tile_ctl.capture_req) |-> $past(capture_ack_sync) || $past(timeout_now) || !window_active)
