@@ -24,6 +24,7 @@ module fz_ram_sp #(
   localparam int unsigned BANKS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int unsigned SLICES = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned BANK_SLOTS = 1 << BANK_W;
   localparam int unsigned PADDED_W = SLICES * MACRO_WIDTH;
 
   if (!USE_MACRO) begin : g_flops
@@ -48,7 +49,7 @@ module fz_ram_sp #(
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [BANK_W-1:0] bank_select;
     logic [PADDED_W-1:0] padded_wdata;
-    logic [PADDED_W-1:0] bank_rdata[BANKS];
+    logic [PADDED_W-1:0] bank_rdata[BANK_SLOTS];
     logic [BANKS-1:0] bank_enable;
     logic read_q;
     logic [BANK_W-1:0] read_bank_q;
@@ -90,6 +91,11 @@ module fz_ram_sp #(
           );
         end
       end
+    end
+
+    // Fill the unused bank slots so the read select stays inside the array
+    for (genvar slot = BANKS; slot < BANK_SLOTS; slot++) begin : g_unused_bank
+      assign bank_rdata[slot] = '0;
     end
 
     // Track the last read. The macro output is not defined after a write or an idle

@@ -1,0 +1,132 @@
+# Fitzroy-PSN build and check targets
+
+include tools/flow.mk
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+BUILDS := small large large_ctrl large_cluster
+LIST_small := rtl/fz_small.f
+TOP_small := fz_top
+LIST_large := rtl/fz_large.f
+TOP_large := fz_top
+LIST_large_ctrl := rtl/fz_large_ctrl.f
+TOP_large_ctrl := fz_ctrl
+LIST_large_cluster := rtl/fz_large_cluster.f
+TOP_large_cluster := fz_cluster_tile
+
+CHECK_DIR := build/checks
+JOBS ?= $(shell nproc)
+TEST_FLAGS ?=
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/fz_lint.vlt
+SLANG_LINT := slang --quiet
+
+MODEL_DIR := build/model
+MODEL_TIMEOUT := 300
+MODELS := $(wildcard dv/model_check/*.m)
+
+# Run one named check, log it and record PASS or FAIL in the target's result file.
+# $(1) result file, $(2) check name, $(3) command
+define run_check
+	@mkdir -p $(CHECK_DIR); \
+	if $(3) > $(CHECK_DIR)/$(2).log 2>&1; then \
+	  echo "PASS  $(2)"; echo "PASS $(2)" >> $(CHECK_DIR)/$(1); \
+	else \
+	  echo "FAIL  $(2) (log: $(CHECK_DIR)/$(2).log)"; tail -n 20 $(CHECK_DIR)/$(2).log | sed 's/^/      /'; \
+	  echo "FAIL $(2)" >> $(CHECK_DIR)/$(1); \
+	fi
+endef
+
+# Print the totals of one result file and fail when it holds a failure or nothing
+define close_checks
+	@passed=$$(grep -c '^PASS' $(CHECK_DIR)/$(1) || true); \
+	failed=$$(grep -c '^FAIL' $(CHECK_DIR)/$(1) || true); \
+	echo "$(2): $$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+endef
+
+.PHONY: all lint elab test model ci clean
+
+all: ci
+
+VERILATOR_CHECKS := $(addprefix lint_verilator_,$(BUILDS))
+SLANG_CHECKS := $(addprefix lint_slang_,$(BUILDS))
+LINT_CHECKS := $(VERILATOR_CHECKS) $(SLANG_CHECKS)
+ELAB_CHECKS := $(foreach b,$(BUILDS),elab_$(b))
+MODEL_CHECKS := $(foreach m,$(MODELS),model_$(basename $(notdir $(m))))
+
+.PHONY: $(LINT_CHECKS) $(ELAB_CHECKS) $(MODEL_CHECKS)
+
+# Lint every shipped build with Verilator and slang
+lint:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt
+	@$(MAKE) --no-print-directory -j $(JOBS) $(LINT_CHECKS)
+	$(call close_checks,lint.txt,lint)
+
+$(VERILATOR_CHECKS): lint_verilator_%:
+	$(call run_check,lint.txt,$@,$(VERILATOR_LINT) -f $(LIST_$*) --top-module $(TOP_$*))
+
+$(SLANG_CHECKS): lint_slang_%:
+	$(call run_check,lint.txt,$@,$(SLANG_LINT) -f $(LIST_$*) --top $(TOP_$*))
+
+# Synthesis lint of every build: no latch, loop, undriven or multiply driven net
+elab:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/elab.txt
+	@$(MAKE) --no-print-directory -j $(JOBS) $(ELAB_CHECKS)
+	$(call close_checks,elab.txt,elab)
+
+$(ELAB_CHECKS): elab_%:
+	$(call run_check,elab.txt,$@,$(subst {files},$(LIST_$*),$(subst {top},$(TOP_$*),$(ELAB_CMD))))
+
+# Unit and top-level tests through the test runner
+test:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/test.txt
+	@python3 dv/run_tests.py -j $(JOBS) $(TEST_FLAGS) | tee $(CHECK_DIR)/test.log; \
+	status=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/test.log | tail -n 1); \
+	if [ -z "$$summary" ]; then echo "FAIL test runner gave no totals" > $(CHECK_DIR)/test.txt; exit 1; fi; \
+	echo "$$summary" > $(CHECK_DIR)/test.txt; \
+	exit $$status
+
+# Murphi models, outside CI. The generated checker is compiled with -mcx16 for its
+# lock-free queues.
+model:
+	@mkdir -p $(MODEL_DIR) $(CHECK_DIR) && rm -f $(CHECK_DIR)/model.txt
+	@command -v rumur > /dev/null || { echo "FAIL  rumur is not installed (Debian package rumur)"; exit 1; }
+	@[ -n "$(MODELS)" ] || { echo "FAIL  no Murphi models in dv/model_check"; exit 1; }
+	@$(MAKE) --no-print-directory $(MODEL_CHECKS)
+	$(call close_checks,model.txt,model)
+
+$(MODEL_CHECKS): model_%:
+	$(call run_check,model.txt,$@,rumur --output $(MODEL_DIR)/$*.c dv/model_check/$*.m && \
+	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread && \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$*)
+
+# Lint, tests and synthesis lint, each check counted once
+ci:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt $(CHECK_DIR)/elab.txt $(CHECK_DIR)/test.txt
+	-@$(MAKE) --no-print-directory lint
+	-@$(MAKE) --no-print-directory test
+	-@$(MAKE) --no-print-directory elab
+	@passed=0; failed=0; \
+	for part in lint elab; do \
+	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
+	    passed=$$((passed + $$(grep -c '^PASS' $(CHECK_DIR)/$$part.txt || true))); \
+	    failed=$$((failed + $$(grep -c '^FAIL' $(CHECK_DIR)/$$part.txt || true))); \
+	  else \
+	    echo "$$part gave no results"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	summary=$$(cat $(CHECK_DIR)/test.txt 2>/dev/null); \
+	if [[ "$$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
+	  passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
+	else \
+	  echo "test gave no totals"; failed=$$((failed + 1)); \
+	fi; \
+	echo "ci totals: lint, test and elab"; \
+	echo "$$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+
+clean:
+	rm -rf build
