@@ -43,7 +43,7 @@ module fz_hub_checker
   logic [NODES-1:0]                  resp_transfer;
 
   function automatic int unsigned request_depth(input int unsigned vc);
-    return (vc == VC_MCAST) ? MCAST_DEPTH : UNICAST_DEPTH;
+    return (vc == int'(VC_MCAST)) ? MCAST_DEPTH : UNICAST_DEPTH;
   endfunction
 
   for (genvar node = 0; node < NODES; node++) begin : g_transfer

@@ -13,6 +13,13 @@ module tb_hub;
   localparam int unsigned SPAN = ROUTER_SPAN;
   localparam int unsigned NODES = NODES_PER_ROUTER;
   localparam int unsigned REQUEST_VCS = 3;
+  localparam int unsigned UNICAST = int'(VC_UNICAST);
+  localparam int unsigned ESCAPE = int'(VC_ESCAPE);
+  localparam int unsigned MCAST = int'(VC_MCAST);
+  localparam int unsigned RESP = int'(VC_RESP);
+  localparam int unsigned SCAN = int'(CLASS_SCAN);
+  localparam int unsigned UC_WRITE = int'(CLASS_UC_WRITE);
+  localparam int unsigned UC_READ = int'(CLASS_UC_READ);
   localparam int unsigned DATA_SLOTS = 2;
   localparam int unsigned CONTROL_SLOTS = 1;
   localparam int unsigned SLOT_DATA = 0;
@@ -151,18 +158,18 @@ module tb_hub;
     int unsigned kind;
 
     dest = '0;
-    tx0 = header[25:22];
-    ty0 = header[21:18];
-    tx1 = header[17:14];
-    ty1 = header[13:10];
-    kind = header[9:6];
+    tx0 = int'(header[25:22]);
+    ty0 = int'(header[21:18]);
+    tx1 = int'(header[17:14]);
+    ty1 = int'(header[13:10]);
+    kind = int'(header[9:6]);
     for (int unsigned node = 0; node < NODES; node++) begin
-      if (vc == VC_MCAST) begin
+      if (vc == MCAST) begin
         dest[node] = (tile_x(node) >= tx0) && (tile_x(node) <= tx1)
                   && (tile_y(node) >= ty0) && (tile_y(node) <= ty1)
-                  && ((kind == 15) || (kind == tile_hub_type[node]));
+                  && ((kind == 15) || (kind == int'(tile_hub_type[node])));
       end else begin
-        dest[node] = (header[25:22] == tile_x(node)) && (header[21:18] == tile_y(node));
+        dest[node] = (int'(header[25:22]) == tile_x(node)) && (int'(header[21:18]) == tile_y(node));
       end
     end
     return dest;
@@ -200,14 +207,14 @@ module tb_hub;
 
     packet = new();
     packet.id = next_id++;
-    packet.vc = VC_MCAST;
+    packet.vc = MCAST;
     header = {3'(pkt_class), 3'(length), 4'(tx0), 4'(ty0), 4'(tx1), 4'(ty1), 4'(kind),
               6'(packet.id)};
     packet.words.push_back(header);
     for (int unsigned word = 0; word < length; word++) begin
       packet.words.push_back((word == 0) ? packet.id : random_word());
     end
-    packet.dest = expected_dest(VC_MCAST, header);
+    packet.dest = expected_dest(MCAST, header);
     return packet;
   endfunction
 
@@ -268,7 +275,7 @@ module tb_hub;
 
     packet = new();
     packet.id = next_id++;
-    packet.vc = VC_RESP;
+    packet.vc = RESP;
     packet.node = node;
     length = $urandom_range(0, 7);
     packet.words.push_back({3'(CLASS_RESPONSE), 3'(length), 4'(tile_x(node)), 4'(tile_y(node)),
@@ -351,7 +358,7 @@ module tb_hub;
           current_index[channel] = 0;
         end
         if (current[channel] != null) begin
-          need = ((channel == VC_MCAST) && (current_index[channel] == 0))
+          need = ((channel == MCAST) && (current_index[channel] == 0))
                ? current[channel].words.size() : 1;
           if (credits[channel] >= int'(need)) begin
             candidates.push_back(channel);
@@ -412,10 +419,10 @@ module tb_hub;
     int unsigned pkt_class;
     bit matched;
 
-    pkt_class = rx_words[node][0][31:29];
+    pkt_class = int'(rx_words[node][0][31:29]);
     matched = 1'b0;
     for (int unsigned vc = 0; vc < REQUEST_VCS; vc++) begin
-      if (matched || ((vc == VC_MCAST) != (pkt_class <= 2))) begin
+      if (matched || ((vc == MCAST) != (pkt_class <= 2))) begin
         continue;
       end
       if ((expect_q[node][vc].size() != 0) && same_words(expect_q[node][vc][0].words, rx_words[node])) begin
@@ -492,7 +499,7 @@ module tb_hub;
           if (hub_node_flit[node].tail) begin
             check_delivery(node);
             release_cycle[node][release_cycle[node].size() - 1] =
-                cycle + 1 + $urandom_range(0, hold_max);
+                cycle + 1 + longint'($urandom_range(0, hold_max));
           end
           rx_active[node] <= !hub_node_flit[node].tail;
         end
@@ -592,8 +599,8 @@ module tb_hub;
             fail("response head inside a response packet");
           end
           resp_rx_words.delete();
-          tx = hub_router_flit.data[25:22];
-          ty = hub_router_flit.data[21:18];
+          tx = int'(hub_router_flit.data[25:22]);
+          ty = int'(hub_router_flit.data[21:18]);
           resp_rx_node = -1;
           for (int unsigned node = 0; node < NODES; node++) begin
             if ((tile_x(node) == tx) && (tile_y(node) == ty)) begin
@@ -736,7 +743,7 @@ module tb_hub;
 
     // Send a flit and a response head in the first cycle after reset
     idle_percent = 0;
-    first = make_ucast(VC_UNICAST, CLASS_UC_READ, tile_x(0), tile_y(0), 0);
+    first = make_ucast(UNICAST, UC_READ, tile_x(0), tile_y(0), 0);
     submit(first);
     resp_pending[0].push_back(make_response(0));
     resp_expect[0].push_back(resp_pending[0][0]);
@@ -763,7 +770,7 @@ module tb_hub;
     hold_max = 0;
     resp_percent = 0;
     block_data[0] = 1'b1;
-    blocked = make_mcast(CLASS_SCAN, ROUTER_X * SPAN, ROUTER_Y * SPAN, ROUTER_X * SPAN + SPAN - 1,
+    blocked = make_mcast(SCAN, ROUTER_X * SPAN, ROUTER_Y * SPAN, ROUTER_X * SPAN + SPAN - 1,
                          ROUTER_Y * SPAN + SPAN - 1, 15, 7);
     submit(blocked);
     repeat (40) @(posedge clk);
@@ -783,8 +790,8 @@ module tb_hub;
       $display("  branch independence not checked: one node in this build");
     end
 
-    control = make_ucast(VC_UNICAST, CLASS_UC_READ, tile_x(0), tile_y(0), 0);
-    escape = make_ucast(VC_ESCAPE, CLASS_UC_WRITE, tile_x(0), tile_y(0), 3);
+    control = make_ucast(UNICAST, UC_READ, tile_x(0), tile_y(0), 0);
+    escape = make_ucast(ESCAPE, UC_WRITE, tile_x(0), tile_y(0), 3);
     submit(control);
     submit(escape);
     waited = 0;
@@ -819,7 +826,7 @@ module tb_hub;
     low_x = ROUTER_X * SPAN;
     low_y = ROUTER_Y * SPAN;
     for (int unsigned packet = 0; packet < THROUGHPUT_PACKETS; packet++) begin
-      submit(make_mcast(CLASS_SCAN, low_x, low_y, low_x + SPAN - 1, low_y + SPAN - 1, 15,
+      submit(make_mcast(SCAN, low_x, low_y, low_x + SPAN - 1, low_y + SPAN - 1, 15,
                         MAX_PAYLOAD_FLITS));
     end
     wait_drain("throughput test");

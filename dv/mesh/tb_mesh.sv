@@ -8,6 +8,10 @@ module tb_mesh;
   localparam longint unsigned WATCHDOG_CYCLES = 2000000;
   localparam int unsigned DRAIN_LIMIT = 50000;
   localparam int unsigned GRID = TILE_GRID_DIM;
+  localparam int unsigned MCAST = int'(VC_MCAST);
+  localparam int unsigned SCAN = int'(CLASS_SCAN);
+  localparam int unsigned UC_WRITE = int'(CLASS_UC_WRITE);
+  localparam int unsigned UC_READ = int'(CLASS_UC_READ);
 
   logic                          clk;
   logic                          rst_n;
@@ -89,7 +93,7 @@ module tb_mesh;
     mcast_packets++;
     for (int unsigned ty = ty0; ty <= ty1; ty++) begin
       for (int unsigned tx = tx0; tx <= tx1; tx++) begin
-        if ((kind == 15) || (kind == tile_type[ty * GRID + tx])) begin
+        if ((kind == 15) || (kind == int'(tile_type[ty * GRID + tx]))) begin
           expect_mcast[ty * GRID + tx].push_back(packet);
         end
       end
@@ -117,7 +121,7 @@ module tb_mesh;
     ucast_packets++;
     expect_ucast[tile].push_back(packet);
 
-    if (pkt_class == CLASS_UC_READ) begin
+    if (pkt_class == UC_READ) begin
       response = new();
       response.words.push_back({3'(CLASS_RESPONSE), 3'(count), 4'(tx), 4'(ty),
                                 4'(RESP_READ_DATA), 8'(addr), tag});
@@ -125,7 +129,7 @@ module tb_mesh;
         response.words.push_back(standin_read_word(tile, 8'(addr + word)));
       end
       expect_resp[tile].push_back(response);
-    end else if ((pkt_class == CLASS_UC_WRITE) && ack) begin
+    end else if ((pkt_class == UC_WRITE) && ack) begin
       response = new();
       response.words.push_back({3'(CLASS_RESPONSE), 3'd0, 4'(tx), 4'(ty), 4'(RESP_WRITE_ACK),
                                 8'(addr), tag});
@@ -162,7 +166,7 @@ module tb_mesh;
       tx0 = $urandom_range(0, GRID - 1);
       ty0 = $urandom_range(0, GRID - 1);
       case (pkt_class)
-        3: submit_ucast(pkt_class, tx0, ty0, $urandom_range(0, 1), 1, $urandom_range(0, 255),
+        3: submit_ucast(pkt_class, tx0, ty0, 1'($urandom_range(0, 1)), 1, $urandom_range(0, 255),
                         $urandom_range(1, 7));
         4: submit_ucast(pkt_class, tx0, ty0, 1'b0, $urandom_range(1, 7), $urandom_range(0, 255),
                         0);
@@ -202,7 +206,7 @@ module tb_mesh;
           current_index[channel] = 0;
         end
         if (current[channel] != null) begin
-          need = ((channel == VC_MCAST) && (current_index[channel] == 0))
+          need = ((channel == MCAST) && (current_index[channel] == 0))
                ? current[channel].words.size() : 1;
           if (credits[channel] >= int'(need)) begin
             candidates.push_back(channel);
@@ -263,7 +267,7 @@ module tb_mesh;
       end
       resp_words.push_back(mesh_ctrl_flit.data);
       if (mesh_ctrl_flit.tail) begin
-        tile = resp_words[0][21:18] * GRID + resp_words[0][25:22];
+        tile = int'(resp_words[0][21:18]) * GRID + int'(resp_words[0][25:22]);
         found = 1'b0;
         checks++;
         if (tile < NUM_TILES) begin
@@ -373,7 +377,7 @@ module tb_mesh;
     measure_flits = 0;
     measure_enable = 1'b1;
     for (int packet = 0; packet < 16; packet++) begin
-      submit_mcast(CLASS_SCAN, 0, 0, GRID - 1, GRID - 1, 15, MAX_PAYLOAD_FLITS);
+      submit_mcast(SCAN, 0, 0, GRID - 1, GRID - 1, 15, MAX_PAYLOAD_FLITS);
     end
     wait_drain();
     measure_enable = 1'b0;
