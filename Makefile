@@ -30,7 +30,7 @@ MODELS := $(wildcard dv/model_check/*.m)
 # $(1) result file, $(2) check name, $(3) command
 define run_check
 	@mkdir -p $(CHECK_DIR); \
-	if $(3) > $(CHECK_DIR)/$(2).log 2>&1; then \
+	if { $(3); } > $(CHECK_DIR)/$(2).log 2>&1; then \
 	  echo "PASS  $(2)"; echo "PASS $(2)" >> $(CHECK_DIR)/$(1); \
 	else \
 	  echo "FAIL  $(2) (log: $(CHECK_DIR)/$(2).log)"; tail -n 20 $(CHECK_DIR)/$(2).log | sed 's/^/      /'; \
@@ -101,7 +101,8 @@ model:
 $(MODEL_CHECKS): model_%:
 	$(call run_check,model.txt,$@,rumur --output $(MODEL_DIR)/$*.c dv/model_check/$*.m && \
 	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread && \
-	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$*)
+	  { timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$*; status=$$?; \
+	    [ $$status -ne 124 ] || echo "model cut off after $(MODEL_TIMEOUT) s"; [ $$status -eq 0 ]; })
 
 # Lint, tests and synthesis lint, each check counted once
 ci:
