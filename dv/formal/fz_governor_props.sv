@@ -5,13 +5,15 @@
 module fz_governor_props
   import fz_pkg::*;
 #(
-  localparam int unsigned TILE_COUNT_W = $clog2(NUM_TILES + 1),
   localparam int unsigned SUM_W = BUDGET_W + STREAM_W + 1,
   localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS)
 ) (
   input logic                             clk,
   input logic                             rst_n,
+  // Only the budget fields of the status are checked.
+  /* verilator lint_off UNUSEDSIGNAL */
   input fz_ctrl_status_t                  ctrl_regs_status,
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic [BUDGET_W:0]                charged_q,
   input logic [BUDGET_W-1:0]              live_q,
   input fz_stream_state_e                 state_q [STREAMS],
