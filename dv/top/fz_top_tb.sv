@@ -42,9 +42,18 @@ module fz_top_tb;
   fz_case_runner       runner;
 
   // Clocks
+  // Start the clock after the reset pin has fallen, so that a random start state meets a
+  // real asynchronous reset edge before the first clock edge.
   initial begin
     clk = 1'b0;
+    #2;
     forever #1 clk = ~clk;
+  end
+
+  initial begin
+    ctl.rst_n = 1'b1;
+    #1;
+    ctl.rst_n = 1'b0;
   end
 
   initial begin
@@ -153,8 +162,9 @@ module fz_top_tb;
   int unsigned reset_age;
   always @(posedge clk) begin
     bit in_reset;
-    // The logic leaves reset at the second edge after the pin rises
-    in_reset = (ctl.rst_n === 1'b0) || (reset_age <= 1);
+    // The logic leaves reset at the second edge after the pin rises. The first edge is
+    // skipped because a synchronizer flop that starts at 0 gives the core no reset edge.
+    in_reset = ((ctl.rst_n === 1'b0) || (reset_age <= 1)) && fz_log::cycle != 0;
     if (in_reset && runner != null) begin
       bit quiet;
       quiet = (ingress.tready === 1'b0) && (egress.tvalid === 1'b0) && (apb.pready === 1'b0)
@@ -213,7 +223,6 @@ module fz_top_tb;
     int    file;
     string prefixes[3];
 
-    ctl.rst_n = 1'b0;
     trst_n = 1'b0;
     foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
     ingress.tvalid = 1'b0;
