@@ -107,7 +107,8 @@ module fz_governor_props
   assign streams_placed = (&placed_once) && (&placed_queued);
 
 `ifdef FORMAL
-  always @(posedge clk) begin
+  // Check the current state, so the induction step assumes the invariants on it
+  always @* begin
     if (rst_n) begin
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
