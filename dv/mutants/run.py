@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+# Mutant runner
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+BUILD = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+BUILD_LISTS = {"small": ("rtl/fz_small.f", "fz_top"), "large": ("rtl/fz_large.f", "fz_top")}
+MAX_WAIVERS = 2
+EQUIVALENT = "equivalent:"
+
+
+def read_table():
+    comments = []
+    body = []
+    with TABLE.open() as handle:
+        for line in handle:
+            (comments if line.startswith("#") else body).append(line)
+    rows = list(csv.DictReader(body, delimiter="\t", quoting=csv.QUOTE_NONE))
+    for row in rows:
+        missing = [field for field in FIELDS if row.get(field) is None]
+        if missing:
+            raise SystemExit(f"error: row {row.get('id')} has no {', '.join(missing)}")
+    return comments, rows
+
+
+def write_table(comments, rows):
+    with TABLE.open("w") as handle:
+        handle.writelines(comments)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                quoting=csv.QUOTE_NONE, escapechar="\\")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def find_manifest(copy, test):
+    found = [path for path in (copy / "dv").rglob("*.test") if path.stem == test]
+    if len(found) != 1:
+        raise RuntimeError(f"{len(found)} manifests named {test}")
+    return found[0]
+
+
+def manifest_value(path, key):
+    for line in path.read_text().splitlines():
+        if line.strip().startswith(f"{key}:"):
+            return line.split(":", 1)[1].strip()
+    return ""
+
+
+def prepare(row, seeds):
+    """Copy the sources, apply the fault and keep only the catching test."""
+    copy = BUILD / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ("rtl", "dv"):
+        shutil.copytree(ROOT / folder, copy / folder,
+                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+
+    # Refuse a row whose old text is no longer on its line
+    target = copy / row["file"]
+    if not target.is_file():
+        return None, f"line gone: {row['file']} does not exist"
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        elsewhere = [str(index + 1) for index, text in enumerate(lines)
+                     if text.strip() == row["old"]]
+        where = f" (found on line {', '.join(elsewhere)})" if elsewhere else ""
+        return None, f"line gone: old text not on line {number}{where}"
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"]
+    target.write_text("\n".join(lines))
+
+    # Keep the catching test alone, on its first seeds
+    manifest = find_manifest(copy, row["test"])
+    for other in (copy / "dv").rglob("*.test"):
+        if other != manifest:
+            other.unlink()
+    kept = manifest_value(manifest, "seeds").split()[:seeds]
+    text = re.sub(r"(?m)^seeds:.*$", "seeds: " + " ".join(kept), manifest.read_text())
+    manifest.write_text(text)
+    return copy, manifest
+
+
+def assertion_labels(copy):
+    labels = set()
+    for path in list((copy / "rtl").rglob("*.sv")) + list((copy / "dv").rglob("*.sv")):
+        labels.update(re.findall(r"(\w+)\s*:\s*assert\s+property", path.read_text()))
+    return labels
+
+
+def elaborate(copy, build):
+    """Elaborate the mutated design with slang so a build error is never read as a kill."""
+    file_list, top = BUILD_LISTS[build]
+    result = subprocess.run(["slang", "--quiet", "-f", file_list, "--top", top], cwd=copy,
+                            capture_output=True, text=True, stdin=subprocess.DEVNULL,
+                            timeout=600)
+    if result.returncode != 0:
+        message = next((line for line in (result.stdout + result.stderr).splitlines()
+                        if "error" in line), "slang failed")
+        return message.replace(str(copy) + "/", "")
+    return None
+
+
+def classify(row, seeds, budget):
+    start = time.monotonic()
+    try:
+        copy, manifest = prepare(row, seeds)
+    except (OSError, RuntimeError) as error:
+        return "unclassified", str(error), time.monotonic() - start
+    if copy is None:
+        return "line gone", manifest, time.monotonic() - start
+
+    build = manifest_value(manifest, "build") or "large"
+    problem = elaborate(copy, build)
+    if problem:
+        return "no build", problem, time.monotonic() - start
+
+    # Run the catching test through the test runner of the copy
+    log = copy / "runner.log"
+    timeout = int(manifest_value(manifest, "timeout") or 300)
+    wall = min(budget, timeout * seeds + 120)
+    try:
+        with log.open("w") as out:
+            result = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--no-model",
+                                     row["test"]], cwd=copy, stdout=out,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=wall)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"no result within {wall} s", time.monotonic() - start
+    text = log.read_text(errors="replace")
+    seconds = time.monotonic() - start
+    totals = re.search(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
+    if not totals:
+        return "unclassified", "the test runner gave no totals", seconds
+    passed, failed = int(totals.group(1)), int(totals.group(2))
+    if failed == 0 and passed > 0 and result.returncode == 0:
+        return "survived", f"{passed} runs passed", seconds
+    if re.search(r"^FAIL\s+\S+: timed out after", text, re.MULTILINE):
+        return "timeout", "a run hit its wall-clock limit", seconds
+
+    # A kill needs a failed check, a failed assertion or the cycle watchdog in a run log
+    labels = assertion_labels(copy)
+    for sim_log in sorted((copy / "build" / "tests").glob(f"{row['test']}_*/sim.log")):
+        lines = sim_log.read_text(errors="replace").splitlines()
+        verdict = next((line for line in lines if line.startswith("RESULT: FAIL")), None)
+        if verdict:
+            return "killed", verdict, seconds
+        named = [label for line in lines for label in re.findall(r"\.(\w+)\b", line)
+                 if label in labels]
+        if named:
+            return "killed", f"assertion {named[0]} failed", seconds
+    return "unclassified", "the test failed without a check, assertion or watchdog report", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
+    parser.add_argument("ids", nargs="*", help="run only these rows (default: all)")
+    parser.add_argument("--seeds", type=int, default=2, help="first seeds of the test to run")
+    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("--budget", type=int, default=1200, help="wall-clock seconds per mutant")
+    parser.add_argument("--prune", action="store_true",
+                        help="remove rows that do not build or whose line is gone")
+    options = parser.parse_args()
+
+    if not os.environ.get("FZ_SIM_CMD", "").strip():
+        print("error: FZ_SIM_CMD is not set; run through make mutants")
+        print("0 passed, 1 failed")
+        return 1
+    if shutil.which("slang") is None:
+        print("error: slang is not on PATH")
+        print("0 passed, 1 failed")
+        return 1
+
+    comments, rows = read_table()
+    selected = [row for row in rows if not options.ids or row["id"] in options.ids]
+    unknown = set(options.ids) - {row["id"] for row in rows}
+    if unknown or not selected:
+        print(f"error: no such rows: {', '.join(sorted(unknown)) or 'none selected'}")
+        print("0 passed, 1 failed")
+        return 1
+    waivers = [row for row in rows if row["waiver"] and not row["waiver"].startswith(EQUIVALENT)]
+    revision = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
+                              capture_output=True, text=True).stdout.strip() or "unknown"
+    print(f"{len(selected)} mutants at commit {revision}, {options.seeds} seeds each, "
+          f"{options.jobs} jobs", flush=True)
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        futures = {pool.submit(classify, row, options.seeds, options.budget): row
+                   for row in selected}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            status, detail, seconds = future.result()
+            results[row["id"]] = (status, detail)
+            print(f"{row['id']:4} {status:12} {row['unit']:12} {row['kind']:8} {row['test']:22} "
+                  f"{detail} ({seconds:.0f} s)", flush=True)
+
+    # Count kills, accepted survivors and failures
+    passed = 0
+    failed = 0
+    accepted = []
+    for row in selected:
+        status, detail = results[row["id"]]
+        if status == "killed":
+            passed += 1
+        elif status == "survived" and row["waiver"]:
+            accepted.append(f"{row['id']} ({row['waiver']})")
+        else:
+            failed += 1
+    if len(waivers) > MAX_WAIVERS:
+        print(f"error: {len(waivers)} rows are waived, at most {MAX_WAIVERS} may be")
+        failed += 1
+    for row in selected:
+        status, detail = results[row["id"]]
+        if status == "killed":
+            continue
+        print(f"not killed: {row['id']} {status}: {row['file']}:{row['line']}: {row['new']}")
+    if accepted:
+        print(f"{len(accepted)} survivors waived or proved equivalent: " + ", ".join(accepted))
+
+    # Remove rows that do not build or whose line is gone, with the reason
+    if options.prune:
+        gone = [row for row in selected if results[row["id"]][0] in ("no build", "line gone")]
+        for row in gone:
+            comments.append(f"# Removed {row['id']} ({row['file']}:{row['line']}) at commit "
+                            f"{revision}: {results[row['id']][0]}, "
+                            f"{results[row['id']][1]}\n")
+        if gone:
+            write_table(comments, [row for row in rows if row not in gone])
+            print(f"removed {len(gone)} rows from the table")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
