@@ -188,8 +188,13 @@ module tb_router_mesh
   endtask
 
   // Reference routing, from the specification
+  // A tile outside the mesh belongs to the nearest edge router
   function automatic int unsigned router_of_tile(input int unsigned tx, input int unsigned ty);
-    return (ty / SPAN) * MX + (tx / SPAN);
+    int unsigned rx;
+    int unsigned ry;
+    rx = (tx / SPAN < MX) ? tx / SPAN : MX - 1;
+    ry = (ty / SPAN < MY) ? ty / SPAN : MY - 1;
+    return ry * MX + rx;
   endfunction
 
   function automatic int unsigned tile_x(input int unsigned router);
@@ -717,6 +722,22 @@ module tb_router_mesh
     drain("multicast stall");
   endtask
 
+  // Unicast packets to tiles beyond the mesh edge end at the edge router
+  task automatic test_outside(input int unsigned packets);
+    set_sinks(1'b0, 80);
+    sink_random_hold = 1'b0;
+    source_idle_percent = 20;
+    for (int unsigned n = 0; n < packets; n++) begin
+      int unsigned tx;
+      int unsigned ty;
+      tx = $urandom_range(15);
+      ty = $urandom_range(15, (n % 2 == 0) ? GRID_Y : 0);
+      enqueue(make_unicast((n % 3 == 0) ? CTRL : $urandom_range(ROUTERS - 1), tx, ty,
+                           random_length()));
+    end
+    drain("unicast beyond the edge");
+  endtask
+
   initial begin
     int unsigned seed;
     int unsigned packets;
@@ -755,6 +776,7 @@ module tb_router_mesh
       "unicast_rate": test_unicast_rate(packets);
       "escape": test_escape();
       "mcast_stall": test_mcast_stall(packets);
+      "outside": test_outside(packets);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (20) @(posedge clk);
