@@ -3,28 +3,28 @@
 module fz_router_alloc
   import fz_pkg::*;
 #(
-  localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
-  localparam int unsigned SLOT_W = $clog2(SLOTS),
-  localparam int unsigned PORT_W = $clog2(NUM_PORTS)
+    localparam int unsigned SLOTS  = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned PORT_W = $clog2(NUM_PORTS)
 ) (
-  input  logic                                         clk,
-  input  logic                                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Requests of the VC each input chose, indexed [input][output]
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]          input_alloc_request,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][VC_W-1:0] input_alloc_vc,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]          input_alloc_head,
-  input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]          input_alloc_tail,
-  output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]          alloc_input_grant,
+    // Requests of the VC each input chose, indexed [input][output]
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_request,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0][  VC_W-1:0] input_alloc_vc,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_head,
+    input  logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_tail,
+    output logic [NUM_PORTS-1:0][NUM_PORTS-1:0]             alloc_input_grant,
 
-  // Winner per output
-  output logic [NUM_PORTS-1:0]                         alloc_output_valid,
-  output logic [NUM_PORTS-1:0][PORT_W-1:0]             alloc_output_input,
-  output logic [NUM_PORTS-1:0][SLOT_W-1:0]             alloc_output_slot,
-  output logic [NUM_PORTS-1:0][VC_W-1:0]               alloc_output_vc,
-  output logic [NUM_PORTS-1:0]                         alloc_output_head,
-  output logic [NUM_PORTS-1:0]                         alloc_output_tail
+    // Winner per output
+    output logic [NUM_PORTS-1:0]             alloc_output_valid,
+    output logic [NUM_PORTS-1:0][PORT_W-1:0] alloc_output_input,
+    output logic [NUM_PORTS-1:0][SLOT_W-1:0] alloc_output_slot,
+    output logic [NUM_PORTS-1:0][  VC_W-1:0] alloc_output_vc,
+    output logic [NUM_PORTS-1:0]             alloc_output_head,
+    output logic [NUM_PORTS-1:0]             alloc_output_tail
 );
 
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] output_request;
@@ -39,13 +39,13 @@ module fz_router_alloc
     end
 
     fz_rr_arb #(
-      .N(NUM_PORTS)
+        .N(NUM_PORTS)
     ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(output_request[o]),
-      .advance(1'b1),
-      .grant  (output_grant[o])
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request(output_request[o]),
+        .advance(1'b1),
+        .grant  (output_grant[o])
     );
   end
 

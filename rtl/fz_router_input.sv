@@ -3,37 +3,37 @@
 module fz_router_input
   import fz_pkg::*;
 #(
-  parameter int unsigned ROUTER_X = 0,
-  parameter int unsigned ROUTER_Y = 0,
-  parameter int unsigned MESH_X = MESH_DIM,
-  parameter int unsigned MESH_Y = MESH_DIM,
-  parameter int unsigned SPAN = ROUTER_SPAN,
-  parameter int unsigned IN_PORT = PORT_LOCAL,
-  localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
-  localparam int unsigned SLOT_W = $clog2(SLOTS)
+    parameter int unsigned ROUTER_X = 0,
+    parameter int unsigned ROUTER_Y = 0,
+    parameter int unsigned MESH_X = MESH_DIM,
+    parameter int unsigned MESH_Y = MESH_DIM,
+    parameter int unsigned SPAN = ROUTER_SPAN,
+    parameter int unsigned IN_PORT = PORT_LOCAL,
+    localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(SLOTS)
 ) (
-  input  logic                                            clk,
-  input  logic                                            rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Link
-  input  fz_flit_t                                        link_input_flit,
-  output fz_credit_t                                      input_link_credit,
+    // Link
+    input  fz_flit_t   link_input_flit,
+    output fz_credit_t input_link_credit,
 
-  // Output VC state
-  input  logic [NUM_PORTS-1:0][NUM_VCS-1:0]               output_input_owned,
-  input  logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits,
+    // Output VC state
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]               output_input_owned,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits,
 
-  // Stage 1 request per output and its flit
-  output logic [NUM_PORTS-1:0]                            input_alloc_request,
-  output logic [NUM_PORTS-1:0][SLOT_W-1:0]                input_alloc_slot,
-  output logic [NUM_PORTS-1:0][VC_W-1:0]                  input_alloc_vc,
-  output logic [NUM_PORTS-1:0]                            input_alloc_head,
-  output logic [NUM_PORTS-1:0]                            input_alloc_tail,
-  input  logic [NUM_PORTS-1:0]                            alloc_input_grant,
+    // Stage 1 request per output and its flit
+    output logic [NUM_PORTS-1:0]             input_alloc_request,
+    output logic [NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot,
+    output logic [NUM_PORTS-1:0][  VC_W-1:0] input_alloc_vc,
+    output logic [NUM_PORTS-1:0]             input_alloc_head,
+    output logic [NUM_PORTS-1:0]             input_alloc_tail,
+    input  logic [NUM_PORTS-1:0]             alloc_input_grant,
 
-  // Buffer contents for the crossbar
-  output fz_flit_t [SLOTS-1:0]                            input_output_slots,
-  output logic                                            input_gate_busy
+    // Buffer contents for the crossbar
+    output fz_flit_t [SLOTS-1:0] input_output_slots,
+    output logic                 input_gate_busy
 );
 
   localparam int unsigned BASE_UNICAST = 0;
@@ -45,43 +45,43 @@ module fz_router_input
   localparam int unsigned RESP_PTR_W = $clog2(RESP_DEPTH);
   localparam int unsigned MCAST_PTR_W = $clog2(MCAST_DEPTH);
 
-  logic [NUM_PORTS-1:0]                 route_ports;
-  logic [NUM_MESH_PORTS-1:0]            route_productive;
-  logic [NUM_VCS-1:0]                   link_write;
+  logic     [     NUM_PORTS-1:0]                              route_ports;
+  logic     [NUM_MESH_PORTS-1:0]                              route_productive;
+  logic     [       NUM_VCS-1:0]                              link_write;
 
-  logic [NUM_VCS-1:0][NUM_PORTS-1:0]    vc_request;
-  logic [NUM_VCS-1:0][VC_W-1:0]         vc_out_vc;
-  logic [NUM_VCS-1:0]                   vc_any_request;
-  logic [NUM_VCS-1:0]                   vc_grant;
-  logic [NUM_VCS-1:0][NUM_PORTS-1:0]    vc_out_grant;
-  logic [NUM_VCS-1:0]                   vc_pop;
-  logic [NUM_VCS-1:0]                   vc_busy;
+  logic     [       NUM_VCS-1:0][  NUM_PORTS-1:0]             vc_request;
+  logic     [       NUM_VCS-1:0][       VC_W-1:0]             vc_out_vc;
+  logic     [       NUM_VCS-1:0]                              vc_any_request;
+  logic     [       NUM_VCS-1:0]                              vc_grant;
+  logic     [       NUM_VCS-1:0][  NUM_PORTS-1:0]             vc_out_grant;
+  logic     [       NUM_VCS-1:0]                              vc_pop;
+  logic     [       NUM_VCS-1:0]                              vc_busy;
 
-  logic [UCAST_PTR_W-1:0]               ucast_slot;
-  logic [ESCAPE_PTR_W-1:0]              escape_slot;
-  logic [RESP_PTR_W-1:0]                resp_slot;
-  logic [NUM_PORTS-1:0][MCAST_PTR_W-1:0] mcast_slot;
-  fz_flit_t [UNICAST_DEPTH-1:0]         ucast_slots;
-  fz_flit_t [ESCAPE_DEPTH-1:0]          escape_slots;
-  fz_flit_t [MCAST_DEPTH-1:0]           mcast_slots;
-  fz_flit_t [RESP_DEPTH-1:0]            resp_slots;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_W-1:0] vc_slot;
+  logic     [   UCAST_PTR_W-1:0]                              ucast_slot;
+  logic     [  ESCAPE_PTR_W-1:0]                              escape_slot;
+  logic     [    RESP_PTR_W-1:0]                              resp_slot;
+  logic     [     NUM_PORTS-1:0][MCAST_PTR_W-1:0]             mcast_slot;
+  fz_flit_t [ UNICAST_DEPTH-1:0]                              ucast_slots;
+  fz_flit_t [  ESCAPE_DEPTH-1:0]                              escape_slots;
+  fz_flit_t [   MCAST_DEPTH-1:0]                              mcast_slots;
+  fz_flit_t [    RESP_DEPTH-1:0]                              resp_slots;
+  logic     [     NUM_PORTS-1:0][    NUM_VCS-1:0][SLOT_W-1:0] vc_slot;
 
-  logic [NUM_PORTS-1:0]                 mcast_owned;
-  logic [NUM_PORTS-1:0][CREDIT_W-1:0]   mcast_credits;
+  logic     [     NUM_PORTS-1:0]                              mcast_owned;
+  logic     [     NUM_PORTS-1:0][   CREDIT_W-1:0]             mcast_credits;
 
   // Compute the route as the head is written
   fz_router_route #(
-    .ROUTER_X(ROUTER_X),
-    .ROUTER_Y(ROUTER_Y),
-    .MESH_X  (MESH_X),
-    .MESH_Y  (MESH_Y),
-    .SPAN    (SPAN),
-    .IN_PORT (IN_PORT)
+      .ROUTER_X(ROUTER_X),
+      .ROUTER_Y(ROUTER_Y),
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y),
+      .SPAN    (SPAN),
+      .IN_PORT (IN_PORT)
   ) u_route (
-    .link_route_flit       (link_input_flit),
-    .route_input_ports     (route_ports),
-    .route_input_productive(route_productive)
+      .link_route_flit       (link_input_flit),
+      .route_input_ports     (route_ports),
+      .route_input_productive(route_productive)
   );
 
   always_comb begin
@@ -93,93 +93,93 @@ module fz_router_input
 
   // Buffer the four VCs
   fz_router_vc #(
-    .VC   (VC_UNICAST),
-    .DEPTH(UNICAST_DEPTH)
+      .VC   (VC_UNICAST),
+      .DEPTH(UNICAST_DEPTH)
   ) u_unicast (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .link_vc_write      (link_write[VC_UNICAST]),
-    .link_vc_flit       (link_input_flit),
-    .route_vc_ports     (route_ports),
-    .route_vc_productive(route_productive),
-    .output_vc_owned    (output_input_owned),
-    .output_vc_credits  (output_input_credits),
-    .vc_input_request   (vc_request[VC_UNICAST]),
-    .vc_input_out_vc    (vc_out_vc[VC_UNICAST]),
-    .vc_input_slot      (ucast_slot),
-    .input_vc_grant     (vc_out_grant[VC_UNICAST]),
-    .vc_input_pop       (vc_pop[VC_UNICAST]),
-    .vc_input_slots     (ucast_slots),
-    .vc_input_busy      (vc_busy[VC_UNICAST])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_vc_write      (link_write[VC_UNICAST]),
+      .link_vc_flit       (link_input_flit),
+      .route_vc_ports     (route_ports),
+      .route_vc_productive(route_productive),
+      .output_vc_owned    (output_input_owned),
+      .output_vc_credits  (output_input_credits),
+      .vc_input_request   (vc_request[VC_UNICAST]),
+      .vc_input_out_vc    (vc_out_vc[VC_UNICAST]),
+      .vc_input_slot      (ucast_slot),
+      .input_vc_grant     (vc_out_grant[VC_UNICAST]),
+      .vc_input_pop       (vc_pop[VC_UNICAST]),
+      .vc_input_slots     (ucast_slots),
+      .vc_input_busy      (vc_busy[VC_UNICAST])
   );
 
   fz_router_vc #(
-    .VC   (VC_ESCAPE),
-    .DEPTH(ESCAPE_DEPTH)
+      .VC   (VC_ESCAPE),
+      .DEPTH(ESCAPE_DEPTH)
   ) u_escape (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .link_vc_write      (link_write[VC_ESCAPE]),
-    .link_vc_flit       (link_input_flit),
-    .route_vc_ports     (route_ports),
-    .route_vc_productive(route_productive),
-    .output_vc_owned    (output_input_owned),
-    .output_vc_credits  (output_input_credits),
-    .vc_input_request   (vc_request[VC_ESCAPE]),
-    .vc_input_out_vc    (vc_out_vc[VC_ESCAPE]),
-    .vc_input_slot      (escape_slot),
-    .input_vc_grant     (vc_out_grant[VC_ESCAPE]),
-    .vc_input_pop       (vc_pop[VC_ESCAPE]),
-    .vc_input_slots     (escape_slots),
-    .vc_input_busy      (vc_busy[VC_ESCAPE])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_vc_write      (link_write[VC_ESCAPE]),
+      .link_vc_flit       (link_input_flit),
+      .route_vc_ports     (route_ports),
+      .route_vc_productive(route_productive),
+      .output_vc_owned    (output_input_owned),
+      .output_vc_credits  (output_input_credits),
+      .vc_input_request   (vc_request[VC_ESCAPE]),
+      .vc_input_out_vc    (vc_out_vc[VC_ESCAPE]),
+      .vc_input_slot      (escape_slot),
+      .input_vc_grant     (vc_out_grant[VC_ESCAPE]),
+      .vc_input_pop       (vc_pop[VC_ESCAPE]),
+      .vc_input_slots     (escape_slots),
+      .vc_input_busy      (vc_busy[VC_ESCAPE])
   );
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      mcast_owned[o] = output_input_owned[o][VC_MCAST];
+      mcast_owned[o]   = output_input_owned[o][VC_MCAST];
       mcast_credits[o] = output_input_credits[o][VC_MCAST];
     end
   end
 
   fz_router_mcast #(
-    .DEPTH(MCAST_DEPTH)
+      .DEPTH(MCAST_DEPTH)
   ) u_mcast (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .link_mcast_write    (link_write[VC_MCAST]),
-    .link_mcast_flit     (link_input_flit),
-    .route_mcast_ports   (route_ports),
-    .output_mcast_owned  (mcast_owned),
-    .output_mcast_credits(mcast_credits),
-    .mcast_input_request (vc_request[VC_MCAST]),
-    .mcast_input_slot    (mcast_slot),
-    .input_mcast_grant   (vc_out_grant[VC_MCAST]),
-    .mcast_input_pop     (vc_pop[VC_MCAST]),
-    .mcast_input_slots   (mcast_slots),
-    .mcast_input_busy    (vc_busy[VC_MCAST])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .link_mcast_write    (link_write[VC_MCAST]),
+      .link_mcast_flit     (link_input_flit),
+      .route_mcast_ports   (route_ports),
+      .output_mcast_owned  (mcast_owned),
+      .output_mcast_credits(mcast_credits),
+      .mcast_input_request (vc_request[VC_MCAST]),
+      .mcast_input_slot    (mcast_slot),
+      .input_mcast_grant   (vc_out_grant[VC_MCAST]),
+      .mcast_input_pop     (vc_pop[VC_MCAST]),
+      .mcast_input_slots   (mcast_slots),
+      .mcast_input_busy    (vc_busy[VC_MCAST])
   );
 
   assign vc_out_vc[VC_MCAST] = VC_MCAST;
 
   fz_router_vc #(
-    .VC   (VC_RESP),
-    .DEPTH(RESP_DEPTH)
+      .VC   (VC_RESP),
+      .DEPTH(RESP_DEPTH)
   ) u_resp (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .link_vc_write      (link_write[VC_RESP]),
-    .link_vc_flit       (link_input_flit),
-    .route_vc_ports     (route_ports),
-    .route_vc_productive(route_productive),
-    .output_vc_owned    (output_input_owned),
-    .output_vc_credits  (output_input_credits),
-    .vc_input_request   (vc_request[VC_RESP]),
-    .vc_input_out_vc    (vc_out_vc[VC_RESP]),
-    .vc_input_slot      (resp_slot),
-    .input_vc_grant     (vc_out_grant[VC_RESP]),
-    .vc_input_pop       (vc_pop[VC_RESP]),
-    .vc_input_slots     (resp_slots),
-    .vc_input_busy      (vc_busy[VC_RESP])
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .link_vc_write      (link_write[VC_RESP]),
+      .link_vc_flit       (link_input_flit),
+      .route_vc_ports     (route_ports),
+      .route_vc_productive(route_productive),
+      .output_vc_owned    (output_input_owned),
+      .output_vc_credits  (output_input_credits),
+      .vc_input_request   (vc_request[VC_RESP]),
+      .vc_input_out_vc    (vc_out_vc[VC_RESP]),
+      .vc_input_slot      (resp_slot),
+      .input_vc_grant     (vc_out_grant[VC_RESP]),
+      .vc_input_pop       (vc_pop[VC_RESP]),
+      .vc_input_slots     (resp_slots),
+      .vc_input_busy      (vc_busy[VC_RESP])
   );
 
   // Pick one VC per cycle
@@ -190,13 +190,13 @@ module fz_router_input
   end
 
   fz_rr_arb #(
-    .N(NUM_VCS)
+      .N(NUM_VCS)
   ) u_vc_arb (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(vc_any_request),
-    .advance(alloc_input_grant != '0),
-    .grant  (vc_grant)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(vc_any_request),
+      .advance(alloc_input_grant != '0),
+      .grant  (vc_grant)
   );
 
   always_comb begin

@@ -3,59 +3,59 @@
 module fz_router_mcast
   import fz_pkg::*;
 #(
-  parameter int unsigned DEPTH = MCAST_DEPTH
+    parameter int unsigned DEPTH = MCAST_DEPTH
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Link write
-  input  logic                                   link_mcast_write,
-  input  fz_flit_t                               link_mcast_flit,
-  input  logic [NUM_PORTS-1:0]                   route_mcast_ports,
+    // Link write
+    input logic                     link_mcast_write,
+    input fz_flit_t                 link_mcast_flit,
+    input logic     [NUM_PORTS-1:0] route_mcast_ports,
 
-  // Output VC state
-  input  logic [NUM_PORTS-1:0]                   output_mcast_owned,
-  input  logic [NUM_PORTS-1:0][CREDIT_W-1:0]     output_mcast_credits,
+    // Output VC state
+    input logic [NUM_PORTS-1:0]               output_mcast_owned,
+    input logic [NUM_PORTS-1:0][CREDIT_W-1:0] output_mcast_credits,
 
-  // Stage 1 request and grant, one branch per output
-  output logic [NUM_PORTS-1:0]                   mcast_input_request,
-  output logic [NUM_PORTS-1:0][$clog2(DEPTH)-1:0] mcast_input_slot,
-  input  logic [NUM_PORTS-1:0]                   input_mcast_grant,
+    // Stage 1 request and grant, one branch per output
+    output logic [NUM_PORTS-1:0]                    mcast_input_request,
+    output logic [NUM_PORTS-1:0][$clog2(DEPTH)-1:0] mcast_input_slot,
+    input  logic [NUM_PORTS-1:0]                    input_mcast_grant,
 
-  // Credit upstream and buffer contents
-  output logic                                   mcast_input_pop,
-  output fz_flit_t [DEPTH-1:0]                   mcast_input_slots,
-  output logic                                   mcast_input_busy
+    // Credit upstream and buffer contents
+    output logic                 mcast_input_pop,
+    output fz_flit_t [DEPTH-1:0] mcast_input_slots,
+    output logic                 mcast_input_busy
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned AHEAD_W = $clog2(MAX_PKT_FLITS + 1);
 
-  fz_flit_t [DEPTH-1:0]                    slot_q;
-  logic [DEPTH-1:0][NUM_PORTS-1:0]         slot_ports_q;
-  logic [NUM_PORTS-1:0]                    write_ports_q;
-  logic [PTR_W-1:0]                        write_ptr_q;
-  logic [PTR_W-1:0]                        free_ptr_q;
-  logic [COUNT_W-1:0]                      count_q;
-  logic [NUM_PORTS-1:0][AHEAD_W-1:0]       ahead_q;
-  logic [NUM_PORTS-1:0]                    branch_active_q;
-  logic [NUM_PORTS-1:0]                    branch_done_q;
+  fz_flit_t   [    DEPTH-1:0]                slot_q;
+  logic       [    DEPTH-1:0][NUM_PORTS-1:0] slot_ports_q;
+  logic       [NUM_PORTS-1:0]                write_ports_q;
+  logic       [    PTR_W-1:0]                write_ptr_q;
+  logic       [    PTR_W-1:0]                free_ptr_q;
+  logic       [  COUNT_W-1:0]                count_q;
+  logic       [NUM_PORTS-1:0][  AHEAD_W-1:0] ahead_q;
+  logic       [NUM_PORTS-1:0]                branch_active_q;
+  logic       [NUM_PORTS-1:0]                branch_done_q;
 
-  logic [NUM_PORTS-1:0]                    write_ports;
-  logic                                    nonempty;
+  logic       [NUM_PORTS-1:0]                write_ports;
+  logic                                      nonempty;
   // The front flit's tail bit and the head's length field steer the branches.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                                front_flit;
-  fz_header_t                              front_header;
+  fz_flit_t                                  front_flit;
+  fz_header_t                                front_header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_PORTS-1:0]                    front_ports;
-  logic [CREDIT_W-1:0]                     packet_flits;
-  logic [NUM_PORTS-1:0][PTR_W-1:0]         branch_slot;
-  fz_flit_t [NUM_PORTS-1:0]                branch_flit;
-  logic [NUM_PORTS-1:0]                    branch_ready;
-  logic [NUM_PORTS-1:0]                    branch_sent;
-  logic                                    free_front;
+  logic       [NUM_PORTS-1:0]                front_ports;
+  logic       [ CREDIT_W-1:0]                packet_flits;
+  logic       [NUM_PORTS-1:0][    PTR_W-1:0] branch_slot;
+  fz_flit_t   [NUM_PORTS-1:0]                branch_flit;
+  logic       [NUM_PORTS-1:0]                branch_ready;
+  logic       [NUM_PORTS-1:0]                branch_sent;
+  logic                                      free_front;
 
   assign nonempty = (count_q != '0);
   assign front_flit = slot_q[free_ptr_q];
@@ -93,9 +93,9 @@ module fz_router_mcast
     end
   end
 
-  assign mcast_input_slot = branch_slot;
+  assign mcast_input_slot  = branch_slot;
   assign mcast_input_slots = slot_q;
-  assign mcast_input_busy = nonempty;
+  assign mcast_input_busy  = nonempty;
 
   // Free the front slot once every branch has sent it
   always_comb begin
@@ -160,7 +160,7 @@ module fz_router_mcast
           end
           if (input_mcast_grant[o]) begin
             branch_active_q[o] <= !branch_flit[o].tail;
-            branch_done_q[o] <= branch_flit[o].tail;
+            branch_done_q[o]   <= branch_flit[o].tail;
           end
         end
       end

@@ -3,43 +3,43 @@
 module fz_router_output
   import fz_pkg::*;
 #(
-  localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
-  localparam int unsigned SLOT_W = $clog2(SLOTS),
-  localparam int unsigned PORT_W = $clog2(NUM_PORTS)
+    localparam int unsigned SLOTS  = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned PORT_W = $clog2(NUM_PORTS)
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Stage 1 grant
-  input  logic                                   alloc_output_valid,
-  input  logic [PORT_W-1:0]                      alloc_output_input,
-  input  logic [SLOT_W-1:0]                      alloc_output_slot,
-  input  logic [VC_W-1:0]                        alloc_output_vc,
-  input  logic                                   alloc_output_head,
-  input  logic                                   alloc_output_tail,
+    // Stage 1 grant
+    input logic              alloc_output_valid,
+    input logic [PORT_W-1:0] alloc_output_input,
+    input logic [SLOT_W-1:0] alloc_output_slot,
+    input logic [  VC_W-1:0] alloc_output_vc,
+    input logic              alloc_output_head,
+    input logic              alloc_output_tail,
 
-  // Crossbar sources
-  input  fz_flit_t [NUM_PORTS-1:0][SLOTS-1:0]    input_output_slots,
+    // Crossbar sources
+    input fz_flit_t [NUM_PORTS-1:0][SLOTS-1:0] input_output_slots,
 
-  // Link
-  output fz_flit_t                               output_link_flit,
-  input  fz_credit_t                             link_output_credit,
+    // Link
+    output fz_flit_t   output_link_flit,
+    input  fz_credit_t link_output_credit,
 
-  // VC state for stage 1
-  output logic [NUM_VCS-1:0]                     output_input_owned,
-  output logic [NUM_VCS-1:0][CREDIT_W-1:0]       output_input_credits
+    // VC state for stage 1
+    output logic [NUM_VCS-1:0]               output_input_owned,
+    output logic [NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits
 );
 
-  logic [NUM_VCS-1:0][CREDIT_W-1:0]   count_q;
-  fz_credit_t                         credit_q;
-  logic [NUM_VCS-1:0]                 owned_q;
-  logic                               valid_s2_q;
-  logic [PORT_W-1:0]                  input_s2_q;
-  logic [SLOT_W-1:0]                  slot_s2_q;
-  logic [VC_W-1:0]                    vc_s2_q;
+  logic       [NUM_VCS-1:0][CREDIT_W-1:0] count_q;
+  fz_credit_t                             credit_q;
+  logic       [NUM_VCS-1:0]               owned_q;
+  logic                                   valid_s2_q;
+  logic       [ PORT_W-1:0]               input_s2_q;
+  logic       [ SLOT_W-1:0]               slot_s2_q;
+  logic       [   VC_W-1:0]               vc_s2_q;
   // The stored VC field is replaced by the output VC.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                           xbar_flit_s2;
+  fz_flit_t                               xbar_flit_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Count credits, including the one registered this cycle
@@ -117,7 +117,7 @@ module fz_router_output
     end else begin
       output_link_flit.valid <= valid_s2_q;
       if (valid_s2_q) begin
-        output_link_flit.vc <= vc_s2_q;
+        output_link_flit.vc   <= vc_s2_q;
         output_link_flit.head <= xbar_flit_s2.head;
         output_link_flit.tail <= xbar_flit_s2.tail;
         output_link_flit.data <= xbar_flit_s2.data;

@@ -5,16 +5,16 @@
 module fz_router_route
   import fz_pkg::*;
 #(
-  parameter int unsigned ROUTER_X = 0,
-  parameter int unsigned ROUTER_Y = 0,
-  parameter int unsigned MESH_X = MESH_DIM,
-  parameter int unsigned MESH_Y = MESH_DIM,
-  parameter int unsigned SPAN = ROUTER_SPAN,
-  parameter int unsigned IN_PORT = PORT_LOCAL
+    parameter int unsigned ROUTER_X = 0,
+    parameter int unsigned ROUTER_Y = 0,
+    parameter int unsigned MESH_X = MESH_DIM,
+    parameter int unsigned MESH_Y = MESH_DIM,
+    parameter int unsigned SPAN = ROUTER_SPAN,
+    parameter int unsigned IN_PORT = PORT_LOCAL
 ) (
-  input  fz_flit_t                    link_route_flit,
-  output logic [NUM_PORTS-1:0]        route_input_ports,
-  output logic [NUM_MESH_PORTS-1:0]   route_input_productive
+    input  fz_flit_t                      link_route_flit,
+    output logic     [     NUM_PORTS-1:0] route_input_ports,
+    output logic     [NUM_MESH_PORTS-1:0] route_input_productive
 );
 
   // Tiles served by this router
@@ -31,21 +31,21 @@ module fz_router_route
   localparam bit ALONG_X = (IN_PORT == PORT_WEST) || (IN_PORT == PORT_EAST) ||
                            (IN_PORT == PORT_LOCAL);
 
-  fz_header_t      header;
-  fz_ucast_addr_t  ucast_addr;
-  fz_mcast_addr_t  mcast_addr;
+  fz_header_t                     header;
+  fz_ucast_addr_t                 ucast_addr;
+  fz_mcast_addr_t                 mcast_addr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic            ucast_east;
-  logic            ucast_west;
-  logic            ucast_north;
-  logic            ucast_south;
-  logic [NUM_PORTS-1:0] ucast_ports;
+  logic                           ucast_east;
+  logic                           ucast_west;
+  logic                           ucast_north;
+  logic                           ucast_south;
+  logic           [NUM_PORTS-1:0] ucast_ports;
 
-  logic            rect_in_x;
-  logic            rect_in_y;
-  logic [NUM_PORTS-1:0] mcast_ports;
-  logic [NUM_PORTS-1:0] resp_ports;
+  logic                           rect_in_x;
+  logic                           rect_in_y;
+  logic           [NUM_PORTS-1:0] mcast_ports;
+  logic           [NUM_PORTS-1:0] resp_ports;
 
   assign header = fz_header_t'(link_route_flit.data);
   assign ucast_addr = fz_ucast_addr_t'(header.addressing);

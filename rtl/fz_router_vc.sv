@@ -3,65 +3,65 @@
 module fz_router_vc
   import fz_pkg::*;
 #(
-  parameter logic [VC_W-1:0] VC = VC_UNICAST,
-  parameter int unsigned DEPTH = 4
+    parameter logic [VC_W-1:0] VC = VC_UNICAST,
+    parameter int unsigned DEPTH = 4
 ) (
-  input  logic                                   clk,
-  input  logic                                   rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Link write
-  input  logic                                   link_vc_write,
-  input  fz_flit_t                               link_vc_flit,
-  input  logic [NUM_PORTS-1:0]                   route_vc_ports,
-  input  logic [NUM_MESH_PORTS-1:0]              route_vc_productive,
+    // Link write
+    input logic                          link_vc_write,
+    input fz_flit_t                      link_vc_flit,
+    input logic     [     NUM_PORTS-1:0] route_vc_ports,
+    input logic     [NUM_MESH_PORTS-1:0] route_vc_productive,
 
-  // Output VC state
-  input  logic [NUM_PORTS-1:0][NUM_VCS-1:0]      output_vc_owned,
-  input  logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_vc_credits,
+    // Output VC state
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]               output_vc_owned,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_vc_credits,
 
-  // Stage 1 request and grant
-  output logic [NUM_PORTS-1:0]                   vc_input_request,
-  output logic [VC_W-1:0]                        vc_input_out_vc,
-  output logic [$clog2(DEPTH)-1:0]               vc_input_slot,
-  input  logic [NUM_PORTS-1:0]                   input_vc_grant,
+    // Stage 1 request and grant
+    output logic [    NUM_PORTS-1:0] vc_input_request,
+    output logic [         VC_W-1:0] vc_input_out_vc,
+    output logic [$clog2(DEPTH)-1:0] vc_input_slot,
+    input  logic [    NUM_PORTS-1:0] input_vc_grant,
 
-  // Credit upstream and buffer contents
-  output logic                                   vc_input_pop,
-  output fz_flit_t [DEPTH-1:0]                   vc_input_slots,
-  output logic                                   vc_input_busy
+    // Credit upstream and buffer contents
+    output logic                 vc_input_pop,
+    output fz_flit_t [DEPTH-1:0] vc_input_slots,
+    output logic                 vc_input_busy
 );
 
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  fz_flit_t [DEPTH-1:0]                    slot_q;
-  logic [DEPTH-1:0][NUM_PORTS-1:0]         slot_ports_q;
-  logic [DEPTH-1:0][NUM_MESH_PORTS-1:0]    slot_productive_q;
-  logic [PTR_W-1:0]                        write_ptr_q;
-  logic [PTR_W-1:0]                        read_ptr_q;
-  logic [COUNT_W-1:0]                      count_q;
-  logic                                    active_q;
-  logic [NUM_PORTS-1:0]                    out_port_q;
-  logic [VC_W-1:0]                         out_vc_q;
+  fz_flit_t [         DEPTH-1:0]                     slot_q;
+  logic     [         DEPTH-1:0][     NUM_PORTS-1:0] slot_ports_q;
+  logic     [         DEPTH-1:0][NUM_MESH_PORTS-1:0] slot_productive_q;
+  logic     [         PTR_W-1:0]                     write_ptr_q;
+  logic     [         PTR_W-1:0]                     read_ptr_q;
+  logic     [       COUNT_W-1:0]                     count_q;
+  logic                                              active_q;
+  logic     [     NUM_PORTS-1:0]                     out_port_q;
+  logic     [          VC_W-1:0]                     out_vc_q;
 
   // Only the framing bits of the front flit steer the VC.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                                front_flit;
+  fz_flit_t                                          front_flit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NUM_PORTS-1:0]                    front_ports;
-  logic [NUM_MESH_PORTS-1:0]               front_productive;
-  logic                                    nonempty;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]       vc_free;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0]       vc_credit;
-  logic [NUM_MESH_PORTS-1:0]               adaptive_candidate;
-  logic [NUM_MESH_PORTS-1:0]               adaptive_pick;
-  logic                                    x_east;
-  logic                                    y_north;
-  logic [CREDIT_W-1:0]                     x_credits;
-  logic [CREDIT_W-1:0]                     y_credits;
-  logic [NUM_PORTS-1:0]                    head_request;
-  logic [VC_W-1:0]                         head_out_vc;
-  logic                                    granted;
+  logic     [     NUM_PORTS-1:0]                     front_ports;
+  logic     [NUM_MESH_PORTS-1:0]                     front_productive;
+  logic                                              nonempty;
+  logic     [     NUM_PORTS-1:0][       NUM_VCS-1:0] vc_free;
+  logic     [     NUM_PORTS-1:0][       NUM_VCS-1:0] vc_credit;
+  logic     [NUM_MESH_PORTS-1:0]                     adaptive_candidate;
+  logic     [NUM_MESH_PORTS-1:0]                     adaptive_pick;
+  logic                                              x_east;
+  logic                                              y_north;
+  logic     [      CREDIT_W-1:0]                     x_credits;
+  logic     [      CREDIT_W-1:0]                     y_credits;
+  logic     [     NUM_PORTS-1:0]                     head_request;
+  logic     [          VC_W-1:0]                     head_out_vc;
+  logic                                              granted;
 
   assign nonempty = (count_q != '0);
   assign front_flit = slot_q[read_ptr_q];
@@ -73,7 +73,7 @@ module fz_router_vc
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         vc_credit[o][v] = (output_vc_credits[o][v] != '0);
-        vc_free[o][v] = vc_credit[o][v] && !output_vc_owned[o][v];
+        vc_free[o][v]   = vc_credit[o][v] && !output_vc_owned[o][v];
       end
     end
   end
@@ -99,9 +99,9 @@ module fz_router_vc
     if ((adaptive_candidate[PORT_EAST] || adaptive_candidate[PORT_WEST]) &&
         (adaptive_candidate[PORT_NORTH] || adaptive_candidate[PORT_SOUTH])) begin
       if (y_credits > x_credits) begin
-        adaptive_pick[y_north ? PORT_NORTH : PORT_SOUTH] = 1'b1;
+        adaptive_pick[y_north?PORT_NORTH : PORT_SOUTH] = 1'b1;
       end else begin
-        adaptive_pick[x_east ? PORT_EAST : PORT_WEST] = 1'b1;
+        adaptive_pick[x_east?PORT_EAST : PORT_WEST] = 1'b1;
       end
     end else begin
       adaptive_pick = adaptive_candidate;
@@ -114,7 +114,7 @@ module fz_router_vc
   // cycle the head waits, so it can always fall back to the escape network.
   always_comb begin
     head_request = '0;
-    head_out_vc = VC;
+    head_out_vc  = VC;
     if (VC == VC_RESP) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         head_request[o] = front_ports[o] && vc_free[o][VC_RESP];
@@ -135,7 +135,7 @@ module fz_router_vc
   // Request the held output, or bid with the head
   always_comb begin
     vc_input_request = '0;
-    vc_input_out_vc = head_out_vc;
+    vc_input_out_vc  = head_out_vc;
     if (active_q) begin
       vc_input_out_vc = out_vc_q;
       for (int o = 0; o < NUM_PORTS; o++) begin
@@ -183,14 +183,14 @@ module fz_router_vc
   // Hold the output VC from head to tail
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
+      active_q   <= 1'b0;
       out_port_q <= '0;
-      out_vc_q <= VC;
+      out_vc_q   <= VC;
     end else if (granted) begin
       active_q <= !front_flit.tail;
       if (!active_q) begin
         out_port_q <= input_vc_grant;
-        out_vc_q <= head_out_vc;
+        out_vc_q   <= head_out_vc;
       end
     end
   end

@@ -3,24 +3,24 @@
 module fz_router_checker
   import fz_pkg::*;
 #(
-  localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
-  localparam int unsigned SLOT_W = $clog2(SLOTS),
-  localparam int unsigned PORT_W = $clog2(NUM_PORTS)
+    localparam int unsigned SLOTS  = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
+    localparam int unsigned SLOT_W = $clog2(SLOTS),
+    localparam int unsigned PORT_W = $clog2(NUM_PORTS)
 ) (
-  input logic                                            clk,
-  input logic                                            rst_n,
-  input fz_flit_t   [NUM_PORTS-1:0]                      link_router_flit,
-  input fz_credit_t [NUM_PORTS-1:0]                      router_link_credit,
-  input fz_flit_t   [NUM_PORTS-1:0]                      router_link_flit,
-  input logic [NUM_PORTS-1:0][NUM_VCS-1:0]               output_input_owned,
-  input logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits,
-  input logic [NUM_PORTS-1:0]                            alloc_output_valid,
-  input logic [NUM_PORTS-1:0][PORT_W-1:0]                alloc_output_input,
-  input logic [NUM_PORTS-1:0][SLOT_W-1:0]                alloc_output_slot,
-  input logic [NUM_PORTS-1:0][VC_W-1:0]                  alloc_output_vc,
-  input logic [NUM_PORTS-1:0]                            alloc_output_head,
-  input logic [NUM_PORTS-1:0]                            alloc_output_tail,
-  input fz_flit_t [NUM_PORTS-1:0][SLOTS-1:0]             input_output_slots
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input fz_flit_t   [NUM_PORTS-1:0]                            link_router_flit,
+    input fz_credit_t [NUM_PORTS-1:0]                            router_link_credit,
+    input fz_flit_t   [NUM_PORTS-1:0]                            router_link_flit,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0]               output_input_owned,
+    input logic       [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits,
+    input logic       [NUM_PORTS-1:0]                            alloc_output_valid,
+    input logic       [NUM_PORTS-1:0][ PORT_W-1:0]               alloc_output_input,
+    input logic       [NUM_PORTS-1:0][ SLOT_W-1:0]               alloc_output_slot,
+    input logic       [NUM_PORTS-1:0][   VC_W-1:0]               alloc_output_vc,
+    input logic       [NUM_PORTS-1:0]                            alloc_output_head,
+    input logic       [NUM_PORTS-1:0]                            alloc_output_tail,
+    input fz_flit_t   [NUM_PORTS-1:0][  SLOTS-1:0]               input_output_slots
 );
 
   localparam int unsigned COUNT_W = CREDIT_W + 1;
@@ -29,7 +29,7 @@ module fz_router_checker
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]              in_packet_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]              out_packet_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]              granted_packet_q;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][PORT_W-1:0]  owner_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][ PORT_W-1:0] owner_q;
 
   // Track flits held in each input VC
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,72 +72,75 @@ module fz_router_checker
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    fz_flit_t  granted_flit;
+    fz_flit_t   granted_flit;
     fz_header_t granted_header;
 
-    assign granted_flit = input_output_slots[alloc_output_input[p]][alloc_output_slot[p]];
+    assign granted_flit   = input_output_slots[alloc_output_input[p]][alloc_output_slot[p]];
     assign granted_header = fz_header_t'(granted_flit.data);
 
     for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
       // Credits stay within the depth of the downstream buffer
       assert property (@(posedge clk) disable iff (!rst_n)
-        32'(output_input_credits[p][v]) <= vc_depth(v))
-        else $error("router output %0d VC %0d: %0d credits above depth", p, v,
-                    output_input_credits[p][v]);
+        32'(output_input_credits[p][v]) <= vc_depth(
+          v
+      ))
+      else
+        $error(
+            "router output %0d VC %0d: %0d credits above depth", p, v, output_input_credits[p][v]
+        );
 
       // Input buffers never hold more than their depth, nor return unearned credits
-      assert property (@(posedge clk) disable iff (!rst_n)
-        32'(held_q[p][v]) <= vc_depth(v))
-        else $error("router input %0d VC %0d: %0d flits held", p, v, held_q[p][v]);
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q[p][v]) <= vc_depth(v))
+      else $error("router input %0d VC %0d: %0d flits held", p, v, held_q[p][v]);
 
       assert property (@(posedge clk) disable iff (!rst_n)
         router_link_credit[p][v] |-> (held_q[p][v] != '0))
-        else $error("router input %0d VC %0d: credit for an empty buffer", p, v);
+      else $error("router input %0d VC %0d: credit for an empty buffer", p, v);
 
       // Every flit arrives and leaves inside a head-to-tail frame
       assert property (@(posedge clk) disable iff (!rst_n)
         (link_router_flit[p].valid && (link_router_flit[p].vc == VC_W'(v)))
         |-> (link_router_flit[p].head == !in_packet_q[p][v]))
-        else $error("router input %0d VC %0d: broken packet framing", p, v);
+      else $error("router input %0d VC %0d: broken packet framing", p, v);
 
       assert property (@(posedge clk) disable iff (!rst_n)
         (router_link_flit[p].valid && (router_link_flit[p].vc == VC_W'(v)))
         |-> (router_link_flit[p].head == !out_packet_q[p][v]))
-        else $error("router output %0d VC %0d: broken packet framing", p, v);
+      else $error("router output %0d VC %0d: broken packet framing", p, v);
 
       // A packet keeps its output VC from head to tail
       assert property (@(posedge clk) disable iff (!rst_n)
         (alloc_output_valid[p] && (alloc_output_vc[p] == VC_W'(v)))
         |-> (alloc_output_head[p] == !granted_packet_q[p][v]))
-        else $error("router output %0d VC %0d: packets interleaved", p, v);
+      else $error("router output %0d VC %0d: packets interleaved", p, v);
 
       assert property (@(posedge clk) disable iff (!rst_n)
         (alloc_output_valid[p] && (alloc_output_vc[p] == VC_W'(v)) && !alloc_output_head[p])
         |-> (alloc_output_input[p] == owner_q[p][v]))
-        else $error("router output %0d VC %0d: flit from an input that does not own it", p, v);
+      else $error("router output %0d VC %0d: flit from an input that does not own it", p, v);
 
       assert property (@(posedge clk) disable iff (!rst_n)
         (alloc_output_valid[p] && (alloc_output_vc[p] == VC_W'(v)) && alloc_output_head[p])
         |-> !output_input_owned[p][v])
-        else $error("router output %0d VC %0d: head granted an owned VC", p, v);
+      else $error("router output %0d VC %0d: head granted an owned VC", p, v);
     end
 
     // No flit goes to a VC without a credit
     assert property (@(posedge clk) disable iff (!rst_n)
       alloc_output_valid[p] |-> (output_input_credits[p][alloc_output_vc[p]] != '0))
-      else $error("router output %0d: flit sent without a credit", p);
+    else $error("router output %0d: flit sent without a credit", p);
 
     // A multicast head goes only where the whole packet fits
     assert property (@(posedge clk) disable iff (!rst_n)
       (alloc_output_valid[p] && (alloc_output_vc[p] == VC_MCAST) && alloc_output_head[p])
       |-> (32'(output_input_credits[p][VC_MCAST]) >= 32'(granted_header.length) + 1))
-      else $error("router output %0d: multicast head without room for its packet", p);
+    else $error("router output %0d: multicast head without room for its packet", p);
 
     // Granted flits carry the framing the allocator saw
     assert property (@(posedge clk) disable iff (!rst_n)
       alloc_output_valid[p] |-> ((granted_flit.head == alloc_output_head[p]) &&
                                  (granted_flit.tail == alloc_output_tail[p])))
-      else $error("router output %0d: grant framing differs from the buffered flit", p);
+    else $error("router output %0d: grant framing differs from the buffered flit", p);
   end
 
 endmodule

@@ -3,9 +3,9 @@
 module tb_router_2x2;
 
   tb_router_mesh #(
-    .MX  (2),
-    .MY  (2),
-    .SPAN(2)
+      .MX  (2),
+      .MY  (2),
+      .SPAN(2)
   ) u_mesh ();
 
 endmodule

@@ -3,9 +3,9 @@
 module tb_router_4x4;
 
   tb_router_mesh #(
-    .MX  (4),
-    .MY  (4),
-    .SPAN(1)
+      .MX  (4),
+      .MY  (4),
+      .SPAN(1)
   ) u_mesh ();
 
 endmodule

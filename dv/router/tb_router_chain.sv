@@ -3,9 +3,9 @@
 module tb_router_chain;
 
   tb_router_mesh #(
-    .MX  (4),
-    .MY  (1),
-    .SPAN(1)
+      .MX  (4),
+      .MY  (1),
+      .SPAN(1)
   ) u_mesh ();
 
 endmodule

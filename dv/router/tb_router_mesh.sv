@@ -3,9 +3,9 @@
 module tb_router_mesh
   import fz_pkg::*;
 #(
-  parameter int unsigned MX = 2,
-  parameter int unsigned MY = 2,
-  parameter int unsigned SPAN = 2
+    parameter int unsigned MX   = 2,
+    parameter int unsigned MY   = 2,
+    parameter int unsigned SPAN = 2
 );
 
   localparam int unsigned ROUTERS = MX * MY;
@@ -26,82 +26,82 @@ module tb_router_mesh
   localparam int unsigned RESP = 32'(VC_RESP);
 
   class router_packet;
-    int unsigned     id;
-    int unsigned     key;
-    int unsigned     vc;
-    int unsigned     source;
-    logic [31:0]     words[$];
-    bit              expect_at[ENDS];
-    bit              done_at[ENDS];
-    int unsigned     remaining;
-    int unsigned     order;
-    int unsigned     hop_router[$];
-    int unsigned     hop_port[$];
-    int unsigned     hop_vc[$];
+    int unsigned        id;
+    int unsigned        key;
+    int unsigned        vc;
+    int unsigned        source;
+    logic        [31:0] words     [   $];
+    bit                 expect_at [ENDS];
+    bit                 done_at   [ENDS];
+    int unsigned        remaining;
+    int unsigned        order;
+    int unsigned        hop_router[   $];
+    int unsigned        hop_port  [   $];
+    int unsigned        hop_vc    [   $];
   endclass
 
   // Mesh
-  logic                            clk;
-  logic                            rst_n;
-  fz_flit_t   [NUM_PORTS-1:0]      router_in_flit[ROUTERS];
-  fz_credit_t [NUM_PORTS-1:0]      router_out_credit[ROUTERS];
-  fz_flit_t   [NUM_PORTS-1:0]      router_out_flit[ROUTERS];
-  fz_credit_t [NUM_PORTS-1:0]      router_in_credit[ROUTERS];
-  fz_flit_t                        source_flit_q[ENDS];
-  fz_credit_t                      sink_credit[ENDS];
-  fz_credit_t                      sink_credit_q[ENDS];
-  fz_flit_t                        sink_flit[ENDS];
-  fz_credit_t                      source_credit[ENDS];
+  logic                       clk;
+  logic                       rst_n;
+  fz_flit_t   [NUM_PORTS-1:0] router_in_flit   [ROUTERS];
+  fz_credit_t [NUM_PORTS-1:0] router_out_credit[ROUTERS];
+  fz_flit_t   [NUM_PORTS-1:0] router_out_flit  [ROUTERS];
+  fz_credit_t [NUM_PORTS-1:0] router_in_credit [ROUTERS];
+  fz_flit_t                   source_flit_q    [   ENDS];
+  fz_credit_t                 sink_credit      [   ENDS];
+  fz_credit_t                 sink_credit_q    [   ENDS];
+  fz_flit_t                   sink_flit        [   ENDS];
+  fz_credit_t                 source_credit    [   ENDS];
 
   for (genvar y = 0; y < MY; y++) begin : g_row
     for (genvar x = 0; x < MX; x++) begin : g_col
       localparam int unsigned R = y * MX + x;
 
       fz_router #(
-        .ROUTER_X(x),
-        .ROUTER_Y(y),
-        .MESH_X  (MX),
-        .MESH_Y  (MY),
-        .SPAN    (SPAN)
+          .ROUTER_X(x),
+          .ROUTER_Y(y),
+          .MESH_X  (MX),
+          .MESH_Y  (MY),
+          .SPAN    (SPAN)
       ) u_router (
-        .clk               (clk),
-        .rst_n             (rst_n),
-        .link_router_flit  (router_in_flit[R]),
-        .router_link_credit(router_out_credit[R]),
-        .router_link_flit  (router_out_flit[R]),
-        .link_router_credit(router_in_credit[R])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .link_router_flit  (router_in_flit[R]),
+          .router_link_credit(router_out_credit[R]),
+          .router_link_flit  (router_out_flit[R]),
+          .link_router_credit(router_in_credit[R])
       );
 
       // Wire the neighbours and tie off the edges
       if (y + 1 < MY) begin : g_north
-        assign router_in_flit[R][PORT_NORTH] = router_out_flit[R+MX][PORT_SOUTH];
+        assign router_in_flit[R][PORT_NORTH]   = router_out_flit[R+MX][PORT_SOUTH];
         assign router_in_credit[R][PORT_NORTH] = router_out_credit[R+MX][PORT_SOUTH];
       end else begin : g_north_edge
-        assign router_in_flit[R][PORT_NORTH] = '0;
+        assign router_in_flit[R][PORT_NORTH]   = '0;
         assign router_in_credit[R][PORT_NORTH] = '0;
       end
       if (x + 1 < MX) begin : g_east
-        assign router_in_flit[R][PORT_EAST] = router_out_flit[R+1][PORT_WEST];
+        assign router_in_flit[R][PORT_EAST]   = router_out_flit[R+1][PORT_WEST];
         assign router_in_credit[R][PORT_EAST] = router_out_credit[R+1][PORT_WEST];
       end else begin : g_east_edge
-        assign router_in_flit[R][PORT_EAST] = '0;
+        assign router_in_flit[R][PORT_EAST]   = '0;
         assign router_in_credit[R][PORT_EAST] = '0;
       end
       if (y > 0) begin : g_south
-        assign router_in_flit[R][PORT_SOUTH] = router_out_flit[R-MX][PORT_NORTH];
+        assign router_in_flit[R][PORT_SOUTH]   = router_out_flit[R-MX][PORT_NORTH];
         assign router_in_credit[R][PORT_SOUTH] = router_out_credit[R-MX][PORT_NORTH];
       end else begin : g_south_edge
-        assign router_in_flit[R][PORT_SOUTH] = '0;
+        assign router_in_flit[R][PORT_SOUTH]   = '0;
         assign router_in_credit[R][PORT_SOUTH] = '0;
       end
       if (x > 0) begin : g_west
-        assign router_in_flit[R][PORT_WEST] = router_out_flit[R-1][PORT_EAST];
+        assign router_in_flit[R][PORT_WEST]   = router_out_flit[R-1][PORT_EAST];
         assign router_in_credit[R][PORT_WEST] = router_out_credit[R-1][PORT_EAST];
       end else if (y == 0) begin : g_controller
-        assign router_in_flit[R][PORT_WEST] = source_flit_q[CTRL];
+        assign router_in_flit[R][PORT_WEST]   = source_flit_q[CTRL];
         assign router_in_credit[R][PORT_WEST] = sink_credit[CTRL];
       end else begin : g_west_edge
-        assign router_in_flit[R][PORT_WEST] = '0;
+        assign router_in_flit[R][PORT_WEST]   = '0;
         assign router_in_credit[R][PORT_WEST] = '0;
       end
       assign router_in_flit[R][PORT_LOCAL] = source_flit_q[R];
@@ -123,28 +123,28 @@ module tb_router_mesh
   int unsigned     next_mcast_id;
   int unsigned     next_word;
   int unsigned     next_order;
-  int              sink_last_order[ENDS];
-  router_packet    table_by_key[int unsigned];
+  int              sink_last_order     [ENDS];
+  router_packet    table_by_key        [int unsigned];
 
-  router_packet    source_queue[ENDS][NUM_VCS][$];
-  router_packet    source_current[ENDS][NUM_VCS];
-  int unsigned     source_index[ENDS][NUM_VCS];
-  int unsigned     source_count[ENDS][NUM_VCS];
-  bit              source_credit_seen[ENDS][NUM_VCS];
+  router_packet    source_queue        [ENDS]         [NUM_VCS] [$];
+  router_packet    source_current      [ENDS]         [NUM_VCS];
+  int unsigned     source_index        [ENDS]         [NUM_VCS];
+  int unsigned     source_count        [ENDS]         [NUM_VCS];
+  bit              source_credit_seen  [ENDS]         [NUM_VCS];
   int unsigned     source_idle_percent;
 
-  fz_flit_t        sink_queue[ENDS][NUM_VCS][$];
-  router_packet    sink_current[ENDS][NUM_VCS];
-  int unsigned     sink_index[ENDS][NUM_VCS];
-  bit              sink_ideal[ENDS];
-  bit              sink_hold[ENDS];
-  bit              sink_stall[ENDS];
+  fz_flit_t        sink_queue          [ENDS]         [NUM_VCS] [$];
+  router_packet    sink_current        [ENDS]         [NUM_VCS];
+  int unsigned     sink_index          [ENDS]         [NUM_VCS];
+  bit              sink_ideal          [ENDS];
+  bit              sink_hold           [ENDS];
+  bit              sink_stall          [ENDS];
   int unsigned     sink_accept_percent;
   bit              sink_random_hold;
 
-  longint unsigned sink_first[ENDS];
-  longint unsigned sink_last[ENDS];
-  int unsigned     sink_flits[ENDS];
+  longint unsigned sink_first          [ENDS];
+  longint unsigned sink_last           [ENDS];
+  int unsigned     sink_flits          [ENDS];
   int unsigned     delivered_packets;
 
   // Return credits at once from an ideal sink, else from its pops
@@ -231,8 +231,8 @@ module tb_router_mesh
     next_ucast_id = (next_ucast_id + 1) % UCAST_IDS;
     packet.vc = UNICAST;
     packet.source = source;
-    packet.words.push_back({CLASS_UC_WRITE, 3'(length), 4'(tx), 4'(ty), 12'(packet.id >> 6),
-                            6'(packet.id)});
+    packet.words.push_back(
+        {CLASS_UC_WRITE, 3'(length), 4'(tx), 4'(ty), 12'(packet.id >> 6), 6'(packet.id)});
     packet.key = header_key(packet.vc, packet.words[0]);
     packet.expect_at[router_of_tile(tx, ty)] = 1'b1;
     add_payload(packet, length);
@@ -247,8 +247,14 @@ module tb_router_mesh
     next_ucast_id = (next_ucast_id + 1) % UCAST_IDS;
     packet.vc = RESP;
     packet.source = source;
-    packet.words.push_back({CLASS_RESPONSE, 3'(length), 4'(tile_x(source)), 4'(tile_y(source)),
-                            12'(packet.id >> 6), 6'(packet.id)});
+    packet.words.push_back({
+                           CLASS_RESPONSE,
+                           3'(length),
+                           4'(tile_x(source)),
+                           4'(tile_y(source)),
+                           12'(packet.id >> 6),
+                           6'(packet.id)
+                           });
     packet.key = header_key(packet.vc, packet.words[0]);
     packet.expect_at[CTRL] = 1'b1;
     add_payload(packet, length);
@@ -264,12 +270,20 @@ module tb_router_mesh
     next_mcast_id = (next_mcast_id + 1) % MCAST_IDS;
     packet.vc = MCAST;
     packet.source = CTRL;
-    packet.words.push_back({CLASS_SCAN, 3'(length), 4'(tx0), 4'(ty0), 4'(tx1), 4'(ty1),
-                            4'(packet.id >> 6), 6'(packet.id)});
+    packet.words.push_back({
+                           CLASS_SCAN,
+                           3'(length),
+                           4'(tx0),
+                           4'(ty0),
+                           4'(tx1),
+                           4'(ty1),
+                           4'(packet.id >> 6),
+                           6'(packet.id)
+                           });
     packet.key = header_key(packet.vc, packet.words[0]);
     for (int unsigned r = 0; r < ROUTERS; r++) begin
       packet.expect_at[r] = (tile_x(r) + SPAN - 1 >= tx0) && (tile_x(r) <= tx1) &&
-                            (tile_y(r) + SPAN - 1 >= ty0) && (tile_y(r) <= ty1);
+          (tile_y(r) + SPAN - 1 >= ty0) && (tile_y(r) <= ty1);
     end
     add_payload(packet, length);
     return packet;
@@ -287,8 +301,8 @@ module tb_router_mesh
   // Check one flit at a sink against the packet it belongs to
   task automatic deliver(input int unsigned s, input fz_flit_t flit);
     router_packet packet;
-    int unsigned v;
-    int unsigned key;
+    int unsigned  v;
+    int unsigned  key;
     v = 32'(flit.vc);
     if (sink_flits[s] == 0) begin
       sink_first[s] = cycle;
@@ -296,44 +310,47 @@ module tb_router_mesh
     sink_last[s] = cycle;
     sink_flits[s]++;
     if (flit.head) begin
-      check(sink_current[s][v] == null,
-            $sformatf("end %0d VC %0d: head inside a packet", s, v));
+      check(sink_current[s][v] == null, $sformatf("end %0d VC %0d: head inside a packet", s, v));
       key = header_key(v, flit.data);
       if (!table_by_key.exists(key)) begin
         fail($sformatf("end %0d VC %0d: unknown packet %h", s, v, flit.data));
         return;
       end
       packet = table_by_key[key];
-      check(packet.words[0] == flit.data,
-            $sformatf("end %0d: header %h, expected %h", s, flit.data, packet.words[0]));
+      check(packet.words[0] == flit.data, $sformatf(
+            "end %0d: header %h, expected %h", s, flit.data, packet.words[0]));
       check(packet.expect_at[s], $sformatf("end %0d: packet %0h not addressed here", s, key));
       check(!packet.done_at[s], $sformatf("end %0d: packet %0h delivered twice", s, key));
       if (packet.vc == UNICAST) begin
-        check(v == UNICAST || v == ESCAPE,
-              $sformatf("end %0d: unicast packet on VC %0d", s, v));
+        check(v == UNICAST || v == ESCAPE, $sformatf("end %0d: unicast packet on VC %0d", s, v));
       end else begin
         check(v == packet.vc, $sformatf("end %0d: packet of VC %0d on VC %0d", s, packet.vc, v));
       end
       // Multicast packets from the controller keep their order at every end
       if (v == MCAST) begin
-        check(int'(packet.order) > sink_last_order[s],
-              $sformatf("end %0d: multicast packet %0h overtook an older one", s, key));
+        check(int'(packet.order) > sink_last_order[s], $sformatf(
+              "end %0d: multicast packet %0h overtook an older one", s, key));
         sink_last_order[s] = packet.order;
       end
       sink_current[s][v] = packet;
-      sink_index[s][v] = 0;
+      sink_index[s][v]   = 0;
     end else begin
       packet = sink_current[s][v];
       if (packet == null) begin
         fail($sformatf("end %0d VC %0d: body flit without a head", s, v));
         return;
       end
-      check(flit.data == packet.words[sink_index[s][v]],
-            $sformatf("end %0d VC %0d: flit %0d is %h, expected %h", s, v, sink_index[s][v],
-                      flit.data, packet.words[sink_index[s][v]]));
+      check(flit.data == packet.words[sink_index[s][v]], $sformatf(
+            "end %0d VC %0d: flit %0d is %h, expected %h",
+            s,
+            v,
+            sink_index[s][v],
+            flit.data,
+            packet.words[sink_index[s][v]]
+            ));
     end
-    check(flit.tail == (sink_index[s][v] + 1 == packet.words.size()),
-          $sformatf("end %0d VC %0d: tail flag wrong at flit %0d", s, v, sink_index[s][v]));
+    check(flit.tail == (sink_index[s][v] + 1 == packet.words.size()), $sformatf(
+          "end %0d VC %0d: tail flag wrong at flit %0d", s, v, sink_index[s][v]));
     sink_index[s][v]++;
     if (flit.tail) begin
       packet.done_at[s] = 1'b1;
@@ -355,15 +372,17 @@ module tb_router_mesh
         if (sink_ideal[s]) begin
           deliver(s, flit);
         end else begin
-          check(sink_queue[s][flit.vc].size() < vc_depth(32'(flit.vc)),
-                $sformatf("end %0d VC %0d: flit beyond the credits", s, flit.vc));
+          check(sink_queue[s][flit.vc].size() < vc_depth(32'(flit.vc)), $sformatf(
+                "end %0d VC %0d: flit beyond the credits", s, flit.vc));
           sink_queue[s][flit.vc].push_back(flit);
         end
       end
       for (int v = 0; v < NUM_VCS; v++) begin
         sink_credit_q[s][v] <= 1'b0;
         if (!sink_ideal[s] && !sink_hold[s] && !sink_stall[s] && sink_queue[s][v].size() != 0 &&
-            ($urandom_range(99) < sink_accept_percent)) begin
+            ($urandom_range(
+                99
+            ) < sink_accept_percent)) begin
           deliver(s, sink_queue[s][v].pop_front());
           sink_credit_q[s][v] <= 1'b1;
         end
@@ -394,10 +413,10 @@ module tb_router_mesh
         int unsigned v;
         router_packet packet;
         fz_flit_t flit;
-        v = ready[$urandom_range(ready.size() - 1)];
+        v = ready[$urandom_range(ready.size()-1)];
         if (source_current[s][v] == null) begin
           source_current[s][v] = source_queue[s][v].pop_front();
-          source_index[s][v] = 0;
+          source_index[s][v]   = 0;
         end
         packet = source_current[s][v];
         flit.valid = 1'b1;
@@ -477,7 +496,7 @@ module tb_router_mesh
         source_credit_seen[s][v] = 1'b0;
         sink_queue[s][v].delete();
         sink_current[s][v] = null;
-        sink_index[s][v] = 0;
+        sink_index[s][v]   = 0;
       end
     end
     table_by_key.delete();
@@ -504,8 +523,8 @@ module tb_router_mesh
     end while (busy && waited < DRAIN_LIMIT);
     if (busy) begin
       foreach (table_by_key[key]) begin
-        fail($sformatf("%s: packet %0h from end %0d never completed", phase, key,
-                       table_by_key[key].source));
+        fail($sformatf(
+             "%s: packet %0h from end %0d never completed", phase, key, table_by_key[key].source));
       end
       $display("RESULT: FAIL (%s did not drain)", phase);
       $fatal(1, "mesh did not drain");
@@ -535,16 +554,25 @@ module tb_router_mesh
           enqueue(make_mcast(tx0, ty0, tx1, ty1, random_length()));
         end
         1: begin
-          enqueue(make_unicast(CTRL, $urandom_range(GRID_X - 1), $urandom_range(GRID_Y - 1),
-                               random_length()));
+          enqueue(make_unicast(
+                  CTRL, $urandom_range(GRID_X - 1), $urandom_range(GRID_Y - 1), random_length()));
         end
         2: begin
           enqueue(make_response($urandom_range(ROUTERS - 1), random_length()));
         end
         default: begin
-          enqueue(make_unicast(local_unicast ? $urandom_range(ROUTERS - 1) : CTRL,
-                               $urandom_range(GRID_X - 1), $urandom_range(GRID_Y - 1),
-                               random_length()));
+          enqueue(make_unicast(
+                  local_unicast ? $urandom_range(
+                      ROUTERS - 1
+                  ) : CTRL,
+                  $urandom_range(
+                      GRID_X - 1
+                  ),
+                  $urandom_range(
+                      GRID_Y - 1
+                  ),
+                  random_length()
+                  ));
         end
       endcase
     end
@@ -568,10 +596,10 @@ module tb_router_mesh
   task automatic check_rate(input int unsigned s, input int unsigned flits, input string what);
     longint unsigned span;
     span = sink_last[s] - sink_first[s] + 1;
-    $display("[%0d] %s at end %0d: %0d flits in %0d cycles (%0.3f flits per cycle)", cycle,
-             what, s, sink_flits[s], span, real'(sink_flits[s]) / real'(span));
-    check(sink_flits[s] == flits, $sformatf("%s: %0d flits, expected %0d", what, sink_flits[s],
-                                            flits));
+    $display("[%0d] %s at end %0d: %0d flits in %0d cycles (%0.3f flits per cycle)", cycle, what,
+             s, sink_flits[s], span, real'(sink_flits[s]) / real'(span));
+    check(sink_flits[s] == flits, $sformatf(
+          "%s: %0d flits, expected %0d", what, sink_flits[s], flits));
     check(span == longint'(flits), $sformatf("%s: %0d cycles for %0d flits", what, span, flits));
   endtask
 
@@ -580,8 +608,8 @@ module tb_router_mesh
     set_sinks(1'b0, 30 + $urandom_range(60));
     sink_random_hold = 1'b1;
     source_idle_percent = $urandom_range(40);
-    $display("[%0d] random traffic: %0d packets, sinks accept %0d%%, sources idle %0d%%",
-             cycle, packets, sink_accept_percent, source_idle_percent);
+    $display("[%0d] random traffic: %0d packets, sinks accept %0d%%, sources idle %0d%%", cycle,
+             packets, sink_accept_percent, source_idle_percent);
     random_traffic(packets, 1'b1);
     drain("random traffic");
   endtask
@@ -692,7 +720,7 @@ module tb_router_mesh
     end
     check(seen_escape, "escape: corner packet did not take the escape VC");
     check(seen_return, "escape: corner packet did not return to the adaptive VC");
-    sink_hold[east_router] = 1'b0;
+    sink_hold[east_router]  = 1'b0;
     sink_hold[north_router] = 1'b0;
     drain("escape and return");
   endtask
@@ -732,8 +760,8 @@ module tb_router_mesh
       int unsigned ty;
       tx = $urandom_range(15);
       ty = $urandom_range(15, (n % 2 == 0) ? GRID_Y : 0);
-      enqueue(make_unicast((n % 3 == 0) ? CTRL : $urandom_range(ROUTERS - 1), tx, ty,
-                           random_length()));
+      enqueue(make_unicast(
+              (n % 3 == 0) ? CTRL : $urandom_range(ROUTERS - 1), tx, ty, random_length()));
     end
     drain("unicast beyond the edge");
   endtask
@@ -763,7 +791,7 @@ module tb_router_mesh
     end
     set_sinks(1'b1, 100);
     for (int s = 0; s < ENDS; s++) begin
-      sink_hold[s] = 1'b0;
+      sink_hold[s]  = 1'b0;
       sink_flits[s] = 0;
     end
     $display("[0] router mesh %0dx%0d, span %0d, test %s", MX, MY, SPAN, test_name);
