@@ -46,6 +46,11 @@ class ManifestError(Exception):
     pass
 
 
+def set_build_folder(path):
+    global BUILD
+    BUILD = path
+
+
 def parse_manifest(path):
     """Read one manifest into a dict, refusing unknown or missing keys."""
     fields = {}
@@ -293,7 +298,10 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
+    parser.add_argument("--out", default=str(BUILD),
+                        help="folder of the run folders (default build/tests)")
     options = parser.parse_args()
+    set_build_folder(Path(options.out).resolve())
 
     manifests = sorted((ROOT / "dv").rglob("*.test"))
     runs = []
