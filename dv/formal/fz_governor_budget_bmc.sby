@@ -1,0 +1,20 @@
+[options]
+mode bmc
+depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
+prep -top fz_governor_formal
+
+[files]
+../../rtl/fz_pkg.sv
+../../rtl/fz_fifo.sv
+../../rtl/fz_governor_tiles.sv
+../../rtl/fz_governor_weight.sv
+../../rtl/fz_governor_admit.sv
+../../rtl/fz_governor.sv
+fz_governor_props.sv
+fz_governor_formal.sv
