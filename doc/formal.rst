@@ -140,14 +140,14 @@ undecided and is reported as ``UNKNOWN``.
      - small build, 64 streams
      - k-induction, k = 1
      - UNKNOWN: the base case passes, the induction step was still undecided
-       after 10 minutes with yices and with bitwuzla
-     - over 10 min
+       after 15 minutes with yices and with bitwuzla
+     - over 15 min
    * - ``fz_governor_budget_bmc``
      - small build, 64 streams
      - bounded, 8 steps
      - UNKNOWN: steps 0 to 6 passed (a run of depth 12), step 7 was still
-       undecided after 5 minutes
-     - over 10 min
+       undecided after 7 minutes
+     - over 12 min
    * - ``fz_mesh2x2_delivery``
      - 2 x 2 mesh, all four VCs
      - bounded, 60 steps (30 cycles)
