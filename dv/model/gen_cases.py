@@ -11,6 +11,7 @@ import packets as pk
 import registers as rg
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
+BRIDGE_BUFFER_WORDS = 16
 CASE_DIR = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 
@@ -137,10 +138,18 @@ def credit_hold_case(build):
         case.out.packet(packet, cf.PKT_WAIT_CREDIT)
     send_interleaved(case, first, second)
 
-    # The fifth packet has no credit until the waiting stream is admitted after the longer one
-    case.out.packet(third_packets[nw.START_CREDITS], cf.PKT_HELD, second.number, pk.EVENT_DONE)
-    for packet in third_packets[nw.START_CREDITS + 1:]:
-        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    # Packets past the credits wait in the bridge, and the first that does not fit in its
+    # buffer is held at the port until the waiting stream is admitted after the longer one
+    taken = 0
+    held_marked = False
+    for packet in third_packets[nw.START_CREDITS:]:
+        if taken >= BRIDGE_BUFFER_WORDS and not held_marked:
+            case.out.packet(packet, cf.PKT_HELD, second.number, pk.EVENT_DONE)
+            held_marked = True
+        else:
+            case.out.packet(packet)
+        taken += len(packet.words)
+    assert held_marked
     case.out.packet(third.close_packet())
     case.out.wait_drain(sum(case.stream_cycles(spec) for spec in (first, second, third)))
     return case
@@ -167,7 +176,7 @@ def overlapping_streams(case):
         case.stream_results.append((spec, results))
 
     # The overlapping stream runs on the tile states left by the first two
-    third = case.make_stream(12, middle, patterns=3, divisor=4, window=96, fails=2)
+    third = case.make_stream(12, middle, patterns=4, divisor=4, window=96, fails=2)
     plan = nw.Admission(case.chip, 0xFFFF).plan([first, second, third])
     assert plan == {10: [], 11: [], 12: [10, 11]}
     sequence, results = case.expect_stream(third)
