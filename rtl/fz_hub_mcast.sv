@@ -5,7 +5,6 @@ module fz_hub_mcast
 #(
   parameter int unsigned NODES = NODES_PER_ROUTER,
   parameter int unsigned DEPTH = MCAST_DEPTH,
-  localparam int unsigned PTR_W = $clog2(DEPTH),
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
   input  logic                       clk,
@@ -35,68 +34,84 @@ module fz_hub_mcast
   } mcast_entry_t;
 
   mcast_entry_t                slot_q [DEPTH];
-  logic [PTR_W-1:0]            write_ptr_q;
-  logic [PTR_W-1:0]            base_ptr_q;
+  logic [DEPTH-1:0]            write_ptr_q;
+  logic [DEPTH-1:0]            base_ptr_q;
   logic [COUNT_W-1:0]          count_q;
   logic                        packet_active_q;
   logic [NODES-1:0]            pending_q;
-  logic [NODES-1:0][PTR_W-1:0] read_ptr_q;
+  logic [NODES-1:0][DEPTH-1:0] read_ptr_q;
 
   logic                        buffer_empty;
   logic                        buffer_full;
-  logic [NODES-1:0]            base_mask;
-  logic                        base_tail;
+  mcast_entry_t                base_entry;
+  mcast_entry_t [NODES-1:0]    read_entry;
   logic [NODES-1:0]            pending_now;
   logic [NODES-1:0]            branch_present;
   logic [NODES-1:0]            branch_taken;
-  logic [NODES-1:0]            branch_tail;
   logic [NODES-1:0]            base_done;
   logic                        release_base;
   logic                        release_tail;
+  logic [COUNT_W-1:0]          count_up;
+  logic [COUNT_W-1:0]          count_down;
 
-  logic [PTR_W-1:0]            write_ptr_next;
-  logic [PTR_W-1:0]            base_ptr_next;
+  logic [DEPTH-1:0]            write_ptr_next;
+  logic [DEPTH-1:0]            base_ptr_next;
   logic [COUNT_W-1:0]          count_next;
   logic                        packet_active_next;
   logic [NODES-1:0]            pending_next;
-  logic [NODES-1:0][PTR_W-1:0] read_ptr_next;
+  logic [NODES-1:0][DEPTH-1:0] read_ptr_next;
 
-  function automatic logic [PTR_W-1:0] ptr_inc(input logic [PTR_W-1:0] ptr);
-    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  // Pointers are one-hot, so a step is a rotation and a slot read is an AND-OR.
+  function automatic logic [DEPTH-1:0] ptr_inc(input logic [DEPTH-1:0] ptr);
+    return {ptr[DEPTH-2:0], ptr[DEPTH-1]};
   endfunction
 
   // Decode buffer state
   assign buffer_empty = (count_q == '0);
   assign buffer_full = (count_q == COUNT_W'(DEPTH));
-  assign base_mask = slot_q[base_ptr_q].mask;
-  assign base_tail = slot_q[base_ptr_q].tail;
   assign mcast_count = count_q;
+
+  // Read the base slot and each branch slot
+  always_comb begin
+    base_entry = '0;
+    read_entry = '0;
+    for (int index = 0; index < DEPTH; index++) begin
+      if (base_ptr_q[index]) begin
+        base_entry |= slot_q[index];
+      end
+      for (int node = 0; node < NODES; node++) begin
+        if (read_ptr_q[node][index]) begin
+          read_entry[node] |= slot_q[index];
+        end
+      end
+    end
+  end
 
   // Offer each branch its next flit
   // A branch that is idle before a head takes its node mask straight from the
   // head at the base slot, so back-to-back packets leave without a bubble.
   for (genvar node = 0; node < NODES; node++) begin : g_branch
     assign pending_now[node] = packet_active_q ? pending_q[node]
-                                               : (!buffer_empty && base_mask[node]);
-    assign branch_present[node] = (read_ptr_q[node] != write_ptr_q) || buffer_full;
+                                               : (!buffer_empty && base_entry.mask[node]);
+    assign branch_present[node] = ((read_ptr_q[node] & write_ptr_q) == '0) || buffer_full;
     assign mcast_port_valid[node] = pending_now[node] && branch_present[node];
 
     assign mcast_port_flit[node].valid = mcast_port_valid[node];
     assign mcast_port_flit[node].vc = VC_MCAST;
-    assign mcast_port_flit[node].head = slot_q[read_ptr_q[node]].head;
-    assign mcast_port_flit[node].tail = slot_q[read_ptr_q[node]].tail;
-    assign mcast_port_flit[node].data = slot_q[read_ptr_q[node]].data;
+    assign mcast_port_flit[node].head = read_entry[node].head;
+    assign mcast_port_flit[node].tail = read_entry[node].tail;
+    assign mcast_port_flit[node].data = read_entry[node].data;
 
     assign branch_taken[node] = mcast_port_valid[node] && port_mcast_take[node];
-    assign branch_tail[node] = slot_q[read_ptr_q[node]].tail;
 
     // Mark branches past the base slot
     assign base_done[node] = !pending_now[node]
-                          || (read_ptr_q[node] != base_ptr_q)
+                          || ((read_ptr_q[node] & base_ptr_q) == '0)
                           || branch_taken[node];
 
     // Advance the branch pointer
-    assign pending_next[node] = pending_now[node] && !(branch_taken[node] && branch_tail[node]);
+    assign pending_next[node] = pending_now[node]
+                             && !(branch_taken[node] && read_entry[node].tail);
     assign read_ptr_next[node] = !pending_next[node] ? base_ptr_next
                                : branch_taken[node] ? ptr_inc(read_ptr_q[node])
                                : read_ptr_q[node];
@@ -104,13 +119,18 @@ module fz_hub_mcast
 
   // Release the base slot once every branch has taken it
   assign release_base = !buffer_empty && (&base_done);
-  assign release_tail = release_base && base_tail;
+  assign release_tail = release_base && base_entry.tail;
   assign mcast_link_credit = release_base;
 
   // Update pointers and count
+  // Both count neighbours come straight from the register, so the late release only selects.
   assign write_ptr_next = link_mcast_valid ? ptr_inc(write_ptr_q) : write_ptr_q;
   assign base_ptr_next = release_base ? ptr_inc(base_ptr_q) : base_ptr_q;
-  assign count_next = count_q + COUNT_W'(link_mcast_valid) - COUNT_W'(release_base);
+  assign count_up = count_q + 1'b1;
+  assign count_down = count_q - 1'b1;
+  assign count_next = (link_mcast_valid && !release_base) ? count_up
+                    : (!link_mcast_valid && release_base) ? count_down
+                    : count_q;
   assign packet_active_next = release_tail ? 1'b0
                             : !buffer_empty ? 1'b1
                             : packet_active_q;
@@ -118,12 +138,12 @@ module fz_hub_mcast
   // Register control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_ptr_q <= '0;
-      base_ptr_q <= '0;
+      write_ptr_q <= DEPTH'(1);
+      base_ptr_q <= DEPTH'(1);
       count_q <= '0;
       packet_active_q <= 1'b0;
       pending_q <= '0;
-      read_ptr_q <= '0;
+      read_ptr_q <= {NODES{DEPTH'(1)}};
     end else begin
       write_ptr_q <= write_ptr_next;
       base_ptr_q <= base_ptr_next;
@@ -137,12 +157,16 @@ module fz_hub_mcast
   // Store incoming flits
   always_ff @(posedge clk) begin
     if (link_mcast_valid) begin
-      slot_q[write_ptr_q] <= '{
-        head: link_mcast_head,
-        tail: link_mcast_tail,
-        data: link_mcast_data,
-        mask: link_mcast_mask
-      };
+      for (int index = 0; index < DEPTH; index++) begin
+        if (write_ptr_q[index]) begin
+          slot_q[index] <= '{
+            head: link_mcast_head,
+            tail: link_mcast_tail,
+            data: link_mcast_data,
+            mask: link_mcast_mask
+          };
+        end
+      end
     end
   end
 

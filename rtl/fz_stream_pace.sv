@@ -30,7 +30,26 @@ module fz_stream_pace
   localparam int unsigned DEBT_W = 11;
   localparam int unsigned WORD_BITS_SHIFT = 5;
 
+  logic [2:0] add_words_q;
+
+  // Register the picked packet length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_words_q <= '0;
+    end else if (sched_pace_add_valid) begin
+      add_words_q <= sched_pace_add_words;
+    end
+  end
+
+  // The picks reach the counters one cycle late. Each stream registers its own start and add
+  // enables, because decoding the pick into 64 counters in the cycle of the pick misses the
+  // clock. The registers below hold the model state before the registered pick, and the
+  // *_now signals add it back, so the model and pace_sched_ok keep the timing of an
+  // immediate update.
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
+    logic              start_q;
+    logic              add_q;
+    logic              ok_q;
     logic              running_q;
     logic [DEBT_W-1:0] debt_q;
     logic [DEBT_W-1:0] last_bits_q;
@@ -40,6 +59,13 @@ module fz_stream_pace
     logic              start;
     logic              stop;
     logic              add;
+    logic              add_now;
+    logic              running_now;
+    logic [DEBT_W-1:0] debt_now;
+    logic [DEBT_W-1:0] last_bits_now;
+    logic [4:0]        divide_now;
+    logic              capture_now;
+    logic [15:0]       count_now;
     logic              slot;
     logic              consume;
     logic [DEBT_W-1:0] record_bits;
@@ -52,16 +78,39 @@ module fz_stream_pace
     assign stop = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
     assign add = sched_pace_add_valid && (sched_pace_add_stream == STREAM_W'(stream));
 
+    // Register the pick enables
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_q <= 1'b0;
+        add_q <= 1'b0;
+      end else begin
+        start_q <= start;
+        add_q <= add;
+      end
+    end
+
+    // Apply the registered pick
+    // A start clears the model as the open does. An add counts only on a running stream
+    // that was not started or stopped in the cycle of the pick.
+    assign add_now = add_q && running_q && !start_q;
+    assign added_bits = add_now ? DEBT_W'({add_words_q, WORD_BITS_SHIFT'(0)}) : '0;
+    assign running_now = start_q || running_q;
+    assign debt_now = start_q ? '0 : debt_q + added_bits;
+    assign last_bits_now = start_q ? '0 : add_now ? added_bits : last_bits_q;
+    assign divide_now = start_q ? '0 : divide_q;
+    assign capture_now = start_q ? 1'b0 : capture_q;
+    assign count_now = start_q ? '0 : count_q;
+
     // One record per slot, a slot every divisor cycles outside the capture window
     assign record_bits = (table_word0[stream].format == FORMAT_LOAD_ONLY) ?
                          DEBT_W'(LOAD_RECORD_BITS) : DEBT_W'(RECORD_BITS);
-    assign slot = running_q && !capture_q && (divide_q == table_word0[stream].divisor - 5'd1);
-    assign consume = slot && (debt_q != '0);
-    assign debt_less = (debt_q > record_bits) ? debt_q - record_bits : '0;
-    assign added_bits = add ? DEBT_W'({sched_pace_add_words, WORD_BITS_SHIFT'(0)}) : '0;
+    assign slot = running_now && !capture_now
+               && (divide_now == table_word0[stream].divisor - 5'd1);
+    assign consume = slot && (debt_now != '0);
+    assign debt_less = (debt_now > record_bits) ? debt_now - record_bits : '0;
     assign pattern_end = consume && (table_word1[stream].shift_count != '0)
-                      && (count_q == table_word1[stream].shift_count - 16'd1);
-    assign window_end = capture_q && (count_q >= table_word1[stream].capture_window - 16'd1);
+                      && (count_now == table_word1[stream].shift_count - 16'd1);
+    assign window_end = capture_now && (count_now >= table_word1[stream].capture_window - 16'd1);
 
     // Consumption model
     always_ff @(posedge clk or negedge rst_n) begin
@@ -72,29 +121,31 @@ module fz_stream_pace
         divide_q <= '0;
         capture_q <= 1'b0;
         count_q <= '0;
-      end else if (stop || start) begin
-        running_q <= start;
+      end else if (stop) begin
+        running_q <= 1'b0;
         debt_q <= '0;
         last_bits_q <= '0;
         divide_q <= '0;
         capture_q <= 1'b0;
         count_q <= '0;
-      end else if (running_q) begin
-        debt_q <= (consume ? debt_less : debt_q) + added_bits;
-        if (add) begin
-          last_bits_q <= added_bits;
-        end
-        if (capture_q) begin
+      end else if (running_now) begin
+        running_q <= 1'b1;
+        debt_q <= consume ? debt_less : debt_now;
+        last_bits_q <= last_bits_now;
+        if (capture_now) begin
           divide_q <= '0;
           capture_q <= !window_end;
-          count_q <= window_end ? '0 : count_q + 16'd1;
+          count_q <= window_end ? '0 : count_now + 16'd1;
         end else begin
-          divide_q <= slot ? '0 : divide_q + 5'd1;
+          divide_q <= slot ? '0 : divide_now + 5'd1;
+          capture_q <= 1'b0;
           if (pattern_end) begin
             count_q <= '0;
             capture_q <= (table_word1[stream].capture_window != '0);
           end else if (consume) begin
-            count_q <= count_q + 16'd1;
+            count_q <= count_now + 16'd1;
+          end else begin
+            count_q <= count_now;
           end
         end
       end
@@ -102,14 +153,17 @@ module fz_stream_pace
 
     // Allow packet k once packet k-2 is consumed, which is when its node slot frees, so a
     // packet never waits in the shared hub input for a slot. The test is outstanding bits at
-    // or under the bits of the last packet sent.
+    // or under the bits of the last packet sent. A stream picked in the previous cycle is held
+    // off until its registered add has reached the model.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        pace_sched_ok[stream] <= 1'b0;
+        ok_q <= 1'b0;
       end else begin
-        pace_sched_ok[stream] <= running_q && !add && (debt_q <= last_bits_q);
+        ok_q <= running_now && (debt_now <= last_bits_now);
       end
     end
+
+    assign pace_sched_ok[stream] = ok_q && !add_q;
   end
 
 endmodule
