@@ -12,6 +12,9 @@ import sys
 import time
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import prove  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
@@ -217,8 +220,17 @@ def main():
         status, detail = results[row["id"]]
         if status == "killed":
             passed += 1
+        elif status == "survived" and row["waiver"].startswith(EQUIVALENT):
+            # Count an equivalent survivor only when its proof passes again
+            proved, detail = prove.prove(row)
+            print(f"{row['id']:4} {'equivalent' if proved else 'not proved'}: {detail}",
+                  flush=True)
+            if proved:
+                accepted.append(f"{row['id']} (equivalent)")
+            else:
+                failed += 1
         elif status == "survived" and row["waiver"]:
-            accepted.append(f"{row['id']} ({row['waiver']})")
+            accepted.append(f"{row['id']} (waived: {row['waiver']})")
         else:
             failed += 1
     if len(waivers) > MAX_WAIVERS:
