@@ -67,21 +67,23 @@ def prepare(row, seeds):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
-    for folder in ("rtl", "dv"):
-        shutil.copytree(ROOT / folder, copy / folder,
-                        ignore=shutil.ignore_patterns("__pycache__", "*.pyc"))
+
+    # Copy the committed sources, so a run names the commit it ran at
+    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", "dv"], cwd=ROOT,
+                             capture_output=True, check=True)
+    subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
 
     # Refuse a row whose old text is no longer on its line
     target = copy / row["file"]
     if not target.is_file():
-        return None, f"line gone: {row['file']} does not exist"
+        return None, f"{row['file']} does not exist"
     lines = target.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
         elsewhere = [str(index + 1) for index, text in enumerate(lines)
                      if text.strip() == row["old"]]
         where = f" (found on line {', '.join(elsewhere)})" if elsewhere else ""
-        return None, f"line gone: old text not on line {number}{where}"
+        return None, f"old text not on line {number}{where}"
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
@@ -121,7 +123,7 @@ def classify(row, seeds, budget):
     start = time.monotonic()
     try:
         copy, manifest = prepare(row, seeds)
-    except (OSError, RuntimeError) as error:
+    except (OSError, RuntimeError, subprocess.CalledProcessError) as error:
         return "unclassified", str(error), time.monotonic() - start
     if copy is None:
         return "line gone", manifest, time.monotonic() - start
