@@ -133,7 +133,7 @@ module fz_hub
       mask: router_hub_flit.head ? link_ucast_match : '0
     };
 
-    // Gate the buffer clock while it is empty and nothing arrives
+    // Gate the buffer clock while it is empty and nothing arrives, never in reset
     // The buffer also needs edges while its push side is closed, because it
     // opens on the first edge after reset.
     assign clock_enable = link_ucast_write[vc] || ucast_out_valid[vc] || !ucast_in_ready[vc];
@@ -141,7 +141,7 @@ module fz_hub
     fz_clk_gate u_clk_gate (
       .clk        (clk),
       .enable     (clock_enable),
-      .test_enable(1'b0),
+      .test_enable(!rst_n),
       .gated_clk  (ucast_clk[vc])
     );
 
@@ -188,11 +188,11 @@ module fz_hub
     end
   end
 
-  // Multicast buffer
+  // Multicast buffer, clocked through reset
   fz_clk_gate u_mcast_clk_gate (
     .clk        (clk),
     .enable     (link_mcast_write || (mcast_count != '0)),
-    .test_enable(1'b0),
+    .test_enable(!rst_n),
     .gated_clk  (mcast_clk)
   );
 

@@ -115,7 +115,7 @@ module fz_node
   logic                                                    resp_repair_taken;
   logic                                                    resp_busy;
 
-  // Gate the node clock while idle. Ingress and the acknowledge synchronizer
+  // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
   assign clock_enable = ingress_busy || shifter_busy || regs_busy || repair_busy || resp_busy ||
                         compare_resp_valid;
@@ -123,7 +123,7 @@ module fz_node
   fz_clk_gate u_clk_gate (
       .clk        (clk),
       .enable     (clock_enable),
-      .test_enable(1'b0),
+      .test_enable(!rst_n),
       .gated_clk  (gated_clk)
   );
 

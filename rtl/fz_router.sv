@@ -45,7 +45,7 @@ module fz_router
   fz_flit_t [NUM_PORTS-1:0][    SLOTS-1:0]               input_output_slots;
 
   // Input ports behind their clock gates
-  // The gate opens while a flit arrives or the buffers hold flits. Credits that
+  // The gate opens in reset, while a flit arrives or the buffers hold flits. Credits that
   // arrive for the port's output side are counted on the free-running clock.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_input
     assign input_gate_enable[p] = link_router_flit[p].valid || input_gate_busy[p];
@@ -53,7 +53,7 @@ module fz_router
     fz_clk_gate u_clk_gate (
         .clk        (clk),
         .enable     (input_gate_enable[p]),
-        .test_enable(1'b0),
+        .test_enable(!rst_n),
         .gated_clk  (input_clk[p])
     );
 
