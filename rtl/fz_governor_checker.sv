@@ -22,7 +22,15 @@ module fz_governor_checker
 );
 
   // Power invariant: admitted and pausing totals within the live budget every cycle
-  a_budget: assert property (@(posedge clk) disable iff (!rst_n)
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  a_budget: assert property (@(posedge clk) disable iff (!rst_n) started_q |->
     32'(ctrl_regs_status.admitted_weight) + 32'(ctrl_regs_status.pausing_weight)
       <= 32'(ctrl_regs_status.live_budget));
   a_total_width: assert property (@(posedge clk) disable iff (!rst_n)

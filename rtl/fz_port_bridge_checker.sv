@@ -107,12 +107,20 @@ module fz_port_bridge_checker
   end
 
   // Ports in reset accept and offer nothing
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   a_s_axis_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n && started_q |-> !s_axis_tready);
   a_m_axis_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid);
+  assert property (@(posedge clk) !rst_n && started_q |-> !m_axis_tvalid);
   a_tap_reset :
-  assert property (@(posedge clk) !rst_n |-> !bridge_tap_ready);
+  assert property (@(posedge clk) !rst_n && started_q |-> !bridge_tap_ready);
 
   // Sources hold what they offer
   a_s_axis_hold :

@@ -43,8 +43,16 @@ module fz_regs_checker
   ));
 
   // APB4 completer rules
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) !rst_n && started_q |-> !pready);
   a_pready_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
   a_pslverr_ready :

@@ -52,8 +52,16 @@ module fz_stream_ctrl_checker
     sched_inject_valid && !inject_sched_ready |=> sched_inject_valid);
 
   // Nothing is taken in reset
-  a_stream_reset: assert property (@(posedge clk) !rst_n |-> !stream_bridge_ready);
-  a_mesh_reset: assert property (@(posedge clk) !rst_n |-> !ctrl_mesh_flit.valid);
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  a_stream_reset: assert property (@(posedge clk) !rst_n && started_q |-> !stream_bridge_ready);
+  a_mesh_reset: assert property (@(posedge clk) !rst_n && started_q |-> !ctrl_mesh_flit.valid);
 
   // The banks keep up: the pair queue never refuses a pair
   a_pair_room: assert property (@(posedge clk) disable iff (!rst_n)

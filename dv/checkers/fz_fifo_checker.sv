@@ -50,10 +50,16 @@ module fz_fifo_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) out_of_reset_q && (count < COUNT_W'(DEPTH)) |-> in_ready)
   else $error("fz_fifo: not ready below depth");
 
-  // From the second edge in reset only: a start with the reset already low gives
-  // the flops no reset event before the first clock edge.
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   closed_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !in_ready && !out_valid)
+  assert property (@(posedge clk) !rst_n && started_q |-> !in_ready && !out_valid)
   else $error("fz_fifo: handshake open during reset");
 
   valid_unless_empty :

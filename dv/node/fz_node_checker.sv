@@ -64,7 +64,15 @@ module fz_node_checker
   assert property (@(posedge clk) !accept_enable |-> !node_hub_ready)
   else $error("node ready while in reset");
 
-  assert property (@(posedge clk) !rst_n |-> !node_tile_ctl.shift_strobe && !node_tile_ctl.capture_req &&
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  assert property (@(posedge clk) !rst_n && started_q |-> !node_tile_ctl.shift_strobe && !node_tile_ctl.capture_req &&
                    !node_tile_ctl.repair_shift && !node_hub_flit.valid)
   else $error("node output active in reset");
 
