@@ -88,10 +88,13 @@ module fz_router_route
   end
 
   // Build the multicast XY tree branches
-  // The lower bounds are zero on the South and West edge routers.
+  // The bounds reach the ends of the coordinate range on the edge routers, where
+  // these compares are constant.
   /* verilator lint_off UNSIGNED */
+  /* verilator lint_off CMPCONST */
   assign rect_in_x = (32'(mcast_addr.tx0) <= HIGH_X) && (32'(mcast_addr.tx1) >= LOW_X);
   assign rect_in_y = (32'(mcast_addr.ty0) <= HIGH_Y) && (32'(mcast_addr.ty1) >= LOW_Y);
+  /* verilator lint_on CMPCONST */
   /* verilator lint_on UNSIGNED */
 
   always_comb begin
