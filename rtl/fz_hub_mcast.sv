@@ -41,6 +41,7 @@ module fz_hub_mcast
   logic [NODES-1:0]            pending_q;
   logic [NODES-1:0][DEPTH-1:0] read_ptr_q;
 
+  logic [NODES-1:0][DEPTH-1:0] read_ptr_now;
   logic                        buffer_empty;
   logic                        buffer_full;
   mcast_entry_t                base_entry;
@@ -71,6 +72,13 @@ module fz_hub_mcast
   assign buffer_full = (count_q == COUNT_W'(DEPTH));
   assign mcast_count = count_q;
 
+  // Point idle branches at the base slot
+  // An idle branch reads from the base pointer instead of having its own pointer loaded with the
+  // next base pointer, so the late base release never reaches the branch pointers.
+  for (genvar node = 0; node < NODES; node++) begin : g_read_ptr
+    assign read_ptr_now[node] = pending_q[node] ? read_ptr_q[node] : base_ptr_q;
+  end
+
   // Read the base slot and each branch slot
   always_comb begin
     base_entry = '0;
@@ -80,7 +88,7 @@ module fz_hub_mcast
         base_entry |= slot_q[index];
       end
       for (int node = 0; node < NODES; node++) begin
-        if (read_ptr_q[node][index]) begin
+        if (read_ptr_now[node][index]) begin
           read_entry[node] |= slot_q[index];
         end
       end
@@ -93,7 +101,7 @@ module fz_hub_mcast
   for (genvar node = 0; node < NODES; node++) begin : g_branch
     assign pending_now[node] = packet_active_q ? pending_q[node]
                                                : (!buffer_empty && base_entry.mask[node]);
-    assign branch_present[node] = ((read_ptr_q[node] & write_ptr_q) == '0) || buffer_full;
+    assign branch_present[node] = ((read_ptr_now[node] & write_ptr_q) == '0) || buffer_full;
     assign mcast_port_valid[node] = pending_now[node] && branch_present[node];
 
     assign mcast_port_flit[node].valid = mcast_port_valid[node];
@@ -106,15 +114,14 @@ module fz_hub_mcast
 
     // Mark branches past the base slot
     assign base_done[node] = !pending_now[node]
-                          || ((read_ptr_q[node] & base_ptr_q) == '0)
+                          || ((read_ptr_now[node] & base_ptr_q) == '0)
                           || branch_taken[node];
 
     // Advance the branch pointer
     assign pending_next[node] = pending_now[node]
                              && !(branch_taken[node] && read_entry[node].tail);
-    assign read_ptr_next[node] = !pending_next[node] ? base_ptr_next
-                               : branch_taken[node] ? ptr_inc(read_ptr_q[node])
-                               : read_ptr_q[node];
+    assign read_ptr_next[node] = branch_taken[node] ? ptr_inc(read_ptr_now[node])
+                                                    : read_ptr_now[node];
   end
 
   // Release the base slot once every branch has taken it
