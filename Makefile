@@ -1,6 +1,7 @@
 # Fitzroy-PSN build and check targets
 
 include tools/flow.mk
+include tools/synth.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -46,7 +47,7 @@ define close_checks
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 endef
 
-.PHONY: all lint elab test model ci clean
+.PHONY: all lint elab test model formal ci clean
 
 all: ci
 
@@ -103,6 +104,10 @@ $(MODEL_CHECKS): model_%:
 	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread && \
 	  { timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$*; status=$$?; \
 	    [ $$status -ne 124 ] || echo "model cut off after $(MODEL_TIMEOUT) s"; [ $$status -eq 0 ]; })
+
+# SymbiYosys proofs at small sizes, outside CI
+formal:
+	@dv/formal/run.sh
 
 # Lint, tests and synthesis lint, each check counted once
 ci:
