@@ -7,7 +7,9 @@ it from three chip-side ports: an AXI4-Stream pair for the high-speed test
 port, an APB4 register port and an IEEE 1149.1 TAP. On the other side every
 tile has a test node that shifts its scan chains, compares the responses,
 runs memory tests and loads the repair chain. This document gives what you
-see at those ports, fully enough to verify the block from it.
+see at those ports, fully enough to verify the block from it. Its last three
+chapters give the detailed rules of stream control, the test node and the
+controller registers.
 
 Builds
 ------
@@ -512,63 +514,14 @@ dropped and counted in ``ERR_NO_STREAM``.
 Admission and power
 ~~~~~~~~~~~~~~~~~~~
 
-The tile set of a stream is its rectangle filtered by tile type from the tile
-table, and its weight is the per-tile weight times the number of tiles in the
-set that are not harvested. The controller admits a queued stream when its
-weight fits under the live budget together with the admitted and pausing
-totals and its tile set is disjoint from every admitted or paused stream's.
-Queued streams are examined in age order and the oldest admissible one is
-admitted. A stream is charged before its setup marker leaves, and it is
-released when every tile of its set has sent its done response. A stream that
-has nothing left to send and has not finished within ``STREAM_TIMEOUT`` cycles
-is marked error and aborted, and stays held as described under Pause, abort
-and repair boot. Every cycle, the admitted and pausing totals together are at
-or under the live budget.
+A stream is charged to the power budget before its setup marker leaves, and
+its tile set must not overlap a stream that is already charged. Every cycle,
+the admitted and pausing totals together are at or under the live budget. The
+admission order, the weight of a tile set, the completion timeout and the
+stream events are given in the chapter on stream control below.
 
-Node behaviour at the tile ports
---------------------------------
-
-Shifting
-~~~~~~~~
-
-After a stream's setup marker a node shifts one record per shift slot, and
-slots follow each other every divisor cycles. In a slot with a record it
-drives the record's scan-in bits, holds ``scan_enable`` high and raises
-``shift_strobe`` for one cycle. The tile shifts every chain at that rising
-edge, and the node samples ``scan_out`` at the same edge, so the bit compared
-in a slot is the bit that leaves the chain in that slot. A slot in which the
-node has no record is a lost strobe: ``shift_strobe`` stays low and the slot
-is counted. The first slot is taken when the first record has arrived, and no
-slot is counted after the end marker has been reached with every record
-shifted.
-
-Capture
-~~~~~~~
-
-After S shifted records the node drops ``scan_enable`` for a capture window of
-the stream's length. It raises ``capture_req`` at its own ``CAPTURE_OFFSET``
-cycles into the window and holds it until the synchronized ``capture_ack`` is
-high, then lowers it. The clock controller lowers its acknowledge after the
-request falls. Shifting of the next pattern starts when the window ends, so
-the offsets never change the pattern period. An acknowledge that does not
-arrive inside the window, or within ``CAPTURE_TIMEOUT`` cycles of the
-request, is counted as a capture error and shifting continues.
-
-Compare and fail log
-~~~~~~~~~~~~~~~~~~~~
-
-With compare enabled, every scan-out bit whose mask bit is set is compared
-with its expected bit. A slot with at least one mismatch is a failing slot.
-It sets the node's sticky fail and, while fewer than ``FAIL_LIMIT`` fail
-entries have been logged in the stream, sends a fail entry with the pattern
-number, the shift cycle inside the pattern and the failing channels. A fail
-entry is never lost inside the mesh, because a full fail queue delays the
-next slot instead. Failing slots past the limit are counted as overflows
-only. At the end marker the node sends one done response with its counts for
-the stream.
-
-Repair chain
-~~~~~~~~~~~~
+Repair field
+------------
 
 The repair field of a tile is 640 bits: sixteen 40-bit records, record m in
 bits ``40m + 39`` to ``40m``.
@@ -592,13 +545,10 @@ bits ``40m + 39`` to ``40m``.
      - column 0
 
 The controller sends each tile three repair packets with the field's words 0
-to 6, 7 to 13 and 14 to 19 (class 5, class field = first word offset). The
-node shifts the field into the chain with bit 0 first, one bit per cycle with
-``repair_shift`` high, whatever order the packets arrived in. After 640
-shifts chain position i holds bit i, where position 0 is the cell next to
-``repair_so``. The node then pulses ``repair_update`` and sends a repair-loaded
-response with its tile type. Repair-done is reached when every tile has
-answered.
+to 6, 7 to 13 and 14 to 19 (class 5, class field = first word offset).
+Repair-done is reached when every tile has sent its repair-loaded response.
+How a node shifts, captures, compares and loads its repair chain is given in
+the chapter on the test node below.
 
 Errors at ingress
 -----------------
@@ -631,9 +581,10 @@ Egress backpressure
 -------------------
 
 The controller sinks every response flit from the mesh in the cycle it
-arrives. Fail entries and read data wait in a 64-word egress buffer. A fail
-entry that does not fit is dropped whole and counted in ``ERR_EGRESS_DROP``
-and in the stream's egress drops. A tester read is sent into the mesh only
+arrives. Fail entries, read data and write acknowledges wait in a 64-word
+egress buffer. A fail entry that does not fit is dropped whole and counted in
+``ERR_EGRESS_DROP`` and in the stream's egress drops. A write acknowledge that
+does not fit is dropped and counted in ``ERR_EGRESS_DROP`` as well. A tester read is sent into the mesh only
 after room for its response has been reserved, so read data is never
 dropped. Tester credits and stream events wait for egress and are never
 dropped. A complete fail log therefore needs a tester that keeps egress
@@ -661,118 +612,6 @@ Ordering
      - leave egress in the order the node logged them
    * - responses of different nodes
      - leave egress in no fixed order
-
-Node registers
---------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Access
-     - Meaning
-   * - 0x00
-     - ``ID``
-     - RO
-     - tile type in 3:0
-   * - 0x01
-     - ``CONTROL``
-     - RW
-     - bit 0 harvested
-   * - 0x02
-     - ``CAPTURE_OFFSET``
-     - RW
-     - cycles from the window start to the capture request
-   * - 0x03
-     - ``CAPTURE_TIMEOUT``
-     - RW
-     - cycles from the request to a timeout
-   * - 0x04
-     - ``FAIL_LIMIT``
-     - RW
-     - fail entries logged per stream
-   * - 0x05
-     - ``STATUS``
-     - RO
-     - bit 0 sticky fail, bit 1 stream active
-   * - 0x06
-     - ``SCRATCH``
-     - RW
-     - no effect
-   * - 0x08 to 0x0d
-     - counters
-     - RO
-     - shift slots, lost strobes, failing slots, overflows, capture errors, patterns of the current or last stream
-   * - 0x20 to 0x5f
-     - MBIST program and geometry
-     - RW
-     - reserved for the MBIST engine
-   * - 0x60 to 0x75
-     - signature
-     - RO
-     - 704-bit repair signature, word 0 first
-
-Controller registers
---------------------
-
-The controller's registers sit on APB4 at byte addresses. A register that is
-not listed answers with ``pslverr``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Address
-     - Name
-     - Meaning
-   * - 0x0000
-     - ``ID``
-     - block identifier
-   * - 0x0004
-     - ``CONTROL``
-     - interrupt enable
-   * - 0x0008
-     - ``STATUS``
-     - repair-done, budget decrease pending, admission held, flags
-   * - 0x000c
-     - ``IRQ_STATUS``
-     - interrupt causes, write one to clear
-   * - 0x0010
-     - ``BUDGET``
-     - power budget target
-   * - 0x0014
-     - ``LIVE_BUDGET``
-     - budget in force
-   * - 0x0018, 0x001c
-     - ``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``
-     - totals charged now
-   * - 0x0020
-     - ``AGE_LIMIT``
-     - admissions a stream may be passed over
-   * - 0x0024
-     - ``STREAM_TIMEOUT``
-     - completion timeout in cycles
-   * - 0x0028, 0x002c
-     - ``CYCLE_LO``, ``CYCLE_HI``
-     - cycle counter
-   * - 0x0030, 0x0034
-     - ``WEIGHT_ACC_LO``, ``WEIGHT_ACC_HI``
-     - admitted weight summed every cycle
-   * - 0x0040 to 0x0048
-     - fuse timing
-     - read latency, program pulse width, retry limit
-   * - 0x0080 to 0x00a0
-     - error counters
-     - ``ERR_BAD_LENGTH``, ``ERR_BAD_CLASS``, ``ERR_BAD_COORD``, ``ERR_BAD_RECT``, ``ERR_BAD_COMMAND``, ``ERR_NO_STREAM``, ``ERR_BAD_TAG``, ``ERR_TAP_ABANDON``, ``ERR_EGRESS_DROP``
-   * - 0x0400 to 0x07ff
-     - repair window
-     - compressor and fuse programmer
-   * - 0x0800 to 0x0bff
-     - tile table
-     - one word per tile: type, type valid, harvested
-   * - 0x1000 to 0x1fff
-     - stream window
-     - 64 bytes per stream: state and statistics
 
 Pause, abort and repair boot
 ----------------------------
@@ -804,3 +643,9 @@ The merge of several sessions keeps one valid bit per tile, cleared by every
 core reset. A tile's records read as zero while its bit is clear, and the
 first session that contains the tile writes all sixteen of its records, so
 the merge RAM is never cleared word by word at boot.
+
+.. include:: stream_control.rst
+
+.. include:: node.rst
+
+.. include:: registers.rst
