@@ -167,8 +167,9 @@ a copy of the model run on one scenario. Both were caught.
        sent it
      - multicast
      - error in the branch read (a branch behind the freed slot) after 83
-       states The cases the
-model was built around each have a directed router test: ``router_escape``
+       states
+
+The cases the model was built around each have a directed router test: ``router_escape``
 fills both adaptive VCs of router (0,0) and checks that the third packet
 leaves on the escape VC and returns to the adaptive VC at the next router,
 and ``router_mcast_stall`` holds one hub of a multicast tree while packets
@@ -181,9 +182,8 @@ Writing the model forced these rules, which the router RTL follows.
 
 * The adaptive or escape choice of a unicast head is made again in every
   cycle in which the head bids, from the credit and owner state of that
-  cycle. A head that kept a choice made once could wait for ever on an
-  adaptive VC, while the escape network is free only if it can always be
-  taken.
+  cycle. Duato's condition needs the escape VC to stay within reach of every
+  waiting head, so a head must not keep a choice made once.
 * A multicast branch holds its output VC from head to tail, as a wormhole VC
   does. Room for the whole packet guarantees that the branch never waits for
   a credit, but not that no other packet enters the same downstream buffer
