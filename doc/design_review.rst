@@ -1,0 +1,195 @@
+Design review
+=============
+
+The plan was reviewed twice before its logic was written, each time by readers
+who had only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. The tables below keep each
+failing case, its severity, the fix that went into the plan and the test or run
+that covers it. A row whose unit is not built yet names the rule that now
+stands in the specification and says that no test covers it yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Four tile types at quarter rate need 24 payload bits per cycle. An
+       8-flit cut-through multicast buffer with a 4-cycle credit loop lets a
+       packet leave only every 11 cycles, so about 15% of strobes are lost.
+     - high
+     - Multicast buffers hold one packet plus the credit loop (12 flits) at
+       router inputs, at the hub input and in the injection credit count.
+     - ``router_mcast_rate`` (back-to-back 8-flit packets through a chain of
+       routers at one flit per cycle), ``hub_large`` and ``hub_small`` (512
+       flits in 512 cycles). The four-type continuity measurement is not
+       built yet.
+   * - R2
+     - Repairs split over two sessions re-encode every tile, so the image
+       reaches about 21,300 bits and boot about 12,300 cycles.
+     - high
+     - A session carries a tile mask and only the tiles it changes. The
+       distributor fills absent tiles from the merge RAM or with zeros.
+     - Not yet covered: the compressor and fuse path are not built. The
+       distributor's zero fill for a blank array is covered by
+       ``top_boot_small`` and ``top_boot_large``.
+   * - R3
+     - The budget is lowered from 100 to 60 with weight 100 admitted. The
+       paused stream keeps shifting while the plan has already counted it out,
+       and choosing the pause set in one cycle needs a 64-operand sum.
+     - high
+     - Two-phase decrease: the target is pending, streams pause youngest first
+       one per cycle, and the live budget takes the target only when admitted
+       plus pausing fits. The invariant is admitted plus pausing at or under
+       the live budget.
+     - The invariant is an assertion in the governor's checker, run by
+       ``governor_small`` and ``governor_large``, and a proof in ``make
+       formal``. The pause itself is not built yet, so the decrease is not
+       covered.
+   * - R4
+     - Stage 1 chained credit compares, two arbiters and a multicast AND before
+       a combinational credit output. Adding a stage would make the credit
+       loop 5 cycles and cut every VC's throughput.
+     - medium
+     - Requests and credit-sufficient flags are precomputed from registered
+       state. Any stage added inside the loop comes with deeper buffers.
+     - ``router_unicast_rate`` (one flit per cycle on one VC). Synthesis of
+       the cluster tile with ``make synth``, see the known issues for its
+       slack.
+   * - R5
+     - An aged stream blocks younger ones but needs a row held by a younger
+       paused stream, which cannot resume, so nothing moves.
+     - high
+     - Paused streams resume before queued ones. A stream over the live
+       budget or blocked by a paused stream's tiles never blocks younger
+       streams and is flagged. The completion timeout runs only when nothing
+       is left to inject.
+     - Not yet covered: pause, resume and aging are not built. The timeout
+       rule is covered by ``governor_small`` and ``governor_large``.
+   * - R6
+     - The budget is lowered during an MBIST stream or during the last packets
+       of a scan stream. The pause answer comes at once while the engine keeps
+       running uncharged, or the engine halts and nothing restarts it.
+     - high
+     - The MBIST engine halts at an operation boundary on a pause marker, every
+       resume sends a resume marker, and a scan stream whose end marker is out
+       is not paused.
+     - Not yet covered: MBIST and pause are not built.
+   * - R7
+     - A fuse session aborts after its start marker. Its header has no length,
+       the boot walk stops there and every later session is lost.
+     - high
+     - An aborted session still gets its length. A marker without a length is
+       flagged and blocks further appends.
+     - Not yet covered: the fuse path is not built.
+   * - R8
+     - The tester reads a signature before programming, the read clears it and
+       the session commits without the repairs.
+     - high
+     - Signature reads do not clear. The next MBIST clears.
+     - Not yet covered: the signature is not built.
+   * - R9
+     - A blank fuse array, or a stream opened in the first cycle after reset,
+       finds the tile table's type column empty, so the stream is admitted
+       with weight 0 and overlapping streams mix records in the same nodes.
+     - high
+     - The distributor loads every tile, so every node reports its type, and
+       admission waits for repair-done after every core reset.
+     - ``governor_small`` and ``governor_large`` (a stream opened in the first
+       cycle after reset waits for repair-done), ``top_boot_small``,
+       ``top_boot_large`` and ``top_reset_small``.
+   * - R10
+     - A memory repaired earlier with both spare rows gets one new fail.
+       Redundancy analysis picks a third row and the boot merge flags the
+       memory although two column spares were free.
+     - high
+     - The node reads the repair chain back before MBIST and redundancy
+       analysis counts those spares as used. Memory models apply loaded
+       repairs.
+     - Not yet covered: MBIST and redundancy analysis are not built.
+   * - R11
+     - The tester holds egress TREADY low. Fail entries and read data are
+       dropped while nodes believe logging is lossless, and the read never
+       returns.
+     - high
+     - Register reads reserve egress room before injection. Fail drops are
+       counted globally and per stream. The lossless claim covers the mesh
+       only.
+     - ``top_backpressure_small``, ``port_bridge_large``,
+       ``port_bridge_small`` and ``resp_sink``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - An MBIST stream covers a tile that has already finished or is
+       harvested. The budget is lowered, the finished tile never answers the
+       pause marker, and the stream is never paused or resumed.
+     - high
+     - A pausing stream becomes paused when every tile has sent its done
+       response or answered the marker. Finished nodes ignore pause and resume
+       markers, and harvested nodes answer pause markers.
+     - Not yet covered: pause, MBIST and harvesting are not built. The rule
+       is in the specification.
+   * - S2
+     - An MBIST stream outlives its completion timeout. Its tokens and tiles
+       are released while the engines still run, and late done responses are
+       counted for a reopened stream.
+     - high
+     - On timeout the stream is marked error and an abort marker is sent. Its
+       tokens, tiles and number stay held until every tile has answered or a
+       core reset.
+     - ``governor_small`` and ``governor_large`` (phase 5) and
+       ``stream_ctrl`` (phase 7, which failed on the earlier design).
+   * - S3
+     - A slow and a fast stream share a hub. With a three-packet lead the slow
+       stream's third packet waits at the hub's multicast input behind its
+       own full slots, and the fast stream loses about 200 strobes per slow
+       packet.
+     - high
+     - A packet is injected only when its node slot frees, so at most two
+       packets run ahead of consumption, and the pacing counts capture
+       windows.
+     - ``stream_ctrl`` (phase 8, which failed on the earlier design),
+       ``top_shared_hub_large`` and ``top_shared_hub_variant_large``.
+   * - S4
+     - A marginal fuse bit misaligns the token stream of the last session,
+       which is loaded into the tiles before its CRC is read.
+     - high
+     - The boot walk reads every committed session whole and checks its CRC
+       before decoding. A bad session is excluded and flagged.
+     - Not yet covered: the fuse reader is not built. The rule is in the
+       specification.
+   * - S5
+     - Capture offsets count from each node's own window, so a node delayed by
+       fail-queue holds or by mesh distance captures in the same cycle as a
+       node with another offset.
+     - high
+     - Every node counts cycles from reset release, and a capture request
+       rises when that count modulo the capture period equals the offset.
+     - ``node`` (two-node stagger cases, which failed on the earlier design)
+       and the node checker's phase assertion.
+   * - S6
+     - Clearing a 4,096-record merge RAM at reset takes 4,096 cycles, which
+       pushes a two-session boot past 12,000 cycles.
+     - medium
+     - One valid bit per tile replaces the clear. A tile reads zero until a
+       session writes all its records.
+     - Not yet covered: the merge RAM is not built. The rule is in the
+       specification.

@@ -1,0 +1,179 @@
+Known issues
+============
+
+This list holds every failing test, missed or unmeasured target, feature not
+yet built and weakness found by reasoning. Each entry gives its reason. A
+failing test listed here is also named in ``dv/known_failures.txt``, so it is
+run and reported by ``make test`` without failing the run.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - none
+     - Every test of ``make test`` passed in the last full run.
+
+Features not built yet
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Feature
+     - State
+   * - TAP
+     - BYPASS, IDCODE, register access and packet injection are not built.
+       ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
+       and register file is idle.
+   * - MBIST engine, redundancy analysis, signature and chain read-back
+     - Not built. An MBIST setup marker runs as a stream without records and
+       ends with a done response of zero counts. The SRAM test port is idle and
+       the signature registers read 0.
+   * - Repair compressor, fuse programmer, fuse reader and decompressor
+     - Not built. The fuse ports are idle and the repair distributor loads
+       every tile with zeros, which is the specified boot from a blank array.
+       The register window at 0x0400 answers every access with ``pslverr``.
+   * - Pause, resume, two-phase budget decrease and aging
+     - Not built. Lowering ``BUDGET`` below the charged total stops admission
+       until streams finish. Pause and resume markers are consumed by the
+       nodes without effect, ``PAUSING_WEIGHT`` and the paused-cycle
+       statistic read 0.
+   * - Harvested tiles
+     - The harvested bit is stored in the node and in the tile table and is
+       used in the stream weight, but a harvested node still shifts, captures
+       and logs.
+   * - Minimal-adaptive unicast routing
+     - See the router section of the specification for what the router
+       routes adaptively in this release.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - State
+   * - Shift continuity, 256 identical tiles at divisor 4, under 1% lost
+     - Measured by ``top_lost_strobe_large`` in ``make test``: 0 of 116,736
+       shift slots lost on one short stream (12 patterns, seed 1).
+   * - Shift continuity, four tile types at 86% of link payload, under 3% lost
+     - Not measured. The test is not built.
+   * - Power: admitted weight at or under the budget every cycle
+     - Asserted every cycle in the governor's checker during every test. The
+       proof in ``make formal`` is undecided (see below).
+   * - Power: 90% average utilization with 64 queued groups
+     - Not measured.
+   * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
+     - Not measured for the 3% case, because the fuse path is not built. A
+       blank-array boot of the large build reached repair-done at cycle 6,691
+       in ``top_boot_large``.
+   * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
+     - Not measured. The tile netlist and the fault simulation are not set
+       up.
+   * - Core clock 533 MHz
+     - ``make synth`` meets 1.876 ns only by the synthesis tool's own layout
+       estimate (3 ps on ``fz_ctrl``, 10 ps on ``fz_cluster_tile``). With
+       wire load by fan-out it misses by 314 ps on the controller's pacing
+       counters and by 24 ps on the hub's multicast pointers. No layout has
+       been run.
+
+Checks that do not pass yet
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - State
+   * - ``make formal``
+     - Outside CI. The governor budget induction is undecided after 15
+       minutes, and the bounded check reached 7 steps. The 2 x 2 mesh delivery
+       proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
+       not written, and the mesh properties have no simulation twin yet.
+   * - ``make coverage``
+     - Not built yet.
+   * - ``make pnr``
+     - Not run on any block. The equivalence step is not written.
+
+Weaknesses found by reasoning
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Unit
+     - Weakness
+   * - Stream control
+     - Pacing is open loop. A node held by a full fail queue or by capture
+       errors falls behind the controller's estimate, and its next packet then
+       waits at the hub's multicast input, where it can delay another stream's
+       packets on that hub.
+   * - Stream control
+     - At divisor 2 a packet arrives about one packet time (19 cycles) before
+       it is needed. A packet that waits on the injection link behind more than
+       about one other packet arrives late, and the node loses strobes. The
+       smallest margin seen in ``stream_ctrl`` was 6 cycles.
+   * - Stream control
+     - The consumption estimate starts when a data packet is picked for
+       injection, not when its head leaves on the link, so a first packet that
+       waits longer than later ones makes the later ones early by the
+       difference.
+   * - Stream control
+     - Releasing a stream in error by writing its state word gives its tokens
+       back while nodes it reached may still run until the abort marker
+       arrives. The write is meant for a tile table that names a tile the
+       stream never reached.
+   * - Stream control
+     - Several rejected OPENs of one stream that wait for egress together
+       produce a single rejected event.
+   * - Stream control
+     - The ADMITTED event can leave on egress before the setup marker has left
+       on the link.
+   * - Governor
+     - The harvested bit is read when a stream's weight is computed, not
+       again later.
+   * - Governor
+     - The weight queue refuses a push in the first cycle after reset. An OPEN
+       cannot reach the governor that early through the port bridge, but
+       nothing checks it.
+   * - Port bridge
+     - When the AXI4-Stream and TAP paths report the same error cause in one
+       cycle, the TAP event is counted a cycle late, and a second TAP event of
+       that cause in the next cycle is lost.
+   * - Port bridge
+     - A read whose response never returns keeps its egress reservation until
+       reset.
+   * - Port bridge
+     - A read that waits for egress room holds every ingress packet behind
+       it, stream data included.
+   * - Port bridge and response sink
+     - Only reads reserve egress room. A write acknowledge that meets a full
+       egress buffer is dropped and counted, as the specification states.
+   * - Test node
+     - Two markers in a row inside a stream pass the single control slot one
+       after the other, so the data packets behind them wait. At divisor 3
+       this cost one lost strobe in ``node``.
+   * - Test node
+     - With closely spaced capture windows, a late acknowledge from one window
+       can be taken for the next window's request.
+   * - Test node
+     - The capture period resets to 0, which keeps the window-relative offset
+       of earlier releases. Skewed tiles can capture together until software
+       writes ``CAPTURE_PERIOD``.
+   * - Test node
+     - The capture phase assumes every node leaves reset in the same cycle, as
+       the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
+   * - Bound checkers
+     - Assertions about outputs during reset are checked from the second clock
+       edge of a reset, because a simulation that starts with the reset
+       already low gives the flops no reset event before the first edge.
