@@ -169,6 +169,10 @@ module tb_router_mesh
       $display("RESULT: FAIL (watchdog at cycle %0d)", cycle);
       $fatal(1, "watchdog expired");
     end
+    if (cycle % 2000 == 0 && cycle != 0) begin
+      $display("[%0d] %0d packets delivered, %0d in flight", cycle, delivered_packets,
+               table_by_key.size());
+    end
   end
 
   task automatic fail(input string message);
