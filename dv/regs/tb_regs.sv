@@ -812,6 +812,108 @@ module tb_regs;
     check(!error && (rdata == 32'hffff), "registers back at reset values");
   endtask
 
+  task automatic phase_latch_hold();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] rdata;
+    logic [31:0] high_expected;
+    bit error;
+    int unsigned waits;
+    longint unsigned setup_cycle;
+    longint unsigned start_cycle;
+    longint unsigned high_now;
+    $display("[%0d] high word latch held while the counter carries", cycle);
+
+    // Move the low word away from the wrap before each low read
+    for (int requester = 0; requester < 2; requester++) begin
+      for (int write_between = 0; write_between < 2; write_between++) begin
+        @(negedge clk);
+        high_now = (cycles_since_reset + cycle_base) >> 32;
+        u_dut.cycle_lo_q = 32'h1000_0000;
+        cycle_base = {high_now[31:0], 32'h1000_0000} - cycles_since_reset;
+        if (requester == 0) begin
+          apb_access(1'b0, 16'h0028, 0, 4'b0000, low, error, waits, setup_cycle);
+        end else begin
+          tap_access(1'b0, 16'h0028, 0, low, error, start_cycle);
+        end
+        check(!error, "low word read answers without error");
+        high_expected = 32'(high_now);
+
+        // Let the high word step before the high read
+        @(negedge clk);
+        u_dut.cycle_lo_q = 32'hffff_fff0;
+        cycle_base = {high_now[31:0], 32'hffff_fff0} - cycles_since_reset;
+        repeat (40) @(posedge clk);
+        if (write_between != 0) begin
+          if (requester == 0) begin
+            apb_write(16'h0028, $urandom(), 4'b1111, error);
+          end else begin
+            tap_access(1'b1, 16'h0028, $urandom(), rdata, error, start_cycle);
+          end
+          check(error, "write to CYCLE_LO answers an error");
+        end
+        repeat (20) @(posedge clk);
+        if (requester == 0) begin
+          apb_read(16'h002c, high, error);
+        end else begin
+          tap_access(1'b0, 16'h002c, 0, high, error, start_cycle);
+        end
+        check(!error && (high == high_expected), $sformatf(
+              "%s CYCLE_HI %08h after the carry, expected %08h latched at the low read%s",
+              (requester == 0) ? "APB" : "TAP", high, high_expected,
+              (write_between != 0) ? ", with a write between" : ""));
+      end
+    end
+  endtask
+
+  task automatic phase_window_edges();
+    logic [15:0] edges[6];
+    int unsigned windows[6];
+    logic [31:0] value;
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    bit error;
+    int unsigned served_before[WINDOWS];
+    longint unsigned start_cycle;
+    $display("[%0d] first and last word of each window", cycle);
+    edges = '{16'h0400, 16'h07f8, 16'h0800, 16'h0bf8, 16'h1000, 16'h1ff8};
+    windows = '{WINDOW_REPAIR, WINDOW_REPAIR, WINDOW_TILE, WINDOW_TILE, WINDOW_STREAM,
+                WINDOW_STREAM};
+    window_delay_max = 2;
+
+    // Write each edge word over APB and read it back over the TAP
+    foreach (edges[i]) begin
+      for (int w = 0; w < WINDOWS; w++) served_before[w] = window_served[w];
+      value = $urandom();
+      apb_write(edges[i], value, 4'b1111, error);
+      check(!error, $sformatf("window write %04h answers without error", edges[i]));
+      for (int w = 0; w < WINDOWS; w++) begin
+        check(window_served[w] == served_before[w] + ((w == windows[i]) ? 1 : 0), $sformatf(
+              "write %04h reaches window %0d only, window %0d served %0d", edges[i],
+              windows[i], w, window_served[w] - served_before[w]));
+      end
+      expected = value;
+      tap_access(1'b0, edges[i], 0, rdata, error, start_cycle);
+      check(!error && (rdata == expected), $sformatf(
+            "TAP read %04h gave %08h, expected %08h", edges[i], rdata, expected));
+    end
+
+    // Read the second word of the tile window over the TAP alone
+    for (int w = 0; w < WINDOWS; w++) served_before[w] = window_served[w];
+    tap_access(1'b0, 16'h0804, 0, rdata, error, start_cycle);
+    check(!error && (rdata == window_read(WINDOW_TILE, 16'h0804)), $sformatf(
+          "TAP read 0804 gave %08h from the wrong window", rdata));
+    check(window_served[WINDOW_TILE] == served_before[WINDOW_TILE] + 1,
+          "TAP read 0804 reaches the tile window");
+
+    // Check the words just past each window
+    apb_read(16'h0c00, rdata, error);
+    check(error, "read of 0c00 past the tile window answers an error");
+    apb_read(16'h2000, rdata, error);
+    check(error, "read of 2000 past the stream window answers an error");
+    window_delay_max = 4;
+  endtask
+
   task automatic phase_random(input int unsigned accesses);
     $display("[%0d] random APB and TAP traffic", cycle);
     window_delay_max = 6;
@@ -909,6 +1011,8 @@ module tb_regs;
     phase_windows();
     phase_same_cycle();
     phase_counters();
+    phase_latch_hold();
+    phase_window_edges();
     phase_clear_with_event();
     phase_irq();
     phase_random(300);
