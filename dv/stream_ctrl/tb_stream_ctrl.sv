@@ -126,6 +126,10 @@ module tb_stream_ctrl;
 
   // Ingress flit queue
   logic [33:0]          ingress_q[$];
+  logic [33:0]          bridge_inject_q[$];
+  packet_t              bridge_expected[$];
+  logic [1:0]           bridge_expected_vc[$];
+  int unsigned          bridge_seen;
   int unsigned          ingress_taken;
 
   // Reference model per stream
@@ -304,9 +308,30 @@ module tb_stream_ctrl;
         end
         default: check(1'b0, "unknown marker");
       endcase
+    end else if (header.pkt_class inside {CLASS_MC_WRITE, CLASS_UC_WRITE, CLASS_UC_READ}) begin
+      bridge_packet_done(vc);
     end else begin
       check(1'b0, "unexpected class on the link");
     end
+  endtask
+
+  // Compare a register packet with the next one the bridge sent
+  task automatic bridge_packet_done(input logic [1:0] vc);
+    packet_t expected;
+    if (bridge_expected.size() == 0) begin
+      check(1'b0, "register packet on the link that the bridge did not send");
+      return;
+    end
+    expected = bridge_expected.pop_front();
+    check(vc == bridge_expected_vc.pop_front(), $sformatf(
+          "register packet of class %0d on VC %0d", expected[0][31:29], vc));
+    check(expected.size() == mesh_packet.size(), $sformatf(
+          "register packet of %0d flits, expected %0d", mesh_packet.size(), expected.size()));
+    for (int word = 0; word < expected.size() && word < mesh_packet.size(); word++) begin
+      check(expected[word] == mesh_packet[word], $sformatf(
+            "register packet word %0d %h expected %h", word, mesh_packet[word], expected[word]));
+    end
+    bridge_seen++;
   endtask
 
   // Egress message monitor
@@ -390,11 +415,27 @@ module tb_stream_ctrl;
 
   assign gov_stats_state = model_state[stats_stream];
 
-  // Idle sources
-  assign bridge_inject_valid = 1'b0;
-  assign bridge_inject_data = '0;
-  assign bridge_inject_head = 1'b0;
-  assign bridge_inject_tail = 1'b0;
+  // Bridge register packet driver, one flit per cycle while the queue holds flits
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_inject_valid <= 1'b0;
+      bridge_inject_data <= '0;
+      bridge_inject_head <= 1'b0;
+      bridge_inject_tail <= 1'b0;
+    end else begin
+      if (bridge_inject_valid && inject_bridge_ready) begin
+        void'(bridge_inject_q.pop_front());
+      end
+      if (bridge_inject_q.size() != 0) begin
+        bridge_inject_valid <= 1'b1;
+        {bridge_inject_head, bridge_inject_tail, bridge_inject_data} <= bridge_inject_q[0];
+      end else begin
+        bridge_inject_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Idle source
   assign dist_inject_valid = 1'b0;
   assign dist_inject_data = '0;
   assign dist_inject_head = 1'b0;
@@ -967,6 +1008,50 @@ module tb_stream_ctrl;
     end
   endtask
 
+  // Phase 9: register packets from the bridge merged with a running stream
+  task automatic phase_bridge();
+    int          stream;
+    int          limit;
+    int unsigned seen_before;
+    fz_class_e   packet_class;
+    $display("phase 9: bridge register packets on the link while a stream sends");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 2;
+    stream = 14;
+    seen_before = bridge_seen;
+    send_open(stream, 2, FORMAT_COMPARE, 1000, 0, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    wait_cycles(20);
+
+    // Queue every register packet at once to keep the bridge valid while the stream sends
+    for (int packet = 0; packet < 24; packet++) begin
+      packet_t words;
+      int      length;
+      packet_class = fz_class_e'((packet % 3) + 2);
+      length = $urandom_range(0, 7);
+      words.push_back(make_header(packet_class, length, 20'($urandom()), 0));
+      for (int word = 0; word < length; word++) words.push_back($urandom());
+      bridge_expected.push_back(words);
+      bridge_expected_vc.push_back((packet_class == CLASS_MC_WRITE) ? VC_MCAST : VC_UNICAST);
+      foreach (words[word]) begin
+        bridge_inject_q.push_back({word == 0, word == (words.size() - 1), words[word]});
+      end
+    end
+    for (int packet = 0; packet < 30; packet++) send_data(stream, 7, 1'b1);
+
+    // Wait for the last register packet
+    limit = cycle + 20000;
+    while ((bridge_expected.size() != 0) && (cycle < limit)) @(posedge clk);
+    check(bridge_inject_q.size() == 0, "bridge flits all taken");
+    check(bridge_expected.size() == 0, $sformatf(
+          "%0d register packets missing on the link", bridge_expected.size()));
+    check(bridge_seen - seen_before == 24, "every register packet on the link once");
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+    check(data_seen[stream] == 30, "stream packets all injected beside the register packets");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1005,6 +1090,7 @@ module tb_stream_ctrl;
     phase_stats();
     phase_abort_release();
     phase_slot_pacing();
+    phase_bridge();
 
     wait_cycles(50);
     if (errors == 0) begin
