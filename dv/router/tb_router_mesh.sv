@@ -649,6 +649,31 @@ module tb_router_mesh
     end
     $display("[%0d] multicast over %0d rectangles", cycle, shapes);
     drain("multicast rectangles");
+    test_mcast_exact_credit();
+  endtask
+
+  // A multicast head leaves when its output VC has credits for exactly its packet.
+  // The end at router 0 holds its flits, so only the credits of its buffer remain.
+  task automatic test_mcast_exact_credit();
+    int unsigned first_flits;
+    int unsigned depth;
+    depth = vc_depth(MCAST);
+    first_flits = depth - MAX_PKT_FLITS;
+    set_sinks(1'b0, 100);
+    sink_hold[0] = 1'b1;
+    $display("[%0d] multicast head with %0d credits left for a %0d-flit packet", cycle,
+             depth - first_flits, MAX_PKT_FLITS);
+
+    // Fill the held buffer, then offer a packet that fits exactly
+    enqueue(make_mcast(0, 0, 0, 0, first_flits - 1));
+    enqueue(make_mcast(0, 0, 0, 0, MAX_PKT_FLITS - 1));
+    repeat (100) @(posedge clk);
+    check(sink_queue[0][MCAST].size() == depth, $sformatf(
+          "multicast exact credit: %0d flits in the held buffer, expected %0d",
+          sink_queue[0][MCAST].size(), depth));
+    sink_hold[0] = 1'b0;
+    drain("multicast exact credit");
+    set_sinks(1'b1, 100);
   endtask
 
   task automatic test_mcast_rate(input int unsigned packets);
