@@ -6,8 +6,8 @@ bmc
 # short to show a credit overrun of a 4-flit VC. A depth of 10 did not finish
 # within 45 minutes.
 [options]
-bmc: mode bmc
-bmc: depth 8
+mode bmc
+depth 8
 
 [engines]
 smtbmc yices
