@@ -28,8 +28,8 @@ First review
      - Multicast buffers hold one packet plus the credit loop (12 flits) at
        router inputs, at the hub input and in the injection credit count.
      - ``router_mcast_rate`` (back-to-back 8-flit packets through a chain of
-       routers at one flit per cycle), ``hub_large`` and ``hub_small`` (512
-       flits in 512 cycles). The four-type continuity measurement is not
+       routers, 512 flits in 512 cycles at every Local port), ``hub_large``
+       and ``hub_small`` (512 flits in 512 cycles). The four-type continuity measurement is not
        built yet.
    * - R2
      - Repairs split over two sessions re-encode every tile, so the image
@@ -60,9 +60,10 @@ First review
      - medium
      - Requests and credit-sufficient flags are precomputed from registered
        state. Any stage added inside the loop comes with deeper buffers.
-     - ``router_unicast_rate`` (one flit per cycle on one VC). Synthesis of
-       the cluster tile with ``make synth``, see the known issues for its
-       slack.
+     - ``router_unicast_rate`` (512 response flits in 512 cycles on the one
+       response VC). Synthesis of the cluster tile with ``make synth``, see
+       the known issues for its slack. The router has not been timed on its
+       own.
    * - R5
      - An aged stream blocks younger ones but needs a row held by a younger
        paused stream, which cannot resume, so nothing moves.

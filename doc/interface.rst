@@ -550,6 +550,46 @@ Repair-done is reached when every tile has sent its repair-loaded response.
 How a node shifts, captures, compares and loads its repair chain is given in
 the chapter on the test node below.
 
+Mesh
+----
+
+The mesh carries every packet on one of four virtual channels, whose depths
+are fixed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - VC
+     - Depth
+     - Switching
+     - Routing
+   * - 0 unicast adaptive
+     - 4 flits
+     - wormhole
+     - any productive direction, the one with more free credits
+   * - 1 unicast escape
+     - 4 flits
+     - wormhole
+     - XY
+   * - 2 multicast
+     - 12 flits
+     - virtual cut-through
+     - XY tree over the rectangle
+   * - 3 response
+     - 4 flits
+     - wormhole
+     - XY to router (0,0), then West to the controller
+
+A unicast head that finds no adaptive credit in any productive direction takes
+the escape VC in its XY direction, and at the next router it may return to the
+adaptive VC. The choice is made again in every cycle the head waits. A
+multicast head leaves on a branch only when that branch has room for the whole
+packet, each branch sends the flits as it wins, and a buffer slot is freed when
+every branch has sent its flit. An output VC belongs to one packet from head to
+tail. A unicast destination beyond the mesh edge, which ingress never passes,
+is routed to the nearest edge router. A hop takes three cycles, and a hub that
+holds its multicast input stalls every branch of the tree behind it.
+
 Errors at ingress
 -----------------
 

@@ -48,9 +48,6 @@ Features not built yet
      - The harvested bit is stored in the node and in the tile table and is
        used in the stream weight, but a harvested node still shifts, captures
        and logs.
-   * - Minimal-adaptive unicast routing
-     - See the router section of the specification for what the router
-       routes adaptively in this release.
 
 Targets
 -------
@@ -95,7 +92,9 @@ Checks that do not pass yet
    * - Check
      - State
    * - ``make formal``
-     - Outside CI. The governor budget induction is undecided after 15
+     - Outside CI. The router proof passes at a bound of 8 cycles, which is
+       too short to show a credit overrun on a 4-flit VC, and it replaces the
+       clock gates with a pass-through. The governor budget induction is undecided after 15
        minutes, and the bounded check reached 7 steps. The 2 x 2 mesh delivery
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
@@ -173,6 +172,17 @@ Weaknesses found by reasoning
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
+   * - Router
+     - Timing at 533 MHz is checked only inside the cluster tile's synthesis.
+       Stage 1 computes its request flags from registered state in the same
+       cycle, and the credit to the upstream router is combinational from the
+       grant.
+   * - Router
+     - A hub that holds its multicast input stalls the whole multicast tree
+       behind it, as ``router_mcast_stall`` shows.
+   * - Router
+     - Flit order within a packet is checked by the scoreboard and the proof,
+       not by a concurrent assertion.
    * - Bound checkers
      - Assertions about outputs during reset are checked from the second clock
        edge of a reset, because a simulation that starts with the reset

@@ -48,8 +48,9 @@ Unit tests
      - Random traffic on every VC with downstream backpressure, order within
        each packet, multicast trees over every rectangle on 2 x 2 and 4 x 4
        meshes, back-to-back 8-flit multicast packets at one flit per cycle
-       (R1), one flit per cycle on one unicast VC (R4), the escape VC, reset
-       in mid-traffic and destinations beyond the mesh edge.
+       (R1), one flit per cycle on one VC (R4), a packet that takes the
+       escape VC and returns to the adaptive VC at the next hop, reset in
+       mid-traffic and destinations beyond the mesh edge.
    * - ``hub_large``, ``hub_small``
      - Delivery to exactly the addressed or matching nodes, order per VC,
        packet-atomic response merge, 512 multicast flits in 512 cycles (R1),
@@ -124,8 +125,6 @@ specification or the design review.
    * - Harvested tile inside a multicast rectangle
      - The node consumes the packets, sends its done response and never
        shifts or logs.
-   * - Unicast packet on the escape VC returning to the adaptive VC
-     - Delivered once and in order within the packet.
    * - Fuse session with a corrupted token stream (S4)
      - The session is excluded and flagged before any tile is loaded.
    * - Two-session boot at 3% repaired (R2, S6)
