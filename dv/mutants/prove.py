@@ -4,6 +4,7 @@
 import argparse
 import csv
 import re
+import shutil
 import subprocess
 import sys
 from pathlib import Path
@@ -12,6 +13,33 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants" / "proofs"
 BUILD_LISTS = {"small": "rtl/fz_small.f", "large": "rtl/fz_large.f"}
+RESET_MARK = "from reset"
+RESET_DEPTH = 20
+RESET_TIMEOUT = 900
+
+# Rows proved from reset, with the module the miter is built at. A fault whose
+# effect is masked by a parent is proved at that parent.
+RESET_LEVELS = {
+    "M07": "fz_regs",
+    "M15": "fz_resp_sink",
+    "M17": "fz_stream_ctrl",
+    "M20": "fz_governor",
+    "M21": "fz_router",
+    "M22": "fz_governor",
+    "M26": "fz_port_merge",
+    "M30": "fz_stream_inject",
+}
+
+# Clock gate held open in both copies, because the proof has one clock
+OPEN_CLOCK_GATE = """module fz_clk_gate (
+    input  logic clk,
+    input  logic enable,
+    input  logic test_enable,
+    output logic gated_clk
+);
+  assign gated_clk = clk;
+endmodule
+"""
 
 
 def read_rows():
@@ -80,6 +108,123 @@ def prove(row):
     return False, f"{module} not proved: {reason}"
 
 
+def read_design(copy, top, defines, name, directory):
+    """Elaborate one copy of the sources and save it as RTLIL under the given name."""
+    script = directory / f"{name}.ys"
+    script.write_text(
+        f"read_slang {defines} --top {top} -f {copy / BUILD_LISTS['large']} "
+        f"{directory / 'fz_clk_gate_open.sv'}\n"
+        f"hierarchy -top {top}\n"
+        "proc\n"
+        "flatten\n"
+        "memory -nomap\n"
+        "memory_map\n"
+        "opt_dff -nodffe -nosdff\n"
+        "opt_clean\n"
+        f"rename {top} {name}\n"
+        f"write_rtlil {directory / (name + '.il')}\n")
+    with (directory / f"{name}.log").open("w") as out:
+        result = subprocess.run(["yosys", "-q", "-s", str(script)], cwd=copy, stdout=out,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                timeout=RESET_TIMEOUT)
+    return result.returncode == 0
+
+
+def prove_from_reset(row, top, depth=RESET_DEPTH):
+    """Prove the original and mutated design equal from reset with a k-induction miter.
+
+    Both copies start in their reset state and share every input, reset included,
+    so a reset in mid-traffic is covered. Flops without a reset start at zero in
+    both copies. The clock gate is held open in both.
+    """
+    directory = BUILD / f"{row['id']}_reset"
+    if directory.exists():
+        shutil.rmtree(directory)
+    directory.mkdir(parents=True)
+    gold = directory / "gold_src"
+    gate = directory / "gate_src"
+    for copy in (gold, gate):
+        shutil.copytree(ROOT / "rtl", copy / "rtl")
+    (directory / "fz_clk_gate_open.sv").write_text(OPEN_CLOCK_GATE)
+    for copy in (gold, gate):
+        listed = copy / "rtl" / "fz_clk_gate.sv"
+        listed.write_text("")
+
+    # Apply the fault to the second copy only
+    target = gate / row["file"]
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False, f"old text not on line {number}"
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    target.write_text("\n".join(lines))
+
+    defines = "-D SYNTHESIS"
+    try:
+        for copy, name in ((gold, "gold"), (gate, "gate")):
+            if not read_design(copy, top, defines, name, directory):
+                return False, f"{top} did not elaborate, see {name}.log"
+    except subprocess.TimeoutExpired:
+        return False, f"{top} elaboration timed out"
+
+    # Start every flop at its reset value, then build the miter
+    miter = directory / "miter.ys"
+    miter.write_text(
+        f"read_rtlil {directory / 'gold.il'}\n"
+        f"read_rtlil {directory / 'gate.il'}\n"
+        "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        "setundef -zero -init\n"
+        "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
+        "hierarchy -top miter\n"
+        f"write_rtlil {directory / 'miter.il'}\n")
+    with (directory / "miter.log").open("w") as out:
+        result = subprocess.run(["yosys", "-q", "-s", str(miter)], cwd=directory, stdout=out,
+                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                timeout=RESET_TIMEOUT)
+    if result.returncode != 0:
+        return False, "the miter was not built, see miter.log"
+
+    # Prove the outputs equal by k-induction
+    config = directory / "reset.sby"
+    config.write_text(
+        "[options]\n"
+        "mode prove\n"
+        f"depth {depth}\n"
+        "\n"
+        "[engines]\n"
+        "smtbmc yices\n"
+        "\n"
+        "[script]\n"
+        "read_rtlil miter.il\n"
+        "prep -top miter\n"
+        "\n"
+        "[files]\n"
+        f"{directory / 'miter.il'}\n")
+    try:
+        result = subprocess.run(["sby", "-f", str(config)], cwd=directory, capture_output=True,
+                                text=True, stdin=subprocess.DEVNULL, timeout=RESET_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, f"{top} from reset undecided: no answer within {RESET_TIMEOUT} s"
+    (directory / "sby.log").write_text(result.stdout + result.stderr)
+    status = re.search(r"DONE \((\w+), rc=", result.stdout)
+    verdict = status.group(1) if status else "ERROR"
+    if verdict == "PASS":
+        return True, f"{top} proved equal from reset by {depth}-induction"
+    if verdict == "FAIL":
+        trace = next(directory.glob("reset/engine_*/trace*.vcd"), None)
+        where = f", counterexample {trace.relative_to(directory)}" if trace else ""
+        return False, f"{top} differs from reset{where}"
+    return False, f"{top} from reset undecided ({verdict})"
+
+
+def prove_row(row):
+    """Prove a row by the proof its level asks for."""
+    if row["id"] in RESET_LEVELS:
+        return prove_from_reset(row, RESET_LEVELS[row["id"]])
+    return prove(row)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Prove mutants equivalent to the original RTL")
     parser.add_argument("ids", nargs="+")
@@ -94,7 +239,7 @@ def main():
             continue
         print(f"{ident:4} proving {rows[ident]['file']}:{rows[ident]['line']}", flush=True)
         try:
-            proved, detail = prove(rows[ident])
+            proved, detail = prove_row(rows[ident])
         except (OSError, RuntimeError, AttributeError) as error:
             proved, detail = False, str(error)
         print(f"{ident:4} {'equivalent' if proved else 'not proved'}: {detail}", flush=True)

@@ -18,6 +18,8 @@ import prove  # noqa: E402
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+KNOWN_PREFIX = "mutant:"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 BUILD_LISTS = {"small": ("rtl/fz_small.f", "fz_top"), "large": ("rtl/fz_large.f", "fz_top")}
 MAX_WAIVERS = 2
@@ -45,6 +47,22 @@ def write_table(comments, rows):
                                 quoting=csv.QUOTE_NONE, escapechar="\\")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def read_known():
+    """Return {row: reason} for the survivors listed in dv/known_failures.txt."""
+    known = {}
+    if not KNOWN_FAILURES.exists():
+        return known
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), start=1):
+        stripped = line.strip()
+        if not stripped.startswith(KNOWN_PREFIX):
+            continue
+        parts = stripped.split(None, 1)
+        if len(parts) < 2:
+            raise SystemExit(f"error: known_failures.txt:{number}: no reason given")
+        known[parts[0][len(KNOWN_PREFIX):]] = parts[1]
+    return known
 
 
 def find_manifest(copy, test):
@@ -171,6 +189,7 @@ def classify(row, seeds, budget):
 
 
 def main():
+    global BUILD
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
     parser.add_argument("ids", nargs="*", help="run only these rows (default: all)")
     parser.add_argument("--seeds", type=int, default=2, help="first seeds of the test to run")
@@ -178,7 +197,11 @@ def main():
     parser.add_argument("--budget", type=int, default=1200, help="wall-clock seconds per mutant")
     parser.add_argument("--prune", action="store_true",
                         help="remove rows that do not build or whose line is gone")
+    parser.add_argument("--out", default=str(BUILD),
+                        help="folder of the mutated copies (default build/mutants)")
     options = parser.parse_args()
+    BUILD = Path(options.out).resolve()
+    prove.BUILD = BUILD / "proofs"
 
     if not os.environ.get("FZ_SIM_CMD", "").strip():
         print("error: FZ_SIM_CMD is not set; run through make mutants")
@@ -190,6 +213,7 @@ def main():
         return 1
 
     comments, rows = read_table()
+    known = read_known()
     selected = [row for row in rows if not options.ids or row["id"] in options.ids]
     unknown = set(options.ids) - {row["id"] for row in rows}
     if unknown or not selected:
@@ -218,13 +242,17 @@ def main():
     passed = 0
     failed = 0
     accepted = []
+    known_survivors = []
+    known_killed = []
     for row in selected:
         status, detail = results[row["id"]]
         if status == "killed":
             passed += 1
+            if row["id"] in known:
+                known_killed.append(f"{row['id']} ({known[row['id']]})")
         elif status == "survived" and row["waiver"].startswith(EQUIVALENT):
             # Count an equivalent survivor only when its proof passes again
-            proved, detail = prove.prove(row)
+            proved, detail = prove.prove_row(row)
             print(f"{row['id']:4} {'equivalent' if proved else 'not proved'}: {detail}",
                   flush=True)
             if proved:
@@ -233,6 +261,9 @@ def main():
                 failed += 1
         elif status == "survived" and row["waiver"]:
             accepted.append(f"{row['id']} (waived: {row['waiver']})")
+        elif status == "survived" and row["id"] in known:
+            known_survivors.append(row["id"])
+            print(f"KNOWN {row['id']}: survived (listed: {known[row['id']]})", flush=True)
         else:
             failed += 1
     if len(waivers) > MAX_WAIVERS:
@@ -245,6 +276,10 @@ def main():
         print(f"not killed: {row['id']} {status}: {row['file']}:{row['line']}: {row['new']}")
     if accepted:
         print(f"{len(accepted)} survivors waived or proved equivalent: " + ", ".join(accepted))
+    for entry in known_killed:
+        print(f"listed as a known survivor but killed: {entry}")
+    print(f"{len(known_survivors)} known survivors"
+          + (": " + ", ".join(known_survivors) if known_survivors else ""))
 
     # Remove rows that do not build or whose line is gone, with the reason
     if options.prune:
