@@ -47,7 +47,7 @@ define close_checks
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 endef
 
-.PHONY: all lint elab test model formal ci clean
+.PHONY: all lint elab test mutants model formal ci clean
 
 all: ci
 
@@ -90,6 +90,16 @@ test:
 	echo "$$summary" > $(CHECK_DIR)/test.txt; \
 	exit $$status
 
+# Planted faults against their catching tests
+mutants:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/mutants.txt
+	@python3 dv/mutants/run.py -j 3 | tee $(CHECK_DIR)/mutants.log; \
+	status=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/mutants.log | tail -n 1); \
+	if [ -z "$$summary" ]; then echo "FAIL mutant runner gave no totals" > $(CHECK_DIR)/mutants.txt; exit 1; fi; \
+	echo "$$summary" > $(CHECK_DIR)/mutants.txt; \
+	exit $$status
+
 # Murphi models, outside CI. The generated checker is compiled with -mcx16 for its
 # lock-free queues.
 model:
@@ -109,12 +119,14 @@ $(MODEL_CHECKS): model_%:
 formal:
 	@dv/formal/run.sh
 
-# Lint, tests and synthesis lint, each check counted once
+# Lint, tests, synthesis lint and mutants, each check counted once
 ci:
-	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt $(CHECK_DIR)/elab.txt $(CHECK_DIR)/test.txt
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt $(CHECK_DIR)/elab.txt $(CHECK_DIR)/test.txt \
+	  $(CHECK_DIR)/mutants.txt
 	-@$(MAKE) --no-print-directory lint
 	-@$(MAKE) --no-print-directory test
 	-@$(MAKE) --no-print-directory elab
+	-@$(MAKE) --no-print-directory mutants
 	@passed=0; failed=0; \
 	for part in lint elab; do \
 	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
@@ -124,13 +136,15 @@ ci:
 	    echo "$$part gave no results"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	summary=$$(cat $(CHECK_DIR)/test.txt 2>/dev/null); \
-	if [[ "$$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
-	  passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
-	else \
-	  echo "test gave no totals"; failed=$$((failed + 1)); \
-	fi; \
-	echo "ci totals: lint, test and elab"; \
+	for part in test mutants; do \
+	  summary=$$(cat $(CHECK_DIR)/$$part.txt 2>/dev/null); \
+	  if [[ "$$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
+	    passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
+	  else \
+	    echo "$$part gave no totals"; failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "ci totals: lint, test, elab and mutants"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 
