@@ -10,7 +10,7 @@ module fz_tile_model_tb;
   localparam int unsigned ACK_TIMEOUT = 200;
   localparam int unsigned REPAIR_BITS = 640;
 
-  // Scan cell offsets as documented for the verifier
+  // Scan cell offsets as documented in the tile model chapter
   localparam int unsigned CHAINS = 8;
   localparam int unsigned LENGTH = 38;
   localparam int unsigned CELLS = CHAINS * LENGTH;
