@@ -3,27 +3,27 @@
 module fz_hub_mcast
   import fz_pkg::*;
 #(
-  parameter int unsigned NODES = NODES_PER_ROUTER,
-  parameter int unsigned DEPTH = MCAST_DEPTH,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned NODES   = NODES_PER_ROUTER,
+    parameter  int unsigned DEPTH   = MCAST_DEPTH,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic                       clk,
-  input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Link side
-  input  logic                       link_mcast_valid,
-  input  logic                       link_mcast_head,
-  input  logic                       link_mcast_tail,
-  input  logic [FLIT_W-1:0]          link_mcast_data,
-  input  logic [NODES-1:0]           link_mcast_mask,
-  output logic                       mcast_link_credit,
+    // Link side
+    input  logic              link_mcast_valid,
+    input  logic              link_mcast_head,
+    input  logic              link_mcast_tail,
+    input  logic [FLIT_W-1:0] link_mcast_data,
+    input  logic [ NODES-1:0] link_mcast_mask,
+    output logic              mcast_link_credit,
 
-  // Node branches
-  output logic [NODES-1:0]           mcast_port_valid,
-  output fz_flit_t [NODES-1:0]       mcast_port_flit,
-  input  logic [NODES-1:0]           port_mcast_take,
+    // Node branches
+    output logic     [NODES-1:0] mcast_port_valid,
+    output fz_flit_t [NODES-1:0] mcast_port_flit,
+    input  logic     [NODES-1:0] port_mcast_take,
 
-  output logic [COUNT_W-1:0]         mcast_count
+    output logic [COUNT_W-1:0] mcast_count
 );
 
   typedef struct packed {
@@ -33,34 +33,34 @@ module fz_hub_mcast
     logic [NODES-1:0]  mask;
   } mcast_entry_t;
 
-  mcast_entry_t                slot_q [DEPTH];
-  logic [DEPTH-1:0]            write_ptr_q;
-  logic [DEPTH-1:0]            base_ptr_q;
-  logic [COUNT_W-1:0]          count_q;
-  logic                        packet_active_q;
-  logic [NODES-1:0]            pending_q;
-  logic [NODES-1:0][DEPTH-1:0] read_ptr_q;
+  mcast_entry_t                          slot_q             [DEPTH];
+  logic         [  DEPTH-1:0]            write_ptr_q;
+  logic         [  DEPTH-1:0]            base_ptr_q;
+  logic         [COUNT_W-1:0]            count_q;
+  logic                                  packet_active_q;
+  logic         [  NODES-1:0]            pending_q;
+  logic         [  NODES-1:0][DEPTH-1:0] read_ptr_q;
 
-  logic [NODES-1:0][DEPTH-1:0] read_ptr_now;
-  logic                        buffer_empty;
-  logic                        buffer_full;
-  mcast_entry_t                base_entry;
-  mcast_entry_t [NODES-1:0]    read_entry;
-  logic [NODES-1:0]            pending_now;
-  logic [NODES-1:0]            branch_present;
-  logic [NODES-1:0]            branch_taken;
-  logic [NODES-1:0]            base_done;
-  logic                        release_base;
-  logic                        release_tail;
-  logic [COUNT_W-1:0]          count_up;
-  logic [COUNT_W-1:0]          count_down;
+  logic         [  NODES-1:0][DEPTH-1:0] read_ptr_now;
+  logic                                  buffer_empty;
+  logic                                  buffer_full;
+  mcast_entry_t                          base_entry;
+  mcast_entry_t [  NODES-1:0]            read_entry;
+  logic         [  NODES-1:0]            pending_now;
+  logic         [  NODES-1:0]            branch_present;
+  logic         [  NODES-1:0]            branch_taken;
+  logic         [  NODES-1:0]            base_done;
+  logic                                  release_base;
+  logic                                  release_tail;
+  logic         [COUNT_W-1:0]            count_up;
+  logic         [COUNT_W-1:0]            count_down;
 
-  logic [DEPTH-1:0]            write_ptr_next;
-  logic [DEPTH-1:0]            base_ptr_next;
-  logic [COUNT_W-1:0]          count_next;
-  logic                        packet_active_next;
-  logic [NODES-1:0]            pending_next;
-  logic [NODES-1:0][DEPTH-1:0] read_ptr_next;
+  logic         [  DEPTH-1:0]            write_ptr_next;
+  logic         [  DEPTH-1:0]            base_ptr_next;
+  logic         [COUNT_W-1:0]            count_next;
+  logic                                  packet_active_next;
+  logic         [  NODES-1:0]            pending_next;
+  logic         [  NODES-1:0][DEPTH-1:0] read_ptr_next;
 
   // Pointers are one-hot, so a step is a rotation and a slot read is an AND-OR.
   function automatic logic [DEPTH-1:0] ptr_inc(input logic [DEPTH-1:0] ptr);
@@ -69,8 +69,8 @@ module fz_hub_mcast
 
   // Decode buffer state
   assign buffer_empty = (count_q == '0);
-  assign buffer_full = (count_q == COUNT_W'(DEPTH));
-  assign mcast_count = count_q;
+  assign buffer_full  = (count_q == COUNT_W'(DEPTH));
+  assign mcast_count  = count_q;
 
   // Point idle branches at the base slot
   // An idle branch reads from the base pointer instead of having its own pointer loaded with the
@@ -118,10 +118,10 @@ module fz_hub_mcast
                           || branch_taken[node];
 
     // Advance the branch pointer
-    assign pending_next[node] = pending_now[node]
-                             && !(branch_taken[node] && read_entry[node].tail);
-    assign read_ptr_next[node] = branch_taken[node] ? ptr_inc(read_ptr_now[node])
-                                                    : read_ptr_now[node];
+    assign pending_next[node] = pending_now[node] && !(branch_taken[node] && read_entry[node].tail);
+    assign read_ptr_next[node] = branch_taken[node] ? ptr_inc(
+        read_ptr_now[node]
+    ) : read_ptr_now[node];
   end
 
   // Release the base slot once every branch has taken it
@@ -138,9 +138,7 @@ module fz_hub_mcast
   assign count_next = (link_mcast_valid && !release_base) ? count_up
                     : (!link_mcast_valid && release_base) ? count_down
                     : count_q;
-  assign packet_active_next = release_tail ? 1'b0
-                            : !buffer_empty ? 1'b1
-                            : packet_active_q;
+  assign packet_active_next = release_tail ? 1'b0 : !buffer_empty ? 1'b1 : packet_active_q;
 
   // Register control state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -167,10 +165,10 @@ module fz_hub_mcast
       for (int index = 0; index < DEPTH; index++) begin
         if (write_ptr_q[index]) begin
           slot_q[index] <= '{
-            head: link_mcast_head,
-            tail: link_mcast_tail,
-            data: link_mcast_data,
-            mask: link_mcast_mask
+              head: link_mcast_head,
+              tail: link_mcast_tail,
+              data: link_mcast_data,
+              mask: link_mcast_mask
           };
         end
       end

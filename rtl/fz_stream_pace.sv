@@ -3,28 +3,28 @@
 module fz_stream_pace
   import fz_pkg::*;
 (
-  input  logic                           clk,
-  input  logic                           rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Stream parameters
-  input  fz_stream_word0_t [STREAMS-1:0] table_word0,
-  input  fz_stream_word1_t [STREAMS-1:0] table_word1,
+    // Stream parameters
+    input fz_stream_word0_t [STREAMS-1:0] table_word0,
+    input fz_stream_word1_t [STREAMS-1:0] table_word1,
 
-  // Stream opened
-  input  logic                           ingress_open_valid,
-  input  logic [STREAM_W-1:0]            ingress_open_stream,
+    // Stream opened
+    input logic                ingress_open_valid,
+    input logic [STREAM_W-1:0] ingress_open_stream,
 
-  // Setup marker picked, consumption starts
-  input  logic                           sched_pace_start_valid,
-  input  logic [STREAM_W-1:0]            sched_pace_start_stream,
+    // Setup marker picked, consumption starts
+    input logic                sched_pace_start_valid,
+    input logic [STREAM_W-1:0] sched_pace_start_stream,
 
-  // Data packet picked
-  input  logic                           sched_pace_add_valid,
-  input  logic [STREAM_W-1:0]            sched_pace_add_stream,
-  input  logic [2:0]                     sched_pace_add_words,
+    // Data packet picked
+    input logic                sched_pace_add_valid,
+    input logic [STREAM_W-1:0] sched_pace_add_stream,
+    input logic [         2:0] sched_pace_add_words,
 
-  // Stream may send its next packet
-  output logic [STREAMS-1:0]             pace_sched_ok
+    // Stream may send its next packet
+    output logic [STREAMS-1:0] pace_sched_ok
 );
 
   localparam int unsigned DEBT_W = 11;
@@ -53,9 +53,9 @@ module fz_stream_pace
     logic              running_q;
     logic [DEBT_W-1:0] debt_q;
     logic [DEBT_W-1:0] last_bits_q;
-    logic [4:0]        divide_q;
+    logic [       4:0] divide_q;
     logic              capture_q;
-    logic [15:0]       count_q;
+    logic [      15:0] count_q;
     logic              start;
     logic              stop;
     logic              add;
@@ -63,9 +63,9 @@ module fz_stream_pace
     logic              running_now;
     logic [DEBT_W-1:0] debt_now;
     logic [DEBT_W-1:0] last_bits_now;
-    logic [4:0]        divide_now;
+    logic [       4:0] divide_now;
     logic              capture_now;
-    logic [15:0]       count_now;
+    logic [      15:0] count_now;
     logic              slot;
     logic              consume;
     logic [DEBT_W-1:0] record_bits;
@@ -75,17 +75,17 @@ module fz_stream_pace
     logic              window_end;
 
     assign start = sched_pace_start_valid && (sched_pace_start_stream == STREAM_W'(stream));
-    assign stop = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
-    assign add = sched_pace_add_valid && (sched_pace_add_stream == STREAM_W'(stream));
+    assign stop  = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
+    assign add   = sched_pace_add_valid && (sched_pace_add_stream == STREAM_W'(stream));
 
     // Register the pick enables
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         start_q <= 1'b0;
-        add_q <= 1'b0;
+        add_q   <= 1'b0;
       end else begin
         start_q <= start;
-        add_q <= add;
+        add_q   <= add;
       end
     end
 
@@ -104,8 +104,7 @@ module fz_stream_pace
     // One record per slot, a slot every divisor cycles outside the capture window
     assign record_bits = (table_word0[stream].format == FORMAT_LOAD_ONLY) ?
                          DEBT_W'(LOAD_RECORD_BITS) : DEBT_W'(RECORD_BITS);
-    assign slot = running_now && !capture_now
-               && (divide_now == table_word0[stream].divisor - 5'd1);
+    assign slot = running_now && !capture_now && (divide_now == table_word0[stream].divisor - 5'd1);
     assign consume = slot && (debt_now != '0);
     assign debt_less = (debt_now > record_bits) ? debt_now - record_bits : '0;
     assign pattern_end = consume && (table_word1[stream].shift_count != '0)
@@ -133,14 +132,14 @@ module fz_stream_pace
         debt_q <= consume ? debt_less : debt_now;
         last_bits_q <= last_bits_now;
         if (capture_now) begin
-          divide_q <= '0;
+          divide_q  <= '0;
           capture_q <= !window_end;
-          count_q <= window_end ? '0 : count_now + 16'd1;
+          count_q   <= window_end ? '0 : count_now + 16'd1;
         end else begin
-          divide_q <= slot ? '0 : divide_now + 5'd1;
+          divide_q  <= slot ? '0 : divide_now + 5'd1;
           capture_q <= 1'b0;
           if (pattern_end) begin
-            count_q <= '0;
+            count_q   <= '0;
             capture_q <= (table_word1[stream].capture_window != '0);
           end else if (consume) begin
             count_q <= count_now + 16'd1;
