@@ -192,6 +192,6 @@ The proof from reset gave a counterexample at the module's ports for M07
 (``fz_stream_inject``). In each case the outputs differ only in fields that
 are undefined while their valid is low, so no test can expect a value there.
 The proofs at the parents that would mask them, M17 at ``fz_stream_ctrl`` and
-M20 and M22 at ``fz_governor``, were not run. M20 at ``fz_governor_weight``
-failed induction at depth 20. The proofs of M21 at ``fz_router`` and M26 at
-``fz_port_merge`` had not finished when the table was written.
+M20 and M22 at ``fz_governor``, were not run. The proofs of M20 at
+``fz_governor_weight``, M21 at ``fz_router`` and M26 at ``fz_port_merge`` had
+not finished when the table was written and were stopped.
