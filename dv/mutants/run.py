@@ -91,17 +91,19 @@ def prepare(row, seeds):
                              capture_output=True, check=True)
     subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
 
-    # Refuse a row whose old text is no longer on its line
+    # Follow a line that moved when its old text stands once in the file, else refuse it
     target = copy / row["file"]
     if not target.is_file():
         return None, f"{row['file']} does not exist"
     lines = target.read_text().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        elsewhere = [str(index + 1) for index, text in enumerate(lines)
-                     if text.strip() == row["old"]]
-        where = f" (found on line {', '.join(elsewhere)})" if elsewhere else ""
-        return None, f"old text not on line {number}{where}"
+        elsewhere = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(elsewhere) != 1:
+            where = f" (found on line {', '.join(map(str, elsewhere))})" if elsewhere else ""
+            return None, f"old text not on line {number}{where}"
+        print(f"{row['id']}: old text moved from line {number} to {elsewhere[0]}", flush=True)
+        number = elsewhere[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
