@@ -19,6 +19,14 @@ module fz_resp_sink_checker
 
   logic in_packet_q;
 
+  // Skip the first clock edge: a start with the reset already low gives the flops
+  // no reset event before it. Testbench code, so the start value is declared.
+  logic started_q = 1'b0;
+
+  always @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
   // Responses arrive on their own VC
   a_resp_vc: assert property (@(posedge clk) disable iff (!rst_n)
     mesh_ctrl_flit.valid |-> (mesh_ctrl_flit.vc == VC_RESP));
@@ -26,7 +34,7 @@ module fz_resp_sink_checker
   // One credit for every flit taken, in the cycle after it arrives
   a_credit: assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_mesh_credit == (flit_q.valid ? fz_credit_t'(1 << flit_q.vc) : '0));
-  a_credit_reset: assert property (@(posedge clk) !rst_n |-> (ctrl_mesh_credit == '0));
+  a_credit_reset: assert property (@(posedge clk) !rst_n && started_q |-> (ctrl_mesh_credit == '0));
 
   // A packet pushed without reserved room fits whole at its head
   always_ff @(posedge clk or negedge rst_n) begin
