@@ -18,6 +18,44 @@ Failing tests
    * - none
      - Every test of ``make test`` passed in the last full run.
 
+Mutant survivors
+----------------
+
+Eight rows of the mutant table survive their catching test and are neither
+killed nor proved equivalent. They are listed in ``dv/known_failures.txt`` and
+reported as known by ``make mutants``. Each changes a reset value or a field
+that is read only while its valid signal is high, and the proof from reset at
+the module's own ports fails on exactly that field or did not finish.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Reason
+   * - M07
+     - The register file's window request fields read all ones from reset
+       until the first window access, while valid is low.
+   * - M15
+     - The response sink's statistics counts read all ones from reset until
+       the first response. They are defined only with their pulse.
+   * - M17
+     - An end-marker flag differs only for a stream that was never opened. The
+       proof at ``fz_stream_ctrl`` was not run.
+   * - M20
+     - A row register of the governor's weight walk is reloaded before use. The
+       proof from reset did not finish.
+   * - M21
+     - The router's output VC differs only while the output is not valid. The
+       proof at ``fz_router`` did not finish.
+   * - M22
+     - The weight unit shows stream 63 from reset while its valid is low.
+   * - M26
+     - A flag of the port bridge's merge is reloaded at every head. The proof
+       did not finish.
+   * - M30
+     - The stream buffer's read row reads 3 from reset while no read is made.
+
 Features not built yet
 ----------------------
 
@@ -99,7 +137,15 @@ Checks that do not pass yet
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
-     - Not built yet.
+     - Not built yet. The top-level testbench builds and runs under Verilator
+       (``top_boot_small`` and ``top_multicast_small`` were run). The unit
+       testbenches of the register file and of stream control stop on
+       Verilator warnings of their own (a ``timescale`` in one file only, and
+       width warnings), so they need fixing before coverage is measured.
+   * - ``make model``
+     - Outside CI. The mesh flow-control model found no error in 702,889
+       states in 256 s on a loaded machine, close to the 300 s cut-off that
+       ``make model`` applies.
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
 
