@@ -114,11 +114,14 @@ Targets
      - Not measured. The tile netlist and the fault simulation are not set
        up.
    * - Core clock 533 MHz
-     - ``make synth`` meets 1.876 ns only by the synthesis tool's own layout
-       estimate (3 ps on ``fz_ctrl``, 10 ps on ``fz_cluster_tile``). With
-       wire load by fan-out it misses by 314 ps on the controller's pacing
-       counters and by 24 ps on the hub's multicast pointers. No layout has
-       been run.
+     - ``make synth`` at commit 700a86a: ``fz_cluster_tile`` meets 1.876 ns
+       by 1 ps and ``fz_ctrl`` misses it by 5 ps, both by the synthesis
+       tool's own layout estimate. The controller's worst path is the
+       completion-timeout age subtract in the governor (``scan_age_q``), fed
+       by the cycle counter. Static timing of the netlists without wire load
+       gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
+       hold at both corners. This is the first synthesis after the pacing and
+       hub pointer paths were shortened. No layout has been run.
 
 Checks that do not pass yet
 ---------------------------
