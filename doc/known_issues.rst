@@ -141,10 +141,11 @@ Checks that do not pass yet
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
      - Not built yet. The top-level testbench builds and runs under Verilator
-       (``top_boot_small`` and ``top_multicast_small`` were run). The unit
-       testbenches of the register file and of stream control stop on
-       Verilator warnings of their own (a ``timescale`` in one file only, and
-       width warnings), so they need fixing before coverage is measured.
+       (``top_boot_small`` and ``top_multicast_small`` were run on two seeds).
+       The register file and stream control testbenches build under Verilator
+       only with their warnings made non-fatal, for the reasons written in
+       their manifests. The large-build top tests and ``mesh_large`` were not
+       run under Verilator.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that

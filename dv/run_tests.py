@@ -193,7 +193,9 @@ def simulator_command(run, file_list, template, random_template):
 def verilator_build(name, manifest, file_list, directory):
     """Build the Verilator model of one test once for all of its seeds."""
     obj = directory / "obj"
+    # Give every file the time unit of the testbenches that declare one
     command = ["verilator", "--binary", "--timing", "--assert", "-j", "0",
+               "--timescale", "1ns/1ps",
                "-f", str(file_list), "--top-module", manifest["top"],
                "-Mdir", str(obj), "-o", "sim"]
     if "verilator_waiver" in manifest:
