@@ -94,7 +94,6 @@ module fz_ctrl
   fz_reg_rsp_t                 stream_regs_rsp;
   fz_reg_req_t                 regs_repair_req;
   fz_reg_rsp_t                 repair_regs_rsp;
-  logic                        repair_answered_q;
 
   // Core unit links
   logic                        dist_inject_valid;
@@ -140,38 +139,181 @@ module fz_ctrl
   logic                        stats_gov_clear_valid;
   logic [STREAM_W-1:0]         stats_gov_clear_stream;
 
-  // Tie off the TAP side until the TAP is built
-  assign tdo = 1'b0;
-  assign tdo_en = 1'b0;
-  assign tap_bridge_valid = 1'b0;
-  assign tap_bridge_data = '0;
-  assign tap_bridge_last = 1'b0;
-  assign tap_bridge_abandon = 1'b0;
-  assign tap_regs_req = '0;
+  // Repair path links
+  fz_ctrl_status_t             gov_regs_status;
+  fz_reg_req_t                 regs_prog_req;
+  fz_reg_rsp_t                 prog_regs_rsp;
+  fz_reg_req_t                 regs_reader_req;
+  fz_reg_rsp_t                 reader_regs_rsp;
+  logic                        reader_window;
+  logic                        reader_fuse_read_en;
+  logic [FUSE_ADDR_W-1:0]      reader_fuse_read_addr;
+  logic                        reader_busy;
+  logic                        reader_dist_valid;
+  logic [TILE_INDEX_W-1:0]     reader_dist_tile;
+  logic [FLIT_W-1:0]           reader_dist_data;
+  logic                        reader_dist_end;
+  logic                        reader_prog_valid;
+  logic [FUSE_ADDR_W:0]        reader_prog_next_free;
+  logic                        reader_prog_blocked;
+  logic                        reader_bad_session;
+  logic                        reader_truncated;
+  logic                        reader_merge_flagged;
+  logic                        prog_fuse_read_en;
+  logic [FUSE_ADDR_W-1:0]      prog_fuse_read_addr;
+  logic                        prog_busy;
+  logic                        prog_comp_start;
+  logic                        comp_prog_busy;
+  logic                        comp_prog_word_valid;
+  logic                        prog_comp_word_ready;
+  logic [31:0]                 comp_prog_word;
+  logic                        comp_prog_end_valid;
+  logic                        prog_comp_end_ready;
+  logic [NUM_TILES-1:0]        comp_prog_mask;
+  logic [15:0]                 comp_prog_token_bits;
+  logic [31:0]                 comp_prog_bytes;
+  logic [31:0]                 comp_prog_cycles;
+  logic                        comp_inject_valid;
+  logic [FLIT_W-1:0]           comp_inject_data;
+  logic                        comp_inject_head;
+  logic                        comp_inject_tail;
+  logic                        repair_inject_valid;
+  logic                        inject_repair_ready;
+  logic [FLIT_W-1:0]           repair_inject_data;
+  logic                        repair_inject_head;
+  logic                        repair_inject_tail;
+  logic                        sink_gov_paused_valid;
+  logic [STREAM_W-1:0]         sink_gov_paused_stream;
+  fz_flit_t                    sink_comp_flit;
 
-  // Inputs left open until the TAP and the fuse path are built
-  logic unused_inputs;
-  assign unused_inputs = ^{tck, trst_n, tms, tdi, fuse_read_data, bridge_tap_ready, regs_tap_rsp,
-                           regs_repair_req, dist_reader_ready};
+  // Paused responses wait for the governor's pause logic
+  logic unused_paused;
+  assign unused_paused = ^{sink_gov_paused_valid, sink_gov_paused_stream};
 
-  // Keep the fuse macro idle until the fuse path is built
-  assign fuse_read_en = 1'b0;
-  assign fuse_read_addr = '0;
-  assign fuse_prog_pulse = 1'b0;
-  assign fuse_prog_addr = '0;
+  // Split the repair window between the programmer and the fuse reader
+  assign reader_window = (regs_repair_req.addr >= REG_BOOT_STATUS);
 
-  // Answer every repair window access with an error until the fuse path is built
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      repair_answered_q <= 1'b0;
-    end else begin
-      repair_answered_q <= regs_repair_req.valid && !repair_answered_q;
-    end
+  always_comb begin
+    regs_prog_req = regs_repair_req;
+    regs_prog_req.valid = regs_repair_req.valid && !reader_window;
+    regs_reader_req = regs_repair_req;
+    regs_reader_req.valid = regs_repair_req.valid && reader_window;
+    repair_regs_rsp = reader_window ? reader_regs_rsp : prog_regs_rsp;
   end
 
-  assign repair_regs_rsp.ready = repair_answered_q;
-  assign repair_regs_rsp.error = repair_answered_q;
-  assign repair_regs_rsp.rdata = '0;
+  // The reader owns the fuse read port during the boot walk, the programmer after it
+  assign fuse_read_en = reader_busy ? reader_fuse_read_en : prog_fuse_read_en;
+  assign fuse_read_addr = reader_busy ? reader_fuse_read_addr : prog_fuse_read_addr;
+
+  // Repair packets come from the distributor until repair-done, signature reads after it
+  assign repair_inject_valid = dist_repair_done ? comp_inject_valid : dist_inject_valid;
+  assign repair_inject_data = dist_repair_done ? comp_inject_data : dist_inject_data;
+  assign repair_inject_head = dist_repair_done ? comp_inject_head : dist_inject_head;
+  assign repair_inject_tail = dist_repair_done ? comp_inject_tail : dist_inject_tail;
+  assign inject_dist_ready = !dist_repair_done && inject_repair_ready;
+
+  // Status of the governor with the repair path's flags
+  always_comb begin
+    ctrl_regs_status = gov_regs_status;
+    ctrl_regs_status.boot_bad_session = reader_bad_session;
+    ctrl_regs_status.boot_truncated = reader_truncated;
+    ctrl_regs_status.merge_flagged = reader_merge_flagged;
+    ctrl_regs_status.prog_busy = prog_busy;
+  end
+
+  // Test access port
+  fz_tap u_tap (
+    .tck               (tck),
+    .trst_n            (trst_n),
+    .tms               (tms),
+    .tdi               (tdi),
+    .tdo               (tdo),
+    .tdo_en            (tdo_en),
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .tap_bridge_valid  (tap_bridge_valid),
+    .bridge_tap_ready  (bridge_tap_ready),
+    .tap_bridge_data   (tap_bridge_data),
+    .tap_bridge_last   (tap_bridge_last),
+    .tap_bridge_abandon(tap_bridge_abandon),
+    .tap_regs_req      (tap_regs_req),
+    .regs_tap_rsp      (regs_tap_rsp)
+  );
+
+  // Repair compressor
+  fz_compressor u_compressor (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .prog_comp_start     (prog_comp_start),
+    .comp_prog_busy      (comp_prog_busy),
+    .comp_inject_valid   (comp_inject_valid),
+    .inject_comp_ready   (dist_repair_done && inject_repair_ready),
+    .comp_inject_data    (comp_inject_data),
+    .comp_inject_head    (comp_inject_head),
+    .comp_inject_tail    (comp_inject_tail),
+    .sink_comp_flit      (sink_comp_flit),
+    .comp_prog_word_valid(comp_prog_word_valid),
+    .prog_comp_word_ready(prog_comp_word_ready),
+    .comp_prog_word      (comp_prog_word),
+    .comp_prog_end_valid (comp_prog_end_valid),
+    .prog_comp_end_ready (prog_comp_end_ready),
+    .comp_prog_mask      (comp_prog_mask),
+    .comp_prog_token_bits(comp_prog_token_bits),
+    .comp_prog_bytes     (comp_prog_bytes),
+    .comp_prog_cycles    (comp_prog_cycles)
+  );
+
+  // Fuse programmer
+  fz_fuse_prog u_fuse_prog (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_ctrl_cfg        (regs_ctrl_cfg),
+    .regs_prog_req        (regs_prog_req),
+    .prog_regs_rsp        (prog_regs_rsp),
+    .reader_prog_valid    (reader_prog_valid),
+    .reader_prog_next_free(reader_prog_next_free),
+    .reader_prog_blocked  (reader_prog_blocked),
+    .prog_comp_start      (prog_comp_start),
+    .comp_prog_busy       (comp_prog_busy),
+    .comp_prog_word_valid (comp_prog_word_valid),
+    .prog_comp_word_ready (prog_comp_word_ready),
+    .comp_prog_word       (comp_prog_word),
+    .comp_prog_end_valid  (comp_prog_end_valid),
+    .prog_comp_end_ready  (prog_comp_end_ready),
+    .comp_prog_mask       (comp_prog_mask),
+    .comp_prog_token_bits (comp_prog_token_bits),
+    .comp_prog_bytes      (comp_prog_bytes),
+    .comp_prog_cycles     (comp_prog_cycles),
+    .prog_fuse_read_en    (prog_fuse_read_en),
+    .prog_fuse_read_addr  (prog_fuse_read_addr),
+    .fuse_read_data       (fuse_read_data),
+    .fuse_prog_pulse      (fuse_prog_pulse),
+    .fuse_prog_addr       (fuse_prog_addr),
+    .prog_busy            (prog_busy)
+  );
+
+  // Fuse reader, decompressor and session merge
+  fz_fuse_reader u_fuse_reader (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .reader_fuse_read_en  (reader_fuse_read_en),
+    .reader_fuse_read_addr(reader_fuse_read_addr),
+    .fuse_read_data       (fuse_read_data),
+    .reader_busy          (reader_busy),
+    .reader_dist_valid    (reader_dist_valid),
+    .dist_reader_ready    (dist_reader_ready),
+    .reader_dist_tile     (reader_dist_tile),
+    .reader_dist_data     (reader_dist_data),
+    .reader_dist_end      (reader_dist_end),
+    .reader_prog_valid    (reader_prog_valid),
+    .reader_prog_next_free(reader_prog_next_free),
+    .reader_prog_blocked  (reader_prog_blocked),
+    .regs_reader_req      (regs_reader_req),
+    .reader_regs_rsp      (reader_regs_rsp),
+    .reader_bad_session   (reader_bad_session),
+    .reader_truncated     (reader_truncated),
+    .reader_merge_flagged (reader_merge_flagged)
+  );
 
   // Port bridge
   fz_port_bridge u_bridge (
@@ -255,11 +397,11 @@ module fz_ctrl
     .bridge_inject_data       (bridge_inject_data),
     .bridge_inject_head       (bridge_inject_head),
     .bridge_inject_tail       (bridge_inject_tail),
-    .dist_inject_valid        (dist_inject_valid),
-    .inject_dist_ready        (inject_dist_ready),
-    .dist_inject_data         (dist_inject_data),
-    .dist_inject_head         (dist_inject_head),
-    .dist_inject_tail         (dist_inject_tail),
+    .dist_inject_valid        (repair_inject_valid),
+    .inject_dist_ready        (inject_repair_ready),
+    .dist_inject_data         (repair_inject_data),
+    .dist_inject_head         (repair_inject_head),
+    .dist_inject_tail         (repair_inject_tail),
     .ctrl_mesh_flit           (ctrl_mesh_flit),
     .mesh_ctrl_credit         (mesh_ctrl_credit),
     .msg_egress_valid         (msg_egress_valid),
@@ -339,7 +481,7 @@ module fz_ctrl
     .gov_stats_weight         (gov_stats_weight),
     .stats_gov_clear_valid    (stats_gov_clear_valid),
     .stats_gov_clear_stream   (stats_gov_clear_stream),
-    .ctrl_regs_status         (ctrl_regs_status)
+    .ctrl_regs_status         (gov_regs_status)
   );
 
   // Response sink
@@ -362,18 +504,21 @@ module fz_ctrl
     .sink_stats_valid    (sink_stats_valid),
     .sink_stats_stream   (sink_stats_stream),
     .sink_stats_drop     (sink_stats_drop),
-    .sink_stats_counts   (sink_stats_counts)
+    .sink_stats_counts   (sink_stats_counts),
+    .sink_gov_paused_valid (sink_gov_paused_valid),
+    .sink_gov_paused_stream(sink_gov_paused_stream),
+    .sink_comp_flit        (sink_comp_flit)
   );
 
-  // Repair distributor, fed an empty image until the fuse reader is built
+  // Repair distributor
   fz_repair_dist u_repair_dist (
     .clk              (clk),
     .rst_n            (rst_n),
-    .reader_dist_valid(1'b0),
+    .reader_dist_valid(reader_dist_valid),
     .dist_reader_ready(dist_reader_ready),
-    .reader_dist_tile ('0),
-    .reader_dist_data ('0),
-    .reader_dist_end  (1'b1),
+    .reader_dist_tile (reader_dist_tile),
+    .reader_dist_data (reader_dist_data),
+    .reader_dist_end  (reader_dist_end),
     .dist_inject_valid(dist_inject_valid),
     .inject_dist_ready(inject_dist_ready),
     .dist_inject_data (dist_inject_data),

@@ -14,6 +14,9 @@ rtl/fz_governor_admit.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
+rtl/fz_compressor.sv
+rtl/fz_fuse_prog.sv
+rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
 rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv

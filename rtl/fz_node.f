@@ -5,5 +5,6 @@ rtl/fz_node_capture.sv
 rtl/fz_node_compare.sv
 rtl/fz_node_regs.sv
 rtl/fz_node_repair.sv
+rtl/fz_node_mbist.sv
 rtl/fz_node_resp.sv
 rtl/fz_node.sv

@@ -17,10 +17,7 @@ module fz_node
 
     // Tile side
     output fz_tile_ctl_t node_tile_ctl,
-    // The SRAM read data and the repair chain output serve MBIST and chain read-back.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_tile_sts_t tile_node_sts
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned SLOTS = 3;
@@ -107,6 +104,30 @@ module fz_node
   logic                                                    repair_loaded;
   logic                                                    repair_busy;
 
+  // MBIST engine
+  logic                                                    shifter_mbist_start;
+  logic                                                    shifter_mbist_pause;
+  logic                                                    shifter_mbist_resume;
+  logic                                                    shifter_mbist_abort;
+  logic                                                    mbist_shifter_paused;
+  logic                                                    mbist_shifter_done;
+  logic [             31:0]                                mbist_tested_count;
+  logic [             31:0]                                mbist_failed_count;
+  logic [             31:0]                                mbist_unrepairable_count;
+  logic                                                    regs_mbist_write;
+  logic [              7:0]                                regs_mbist_addr;
+  logic [             31:0]                                regs_mbist_wdata;
+  logic [             31:0]                                mbist_regs_read_data;
+  logic                                                    mbist_repair_readback;
+  logic                                                    repair_mbist_readback_done;
+  logic [REPAIR_FIELD_BITS-1:0]                            repair_mbist_field;
+  logic [ MEM_SELECT_W-1:0]                                mbist_tile_mem_select;
+  logic [   MEM_ADDR_W-1:0]                                mbist_tile_mem_addr;
+  logic [   MEM_DATA_W-1:0]                                mbist_tile_mem_wdata;
+  logic                                                    mbist_tile_mem_read;
+  logic                                                    mbist_tile_mem_write;
+  logic                                                    mbist_busy;
+
   // Response packetizer
   logic                                                    resp_compare_pop;
   logic                                                    resp_shifter_done_taken;
@@ -118,7 +139,16 @@ module fz_node
   // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
   assign clock_enable = ingress_busy || shifter_busy || regs_busy || repair_busy || resp_busy ||
-                        compare_resp_valid;
+                        compare_resp_valid || mbist_busy;
+
+  // SKELETON: MBIST markers are not decoded by the shifter yet
+  assign shifter_mbist_start = 1'b0;
+  assign shifter_mbist_pause = 1'b0;
+  assign shifter_mbist_resume = 1'b0;
+  assign shifter_mbist_abort = 1'b0;
+  logic mbist_unused;
+  assign mbist_unused = ^{mbist_shifter_paused, mbist_shifter_done, mbist_tested_count,
+                          mbist_failed_count, mbist_unrepairable_count};
 
   fz_clk_gate u_clk_gate (
       .clk        (clk),
@@ -279,7 +309,41 @@ module fz_node
       .compare_overflows           (compare_overflows),
       .shifter_capture_errors      (shifter_capture_errors),
       .shifter_patterns            (shifter_patterns),
+      .regs_mbist_write            (regs_mbist_write),
+      .regs_mbist_addr             (regs_mbist_addr),
+      .regs_mbist_wdata            (regs_mbist_wdata),
+      .mbist_regs_read_data        (mbist_regs_read_data),
       .regs_busy                   (regs_busy)
+  );
+
+  // MBIST engine and redundancy analysis
+  fz_node_mbist u_mbist (
+      .clk                       (gated_clk),
+      .rst_n                     (rst_n),
+      .regs_mbist_write          (regs_mbist_write),
+      .regs_mbist_addr           (regs_mbist_addr),
+      .regs_mbist_wdata          (regs_mbist_wdata),
+      .resp_mbist_read_addr      (resp_regs_read_addr),
+      .mbist_regs_read_data      (mbist_regs_read_data),
+      .shifter_mbist_start       (shifter_mbist_start),
+      .shifter_mbist_pause       (shifter_mbist_pause),
+      .shifter_mbist_resume      (shifter_mbist_resume),
+      .shifter_mbist_abort       (shifter_mbist_abort),
+      .mbist_shifter_paused      (mbist_shifter_paused),
+      .mbist_shifter_done        (mbist_shifter_done),
+      .mbist_tested_count        (mbist_tested_count),
+      .mbist_failed_count        (mbist_failed_count),
+      .mbist_unrepairable_count  (mbist_unrepairable_count),
+      .mbist_repair_readback     (mbist_repair_readback),
+      .repair_mbist_readback_done(repair_mbist_readback_done),
+      .repair_mbist_field        (repair_mbist_field),
+      .mbist_tile_mem_select     (mbist_tile_mem_select),
+      .mbist_tile_mem_addr       (mbist_tile_mem_addr),
+      .mbist_tile_mem_wdata      (mbist_tile_mem_wdata),
+      .mbist_tile_mem_read       (mbist_tile_mem_read),
+      .mbist_tile_mem_write      (mbist_tile_mem_write),
+      .tile_mem_rdata            (tile_node_sts.mem_rdata),
+      .mbist_busy                (mbist_busy)
   );
 
   // Repair chain loader
@@ -296,6 +360,10 @@ module fz_node
       .repair_tile_update (repair_tile_update),
       .repair_resp_request(repair_resp_request),
       .resp_repair_taken  (resp_repair_taken),
+      .tile_repair_so     (tile_node_sts.repair_so),
+      .mbist_repair_readback(mbist_repair_readback),
+      .repair_mbist_readback_done(repair_mbist_readback_done),
+      .repair_mbist_field (repair_mbist_field),
       .repair_loaded      (repair_loaded),
       .repair_busy        (repair_busy)
   );
@@ -336,9 +404,14 @@ module fz_node
       .resp_busy              (resp_busy)
   );
 
-  // Tile port. The SRAM test port stays idle until the MBIST engine drives it.
+  // Tile port
   always_comb begin
     node_tile_ctl = '0;
+    node_tile_ctl.mem_select = mbist_tile_mem_select;
+    node_tile_ctl.mem_addr = mbist_tile_mem_addr;
+    node_tile_ctl.mem_wdata = mbist_tile_mem_wdata;
+    node_tile_ctl.mem_read = mbist_tile_mem_read;
+    node_tile_ctl.mem_write = mbist_tile_mem_write;
     node_tile_ctl.scan_in = shifter_tile_scan_in;
     node_tile_ctl.scan_enable = shifter_tile_scan_enable;
     node_tile_ctl.shift_strobe = shifter_tile_shift_strobe;

@@ -41,6 +41,12 @@ module fz_node_regs
     input logic [31:0] shifter_capture_errors,
     input logic [31:0] shifter_patterns,
 
+    // MBIST program, geometry and signature registers
+    output logic        regs_mbist_write,
+    output logic [ 7:0] regs_mbist_addr,
+    output logic [31:0] regs_mbist_wdata,
+    input  logic [31:0] mbist_regs_read_data,
+
     output logic regs_busy
 );
 
@@ -189,9 +195,22 @@ module fz_node_regs
       NODE_REG_OVERFLOWS: regs_resp_read_data = compare_overflows;
       NODE_REG_CAPTURE_ERRORS: regs_resp_read_data = shifter_capture_errors;
       NODE_REG_PATTERNS: regs_resp_read_data = shifter_patterns;
-      default: regs_resp_read_data = '0;
+      default: begin
+        if ((resp_regs_read_addr >= NODE_REG_MARCH_BASE) &&
+            (resp_regs_read_addr <= NODE_REG_MBIST_LAST)) begin
+          regs_resp_read_data = mbist_regs_read_data;
+        end else begin
+          regs_resp_read_data = '0;
+        end
+      end
     endcase
   end
+
+  // Forward writes of the MBIST range
+  assign regs_mbist_write = write_enable && (write_addr_q >= NODE_REG_MARCH_BASE) &&
+                            (write_addr_q < NODE_REG_SIGNATURE_BASE);
+  assign regs_mbist_addr = write_addr_q;
+  assign regs_mbist_wdata = write_data;
 
   assign regs_resp_request = resp_request_q;
   assign regs_resp_read = resp_read_q;

@@ -23,9 +23,24 @@ module fz_node_repair
     output logic repair_resp_request,
     input  logic resp_repair_taken,
 
+    // Chain read-back for the MBIST engine
+    input  logic                         tile_repair_so,
+    input  logic                         mbist_repair_readback,
+    output logic                         repair_mbist_readback_done,
+    output logic [REPAIR_FIELD_BITS-1:0] repair_mbist_field,
+
     output logic repair_loaded,
     output logic repair_busy
 );
+
+  // SKELETON: read-back answers with an empty field until it is written
+  logic readback_unused;
+  assign readback_unused = tile_repair_so;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) repair_mbist_readback_done <= 1'b0;
+    else repair_mbist_readback_done <= mbist_repair_readback;
+  end
+  assign repair_mbist_field = '0;
 
   localparam int unsigned FIELD_WORDS = REPAIR_FIELD_WORDS;
   localparam int unsigned WORD_ADDR_W = $clog2(FIELD_WORDS);

@@ -155,6 +155,9 @@ package fz_pkg;
     logic [7:0] aux;
   } fz_resp_field_t;
 
+  // TAP identification code: version 1, part 0x465a, no manufacturer code
+  localparam logic [31:0] TAP_IDCODE = 32'h1465a001;
+
   // Tags of unicast reads issued inside the controller
   localparam logic [STREAM_W-1:0] TAG_INTERNAL = 6'b100000;
 
@@ -280,6 +283,59 @@ package fz_pkg;
     logic [6:0]  col0;
   } fz_repair_record_t;
 
+  // MBIST program and geometry (node register addresses)
+  localparam int unsigned MARCH_ELEMENTS = 16;
+  localparam int unsigned MARCH_OPS = 6;
+  localparam int unsigned MEM_ROWS_MAX = 4096;
+  localparam int unsigned MEM_READ_LATENCY = 2;
+  localparam logic [7:0] NODE_REG_MARCH_BASE = 8'h20;
+  localparam logic [7:0] NODE_REG_MBIST_CONTROL = 8'h30;
+  localparam logic [7:0] NODE_REG_MBIST_STATUS = 8'h31;
+  localparam logic [7:0] NODE_REG_MBIST_OPS_LO = 8'h32;
+  localparam logic [7:0] NODE_REG_GEOMETRY_BASE = 8'h40;
+  localparam logic [7:0] NODE_REG_MBIST_LAST = 8'h75;
+
+  typedef enum logic [1:0] {
+    MARCH_R0 = 2'd0,
+    MARCH_R1 = 2'd1,
+    MARCH_W0 = 2'd2,
+    MARCH_W1 = 2'd3
+  } fz_march_op_e;
+
+  typedef enum logic [1:0] {
+    BACKGROUND_SOLID        = 2'd0,
+    BACKGROUND_CHECKERBOARD = 2'd1,
+    BACKGROUND_ROW_STRIPE   = 2'd2,
+    BACKGROUND_COLUMN_STRIPE = 2'd3
+  } fz_background_e;
+
+  // One march element register
+  typedef struct packed {
+    logic [14:0]                        reserved;
+    fz_march_op_e [MARCH_OPS-1:0]       ops;
+    logic [2:0]                         op_count;
+    logic                               fast_row;
+    logic                               descending;
+  } fz_march_element_t;
+
+  // MBIST control register
+  typedef struct packed {
+    logic [15:0]    mem_enable;
+    logic [8:0]     reserved;
+    fz_background_e background;
+    logic [4:0]     element_count;
+  } fz_mbist_control_t;
+
+  // Geometry register of one memory
+  typedef struct packed {
+    logic [5:0]  reserved_hi;
+    logic [12:0] rows;
+    logic [1:0]  reserved_mid;
+    logic [1:0]  column_bits;
+    logic [1:0]  reserved_lo;
+    logic [6:0]  width;
+  } fz_mem_geometry_t;
+
   // Stream states in the stream table
   typedef enum logic [2:0] {
     STREAM_FREE     = 3'd0,
@@ -323,6 +379,42 @@ package fz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STREAM_WINDOW = 16'h1000;
   localparam int unsigned STREAM_WINDOW_STRIDE = 64;
 
+  // Fuse sessions
+  localparam logic [7:0] FUSE_MARKER = 8'ha5;
+  localparam int unsigned FUSE_LENGTH_W = 11;
+  localparam int unsigned FUSE_MASK_WORDS = (NUM_TILES + 31) / 32;
+  localparam int unsigned FUSE_BOOT_READ_LATENCY = 2;
+  localparam int unsigned LZ_WINDOW = 256;
+  localparam int unsigned LZ_MATCH_MIN = 3;
+  localparam int unsigned LZ_MATCH_MAX = 34;
+  localparam int unsigned LZ_LITERAL_BITS = 9;
+  localparam int unsigned LZ_MATCH_BITS = 14;
+  localparam int unsigned REPAIR_FIELD_BYTES = REPAIR_FIELD_BITS / 8;
+  localparam logic [31:0] FUSE_CRC_POLY = 32'hedb88320;
+
+  typedef struct packed {
+    logic [7:0]               marker;
+    logic [11:0]              reserved;
+    logic [FUSE_LENGTH_W-1:0] length;
+    logic                     commit;
+  } fz_fuse_header_t;
+
+  // Repair window: compressor and programmer below 0x0500, fuse reader from 0x0500
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_CONTROL = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_STATUS = 16'h0404;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_SESSION_WORDS = 16'h0408;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_TOKEN_BITS = 16'h040c;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_RETRIES = 16'h0410;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_NEXT_FREE = 16'h0414;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_ENCODE_BYTES = 16'h0418;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_ENCODE_CYCLES = 16'h041c;
+  localparam logic [APB_ADDR_W-1:0] REG_PROG_SESSION_TILES = 16'h0420;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_STATUS = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_SESSIONS = 16'h0504;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_NEXT_FREE = 16'h0508;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_READ_WORDS = 16'h050c;
+  localparam logic [APB_ADDR_W-1:0] REG_MERGE_FLAGS = 16'h0600;
+
   // Controller configuration, from the register file
   typedef struct packed {
     logic                irq_enable;
@@ -344,6 +436,10 @@ package fz_pkg;
     logic                admission_held;
     logic                stream_flagged;
     logic                stream_error;
+    logic                boot_bad_session;
+    logic                boot_truncated;
+    logic                merge_flagged;
+    logic                prog_busy;
   } fz_ctrl_status_t;
 
   // Ingress error events, one cycle each

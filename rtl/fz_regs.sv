@@ -59,6 +59,10 @@ module fz_regs
   localparam int unsigned STATUS_ADMISSION_HELD_BIT = 2;
   localparam int unsigned STATUS_STREAM_FLAGGED_BIT = 3;
   localparam int unsigned STATUS_STREAM_ERROR_BIT = 4;
+  localparam int unsigned STATUS_BOOT_BAD_SESSION_BIT = 5;
+  localparam int unsigned STATUS_BOOT_TRUNCATED_BIT = 6;
+  localparam int unsigned STATUS_MERGE_FLAGGED_BIT = 7;
+  localparam int unsigned STATUS_PROG_BUSY_BIT = 8;
   localparam int unsigned IRQ_STREAM_ERROR_BIT = 0;
   localparam int unsigned IRQ_STREAM_FLAGGED_BIT = 1;
   localparam int unsigned IRQ_INGRESS_ERROR_BIT = 2;
@@ -205,6 +209,10 @@ module fz_regs
     status_word[STATUS_ADMISSION_HELD_BIT] = ctrl_regs_status.admission_held;
     status_word[STATUS_STREAM_FLAGGED_BIT] = ctrl_regs_status.stream_flagged;
     status_word[STATUS_STREAM_ERROR_BIT] = ctrl_regs_status.stream_error;
+    status_word[STATUS_BOOT_BAD_SESSION_BIT] = ctrl_regs_status.boot_bad_session;
+    status_word[STATUS_BOOT_TRUNCATED_BIT] = ctrl_regs_status.boot_truncated;
+    status_word[STATUS_MERGE_FLAGGED_BIT] = ctrl_regs_status.merge_flagged;
+    status_word[STATUS_PROG_BUSY_BIT] = ctrl_regs_status.prog_busy;
     irq_status_word = 32'(irq_status_q);
   end
 

@@ -33,7 +33,14 @@ module fz_resp_sink
   output logic                          sink_stats_valid,
   output logic [STREAM_W-1:0]           sink_stats_stream,
   output logic                          sink_stats_drop,
-  output logic [DONE_WORDS-1:0][31:0]   sink_stats_counts
+  output logic [DONE_WORDS-1:0][31:0]   sink_stats_counts,
+
+  // Paused responses to the governor
+  output logic                          sink_gov_paused_valid,
+  output logic [STREAM_W-1:0]           sink_gov_paused_stream,
+
+  // Read data of reads issued inside the controller
+  output fz_flit_t                      sink_comp_flit
 );
 
   typedef enum logic [2:0] {
@@ -41,7 +48,9 @@ module fz_resp_sink
     SINK_EGRESS = 3'd1,
     SINK_DONE   = 3'd2,
     SINK_LOADED = 3'd3,
-    SINK_DROP   = 3'd4
+    SINK_DROP   = 3'd4,
+    SINK_INTERNAL = 3'd5,
+    SINK_PAUSED = 3'd6
   } sink_action_e;
 
   fz_flit_t                 flit_q;
@@ -94,6 +103,8 @@ module fz_resp_sink
           if ((header.stream & TAG_INTERNAL) == '0) begin
             head_action = SINK_EGRESS;
             head_reserved = 1'b1;
+          end else begin
+            head_action = SINK_INTERNAL;
           end
         end
         RESP_WRITE_ACK: begin
@@ -104,6 +115,9 @@ module fz_resp_sink
         end
         RESP_REPAIR_LOADED: begin
           head_action = SINK_LOADED;
+        end
+        RESP_PAUSED: begin
+          head_action = SINK_PAUSED;
         end
         default: begin
           head_action = SINK_IGNORE;
@@ -119,6 +133,12 @@ module fz_resp_sink
   assign sink_egress_data = flit_q.data;
   assign sink_egress_last = flit_q.tail;
   assign sink_egress_reserved = flit_q.head && head_reserved;
+
+  // Internal read data passes straight on
+  always_comb begin
+    sink_comp_flit = flit_q;
+    sink_comp_flit.valid = flit_q.valid && (action == SINK_INTERNAL);
+  end
 
   // Packet context
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,7 +186,11 @@ module fz_resp_sink
       sink_stats_valid <= 1'b0;
       sink_stats_stream <= '0;
       sink_stats_drop <= 1'b0;
+      sink_gov_paused_valid <= 1'b0;
+      sink_gov_paused_stream <= '0;
     end else begin
+      sink_gov_paused_valid <= flit_q.valid && flit_q.tail && (action == SINK_PAUSED);
+      sink_gov_paused_stream <= flit_q.head ? header.stream : stream_q;
       sink_regs_drop <= flit_q.valid && flit_q.head && (head_action == SINK_DROP);
       sink_gov_done_valid <= flit_q.valid && flit_q.tail && (action == SINK_DONE);
       sink_gov_done_stream <= flit_q.head ? header.stream : stream_q;

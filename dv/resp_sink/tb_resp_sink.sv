@@ -25,6 +25,10 @@ module tb_resp_sink;
   logic                    stats_drop;
   logic [4:0][31:0]        stats_counts;
 
+  logic                paused_valid;
+  logic [STREAM_W-1:0] paused_stream;
+  fz_flit_t            comp_flit;
+
   fz_resp_sink u_dut (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -44,7 +48,10 @@ module tb_resp_sink;
     .sink_stats_valid    (stats_valid),
     .sink_stats_stream   (stats_stream),
     .sink_stats_drop     (stats_drop),
-    .sink_stats_counts   (stats_counts)
+    .sink_stats_counts   (stats_counts),
+    .sink_gov_paused_valid (paused_valid),
+    .sink_gov_paused_stream(paused_stream),
+    .sink_comp_flit        (comp_flit)
   );
 
   typedef logic [31:0] packet_t[$];
