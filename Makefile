@@ -53,11 +53,15 @@ all: ci
 
 VERILATOR_CHECKS := $(addprefix lint_verilator_,$(BUILDS))
 SLANG_CHECKS := $(addprefix lint_slang_,$(BUILDS))
-LINT_CHECKS := $(VERILATOR_CHECKS) $(SLANG_CHECKS)
+LINT_CHECKS := $(VERILATOR_CHECKS) $(SLANG_CHECKS) lint_register_header
 ELAB_CHECKS := $(foreach b,$(BUILDS),elab_$(b))
 MODEL_CHECKS := $(foreach m,$(MODELS),model_$(basename $(notdir $(m))))
 
 .PHONY: $(LINT_CHECKS) $(ELAB_CHECKS) $(MODEL_CHECKS)
+
+# The register header must match the RTL it is generated from
+lint_register_header:
+	$(call run_check,lint.txt,$@,python3 sw/gen_fz_regs.py --check)
 
 # Lint every shipped build with Verilator and slang
 lint:

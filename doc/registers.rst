@@ -7,7 +7,8 @@ instructions. Addresses below 0x0400 are held in the register file itself.
 Three windows pass an access on to the unit that owns it: the repair path, the
 tile table and the stream table. The C header ``sw/fz_regs.h`` gives every
 address, field and reset value below. It is generated from the RTL by
-``sw/gen_fz_regs.py``, and ``sw/test_fz_regs.py`` checks that the two agree.
+``sw/gen_fz_regs.py``, and ``make lint`` fails when the committed header and
+the RTL disagree.
 
 Register map
 ------------

@@ -32,7 +32,21 @@
 #define FZ_REG_ERR_BAD_TAG              0x0098u
 #define FZ_REG_ERR_TAP_ABANDON          0x009cu
 #define FZ_REG_ERR_EGRESS_DROP          0x00a0u
+#define FZ_REG_PROG_CONTROL             0x0400u
 #define FZ_REG_REPAIR_WINDOW            0x0400u
+#define FZ_REG_PROG_STATUS              0x0404u
+#define FZ_REG_PROG_SESSION_WORDS       0x0408u
+#define FZ_REG_PROG_TOKEN_BITS          0x040cu
+#define FZ_REG_PROG_RETRIES             0x0410u
+#define FZ_REG_PROG_NEXT_FREE           0x0414u
+#define FZ_REG_PROG_ENCODE_BYTES        0x0418u
+#define FZ_REG_PROG_ENCODE_CYCLES       0x041cu
+#define FZ_REG_PROG_SESSION_TILES       0x0420u
+#define FZ_REG_BOOT_STATUS              0x0500u
+#define FZ_REG_BOOT_SESSIONS            0x0504u
+#define FZ_REG_BOOT_NEXT_FREE           0x0508u
+#define FZ_REG_BOOT_READ_WORDS          0x050cu
+#define FZ_REG_MERGE_FLAGS              0x0600u
 #define FZ_REG_TILE_WINDOW              0x0800u
 #define FZ_REG_STREAM_WINDOW            0x1000u
 
@@ -60,6 +74,10 @@
 #define FZ_STATUS_ADMISSION_HELD        (1u << 2)
 #define FZ_STATUS_STREAM_FLAGGED        (1u << 3)
 #define FZ_STATUS_STREAM_ERROR          (1u << 4)
+#define FZ_STATUS_BOOT_BAD_SESSION      (1u << 5)
+#define FZ_STATUS_BOOT_TRUNCATED        (1u << 6)
+#define FZ_STATUS_MERGE_FLAGGED         (1u << 7)
+#define FZ_STATUS_PROG_BUSY             (1u << 8)
 
 /* Reset values */
 #define FZ_BUDGET_RESET                 0xffffu
