@@ -50,8 +50,9 @@ module fz_node
   logic                                                    shifter_stream_setup;
   logic                                                    shifter_window_active;
   logic                                                    shifter_window_active_next;
-  logic [             15:0]                                shifter_window_index_next;
   logic                                                    shifter_done_request;
+  logic [ DONE_PAYLOAD-1:0][FLIT_W-1:0]                    shifter_done_words;
+  logic                                                    shifter_paused_request;
   logic [     STREAM_W-1:0]                                shifter_stream_number;
   logic [             31:0]                                shifter_shift_slots;
   logic [             31:0]                                shifter_lost_strobes;
@@ -59,6 +60,7 @@ module fz_node
   logic [             31:0]                                shifter_patterns;
   logic                                                    shifter_capture_error_sticky;
   logic                                                    shifter_stream_active;
+  logic                                                    shifter_stream_paused;
   logic                                                    shifter_busy;
 
   // Capture
@@ -89,10 +91,7 @@ module fz_node
   logic [              3:0]                                regs_capture_period;
   logic [             15:0]                                regs_capture_timeout;
   logic [             15:0]                                regs_fail_limit;
-  // The harvested bit is held for software and does not yet change shifting.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                    regs_harvested;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                    regs_busy;
 
   // Repair loader
@@ -131,6 +130,7 @@ module fz_node
   // Response packetizer
   logic                                                    resp_compare_pop;
   logic                                                    resp_shifter_done_taken;
+  logic                                                    resp_shifter_paused_taken;
   logic                                                    resp_regs_taken;
   logic [              7:0]                                resp_regs_read_addr;
   logic                                                    resp_repair_taken;
@@ -140,15 +140,6 @@ module fz_node
   // stay on the free-running clock.
   assign clock_enable = ingress_busy || shifter_busy || regs_busy || repair_busy || resp_busy ||
                         compare_resp_valid || mbist_busy;
-
-  // SKELETON: MBIST markers are not decoded by the shifter yet
-  assign shifter_mbist_start = 1'b0;
-  assign shifter_mbist_pause = 1'b0;
-  assign shifter_mbist_resume = 1'b0;
-  assign shifter_mbist_abort = 1'b0;
-  logic mbist_unused;
-  assign mbist_unused = ^{mbist_shifter_paused, mbist_shifter_done, mbist_tested_count,
-                          mbist_failed_count, mbist_unrepairable_count};
 
   fz_clk_gate u_clk_gate (
       .clk        (clk),
@@ -212,12 +203,26 @@ module fz_node
       .shifter_stream_setup        (shifter_stream_setup),
       .compare_shifter_hold        (compare_shifter_hold),
       .compare_shifter_idle        (compare_shifter_idle),
+      .compare_fails               (compare_fails),
+      .compare_overflows           (compare_overflows),
       .shifter_window_active       (shifter_window_active),
       .shifter_window_active_next  (shifter_window_active_next),
-      .shifter_window_index_next   (shifter_window_index_next),
       .capture_shifter_error       (capture_shifter_error),
+      .regs_harvested              (regs_harvested),
+      .shifter_mbist_start         (shifter_mbist_start),
+      .shifter_mbist_pause         (shifter_mbist_pause),
+      .shifter_mbist_resume        (shifter_mbist_resume),
+      .shifter_mbist_abort         (shifter_mbist_abort),
+      .mbist_shifter_paused        (mbist_shifter_paused),
+      .mbist_shifter_done          (mbist_shifter_done),
+      .mbist_tested_count          (mbist_tested_count),
+      .mbist_failed_count          (mbist_failed_count),
+      .mbist_unrepairable_count    (mbist_unrepairable_count),
       .shifter_done_request        (shifter_done_request),
       .resp_shifter_done_taken     (resp_shifter_done_taken),
+      .shifter_done_words          (shifter_done_words),
+      .shifter_paused_request      (shifter_paused_request),
+      .resp_shifter_paused_taken   (resp_shifter_paused_taken),
       .shifter_stream_number       (shifter_stream_number),
       .shifter_shift_slots         (shifter_shift_slots),
       .shifter_lost_strobes        (shifter_lost_strobes),
@@ -225,6 +230,7 @@ module fz_node
       .shifter_patterns            (shifter_patterns),
       .shifter_capture_error_sticky(shifter_capture_error_sticky),
       .shifter_stream_active       (shifter_stream_active),
+      .shifter_stream_paused       (shifter_stream_paused),
       .shifter_busy                (shifter_busy)
   );
 
@@ -243,9 +249,7 @@ module fz_node
       .rst_n                     (rst_n),
       .shifter_window_active     (shifter_window_active),
       .shifter_window_active_next(shifter_window_active_next),
-      .shifter_window_index_next (shifter_window_index_next),
-      .regs_capture_offset       (regs_capture_offset),
-      .regs_capture_period       (regs_capture_period),
+      .shifter_stream_setup      (shifter_stream_setup),
       .regs_capture_timeout      (regs_capture_timeout),
       .phase_capture_match_next  (phase_capture_match_next),
       .tile_capture_ack_sync     (capture_ack_sync),
@@ -301,6 +305,7 @@ module fz_node
       .tile_type                   (tile_node_sts.tile_type),
       .compare_fail_sticky         (compare_fail_sticky),
       .shifter_stream_active       (shifter_stream_active),
+      .shifter_stream_paused       (shifter_stream_paused),
       .shifter_capture_error_sticky(shifter_capture_error_sticky),
       .repair_loaded               (repair_loaded),
       .shifter_shift_slots         (shifter_shift_slots),
@@ -384,12 +389,10 @@ module fz_node
       .compare_resp_bits      (compare_resp_bits),
       .shifter_done_request   (shifter_done_request),
       .resp_shifter_done_taken(resp_shifter_done_taken),
+      .shifter_done_words     (shifter_done_words),
+      .shifter_paused_request (shifter_paused_request),
+      .resp_shifter_paused_taken(resp_shifter_paused_taken),
       .shifter_stream_number  (shifter_stream_number),
-      .shifter_shift_slots    (shifter_shift_slots),
-      .shifter_lost_strobes   (shifter_lost_strobes),
-      .compare_fails          (compare_fails),
-      .compare_overflows      (compare_overflows),
-      .shifter_capture_errors (shifter_capture_errors),
       .regs_resp_request      (regs_resp_request),
       .regs_resp_read         (regs_resp_read),
       .regs_resp_tag          (regs_resp_tag),

@@ -5,13 +5,11 @@ module fz_node_capture (
     input logic rst_n,
 
     // Window from the shifter
-    input logic        shifter_window_active,
-    input logic        shifter_window_active_next,
-    input logic [15:0] shifter_window_index_next,
+    input logic shifter_window_active,
+    input logic shifter_window_active_next,
+    input logic shifter_stream_setup,
 
     // Settings
-    input logic [15:0] regs_capture_offset,
-    input logic [ 3:0] regs_capture_period,
     input logic [15:0] regs_capture_timeout,
     input logic        phase_capture_match_next,
 
@@ -25,16 +23,17 @@ module fz_node_capture (
   logic        req_q;
   logic        acked_q;
   logic        timed_out_q;
+  logic        unanswered_q;
   logic [15:0] req_cycles_q;
 
   logic        ack_seen;
   logic        timeout_now;
   logic        window_end;
   logic        window_end_error;
-  logic        rise_point;
   logic        acked_d;
   logic        timed_out_d;
   logic        req_d;
+  logic        drop_unanswered;
 
   // Acknowledge and timeout in this cycle
   assign ack_seen = shifter_window_active && req_q && tile_capture_ack_sync;
@@ -48,18 +47,29 @@ module fz_node_capture (
 
   assign capture_shifter_error = timeout_now || window_end_error;
 
-  // Cycles where the request may rise: the global phase of the offset, or with a
-  // period of 0 every window cycle from the offset on
-  assign rise_point = (regs_capture_period == '0) ?
-                      (shifter_window_index_next >= regs_capture_offset) : phase_capture_match_next;
+  // A request dropped without an acknowledge leaves the clock controller's handshake
+  // open. No request rises until its late acknowledge has been seen, so that
+  // acknowledge is never taken for a later window's request.
+  assign drop_unanswered = req_q && !ack_seen && (timeout_now || window_end);
 
-  // Request until acknowledged, timed out or the window ends. The request rises
-  // only while the synchronized acknowledge is low, so a late acknowledge from an
-  // earlier window is never taken for this one, and a blocked phase waits a period.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unanswered_q <= 1'b0;
+    end else if (shifter_stream_setup) begin
+      unanswered_q <= 1'b0;
+    end else if (drop_unanswered) begin
+      unanswered_q <= 1'b1;
+    end else if (tile_capture_ack_sync && !req_q) begin
+      unanswered_q <= 1'b0;
+    end
+  end
+
+  // Request at the global phase of the offset, until acknowledged, timed out or the
+  // window ends. It rises only while the synchronized acknowledge is low.
   assign acked_d = shifter_window_active_next && (acked_q || ack_seen);
   assign timed_out_d = shifter_window_active_next && (timed_out_q || timeout_now);
   assign req_d = shifter_window_active_next && !acked_d && !timed_out_d &&
-                 (req_q || (rise_point && !tile_capture_ack_sync));
+                 (req_q || (phase_capture_match_next && !tile_capture_ack_sync && !unanswered_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,6 +32,7 @@ module fz_node_regs
     input logic [ 3:0] tile_type,
     input logic        compare_fail_sticky,
     input logic        shifter_stream_active,
+    input logic        shifter_stream_paused,
     input logic        shifter_capture_error_sticky,
     input logic        repair_loaded,
     input logic [31:0] shifter_shift_slots,
@@ -52,6 +53,7 @@ module fz_node_regs
 
   localparam int unsigned INDEX_W = $clog2(MAX_PKT_FLITS);
   localparam logic [15:0] FAIL_LIMIT_RESET = 16'hffff;
+  localparam logic [3:0] CAPTURE_PERIOD_RESET = 4'd1;
 
   logic                          writing_q;
   logic           [ INDEX_W-1:0] write_index_q;
@@ -153,7 +155,7 @@ module fz_node_regs
     if (!rst_n) begin
       harvested_q <= 1'b0;
       capture_offset_q <= '0;
-      capture_period_q <= '0;
+      capture_period_q <= CAPTURE_PERIOD_RESET;
       capture_timeout_q <= '0;
       fail_limit_q <= FAIL_LIMIT_RESET;
       scratch_q <= '0;
@@ -181,7 +183,8 @@ module fz_node_regs
       NODE_REG_FAIL_LIMIT: regs_resp_read_data = {16'd0, fail_limit_q};
       NODE_REG_STATUS:
       regs_resp_read_data = {
-        28'd0,
+        27'd0,
+        shifter_stream_paused,
         repair_loaded,
         shifter_capture_error_sticky,
         shifter_stream_active,

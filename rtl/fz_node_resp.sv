@@ -20,15 +20,13 @@ module fz_node_resp
     input  logic [             15:0] compare_resp_cycle,
     input  logic [SCAN_CHANNELS-1:0] compare_resp_bits,
 
-    // Done response
-    input  logic                shifter_done_request,
-    output logic                resp_shifter_done_taken,
-    input  logic [STREAM_W-1:0] shifter_stream_number,
-    input  logic [        31:0] shifter_shift_slots,
-    input  logic [        31:0] shifter_lost_strobes,
-    input  logic [        31:0] compare_fails,
-    input  logic [        31:0] compare_overflows,
-    input  logic [        31:0] shifter_capture_errors,
+    // Done and paused responses
+    input  logic                                shifter_done_request,
+    output logic                                resp_shifter_done_taken,
+    input  logic [DONE_PAYLOAD-1:0][FLIT_W-1:0] shifter_done_words,
+    input  logic                                shifter_paused_request,
+    output logic                                resp_shifter_paused_taken,
+    input  logic [            STREAM_W-1:0]     shifter_stream_number,
 
     // Register read data and write acknowledge
     input  logic                regs_resp_request,
@@ -48,11 +46,12 @@ module fz_node_resp
     output logic resp_busy
 );
 
-  localparam int unsigned SOURCES = 4;
+  localparam int unsigned SOURCES = 5;
   localparam int unsigned SOURCE_FAIL = 0;
   localparam int unsigned SOURCE_DONE = 1;
   localparam int unsigned SOURCE_REGS = 2;
   localparam int unsigned SOURCE_REPAIR = 3;
+  localparam int unsigned SOURCE_PAUSED = 4;
 
   logic                         sending_q;
   logic           [SOURCES-1:0] source_q;
@@ -76,6 +75,7 @@ module fz_node_resp
   assign request[SOURCE_DONE] = shifter_done_request;
   assign request[SOURCE_REGS] = regs_resp_request;
   assign request[SOURCE_REPAIR] = repair_resp_request;
+  assign request[SOURCE_PAUSED] = shifter_paused_request;
   assign start = !sending_q && (request != '0);
 
   fz_rr_arb #(
@@ -106,6 +106,9 @@ module fz_node_resp
       field_d.aux = {4'd0, tile_type};
       length_d = 3'd0;
       header_d.stream = '0;
+    end else if (grant[SOURCE_PAUSED]) begin
+      field_d.subtype = RESP_PAUSED;
+      length_d = 3'd0;
     end
     address_d.tx = TILE_X;
     address_d.ty = TILE_Y;
@@ -147,13 +150,11 @@ module fz_node_resp
       payload_word = (flit_index_q == 3'd1) ? compare_resp_pattern :
                                               {compare_resp_cycle, 8'd0, compare_resp_bits};
     end else if (source_q[SOURCE_DONE]) begin
-      case (flit_index_q)
-        3'd1: payload_word = shifter_shift_slots;
-        3'd2: payload_word = shifter_lost_strobes;
-        3'd3: payload_word = compare_fails;
-        3'd4: payload_word = compare_overflows;
-        default: payload_word = shifter_capture_errors;
-      endcase
+      for (int word = 0; word < DONE_PAYLOAD; word++) begin
+        if (flit_index_q == 3'(word + 1)) begin
+          payload_word = shifter_done_words[word];
+        end
+      end
     end else if (source_q[SOURCE_REGS]) begin
       payload_word = regs_resp_read_data;
     end
@@ -173,6 +174,7 @@ module fz_node_resp
   assign resp_shifter_done_taken = flit_take && last_flit && source_q[SOURCE_DONE];
   assign resp_regs_taken = flit_take && last_flit && source_q[SOURCE_REGS];
   assign resp_repair_taken = flit_take && last_flit && source_q[SOURCE_REPAIR];
+  assign resp_shifter_paused_taken = flit_take && last_flit && source_q[SOURCE_PAUSED];
 
   assign resp_busy = sending_q || (request != '0);
 

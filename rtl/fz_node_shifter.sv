@@ -31,17 +31,35 @@ module fz_node_shifter
     output logic                     shifter_stream_setup,
     input  logic                     compare_shifter_hold,
     input  logic                     compare_shifter_idle,
+    input  logic [             31:0] compare_fails,
+    input  logic [             31:0] compare_overflows,
 
     // Capture window, registered and next
-    output logic        shifter_window_active,
-    output logic        shifter_window_active_next,
-    output logic [15:0] shifter_window_index_next,
-    input  logic        capture_shifter_error,
+    output logic shifter_window_active,
+    output logic shifter_window_active_next,
+    input  logic capture_shifter_error,
 
-    // Done response
-    output logic                shifter_done_request,
-    input  logic                resp_shifter_done_taken,
-    output logic [STREAM_W-1:0] shifter_stream_number,
+    // Harvested bit, taken at the setup marker
+    input logic regs_harvested,
+
+    // MBIST engine hooks
+    output logic        shifter_mbist_start,
+    output logic        shifter_mbist_pause,
+    output logic        shifter_mbist_resume,
+    output logic        shifter_mbist_abort,
+    input  logic        mbist_shifter_paused,
+    input  logic        mbist_shifter_done,
+    input  logic [31:0] mbist_tested_count,
+    input  logic [31:0] mbist_failed_count,
+    input  logic [31:0] mbist_unrepairable_count,
+
+    // Done and paused responses
+    output logic                                 shifter_done_request,
+    input  logic                                 resp_shifter_done_taken,
+    output logic [DONE_PAYLOAD-1:0][FLIT_W-1:0] shifter_done_words,
+    output logic                                 shifter_paused_request,
+    input  logic                                 resp_shifter_paused_taken,
+    output logic [             STREAM_W-1:0] shifter_stream_number,
 
     // Counters and status
     output logic [31:0] shifter_shift_slots,
@@ -50,6 +68,7 @@ module fz_node_shifter
     output logic [31:0] shifter_patterns,
     output logic        shifter_capture_error_sticky,
     output logic        shifter_stream_active,
+    output logic        shifter_stream_paused,
     output logic        shifter_busy
 );
 
@@ -60,11 +79,12 @@ module fz_node_shifter
   localparam logic [BUFFER_COUNT_W-1:0] FETCH_ROOM = BUFFER_COUNT_W'(BUFFER_BITS - FLIT_W);
   localparam logic [BUFFER_COUNT_W-1:0] WORD_BITS = BUFFER_COUNT_W'(FLIT_W);
 
-  typedef enum logic [1:0] {
-    STREAM_STATE_IDLE   = 2'd0,
-    STREAM_STATE_RUN    = 2'd1,
-    STREAM_STATE_DRAIN  = 2'd2,
-    STREAM_STATE_REPORT = 2'd3
+  typedef enum logic [2:0] {
+    STREAM_STATE_IDLE   = 3'd0,
+    STREAM_STATE_RUN    = 3'd1,
+    STREAM_STATE_PAUSE  = 3'd2,
+    STREAM_STATE_DRAIN  = 3'd3,
+    STREAM_STATE_REPORT = 3'd4
   } fz_shift_state_e;
 
   fz_shift_state_e                                   state_q;
@@ -77,6 +97,21 @@ module fz_node_shifter
   logic             [              15:0]             shift_count_q;
   logic             [              15:0]             window_length_q;
   logic             [      STREAM_W-1:0]             stream_q;
+  logic                                              scan_q;
+  logic                                              mbist_q;
+
+  // Pause report and MBIST engine progress
+  logic                                              pause_report_q;
+  logic                                              engine_running_q;
+  logic                                              engine_pause_wait_q;
+  logic                                              end_seen_q;
+  logic                                              mbist_start_q;
+  logic                                              mbist_pause_q;
+  logic                                              mbist_resume_q;
+  logic                                              mbist_abort_q;
+  logic             [              31:0]             mbist_tested_q;
+  logic             [              31:0]             mbist_failed_q;
+  logic             [              31:0]             mbist_unrepairable_q;
 
   // Record unpacking
   logic             [   BUFFER_BITS-1:0]             buffer_q;
@@ -120,11 +155,24 @@ module fz_node_shifter
   logic                                              head_is_setup;
   logic                                              head_is_end;
   logic                                              head_is_abort;
+  logic                                              head_is_pause;
+  logic                                              head_is_resume;
   logic                                              head_is_ignored;
   logic             [ MAX_PKT_FLITS-1:0][FLIT_W-1:0] order_words;
   logic                                              order_full;
   logic             [        FLIT_W-1:0]             fetch_word;
   logic                                              fetch_last;
+
+  // Stream kind
+  logic                                              idle;
+  logic                                              running;
+  logic                                              paused;
+  logic                                              quiet;
+  logic                                              quiet_ready;
+  logic                                              setup_mbist;
+  logic                                              setup_scan;
+  logic                                              scan_d;
+  logic                                              engine_active;
 
   // Decisions
   logic             [BUFFER_COUNT_W-1:0]             record_bits;
@@ -134,7 +182,21 @@ module fz_node_shifter
   logic                                              slot_strobe;
   logic                                              slot_lost;
   logic                                              slot_hold;
+  logic                                              scan_finish;
+  logic                                              paused_finish;
+  logic                                              quiet_finish;
   logic                                              stream_finish;
+  logic                                              finish_consume;
+  logic                                              scan_pause;
+  logic                                              quiet_pause;
+  logic                                              engine_pause;
+  logic                                              engine_answer;
+  logic                                              pause_enter;
+  logic                                              resume_take;
+  logic                                              engine_resume;
+  logic                                              quiet_end_take;
+  logic                                              engine_abort;
+  logic                                              marker_skip;
   logic                                              window_start;
   logic                                              group_last;
   logic                                              setup_apply;
@@ -169,9 +231,25 @@ module fz_node_shifter
                          (order_header.length >= 3'(SETUP_PAYLOAD));
   assign head_is_end = head_is_marker && (head_marker == MARKER_END);
   assign head_is_abort = head_is_marker && (head_marker == MARKER_ABORT);
-  assign head_is_ignored = head_is_marker && !head_is_setup && !head_is_end && !head_is_abort;
+  assign head_is_pause = head_is_marker && (head_marker == MARKER_PAUSE);
+  assign head_is_resume = head_is_marker && (head_marker == MARKER_RESUME);
+  assign head_is_ignored = head_is_marker && !head_is_setup && !head_is_end && !head_is_abort &&
+                           !head_is_pause && !head_is_resume;
   assign fetch_word = order_words[word_index_q];
   assign fetch_last = (word_index_q >= INDEX_W'(order_header.length));
+
+  // Stream kind. Harvested and MBIST streams never shift and are called quiet here.
+  assign idle = (state_q == STREAM_STATE_IDLE);
+  assign running = (state_q == STREAM_STATE_RUN);
+  assign paused = (state_q == STREAM_STATE_PAUSE);
+  assign quiet = (running || paused) && !scan_q;
+  assign quiet_ready = quiet && !engine_pause_wait_q;
+  assign setup_mbist = (order_word0.mode == MODE_MBIST);
+  assign setup_scan = !setup_mbist && !regs_harvested;
+  assign scan_d = setup_apply ? setup_scan : scan_q;
+
+  // An engine that reports done in this cycle no longer takes markers
+  assign engine_active = engine_running_q && !mbist_shifter_done;
 
   // Record availability
   assign record_bits = (format_q == FORMAT_LOAD_ONLY) ? BUFFER_COUNT_W'(LOAD_RECORD_BITS) :
@@ -180,7 +258,7 @@ module fz_node_shifter
 
   // Slot decision points: the first record, every divisor cycles, and the window end
   assign window_last = window_active_q && (window_index_q == window_length_q - 16'd1);
-  assign slot_point = (state_q == STREAM_STATE_RUN) &&
+  assign slot_point = running && scan_q &&
                       (!started_q || window_last ||
                        (!window_active_q && !window_pending_q && (slot_timer_q == '0)));
 
@@ -188,24 +266,56 @@ module fz_node_shifter
   assign slot_hold = slot_point && record_available && !head_is_abort && compare_q &&
                      compare_shifter_hold;
   assign slot_strobe = slot_point && record_available && !head_is_abort && !slot_hold;
-  assign stream_finish = slot_point &&
-                         (head_is_abort || (!record_available && (head_is_end || head_is_setup)));
-  assign slot_lost = slot_point && started_q && !record_available && !stream_finish;
   assign group_last = (shift_count_q != '0) && (group_count_q == shift_count_q - 16'd1);
 
+  // A slot without a record ends, pauses or is lost. A pause marker that has to wait
+  // for an earlier paused response to leave delays the slot by whole cycles instead.
+  assign scan_finish = slot_point &&
+                       (head_is_abort || (!record_available && (head_is_end || head_is_setup)));
+  assign scan_pause = slot_point && !record_available && head_is_pause && !pause_report_q;
+  assign slot_lost = slot_point && started_q && !record_available && !scan_finish && !head_is_pause;
+
+  // A paused scan stream ends at once
+  assign paused_finish = paused && scan_q && (head_is_end || head_is_abort || head_is_setup);
+
+  // A quiet stream ends once its engine has finished and the end marker was reached
+  assign quiet_finish = quiet_ready && !engine_active &&
+                        (end_seen_q || head_is_end || head_is_abort || head_is_setup);
+  assign stream_finish = scan_finish || paused_finish || quiet_finish;
+  assign finish_consume = stream_finish && !head_is_setup && !(quiet_finish && end_seen_q);
+
+  // Quiet streams: pause, end and abort while the engine runs
+  assign quiet_pause = quiet_ready && running && head_is_pause && !pause_report_q && !quiet_finish;
+  assign engine_pause = quiet_pause && engine_active;
+  assign quiet_end_take = quiet_ready && engine_active && !end_seen_q && (head_is_end || head_is_abort);
+  assign engine_abort = quiet_end_take && head_is_abort;
+
+  // The engine answers a pause at an operation boundary, or by finishing. A finish
+  // after the end marker is answered by the done response alone.
+  assign engine_answer = engine_pause_wait_q &&
+                         (mbist_shifter_done ? !end_seen_q : mbist_shifter_paused);
+  assign pause_enter = scan_pause || (quiet_pause && !engine_active) || engine_answer;
+
+  // Resume
+  assign resume_take = paused && head_is_resume;
+  assign engine_resume = resume_take && !scan_q && engine_active;
+
+  // Markers without effect: pause or resume where nothing pauses, unknown kinds
+  assign marker_skip = head_is_ignored && (idle || running || paused) ||
+                       (idle && (head_is_end || head_is_abort || head_is_pause || head_is_resume)) ||
+                       (paused && head_is_pause) ||
+                       (running && head_is_resume && (scan_q || !engine_pause_wait_q));
+
   // Capture window start, one divisor period after the group's last strobe
-  assign window_start = (state_q == STREAM_STATE_RUN) && started_q && !window_active_q &&
-                        window_pending_q && (slot_timer_q == '0);
+  assign window_start = running && started_q && !window_active_q && window_pending_q &&
+                        (slot_timer_q == '0);
 
   // Setup, data fetch and marker consumption
-  assign setup_apply = (state_q == STREAM_STATE_IDLE) && head_is_setup;
-  assign discard = (state_q == STREAM_STATE_IDLE) && head_is_data;
-  assign fetch = (state_q == STREAM_STATE_RUN) && head_is_data && !slot_strobe &&
-                 (buffer_count_q <= FETCH_ROOM);
-  assign marker_consume = setup_apply ||
-                          (head_is_ignored && (state_q inside {STREAM_STATE_IDLE, STREAM_STATE_RUN})) ||
-                          ((state_q == STREAM_STATE_IDLE) && (head_is_end || head_is_abort)) ||
-                          (stream_finish && !head_is_setup);
+  assign setup_apply = idle && head_is_setup;
+  assign discard = head_is_data && (idle || quiet);
+  assign fetch = running && scan_q && head_is_data && !slot_strobe && (buffer_count_q <= FETCH_ROOM);
+  assign marker_consume = setup_apply || finish_consume || scan_pause || quiet_pause || resume_take ||
+                          quiet_end_take || marker_skip;
 
   assign shifter_order_pop = marker_consume || discard || (fetch && fetch_last);
 
@@ -231,6 +341,15 @@ module fz_node_shifter
       STREAM_STATE_RUN: begin
         if (stream_finish) begin
           state_d = STREAM_STATE_DRAIN;
+        end else if (pause_enter) begin
+          state_d = STREAM_STATE_PAUSE;
+        end
+      end
+      STREAM_STATE_PAUSE: begin
+        if (stream_finish) begin
+          state_d = STREAM_STATE_DRAIN;
+        end else if (resume_take) begin
+          state_d = STREAM_STATE_RUN;
         end
       end
       STREAM_STATE_DRAIN: begin
@@ -263,6 +382,8 @@ module fz_node_shifter
       shift_count_q <= '0;
       window_length_q <= '0;
       stream_q <= '0;
+      scan_q <= 1'b0;
+      mbist_q <= 1'b0;
     end else if (setup_apply) begin
       format_q <= order_word0.format;
       compare_q <= order_word0.compare_en && (order_word0.format == FORMAT_COMPARE);
@@ -270,10 +391,80 @@ module fz_node_shifter
       shift_count_q <= order_word1.shift_count;
       window_length_q <= order_word1.capture_window;
       stream_q <= order_header.stream;
+      scan_q <= setup_scan;
+      mbist_q <= setup_mbist;
     end
   end
 
-  // Unpack records across data packets
+  // Paused response, sent once the fail entries before it have left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_report_q <= 1'b0;
+    end else if (pause_enter) begin
+      pause_report_q <= 1'b1;
+    end else if (resp_shifter_paused_taken) begin
+      pause_report_q <= 1'b0;
+    end
+  end
+
+  // Follow the MBIST engine through its run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      engine_running_q <= 1'b0;
+      engine_pause_wait_q <= 1'b0;
+      end_seen_q <= 1'b0;
+    end else begin
+      if (setup_apply) begin
+        engine_running_q <= setup_mbist && !regs_harvested;
+      end else if (mbist_shifter_done) begin
+        engine_running_q <= 1'b0;
+      end
+      if (engine_pause) begin
+        engine_pause_wait_q <= 1'b1;
+      end else if (mbist_shifter_done || mbist_shifter_paused) begin
+        engine_pause_wait_q <= 1'b0;
+      end
+      if (setup_apply) begin
+        end_seen_q <= 1'b0;
+      end else if (quiet_end_take) begin
+        end_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  // Pulse the engine's marker inputs, one cycle each
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_start_q <= 1'b0;
+      mbist_pause_q <= 1'b0;
+      mbist_resume_q <= 1'b0;
+      mbist_abort_q <= 1'b0;
+    end else begin
+      mbist_start_q <= setup_apply && setup_mbist && !regs_harvested;
+      mbist_pause_q <= engine_pause;
+      mbist_resume_q <= engine_resume;
+      mbist_abort_q <= engine_abort;
+    end
+  end
+
+  // Keep the engine's counts of the run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_tested_q <= '0;
+      mbist_failed_q <= '0;
+      mbist_unrepairable_q <= '0;
+    end else if (setup_apply) begin
+      mbist_tested_q <= '0;
+      mbist_failed_q <= '0;
+      mbist_unrepairable_q <= '0;
+    end else if (engine_running_q && mbist_shifter_done) begin
+      mbist_tested_q <= mbist_tested_count;
+      mbist_failed_q <= mbist_failed_count;
+      mbist_unrepairable_q <= mbist_unrepairable_count;
+    end
+  end
+
+  // Unpack records across data packets. A pause keeps the bits of a partial record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_q <= '0;
@@ -314,7 +505,8 @@ module fz_node_shifter
     end
   end
 
-  // Slot timer, window and pattern position
+  // Slot timer, window and pattern position. A pause restarts slot timing, so the
+  // first slot after the resume comes with the next whole record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       started_q <= 1'b0;
@@ -332,13 +524,15 @@ module fz_node_shifter
         slot_timer_q <= '0;
         window_pending_q <= 1'b0;
         group_count_q <= '0;
+      end else if (scan_pause) begin
+        started_q <= 1'b0;
+        slot_timer_q <= '0;
       end else if (slot_strobe || slot_lost) begin
         started_q <= 1'b1;
         slot_timer_q <= timer_reload_q;
       end else if (window_start) begin
         window_pending_q <= 1'b0;
-      end else if ((state_q == STREAM_STATE_RUN) && started_q && !window_active_q &&
-                   (slot_timer_q != '0)) begin
+      end else if (running && started_q && !window_active_q && (slot_timer_q != '0)) begin
         slot_timer_q <= slot_timer_q - 1'b1;
       end
       if (setup_apply) begin
@@ -392,7 +586,8 @@ module fz_node_shifter
       strobe_pattern_q <= '0;
       strobe_cycle_q <= '0;
     end else begin
-      scan_enable_q  <= (state_d == STREAM_STATE_RUN) && !window_active_d;
+      scan_enable_q <= ((state_d == STREAM_STATE_RUN) || (state_d == STREAM_STATE_PAUSE)) && scan_d &&
+                       !window_active_d;
       shift_strobe_q <= slot_strobe;
       if (slot_strobe) begin
         scan_in_q <= buffer_q[SCAN_CHANNELS-1:0];
@@ -401,6 +596,16 @@ module fz_node_shifter
         strobe_pattern_q <= pattern_q;
         strobe_cycle_q <= group_count_q;
       end
+    end
+  end
+
+  // Done words: scan counts, or the engine's counts for an MBIST stream
+  always_comb begin
+    if (mbist_q) begin
+      shifter_done_words = {32'd0, mbist_unrepairable_q, mbist_failed_q, 32'd0, mbist_tested_q};
+    end else begin
+      shifter_done_words = {capture_errors_q, compare_overflows, compare_fails, lost_strobes_q,
+                            shift_slots_q};
     end
   end
 
@@ -415,15 +620,20 @@ module fz_node_shifter
   assign shifter_stream_setup = setup_apply;
   assign shifter_window_active = window_active_q;
   assign shifter_window_active_next = window_active_d;
-  assign shifter_window_index_next = window_index_d;
-  assign shifter_done_request = (state_q == STREAM_STATE_REPORT);
+  assign shifter_mbist_start = mbist_start_q;
+  assign shifter_mbist_pause = mbist_pause_q;
+  assign shifter_mbist_resume = mbist_resume_q;
+  assign shifter_mbist_abort = mbist_abort_q;
+  assign shifter_done_request = (state_q == STREAM_STATE_REPORT) && !pause_report_q;
+  assign shifter_paused_request = pause_report_q && compare_shifter_idle;
   assign shifter_stream_number = stream_q;
   assign shifter_shift_slots = shift_slots_q;
   assign shifter_lost_strobes = lost_strobes_q;
   assign shifter_capture_errors = capture_errors_q;
   assign shifter_patterns = pattern_q;
   assign shifter_capture_error_sticky = capture_error_sticky_q;
-  assign shifter_stream_active = (state_q != STREAM_STATE_IDLE);
-  assign shifter_busy = (state_q != STREAM_STATE_IDLE) || shift_strobe_q;
+  assign shifter_stream_active = !idle;
+  assign shifter_stream_paused = paused;
+  assign shifter_busy = !idle || shift_strobe_q || mbist_start_q;
 
 endmodule
