@@ -24,6 +24,18 @@ module tb_node;
   // port, was still high: two synchronizer flops and the request flop.
   localparam int unsigned ACK_BLOCK_CYCLES = 3;
 
+  // A late acknowledge clears an unanswered handshake when it is seen with the request
+  // low: two synchronizer flops and the flag itself, before the request decision.
+  localparam int unsigned ACK_CLEAR_CYCLES = 4;
+
+  // CAPTURE_PERIOD from reset, 2 to the power of 1 cycles
+  localparam int unsigned CAPTURE_PERIOD_RESET = 1;
+
+  // Longest gap from the pause slot to the first strobe after a resume that follows
+  // the pause marker directly: the resume and the next data packet pass the control
+  // and data slots one after the other.
+  localparam int unsigned RESUME_GAP_MAX = 40;
+
   class tb_packet;
     logic [31:0] words[$];
     int unsigned gap_after;
@@ -52,7 +64,10 @@ module tb_node;
     bit               read_during;
     bit               body_gap;
     bit               abort;
-    bit               pause_markers;
+    int unsigned      pause_after;
+    int unsigned      pause_hold;
+    bit               keep_period;
+    bit               expect_no_lost;
     bit               expect_hold;
   } stream_cfg_t;
 
@@ -161,6 +176,8 @@ module tb_node;
   int unsigned     offered_in_reset;
   int unsigned     hold_cycles;
   int unsigned     hold_release;
+  int unsigned     unused_index;
+  int unsigned     unused_records;
 
   // Register model
   logic [31:0]     model_regs[256];
@@ -463,6 +480,7 @@ module tb_node;
       model_regs[addr] = '0;
     end
     model_regs[NODE_REG_FAIL_LIMIT] = 32'h0000_ffff;
+    model_regs[NODE_REG_CAPTURE_PERIOD] = 32'(CAPTURE_PERIOD_RESET);
     foreach (model_counters[index]) begin
       model_counters[index] = '0;
     end
@@ -645,10 +663,29 @@ module tb_node;
     expect_no_responses("repair");
   endtask
 
+  // A pause marker and a resume marker behind the bits sent so far
+  task automatic add_pause_markers(input stream_cfg_t cfg, input int unsigned bits_before,
+                                   input int unsigned record_bits, inout tb_packet packets[$],
+                                   output int unsigned pause_index, output int unsigned pause_records);
+    fz_stream_word0_t word0 = '0;
+    tb_packet packet;
+    pause_index = packets.size();
+    pause_records = bits_before / record_bits;
+    word0.kind = MARKER_PAUSE;
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    packets.push_back(packet);
+    word0.kind = MARKER_RESUME;
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    packets.push_back(packet);
+  endtask
+
   // Build the stream's packets from its records
   // Padding to whole words can complete one more record; it is added to the records.
   task automatic build_stream(input stream_cfg_t cfg, inout logic [23:0] records[$],
-                              output tb_packet packets[$]);
+                              output tb_packet packets[$], output int unsigned pause_index,
+                              output int unsigned pause_records);
     bit stream_bits[$];
     logic [31:0] payload[$];
     int unsigned record_bits = (cfg.format == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
@@ -697,19 +734,14 @@ module tb_node;
     packets.push_back(packet);
 
     // Data packets of seven words, or of random sizes, with pause and resume markers
-    // after the second one when asked
+    // after pause_after of them when asked, or after the last one when there are fewer
+    pause_index = 0;
+    pause_records = 0;
     while (payload.size() != 0) begin
       int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
-      if (cfg.pause_markers && (packets.size() == 3)) begin
-        word0 = '0;
-        word0.kind = MARKER_PAUSE;
-        packet = new();
-        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
-        packets.push_back(packet);
-        word0.kind = MARKER_RESUME;
-        packet = new();
-        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
-        packets.push_back(packet);
+      if ((cfg.pause_after != 0) && (packets.size() == cfg.pause_after + 1)) begin
+        add_pause_markers(cfg, stream_bits.size() - payload.size() * 32, record_bits, packets, pause_index,
+                          pause_records);
       end
       if (size > payload.size()) begin
         size = payload.size();
@@ -720,6 +752,9 @@ module tb_node;
       packet.gap_after = (cfg.packet_gap_max != 0) ? $urandom_range(0, cfg.packet_gap_max) : 0;
       packets.push_back(packet);
     end
+    if ((cfg.pause_after != 0) && (pause_index == 0)) begin
+      add_pause_markers(cfg, stream_bits.size(), record_bits, packets, pause_index, pause_records);
+    end
 
     // End or abort marker
     word0 = '0;
@@ -729,27 +764,44 @@ module tb_node;
     packets.push_back(packet);
   endtask
 
-  // Request rise inside a window, -1 when the window ends first. With a period the
-  // request waits for the global phase of its offset, else for the offset itself.
+  // Request rise inside a window, -1 when the window ends first. The request waits
+  // for the global phase of its offset, for the synchronized acknowledge to be low and,
+  // after a request that was dropped unanswered at cycle unanswered_drop, for the late
+  // acknowledge of that request.
   function automatic int rise_in_window(input int unsigned start, input int unsigned length,
                                         input int unsigned offset, input int unsigned period_log2,
-                                        ref int unsigned cycles[$], ref bit ack[$]);
+                                        ref int unsigned cycles[$], ref bit ack[$],
+                                        inout int unanswered_drop);
     int unsigned period = 1 << period_log2;
     for (int unsigned at = start; at < start + length; at++) begin
       bit phase_match;
       if (at >= cycles.size()) begin
         return -1;
       end
-      if (period_log2 == 0) begin
-        phase_match = (at - start >= offset);
-      end else begin
-        phase_match = ((cycles[at] % period) == (offset % period));
+      if (unanswered_drop >= 0) begin
+        for (int late = unanswered_drop - 1; late + ACK_CLEAR_CYCLES <= int'(at); late++) begin
+          if ((late >= 0) && ack[late]) begin
+            unanswered_drop = -1;
+            break;
+          end
+        end
       end
-      if (phase_match && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
+      phase_match = ((cycles[at] % period) == (offset % period));
+      if (phase_match && (unanswered_drop < 0) && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
         return int'(at);
       end
     end
     return -1;
+  endfunction
+
+  // Cycle in which an unacknowledged request falls: its timeout or the window end
+  function automatic int unanswered_drop_cycle(input stream_cfg_t cfg, input int rise,
+                                               input int unsigned window_start);
+    int window_last = int'(window_start + cfg.window) - 1;
+    if ((cfg.timeout != 0) && (rise + int'(cfg.timeout) - 1 < window_last)) begin
+      return rise + int'(cfg.timeout) - 1;
+    end
+    return window_last;
   endfunction
 
   // Capture error of one window from its request rise and the clock controller's behaviour
@@ -771,7 +823,7 @@ module tb_node;
   // 2 when they depend on the phase of each window
   function automatic int unsigned window_error_static(input stream_cfg_t cfg);
     int unsigned latency = cfg.delay + ACK_EXTRA_CYCLES;
-    int unsigned latest_rise = (cfg.period_log2 == 0) ? cfg.offset : (1 << cfg.period_log2) - 1;
+    int unsigned latest_rise = (1 << cfg.period_log2) - 1;
     if ((cfg.mode != CAPTURE_NORMAL) || ((cfg.timeout != 0) && (latency > cfg.timeout - 1))) begin
       return 1;
     end
@@ -805,12 +857,24 @@ module tb_node;
     int unsigned expected_fails[$];
     logic [31:0] expected_words[$];
     logic [5:0] read_tag;
+    int unsigned pause_index;
+    int unsigned pause_records;
+    int unsigned pause_slot;
+    int unsigned pause_gap;
+    int unanswered_drop;
+    bit paused_seen;
+    tb_packet paused_response;
 
     // Settings
     values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
     reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
-    values = '{32'(cfg.period_log2)};
-    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    if (!cfg.keep_period) begin
+      values = '{32'(cfg.period_log2)};
+      reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    end
+    check(model_read(NODE_REG_CAPTURE_PERIOD) == 32'(cfg.period_log2), $sformatf(
+          "stream expects period %0d with the register model at %0d", cfg.period_log2,
+          model_read(NODE_REG_CAPTURE_PERIOD)));
     u_tile.configure_capture(cfg.mode, cfg.delay);
     captures_before = u_tile.capture_count;
 
@@ -822,11 +886,15 @@ module tb_node;
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
     end
-    build_stream(cfg, records, packets);
+    build_stream(cfg, records, packets, pause_index, pause_records);
     cfg.records = records.size();
     $display("[%0d] stream %s: divisor %0d, %0d records of %s, shift count %0d, window %0d, offset %0d, period %0d",
              cycle, name, cfg.divisor, cfg.records, (cfg.format == FORMAT_LOAD_ONLY) ? "8 bits" : "24 bits",
-             cfg.shift_count, cfg.window, cfg.offset, (cfg.period_log2 == 0) ? 0 : (1 << cfg.period_log2));
+             cfg.shift_count, cfg.window, cfg.offset, 1 << cfg.period_log2);
+    if (cfg.pause_after != 0) begin
+      $display("[%0d] stream %s: pause after %0d records, held %0d cycles", cycle, name, pause_records,
+               cfg.pause_hold);
+    end
 
     // Shift it
     trace_strobes.delete();
@@ -845,10 +913,50 @@ module tb_node;
     stall_percent = cfg.stall_percent;
     body_gap_percent = cfg.body_gap ? 30 : 0;
     read_tag = 6'($urandom_range(31));
+    paused_seen = 1'b0;
     foreach (packets[index]) begin
       send_queue.push_back(packets[index]);
       if (cfg.read_during && (index == 2)) begin
         send('{make_header(CLASS_UC_READ, 0, unicast(reg_field(0, 1, NODE_REG_SCRATCH)), read_tag)});
+      end
+
+      // Hold the pause: every record before the marker is shifted, nothing is lost
+      if ((cfg.pause_hold != 0) && (index == pause_index) && (pause_index != 0)) begin
+        int unsigned strobes_at_pause;
+        int unsigned fails_at_pause = 0;
+        int unsigned logged_at_pause = 0;
+        wait_response(RESP_PAUSED, paused_response);
+        paused_seen = 1'b1;
+        check_response_header(paused_response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
+        strobes_at_pause = trace_strobes.size();
+        check(strobes_at_pause == pause_records, $sformatf("%0d strobes at the pause, expected %0d",
+                                                           strobes_at_pause, pause_records));
+        for (int unsigned record = 0; (record < strobes_at_pause) && (record < records.size()); record++) begin
+          if (cfg.compare_en && (cfg.format == FORMAT_COMPARE) &&
+              ((((trace_strobes[record].scan_out ^ records[record][15:8]) & records[record][23:16])) != '0)) begin
+            if (fails_at_pause < cfg.fail_limit) begin
+              logged_at_pause++;
+            end
+            fails_at_pause++;
+          end
+        end
+        check(response_queue.size() == logged_at_pause, $sformatf(
+              "%0d responses before the paused response, expected %0d fail entries",
+              response_queue.size(), logged_at_pause));
+        model_counters = '{pause_records, 0, fails_at_pause, fails_at_pause - logged_at_pause, 0, 0};
+        reg_read_check(NODE_REG_SHIFT_SLOTS, 2, "counters in the pause");
+        reg_read_check(NODE_REG_FAILS, 1, "fails in the pause");
+        begin
+          logic [31:0] status[$];
+          reg_read(NODE_REG_STATUS, 1, 6'd7, status);
+          check(status[0][4] && status[0][1], $sformatf("status %08h in the pause, expected paused and active",
+                                                         status[0]));
+        end
+        repeat (cfg.pause_hold) @(posedge clk);
+        check(trace_strobes.size() == strobes_at_pause, "strobe during the pause");
+        for (int unsigned at = trace_enable.size() - cfg.pause_hold; at < trace_enable.size(); at++) begin
+          check(trace_enable[at] && !trace_req[at], "scan enable low or capture request in the pause");
+        end
       end
     end
     wait_response(RESP_DONE, response);
@@ -863,6 +971,12 @@ module tb_node;
       wait_response(RESP_READ_DATA, read_response);
       check_response_header(read_response, RESP_READ_DATA, 1, NODE_REG_SCRATCH, read_tag);
       check(read_response.words[1] == model_read(NODE_REG_SCRATCH), "scratch read during a stream");
+    end
+
+    // One paused response per pause marker, before the done response
+    if ((cfg.pause_after != 0) && (pause_index != 0) && !paused_seen) begin
+      wait_response(RESP_PAUSED, paused_response);
+      check_response_header(paused_response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
     end
 
     // Fail entries must all come before the done response
@@ -896,20 +1010,27 @@ module tb_node;
     lost = 0;
     windows = 0;
     window_errors = 0;
+    pause_gap = 0;
+    unanswered_drop = -1;
     if (cfg.check_timing && (strobe_count != 0)) begin
       int unsigned slot = trace_strobes[0].cycle;
       int unsigned matched = 0;
+      bit pause_pending = (cfg.pause_after != 0) && (pause_index != 0) && (pause_records != 0);
       while (slot < trace_enable.size()) begin
         if ((matched < strobe_count) && (trace_strobes[matched].cycle == slot)) begin
           matched++;
           if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
             int unsigned window_start = slot + cfg.divisor;
             int rise = rise_in_window(window_start, cfg.window, cfg.offset, cfg.period_log2, trace_global,
-                                      trace_ack);
+                                      trace_ack, unanswered_drop);
+            bit failed = window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
             windows++;
-            window_errors += window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
+            window_errors += failed;
             if (rise >= 0) begin
               expected_rises.push_back(rise);
+              if (failed) begin
+                unanswered_drop = unanswered_drop_cycle(cfg, rise, window_start);
+              end
             end
             for (int unsigned at = window_start; at < window_start + cfg.window; at++) begin
               if (at < trace_enable.size()) begin
@@ -936,6 +1057,19 @@ module tb_node;
           end else begin
             slot += cfg.divisor;
           end
+        end else if (pause_pending && (matched == pause_records) && trace_enable[slot]) begin
+          // The pause slot: slots restart with the first strobe after the resume
+          pause_pending = 1'b0;
+          pause_slot = slot;
+          while ((slot < trace_enable.size()) && trace_enable[slot] &&
+                 !((matched < strobe_count) && (trace_strobes[matched].cycle == slot))) begin
+            slot++;
+          end
+          pause_gap = slot - pause_slot;
+          if (cfg.pause_hold == 0) begin
+            check(pause_gap <= RESUME_GAP_MAX, $sformatf("%0d cycles from the pause slot to the next strobe",
+                                                         pause_gap));
+          end
         end else if (trace_enable[slot]) begin
           lost++;
           slot += cfg.divisor;
@@ -943,6 +1077,7 @@ module tb_node;
           break;
         end
       end
+      check(!pause_pending, "no pause slot after the records before the pause marker");
       check(matched == strobe_count, $sformatf("only %0d of %0d strobes fell on slot cycles", matched,
                                                strobe_count));
       for (int unsigned at = slot; at < trace_enable.size(); at++) begin
@@ -1030,6 +1165,12 @@ module tb_node;
     if (cfg.expect_hold) begin
       check(hold_cycles != 0, "the fail queue never held a slot");
     end
+    if (cfg.expect_no_lost) begin
+      check(lost == 0, $sformatf("%0d lost strobes", lost));
+    end
+    if (pause_gap != 0) begin
+      $display("[%0d] stream %s: %0d cycles from the pause slot to the next strobe", cycle, name, pause_gap);
+    end
     $display("[%0d] stream %s: %0d slots, %0d lost, %0d fails, %0d logged, %0d windows, %0d capture errors, %0d held cycles",
              cycle, name, strobe_count + lost, lost, fail_count, logged, windows, errors_expected, hold_cycles);
     expect_no_responses(name);
@@ -1064,7 +1205,10 @@ module tb_node;
     cfg.read_during = 1'b0;
     cfg.body_gap = 1'b0;
     cfg.abort = 1'b0;
-    cfg.pause_markers = 1'b0;
+    cfg.pause_after = 0;
+    cfg.pause_hold = 0;
+    cfg.keep_period = 1'b0;
+    cfg.expect_no_lost = 1'b0;
     cfg.expect_hold = 1'b0;
     return cfg;
   endfunction
@@ -1114,7 +1258,7 @@ module tb_node;
       cfg.window = 40;
       cfg.offset = offsets[index];
       cfg.period_log2 = 0;
-      run_stream(cfg, $sformatf("offset %0d", cfg.offset));
+      run_stream(cfg, $sformatf("offset %0d with a period of one cycle", cfg.offset));
     end
     foreach (offsets[index]) begin
       cfg = base_stream(4);
@@ -1164,7 +1308,7 @@ module tb_node;
     cfg.delay = 9;
     cfg.offset = 6;
     cfg.period_log2 = 0;
-    cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES - 3;
+    cfg.window = cfg.delay + ACK_EXTRA_CYCLES - 3;
     run_stream(cfg, "acknowledge after the window");
     cfg = base_stream(5);
     cfg.mode = CAPTURE_LATE;
@@ -1190,11 +1334,12 @@ module tb_node;
     int unsigned expected[$];
     int unsigned observed[$];
     int unsigned period = 1 << cfg.period_log2;
+    int unanswered = -1;
     starts.delete();
     rises.delete();
     for (int unsigned group = 1; group * cfg.shift_count <= strobes.size(); group++) begin
       int unsigned start = strobes[group*cfg.shift_count-1].cycle + cfg.divisor;
-      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack);
+      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack, unanswered);
       starts.push_back(start);
       check(rise >= 0, $sformatf("%s: no capture request phase in the window at cycle %0d", who, start));
       if (rise >= 0) begin
@@ -1295,7 +1440,7 @@ module tb_node;
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
     end
-    build_stream(cfg, records, packets);
+    build_stream(cfg, records, packets, unused_index, unused_records);
     $display("[%0d] stagger %s: divisor %0d, %0d records, shift count %0d, window %0d, period %0d, offsets %0d and %0d, start delay %0d",
              cycle, name, cfg.divisor, records.size(), cfg.shift_count, cfg.window, 1 << cfg.period_log2,
              cfg.offset, peer_cfg.offset, main_delay);
@@ -1578,7 +1723,7 @@ module tb_node;
     fz_stream_word0_t word0;
 
     cfg = base_stream(3);
-    cfg.pause_markers = 1'b1;
+    cfg.pause_after = 2;
     run_stream(cfg, "pause and resume markers");
     cfg = base_stream(4);
     cfg.abort = 1'b1;
@@ -1636,8 +1781,8 @@ module tb_node;
     for (int unsigned index = 0; index < second.records; index++) begin
       second_records.push_back(24'($urandom()));
     end
-    build_stream(cfg, records, packets);
-    build_stream(second, second_records, second_packets);
+    build_stream(cfg, records, packets, unused_index, unused_records);
+    build_stream(second, second_records, second_packets, unused_index, unused_records);
     void'(packets.pop_back());
     trace_strobes.delete();
     trace_on = 1'b1;
@@ -1679,7 +1824,7 @@ module tb_node;
       for (int unsigned index = 0; index < cfg.records; index++) begin
         records.push_back(24'($urandom()));
       end
-      build_stream(cfg, records, packets);
+      build_stream(cfg, records, packets, unused_index, unused_records);
       foreach (packets[index]) begin
         send_queue.push_back(packets[index]);
       end
