@@ -30,6 +30,18 @@ module fz_node_checker
     input logic [31:0] shift_slots,
     input logic [31:0] lost_strobes,
 
+    // Pause, quiet streams and MBIST hooks
+    input logic stream_paused,
+    input logic stream_quiet,
+    input logic harvested,
+    input logic done_request,
+    input logic paused_request,
+    input logic mbist_start,
+    input logic mbist_pause,
+    input logic mbist_resume,
+    input logic mbist_abort,
+    input logic capture_unanswered,
+
     // Capture and compare
     input logic timeout_now,
     input logic fail_push,
@@ -130,13 +142,46 @@ module fz_node_checker
   // The request rises only at the global phase of its offset. The settings are
   // taken from the cycle before, when the rise was decided.
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   $rose(node_tile_ctl.capture_req) && ($past(capture_period) != '0) |->
+                   $rose(node_tile_ctl.capture_req) |->
                    ((global_cycle_q ^ $past(capture_offset)) & $past(phase_mask)) == '0)
   else $error("capture request rose off the global phase of its offset");
 
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
                    $fell(node_tile_ctl.capture_req) |-> $past(capture_ack_sync) || $past(timeout_now) || !window_active)
   else $error("capture request dropped without acknowledge, timeout or window end");
+
+  // A paused stream counts no slot
+  assert property (@(posedge clk) disable iff (!rst_n) stream_paused |-> !slot_strobe && !slot_lost)
+  else $error("slot counted in a pause");
+
+  // Harvested and MBIST streams leave the scan port idle
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   $past(stream_quiet) |-> !node_tile_ctl.scan_enable && !node_tile_ctl.shift_strobe &&
+                   !node_tile_ctl.capture_req)
+  else $error("scan port active in a harvested or MBIST stream");
+
+  // A harvested node never starts its engine
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) mbist_start |-> !$past(harvested))
+  else $error("MBIST engine started on a harvested node");
+
+  // Engine hooks are single-cycle pulses, one at a time
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   $onehot0({mbist_start, mbist_pause, mbist_resume, mbist_abort}))
+  else $error("MBIST hooks pulsed together");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (mbist_start || mbist_pause || mbist_resume || mbist_abort) |=>
+                   !(mbist_start || mbist_pause || mbist_resume || mbist_abort))
+  else $error("MBIST hook held for two cycles");
+
+  // The paused response always leaves before the done response
+  assert property (@(posedge clk) disable iff (!rst_n) !(done_request && paused_request))
+  else $error("done and paused responses requested together");
+
+  // No request while an earlier one waits for its late acknowledge
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   $rose(node_tile_ctl.capture_req) |-> !$past(capture_unanswered))
+  else $error("capture request raised while an earlier handshake is open");
 
   // Fail entries always fit
   assert property (@(posedge clk) disable iff (!rst_n) fail_push |-> fail_fifo_ready)

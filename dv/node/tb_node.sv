@@ -179,10 +179,25 @@ module tb_node;
   int unsigned     unused_index;
   int unsigned     unused_records;
 
+  // MBIST hooks seen at the engine's ports, and a scripted engine forced onto them
+  int unsigned     mbist_starts;
+  int unsigned     mbist_pauses;
+  int unsigned     mbist_resumes;
+  int unsigned     mbist_aborts;
+  int unsigned     mbist_dones;
+  logic [31:0]     mbist_done_counts[3];
+  int unsigned     sram_accesses;
+  int unsigned     tile_activity;
+  logic            script_done;
+  logic            script_paused;
+  logic [31:0]     script_tested;
+  logic [31:0]     script_failed;
+  logic [31:0]     script_unrepairable;
+
   // Register model
   logic [31:0]     model_regs[256];
   logic [31:0]     model_counters[6];
-  logic [3:0]      model_status;
+  logic [4:0]      model_status;
 
   // Clock, cycle count and watchdog
   initial begin
@@ -432,6 +447,47 @@ module tb_node;
     end
   end
 
+  // Count MBIST hook pulses, each one cycle long, and tile port activity
+  initial begin
+    logic [3:0] pulses_before = '0;
+    mbist_starts = 0;
+    mbist_pauses = 0;
+    mbist_resumes = 0;
+    mbist_aborts = 0;
+    mbist_dones = 0;
+    sram_accesses = 0;
+    tile_activity = 0;
+    forever begin
+      logic [3:0] pulses;
+      @(negedge clk);
+      #1;
+      if (!rst_n) begin
+        pulses_before = '0;
+        continue;
+      end
+      pulses = {u_dut.shifter_mbist_abort, u_dut.shifter_mbist_resume, u_dut.shifter_mbist_pause,
+                u_dut.shifter_mbist_start};
+      check((pulses & pulses_before) == '0, $sformatf("MBIST hook %b held longer than a cycle", pulses));
+      check($countones(pulses) <= 1, $sformatf("MBIST hooks %b pulsed together", pulses));
+      pulses_before = pulses;
+      mbist_starts += pulses[0];
+      mbist_pauses += pulses[1];
+      mbist_resumes += pulses[2];
+      mbist_aborts += pulses[3];
+      if (u_dut.mbist_shifter_done) begin
+        mbist_dones++;
+        mbist_done_counts = '{u_dut.mbist_tested_count, u_dut.mbist_failed_count,
+                              u_dut.mbist_unrepairable_count};
+      end
+      if (node_tile_ctl.mem_read || node_tile_ctl.mem_write || (node_tile_ctl.mem_select != '0)) begin
+        sram_accesses++;
+      end
+      if (node_tile_ctl.scan_enable || node_tile_ctl.shift_strobe || node_tile_ctl.capture_req) begin
+        tile_activity++;
+      end
+    end
+  end
+
   // Wait for a response of one subtype, keeping the others in order
   task automatic wait_response(input fz_resp_e subtype, output tb_packet packet);
     longint unsigned start = cycle;
@@ -503,7 +559,7 @@ module tb_node;
     if (addr == NODE_REG_ID) begin
       return {28'd0, TILE_TYPE};
     end else if (addr == NODE_REG_STATUS) begin
-      return {28'd0, model_status};
+      return {27'd0, model_status};
     end else if ((addr >= NODE_REG_SHIFT_SLOTS) && (addr <= NODE_REG_PATTERNS)) begin
       return model_counters[3'(addr-NODE_REG_SHIFT_SLOTS)];
     end
@@ -1810,7 +1866,455 @@ module tb_node;
       check(trace_strobes[index].scan_in == expected, "scan-in across two streams");
     end
     response_queue.delete();
-    model_status = '0;
+    model_status = {1'b0, model_status[3], 3'b000};
+  endtask
+
+
+  // A marker packet of the given kind and mode
+  function automatic tb_packet marker_packet(input fz_marker_e kind, input int unsigned stream,
+                                             input fz_mode_e mode = MODE_SCAN);
+    fz_stream_word0_t word0 = '0;
+    fz_stream_word1_t word1 = '0;
+    tb_packet packet = new();
+    word0.kind = kind;
+    word0.mode = mode;
+    word0.divisor = 5'd4;
+    word0.weight = 8'd1;
+    if (kind == MARKER_SETUP) begin
+      packet.words = '{make_header(CLASS_STREAM, SETUP_PAYLOAD, multicast_all(), 6'(stream)), word0, word1};
+    end else begin
+      packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(stream)), word0};
+    end
+    return packet;
+  endfunction
+
+  // Wait a bounded time for a counter to reach a value
+  task automatic wait_count(ref int unsigned counter, input int unsigned target, input string what);
+    int unsigned waited = 0;
+    while ((counter < target) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(counter == target, $sformatf("%s: count %0d, expected %0d", what, counter, target));
+  endtask
+
+  // No response of one subtype in the queue
+  task automatic check_no_response(input fz_resp_e subtype, input string what);
+    foreach (response_queue[index]) begin
+      fz_header_t header = fz_header_t'(response_queue[index].words[0]);
+      fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+      fz_resp_field_t field = fz_resp_field_t'(address.field);
+      check(field.subtype != subtype, $sformatf("%s: unexpected response of subtype %0d", what, subtype));
+    end
+  endtask
+
+  // Done response words
+  task automatic check_done_words(input tb_packet response, input int unsigned stream,
+                                  input logic [31:0] expected[5], input string what);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(stream));
+    foreach (expected[index]) begin
+      check(response.words[index+1] == expected[index], $sformatf("%s: done word %0d is %0d, expected %0d",
+                                                                  what, index, response.words[index+1],
+                                                                  expected[index]));
+    end
+  endtask
+
+  // Pause at every divisor with the pause held, and pause and resume back to back
+  task automatic test_pause();
+    stream_cfg_t cfg;
+    for (int unsigned divisor = DIVISOR_MIN; divisor <= DIVISOR_MAX; divisor++) begin
+      cfg = base_stream(divisor);
+      cfg.records = 40 + cfg.shift_count * $urandom_range(1, 3) + $urandom_range(0, cfg.shift_count - 1);
+      cfg.pause_after = $urandom_range(1, 3);
+      cfg.pause_hold = $urandom_range(20, 200);
+      cfg.expect_no_lost = 1'b1;
+      if (divisor >= 5) begin
+        cfg.fail_limit = (divisor % 2 == 0) ? 32'hffff : $urandom_range(1, 6);
+      end
+      if (divisor % 5 == 0) begin
+        cfg.format = FORMAT_LOAD_ONLY;
+        cfg.records = cfg.records * 3;
+      end
+      run_stream(cfg, $sformatf("pause/%0d", divisor));
+    end
+    for (int unsigned divisor = 2; divisor <= 3; divisor++) begin
+      for (int unsigned round = 0; round < 3; round++) begin
+        cfg = base_stream(divisor);
+        cfg.records = 150;
+        cfg.pause_after = $urandom_range(1, 4);
+        cfg.expect_no_lost = 1'b1;
+        run_stream(cfg, $sformatf("pause and resume back to back/%0d", divisor));
+      end
+    end
+  endtask
+
+  // A node that has finished its stream ignores pause and resume markers
+  task automatic test_finished_pause();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    cfg = base_stream(4);
+    run_stream(cfg, "before markers to a finished node");
+    $display("[%0d] finished node: pause and resume after the done response", cycle);
+    trace_strobes.delete();
+    trace_enable.delete();
+    trace_on = 1'b1;
+    send_queue.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, cfg.stream));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    drain_sends();
+    expect_no_responses("pause and resume to a finished node");
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 0, "strobes after pause and resume to a finished node");
+    reg_read_check(NODE_REG_STATUS, 1, "status of a finished node after a pause");
+
+    $display("[%0d] finished node: pause and resume right behind the end marker", cycle);
+    cfg = base_stream(3);
+    for (int unsigned index = 0; index < 30; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    cfg.fail_limit = 0;
+    values_write_capture(cfg);
+    build_stream(cfg, records, packets, unused_index, unused_records);
+    packets.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    packets.push_back(marker_packet(MARKER_RESUME, cfg.stream));
+    foreach (packets[index]) begin
+      send_queue.push_back(packets[index]);
+    end
+    wait_response(RESP_DONE, response);
+    check(response.words[1] == records.size(), $sformatf("%0d slots for %0d records", response.words[1],
+                                                         records.size()));
+    drain_sends();
+    repeat (50) @(posedge clk);
+    check_no_response(RESP_PAUSED, "pause behind the end marker");
+    response_queue.delete();
+    model_status[0] = 1'b0;
+  endtask
+
+  // Write the capture settings of a stream that run_stream does not run
+  task automatic values_write_capture(input stream_cfg_t cfg);
+    logic [31:0] values[$];
+    values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
+    reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    values = '{32'(cfg.period_log2)};
+    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    u_tile.configure_capture(cfg.mode, cfg.delay);
+  endtask
+
+  // A harvested node consumes its packets, answers markers and never touches the tile
+  task automatic test_harvested();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    logic [31:0] values[$];
+    logic [31:0] zeros[5] = '{0, 0, 0, 0, 0};
+    int unsigned pause_index;
+    int unsigned pause_records;
+    int unsigned activity_before;
+    int unsigned starts_before;
+    int unsigned sram_before;
+    longint unsigned delivered;
+
+    values = '{32'h1};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    reg_read_check(NODE_REG_CONTROL, 1, "harvested bit");
+
+    // Scan stream with a held pause
+    cfg = base_stream(3);
+    cfg.records = 90;
+    cfg.fail_limit = 32'hffff;
+    cfg.mask_percent = 100;
+    cfg.pause_after = 2;
+    values_write_capture(cfg);
+    for (int unsigned index = 0; index < cfg.records; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    build_stream(cfg, records, packets, pause_index, pause_records);
+    $display("[%0d] harvested: scan stream of %0d packets with a pause", cycle, packets.size());
+    activity_before = tile_activity;
+    sram_before = sram_accesses;
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    for (int unsigned index = 0; index <= pause_index; index++) begin
+      send_queue.push_back(packets[index]);
+    end
+    drain_sends();
+    delivered = cycle;
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
+    check(cycle - delivered <= 12, $sformatf("harvested node answered the pause %0d cycles after it arrived",
+                                             cycle - delivered));
+    for (int unsigned index = pause_index + 1; index < packets.size(); index++) begin
+      send_queue.push_back(packets[index]);
+    end
+    wait_response(RESP_DONE, response);
+    check_done_words(response, cfg.stream, zeros, "harvested scan stream");
+    drain_sends();
+    repeat (20) @(posedge clk);
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 0, "harvested node strobed");
+    check(tile_activity == activity_before, "harvested node raised scan enable, strobe or capture request");
+    check(sram_accesses == sram_before, "harvested node used the SRAM test port");
+    check(u_dut.u_ingress.slot_used_q == '0, "harvested node kept a packet");
+    model_counters = '{0, 0, 0, 0, 0, 0};
+    model_status[0] = 1'b0;
+    model_status[2] = 1'b0;
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "harvested counters");
+    reg_read_check(NODE_REG_STATUS, 1, "harvested status");
+    expect_no_responses("harvested scan stream");
+
+    // MBIST stream: no engine start, paused at once, done with zero counts
+    $display("[%0d] harvested: MBIST stream with a pause", cycle);
+    starts_before = mbist_starts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, 21, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, 21));
+    drain_sends();
+    delivered = cycle;
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'd21);
+    check(cycle - delivered <= 12, "harvested node answered the MBIST pause late");
+    send_queue.push_back(marker_packet(MARKER_RESUME, 21));
+    send_queue.push_back(marker_packet(MARKER_END, 21));
+    wait_response(RESP_DONE, response);
+    check_done_words(response, 21, zeros, "harvested MBIST stream");
+    check(mbist_starts == starts_before, "harvested node started its MBIST engine");
+    check(sram_accesses == sram_before, "harvested node used the SRAM test port");
+    check(tile_activity == activity_before, "harvested MBIST stream moved a scan output");
+    expect_no_responses("harvested MBIST stream");
+
+    // The bit is taken at the setup marker: clear it and shift again
+    values = '{32'h0};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    cfg = base_stream(4);
+    run_stream(cfg, "after the harvested bit is cleared");
+  endtask
+
+  // A late acknowledge of one window never counts for the next window's request
+  task automatic test_late_ack();
+    stream_cfg_t cfg;
+    for (int unsigned round = 0; round < 3; round++) begin
+      cfg = base_stream(2);
+      cfg.shift_count = 2;
+      cfg.records = 40;
+      cfg.mode = CAPTURE_LATE;
+      cfg.delay = 4 + round * 2;
+      cfg.window = 16 + round * 2;
+      cfg.offset = 0;
+      cfg.period_log2 = round;
+      run_stream(cfg, $sformatf("late acknowledge in the next window/%0d", round));
+    end
+    cfg = base_stream(2);
+    cfg.shift_count = 3;
+    cfg.records = 45;
+    cfg.delay = 15;
+    cfg.timeout = 4;
+    cfg.window = 8;
+    cfg.period_log2 = 0;
+    run_stream(cfg, "acknowledge after a timeout in the next window");
+  endtask
+
+  // Drive the engine's outputs from the testbench
+  task automatic script_engine(input bit enable);
+    if (enable) begin
+      script_done = 1'b0;
+      script_paused = 1'b0;
+      script_tested = '0;
+      script_failed = '0;
+      script_unrepairable = '0;
+      force u_dut.mbist_shifter_done = script_done;
+      force u_dut.mbist_shifter_paused = script_paused;
+      force u_dut.mbist_tested_count = script_tested;
+      force u_dut.mbist_failed_count = script_failed;
+      force u_dut.mbist_unrepairable_count = script_unrepairable;
+    end else begin
+      release u_dut.mbist_shifter_done;
+      release u_dut.mbist_shifter_paused;
+      release u_dut.mbist_tested_count;
+      release u_dut.mbist_failed_count;
+      release u_dut.mbist_unrepairable_count;
+    end
+  endtask
+
+  // One engine pulse, with counts for a done pulse
+  task automatic script_pulse(input bit done, input logic [31:0] counts[3]);
+    @(negedge clk);
+    {script_tested, script_failed, script_unrepairable} = {counts[0], counts[1], counts[2]};
+    if (done) begin
+      script_done = 1'b1;
+    end else begin
+      script_paused = 1'b1;
+    end
+    @(negedge clk);
+    script_done = 1'b0;
+    script_paused = 1'b0;
+    {script_tested, script_failed, script_unrepairable} = {$urandom(), $urandom(), $urandom()};
+  endtask
+
+  // MBIST markers against the engine: the skeleton engine, then a scripted one
+  task automatic test_mbist();
+    tb_packet response;
+    logic [31:0] counts[3];
+    logic [31:0] expected[5];
+    int unsigned stream;
+    int unsigned starts;
+    int unsigned pauses;
+    int unsigned resumes;
+    int unsigned aborts;
+    int unsigned dones;
+    int unsigned activity_before = tile_activity;
+
+    // Engine as built: done counts come from its own done pulse
+    $display("[%0d] MBIST: setup and end against the engine as built", cycle);
+    stream = 30;
+    starts = mbist_starts;
+    dones = mbist_dones;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_starts == starts + 1, "MBIST setup marker did not start the engine once");
+    check(mbist_dones == dones + 1, "done response without the engine's done pulse");
+    expected = '{mbist_done_counts[0], 0, mbist_done_counts[1], mbist_done_counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream");
+    expect_no_responses("MBIST stream");
+
+    $display("[%0d] MBIST: pause, resume and end against the engine as built", cycle);
+    stream = 31;
+    dones = mbist_dones;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_dones == dones + 1, "done response without the engine's done pulse");
+    expected = '{mbist_done_counts[0], 0, mbist_done_counts[1], mbist_done_counts[2], 0};
+    check_done_words(response, stream, expected, "paused MBIST stream");
+    expect_no_responses("paused MBIST stream");
+
+    script_engine(1'b1);
+
+    // Start, pause at a boundary, resume, end, then done
+    $display("[%0d] MBIST: scripted engine paused and resumed", cycle);
+    stream = 32;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    resumes = mbist_resumes;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    repeat ($urandom_range(5, 40)) @(posedge clk);
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    repeat ($urandom_range(10, 60)) @(posedge clk);
+    check_no_response(RESP_PAUSED, "paused response before the engine stopped");
+    model_status = {1'b0, model_status[3], 1'b0, 1'b1, 1'b0};
+    reg_read_check(NODE_REG_STATUS, 1, "status while the engine stops");
+    counts = '{$urandom(), $urandom(), $urandom()};
+    script_pulse(1'b0, counts);
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    model_status[4] = 1'b1;
+    reg_read_check(NODE_REG_STATUS, 1, "status of a paused MBIST stream");
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    wait_count(mbist_resumes, resumes + 1, "engine resume");
+    model_status[4] = 1'b0;
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    drain_sends();
+    repeat ($urandom_range(20, 80)) @(posedge clk);
+    check_no_response(RESP_DONE, "done response before the engine finished");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "scripted MBIST stream");
+    model_status[1] = 1'b0;
+    expect_no_responses("scripted MBIST stream");
+
+    // Abort while running: done once the engine ends its run
+    $display("[%0d] MBIST: scripted engine aborted", cycle);
+    stream = 33;
+    aborts = mbist_aborts;
+    starts = mbist_starts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_ABORT, stream));
+    wait_count(mbist_aborts, aborts + 1, "engine abort");
+    repeat ($urandom_range(10, 50)) @(posedge clk);
+    check_no_response(RESP_DONE, "done response before the aborted engine stopped");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "aborted MBIST stream");
+    expect_no_responses("aborted MBIST stream");
+
+    // The engine finishes instead of pausing, before the end marker
+    $display("[%0d] MBIST: scripted engine finishes while a pause waits", cycle);
+    stream = 34;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    resumes = mbist_resumes;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_resumes == resumes, "resume sent to an engine that had finished");
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream finished in a pause");
+    expect_no_responses("MBIST stream finished in a pause");
+
+    // A pause after the end marker stops the engine; a finish answers it with done alone
+    $display("[%0d] MBIST: pause after the end marker", cycle);
+    stream = 35;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause after the end marker");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream finished after its end marker");
+    repeat (30) @(posedge clk);
+    check_no_response(RESP_PAUSED, "paused response next to the done response");
+    expect_no_responses("MBIST pause after the end marker");
+
+    // Abort a paused engine
+    $display("[%0d] MBIST: abort of a paused engine", cycle);
+    stream = 36;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    aborts = mbist_aborts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    counts = '{0, 0, 0};
+    script_pulse(1'b0, counts);
+    wait_response(RESP_PAUSED, response);
+    send_queue.push_back(marker_packet(MARKER_ABORT, stream));
+    wait_count(mbist_aborts, aborts + 1, "abort of a paused engine");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "aborted paused MBIST stream");
+    expect_no_responses("aborted paused MBIST stream");
+
+    script_engine(1'b0);
+    check(tile_activity == activity_before, "MBIST streams raised scan enable, strobe or capture request");
   endtask
 
   // Reset in mid-stream and an access in the first cycle after it
@@ -1818,18 +2322,31 @@ module tb_node;
     stream_cfg_t cfg;
     tb_packet packets[$];
     logic [23:0] records[$];
-    for (int unsigned round = 0; round < 3; round++) begin
+    int unsigned pause_index;
+    int unsigned pause_records;
+    tb_packet paused_response;
+    for (int unsigned round = 0; round < 4; round++) begin
       cfg = base_stream($urandom_range(2, 8));
       cfg.records = 300;
+      cfg.pause_after = (round == 3) ? $urandom_range(1, 3) : 0;
       for (int unsigned index = 0; index < cfg.records; index++) begin
         records.push_back(24'($urandom()));
       end
-      build_stream(cfg, records, packets, unused_index, unused_records);
-      foreach (packets[index]) begin
-        send_queue.push_back(packets[index]);
+      build_stream(cfg, records, packets, pause_index, pause_records);
+      if (cfg.pause_after != 0) begin
+        for (int unsigned index = 0; index <= pause_index; index++) begin
+          send_queue.push_back(packets[index]);
+        end
+        wait_response(RESP_PAUSED, paused_response);
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+        $display("[%0d] reset: in mid-pause after %0d records", cycle, pause_records);
+      end else begin
+        foreach (packets[index]) begin
+          send_queue.push_back(packets[index]);
+        end
+        repeat ($urandom_range(40, 400)) @(posedge clk);
+        $display("[%0d] reset: in mid-stream, round %0d", cycle, round);
       end
-      repeat ($urandom_range(40, 400)) @(posedge clk);
-      $display("[%0d] reset: in mid-stream, round %0d", cycle, round);
       #3;
       rst_n = 1'b0;
       #1;
@@ -1851,8 +2368,13 @@ module tb_node;
       trace_on = 1'b0;
       check(trace_strobes.size() == 0, "strobes after reset without a setup marker");
       expect_no_responses("reset");
+
+      // Capture at the global phase of the reset period, without writing it
       cfg = base_stream($urandom_range(2, 16));
-      run_stream(cfg, "after reset");
+      cfg.keep_period = 1'b1;
+      cfg.period_log2 = CAPTURE_PERIOD_RESET;
+      cfg.window = (1 << CAPTURE_PERIOD_RESET) + cfg.delay + ACK_EXTRA_CYCLES + $urandom_range(0, 6);
+      run_stream(cfg, "after reset with the reset capture period");
     end
   endtask
 
@@ -1892,6 +2414,11 @@ module tb_node;
     test_compare();
     test_lost_strobes();
     test_protocol();
+    test_pause();
+    test_finished_pause();
+    test_late_ack();
+    test_harvested();
+    test_mbist();
     test_reset();
     check(offered_in_reset != 0, "no flit was offered during reset");
 
