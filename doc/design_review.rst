@@ -82,7 +82,10 @@ First review
      - The MBIST engine halts at an operation boundary on a pause marker, every
        resume sends a resume marker, and a scan stream whose end marker is out
        is not paused.
-     - Not yet covered: MBIST and pause are not built.
+     - Node side: ``node`` (a pause marker passed to the engine and
+       answered at its boundary, resume, a pause after the end marker, and an
+       abort, against a forced engine). The controller side and the top-level
+       case are not built yet.
    * - R7
      - A fuse session aborts after its start marker. Its header has no length,
        the boot walk stops there and every later session is lost.
@@ -146,8 +149,11 @@ Second review
      - A pausing stream becomes paused when every tile has sent its done
        response or answered the marker. Finished nodes ignore pause and resume
        markers, and harvested nodes answer pause markers.
-     - Not yet covered: pause, MBIST and harvesting are not built. The rule
-       is in the specification.
+     - Node side: ``node`` (pause and resume markers to a node that has
+       finished its stream or has just taken its end marker draw no response,
+       and a harvested node answers pause markers of scan and MBIST streams
+       within 12 cycles). The directed top-level pause test with a finished
+       and a harvested tile is not built yet.
    * - S2
      - An MBIST stream outlives its completion timeout. Its tokens and tiles
        are released while the engines still run, and late done responses are
@@ -184,8 +190,11 @@ Second review
      - high
      - Every node counts cycles from reset release, and a capture request
        rises when that count modulo the capture period equals the offset.
-     - ``node`` (two-node stagger cases, which failed on the earlier design)
-       and the node checker's phase assertion.
+     - ``node`` (two-node stagger cases, which failed on the earlier design,
+       and streams after each reset at the reset capture period) and the
+       node checker's phase assertion. The window-relative rule is removed
+       and ``CAPTURE_PERIOD`` resets to a 2-cycle period, so the global phase
+       is the only rule from reset.
    * - S6
      - Clearing a 4,096-record merge RAM at reset takes 4,096 cycles, which
        pushes a two-session boot past 12,000 cycles.

@@ -70,22 +70,53 @@ Features not built yet
        ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
        and register file is idle.
    * - MBIST engine, redundancy analysis, signature and chain read-back
-     - Not built. An MBIST setup marker runs as a stream without records and
-       ends with a done response of zero counts. The SRAM test port is idle and
-       the signature registers read 0.
+     - Not built. The node starts the engine on an MBIST setup marker and
+       passes pause, resume and abort markers to it, but the engine in its
+       place ends every run one cycle after its start with zero counts. The
+       SRAM test port is idle and the signature registers read 0.
    * - Repair compressor, fuse programmer, fuse reader and decompressor
      - Not built. The fuse ports are idle and the repair distributor loads
        every tile with zeros, which is the specified boot from a blank array.
        The register window at 0x0400 answers every access with ``pslverr``.
    * - Pause, resume, two-phase budget decrease and aging
-     - Not built. Lowering ``BUDGET`` below the charged total stops admission
-       until streams finish. Pause and resume markers are consumed by the
-       nodes without effect, ``PAUSING_WEIGHT`` and the paused-cycle
-       statistic read 0.
+     - The nodes pause at pause markers, answer them and resume, as the test
+       node chapter describes. The controller side is not built: lowering
+       ``BUDGET`` below the charged total stops admission until streams
+       finish, no pause or resume marker is sent, and ``PAUSING_WEIGHT`` and
+       the paused-cycle statistic read 0.
    * - Harvested tiles
-     - The harvested bit is stored in the node and in the tile table and is
-       used in the stream weight, but a harvested node still shifts, captures
-       and logs.
+     - A harvested node consumes its packets, answers markers and sends done
+       responses with zero counts without touching its tile. The harvested
+       bit is used in the stream weight. No top-level test runs a harvested
+       tile yet.
+
+Test node weaknesses
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Weakness
+     - Reason
+   * - Late capture acknowledge across streams
+     - A setup marker closes an open capture handshake. An acknowledge that
+       arrives after the next stream's setup marker, while that stream's first
+       request is high, would be taken for it.
+   * - Abort of a running MBIST engine
+     - The done response of an aborted MBIST stream waits for the engine's
+       done pulse. An engine that never answers an abort holds the stream
+       until a node reset.
+   * - Capture period from reset
+     - ``CAPTURE_PERIOD`` resets to 1 (2 cycles), so a window must be one
+       cycle longer than the acknowledge path to capture in every pattern
+       from reset. The top-level shared-hub cases use 10-cycle windows, in
+       which about half the windows count a capture error from reset. Their
+       capture error counts are not read.
+   * - MBIST hooks tested against a forced engine
+     - The pause, resume and abort paths were run against engine outputs that
+       the node testbench forces, because the engine in place never pauses.
+       They have not run against the real engine.
 
 Targets
 -------

@@ -18,7 +18,8 @@ The node is built from these modules:
    * - ``fz_node_ingress``
      - three packet slots, the ready rule and the arrival order of stream packets
    * - ``fz_node_shifter``
-     - setup and end markers, record unpacking, slot timing and capture windows
+     - stream markers, record unpacking, slot timing, capture windows, pause
+       and the MBIST engine's marker hooks
    * - ``fz_node_phase``
      - the global cycle count and the capture phase match
    * - ``fz_node_capture``
@@ -75,6 +76,8 @@ and the node is idle. The node takes these fields from the marker:
 
    * - Field
      - Use
+   * - mode
+     - 0 scan, 1 MBIST (see MBIST streams below)
    * - divisor
      - cycles per shift slot. Values below 2 act as 2 and values above 16 act as 16.
    * - format
@@ -89,8 +92,11 @@ and the node is idle. The node takes these fields from the marker:
      - stream field of the stream's fail entries and done response
 
 Setting up a stream clears its counters, the sticky fail and the sticky
-capture error. ``scan_enable`` rises in the cycle after the setup marker is
-taken and stays high until the stream ends, except inside capture windows.
+capture error. The node also takes the harvested bit (``CONTROL`` bit 0) at
+the setup marker, and a later write to the bit changes only the next stream.
+In a scan stream of a node that is not harvested, ``scan_enable`` rises in the
+cycle after the setup marker is taken and stays high until the stream ends,
+except inside capture windows. It stays high in a pause.
 
 Records are unpacked continuously across the stream's data packets, least
 significant bit first. Bits that are left over when the stream ends are
@@ -131,9 +137,15 @@ open at different cycles still capture apart. Every node counts clock cycles
 from the release of its reset on the free-running clock, and cycle 0 is the
 first cycle with ``rst_n`` high. All nodes leave reset in the same cycle, so
 the count is the same in every node. ``CAPTURE_PERIOD`` sets the stagger
-period P as a power of two, P = 2 to the power of ``CAPTURE_PERIOD`` (2 to
-32,768 cycles), and ``CAPTURE_OFFSET`` modulo P is the node's phase. Write the period to every node with one multicast write, and give the
-nodes that must capture apart offsets that differ modulo P.
+period P as a power of two, P = 2 to the power of ``CAPTURE_PERIOD`` (1 to
+32,768 cycles), and ``CAPTURE_OFFSET`` modulo P is the node's phase. The
+period resets to 2 cycles (``CAPTURE_PERIOD`` = 1), which costs a window one
+cycle more than an unstaggered capture, so windows sized for the acknowledge
+alone still capture from reset in most patterns. Write the period to every
+node with one multicast write, and give the nodes that must capture apart
+offsets that differ modulo P. With ``CAPTURE_PERIOD`` at 0 every cycle
+matches, so the request rises in the first window cycle and the offset has no
+effect.
 
 Inside a window, with window cycle 0 the first cycle with ``scan_enable`` low:
 
@@ -142,6 +154,14 @@ Inside a window, with window cycle 0 the first cycle with ``scan_enable`` low:
   synchronized acknowledge of an earlier handshake is still high (that is,
   when ``capture_ack`` was high at the port three cycles before), and the
   request then waits for the next matching cycle.
+* A request that fell without an acknowledge (at a timeout or at the end of
+  its window) leaves the handshake open. The node raises no request until it
+  has seen the late acknowledge of that request, so that acknowledge is never
+  taken for a later window's request. A matching cycle may be used again once
+  ``capture_ack`` has been high at the port four cycles before it or earlier,
+  counted from the cycle before the request fell. Windows that pass while the
+  handshake is open have no request and count one capture error each. The
+  next setup marker closes an open handshake.
 * It falls in the cycle after the synchronized acknowledge is seen high.
 * With ``CAPTURE_TIMEOUT`` T not zero, it falls after T cycles high when no
   acknowledge was seen, and the window counts one capture error.
@@ -160,11 +180,9 @@ synchronized acknowledge, captures in every pattern. A shorter window captures
 only in the patterns whose window reaches the node's phase in time, and counts
 a capture error in the others.
 
-With ``CAPTURE_PERIOD`` at 0 the offset counts from the node's own window
-instead. ``capture_req`` then rises in window cycle ``CAPTURE_OFFSET``, or
-later while the synchronized acknowledge is still high, and a window whose
-offset is at or past W counts one capture error. Note that under this rule two
-nodes whose windows are skewed by their offset difference capture together.
+A clock controller that never answers therefore gets one request in the
+first window of a stream and none in its later windows, and every window
+counts a capture error.
 
 The acknowledge passes a two-flop synchronizer, so it is seen two cycles after
 it rises at the port. Every capture error sets the sticky capture error bit in
@@ -205,7 +223,130 @@ sends one done response:
      - capture errors
 
 The counters also stay readable in the node registers until the next setup
-marker.
+marker. The done response of an MBIST stream carries other words (see MBIST
+streams below).
+
+Pause and resume
+~~~~~~~~~~~~~~~~
+
+A pause marker takes effect at a slot in which no whole record is left and the
+pause marker is at the head of the arrival order, so every record that arrived
+before the marker has been shifted. That slot is not counted, and neither is
+any slot of the pause. The bits of a record that is split across the marker
+are kept. A window that has started runs to its end first, so a pause never
+falls between a group's last strobe and its window. The node then sends one
+paused response (subtype 5, stream field of the stream, no payload) once every
+fail entry of the records before the marker has left. ``STATUS`` bit 4 is high
+for the pause.
+
+A resume marker ends the pause. Slot timing then restarts as at the start of
+a stream: the next slot comes as soon as the next whole record has been
+unpacked, and every further slot follows ``divisor`` cycles after the previous
+one. The record, pattern and shift-cycle count, the group position before the
+next window and every counter continue where they stopped, so the shifted
+data, the fail entries and the done response equal those of a stream without
+the pause. Only the slot cycles after the resume move.
+
+A pause and a resume marker sent back to back cost no strobe, because the
+cycles in which the resume marker and the data packet behind it pass the
+control and data slots belong to the pause. The node test checks that the
+first strobe after such a resume comes within 40 cycles of the pause slot.
+
+Other markers in a pause:
+
+* an end or abort marker ends the stream at once and a setup marker ends it
+  like an end marker,
+* a second pause marker is consumed and has no effect,
+* scan data waits until the resume.
+
+A resume marker outside a pause, and a pause or resume marker that reaches a
+node with no stream (a node that has already sent its done response), is
+consumed and has no effect. A pause marker that reaches the head while the
+previous paused response has not left waits for it, and a slot held that way
+is not lost.
+
+Harvested nodes
+~~~~~~~~~~~~~~~
+
+A stream set up while ``CONTROL`` bit 0 is set runs harvested. The node
+consumes every packet addressed to it and never shifts, captures, logs or
+runs MBIST, so ``scan_enable``, ``shift_strobe``, ``capture_req`` and the SRAM
+test port stay idle. It drops the stream's data packets, answers a pause
+marker with a paused response at once, ignores a resume marker outside a pause
+and sends a done response with all five words 0 when the end or abort marker
+reaches the head. Register accesses and the repair chain work as usual on a
+harvested node.
+
+MBIST streams
+~~~~~~~~~~~~~
+
+A setup marker with mode 1 starts an MBIST stream. It has no records, so
+``scan_enable`` stays low and scan data that reaches the node is dropped. The
+node drives the engine through one-cycle pulses and follows its answers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``shifter_mbist_start``
+     - to the engine
+     - in the cycle after a setup marker with mode 1 is taken, not on a
+       harvested node
+   * - ``shifter_mbist_pause``
+     - to the engine
+     - a pause marker was taken while the engine runs
+   * - ``shifter_mbist_resume``
+     - to the engine
+     - a resume marker was taken while the engine is paused
+   * - ``shifter_mbist_abort``
+     - to the engine
+     - an abort marker was taken while the engine runs or is paused
+   * - ``mbist_shifter_paused``
+     - from the engine
+     - the engine stopped at an operation boundary
+   * - ``mbist_shifter_done``
+     - from the engine
+     - the run has ended, with ``mbist_tested_count``,
+       ``mbist_failed_count`` and ``mbist_unrepairable_count`` valid in the
+       same cycle
+
+The done response of an MBIST stream is sent when the engine has reported
+done and the end or abort marker has reached the head of the arrival order,
+whichever comes last. Markers of the stream that follow the end marker (a
+pause or an abort) are still taken while the engine runs. The words are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Contents
+   * - w0
+     - memories tested
+   * - w1
+     - 0
+   * - w2
+     - failing memories
+   * - w3
+     - unrepairable memories
+   * - w4
+     - 0
+
+A pause marker while the engine runs is passed on, and the node sends its
+paused response when the engine answers that it stopped. If the engine ends
+its run instead, the node answers with the paused response when the end marker
+has not been reached yet, and with the done response alone when it has. A
+pause marker after the engine has finished, before the end marker, is answered
+at once. While the node waits for the engine's answer to a pause, the markers
+behind the pause marker wait.
+
+An abort marker is passed on to a running or paused engine, which ends its run
+at the next operation boundary with a done pulse. The done response follows
+that pulse, so an engine is never released while it still runs. An abort
+after the engine has finished sends the done response at once with the
+engine's counts. A setup marker that reaches the head of an MBIST stream ends
+it like an end marker, once the engine has finished.
 
 Compare and fail log
 --------------------
@@ -262,7 +403,7 @@ and a write to it, or to a read-only register, is ignored.
      - ``CONTROL``
      - RW
      - 0
-     - bit 0 harvested
+     - bit 0 harvested, taken at each setup marker
    * - 0x02
      - ``CAPTURE_OFFSET``
      - RW
@@ -282,7 +423,7 @@ and a write to it, or to a read-only register, is ignored.
      - ``STATUS``
      - RO
      - 0
-     - bit 0 sticky fail, bit 1 stream active, bit 2 sticky capture error, bit 3 repair chain loaded
+     - bit 0 sticky fail, bit 1 stream active, bit 2 sticky capture error, bit 3 repair chain loaded, bit 4 stream paused
    * - 0x06
      - ``SCRATCH``
      - RW
@@ -291,8 +432,8 @@ and a write to it, or to a read-only register, is ignored.
    * - 0x07
      - ``CAPTURE_PERIOD``
      - RW
-     - 0
-     - log2 of the capture stagger period in 3:0, 0 for offsets counted from the window
+     - 1
+     - log2 of the capture stagger period in 3:0
    * - 0x08
      - ``SHIFT_SLOTS``
      - RO
@@ -325,7 +466,8 @@ and a write to it, or to a read-only register, is ignored.
      - whole patterns shifted
 
 ``STATUS`` bit 1 is high from the setup marker until the done response has
-left. The counters are 32 bits and wrap. The MBIST program and geometry
+left, and bit 4 from the pause slot until the resume marker is taken. The
+counters of an MBIST stream stay 0. The counters are 32 bits and wrap. The MBIST program and geometry
 addresses (0x20 to 0x5f) and the signature (0x60 to 0x75) are reserved for the
 MBIST engine and read 0.
 
@@ -358,30 +500,27 @@ output steady.
 
 A node reset clears every slot, the arrival order, the stream, the fail queue,
 the repair buffer's progress and every register to the reset values above,
-and drives every tile output low. A stream or repair load that was running is
-abandoned without a response, and the node shifts again only after the next
-setup marker.
+and drives every tile output low. A stream or repair load that was running or
+paused is abandoned without a response, and the node shifts again only after
+the next setup marker.
 
 Limits of this release
 ----------------------
 
-* ``CAPTURE_PERIOD`` resets to 0, which keeps offsets counted from each
-  node's own window. Until you write a period, tiles whose windows are skewed
-  can capture together.
 * The capture phase assumes that every node leaves reset in the same clock
   cycle, as it does from the single reset synchronizer at the top. A reset
   tree that releases nodes in different cycles shifts their phases.
-* Pause and resume markers are consumed and have no effect, and no paused
-  response is sent.
-* The harvested bit is stored and read back but does not yet stop shifting,
-  capture or logging.
-* Two markers in a row inside a stream (a pause and a resume marker, for
-  example) pass the control slot one after the other, and the data packets
-  behind them wait for the second one. At small divisors this loses strobes,
-  which the node test shows at divisor 3.
+* A setup marker closes an open capture handshake, so an acknowledge that
+  arrives after the next stream's setup marker and while that stream's first
+  request is high would be taken for it. A clock controller that is this late
+  is outside the handshake's timing.
 * The MBIST engine, redundancy analysis and the repair chain read-back are not
-  built. An MBIST setup marker runs as a stream without records and ends with a
-  done response of zero counts. The SRAM test port is held idle.
+  built. The engine in their place ends every run one cycle after its start
+  with zero counts and never stops at a pause, so an MBIST stream's pause is
+  answered as for a finished engine. The SRAM test port is held idle.
+* The rule that an abort ends a running engine's run with a done pulse belongs
+  to the engine. An engine that never answers an abort leaves its stream
+  without a done response until a node reset.
 
 Verification
 ------------
@@ -393,7 +532,7 @@ testbench that is written from the rules in this chapter. It covers double
 buffering at every divisor from 2 to 16 with the exact slot and window timing,
 load-only streams, random packet sizes and gaps, staggered capture offsets, a
 clock controller that never answers, answers late or answers after the window
-or timeout, capture at the global phase for periods of 2 to 64 cycles and
+or timeout, capture at the global phase for periods of 1 to 64 cycles and
 windows shorter than the period, random masks, the fail log limit, fail queue holds under response
 backpressure, starved streams with lost strobes, register reads and
 acknowledged, multicast, read-only and unmapped writes, repair packets in all
@@ -401,7 +540,32 @@ six arrival orders with the chain contents checked, and reset in mid-stream
 followed by an access in the first cycle after it. It also sends pause,
 resume and abort markers, a setup marker that ends the stream before it,
 scan data and markers without a stream, response and spare-class packets, a
-multicast write without data and a repair packet at an unknown offset. 
+multicast write without data and a repair packet at an unknown offset.
+
+The pause cases run at every divisor from 2 to 16 with the pause held for 20
+to 200 cycles. At the paused response the test checks that exactly the records
+before the marker have been shifted, that every fail entry of those records
+has arrived, and that ``SHIFT_SLOTS``, ``LOST_STROBES``, ``FAILS`` and
+``STATUS`` read as the model gives. It checks that nothing is strobed and no
+capture request rises in the pause, and that the whole stream has no lost
+strobe and the same fail entries, counters and capture windows as without the
+pause. Pause and resume markers back to back run three times each at divisors
+2 and 3 with no lost strobe. Further cases send pause and resume markers to a
+node that has finished its stream and right behind an end marker (no
+response), run a harvested node through a scan stream and an MBIST stream
+(no scan enable, strobe, capture request or SRAM port activity, paused
+response within 12 cycles, done with zero counts, every packet consumed),
+place a late acknowledge inside the next window in three settings and after a
+timeout, and reset the node in a pause. After each reset a stream runs at the
+reset capture period without writing it.
+
+The MBIST cases run against the engine as built (start, done counts taken
+from its done pulse, a pause answered after it finished) and against an
+engine whose outputs the testbench forces: pause answered at a boundary,
+resume, end before done, abort while running, abort while paused, a finish
+while a pause waits, and a pause after the end marker answered by the done
+response alone. Every hook pulse is checked to last one cycle.
+
 A second node on the same clock and reset runs the same streams in the
 stagger cases. Its windows are skewed against the first node's by a start
 delay equal to the offset difference (8 cycles at period 16, and 6 cycles at
@@ -411,8 +575,10 @@ delay. The testbench counts cycles from reset release on its own and checks
 that every request rise is the one the phase rule gives for its window, and
 that the two nodes never raise their requests in the same cycle. The bound
 checker ``fz_node_checker`` holds the concurrent assertions, among them that a
-request rises only at the global phase of its offset. The test also builds and
-runs under Verilator.
+request rises only at the global phase of its offset and never while an
+earlier handshake is open, that a paused stream counts no slot, that
+harvested and MBIST streams leave the scan port idle and that the engine hooks
+are single pulses. The test also builds and runs under Verilator.
 
 Every seed starts ``fz_node`` from random flop values (the manifest's
 ``random_state`` key).
