@@ -178,6 +178,7 @@ module tb_node;
   int unsigned     hold_release;
   int unsigned     unused_index;
   int unsigned     unused_records;
+  int unsigned     open_handshake_skips;
 
   // MBIST hooks seen at the engine's ports, and a scripted engine forced onto them
   int unsigned     mbist_starts;
@@ -843,6 +844,9 @@ module tb_node;
         end
       end
       phase_match = ((cycles[at] % period) == (offset % period));
+      if (phase_match && (unanswered_drop >= 0)) begin
+        open_handshake_skips++;
+      end
       if (phase_match && (unanswered_drop < 0) && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
         return int'(at);
       end
@@ -2094,6 +2098,7 @@ module tb_node;
   // A late acknowledge of one window never counts for the next window's request
   task automatic test_late_ack();
     stream_cfg_t cfg;
+    int unsigned skips_before;
     for (int unsigned round = 0; round < 3; round++) begin
       cfg = base_stream(2);
       cfg.shift_count = 2;
@@ -2103,7 +2108,9 @@ module tb_node;
       cfg.window = 16 + round * 2;
       cfg.offset = 0;
       cfg.period_log2 = round;
+      skips_before = open_handshake_skips;
       run_stream(cfg, $sformatf("late acknowledge in the next window/%0d", round));
+      check(open_handshake_skips > skips_before, "no late acknowledge reached a later window");
     end
     cfg = base_stream(2);
     cfg.shift_count = 3;
@@ -2112,7 +2119,9 @@ module tb_node;
     cfg.timeout = 4;
     cfg.window = 8;
     cfg.period_log2 = 0;
+    skips_before = open_handshake_skips;
     run_stream(cfg, "acknowledge after a timeout in the next window");
+    check(open_handshake_skips > skips_before, "no acknowledge after a timeout reached a later window");
   endtask
 
   // Drive the engine's outputs from the testbench
@@ -2398,6 +2407,7 @@ module tb_node;
     errors = 0;
     repair_shifts = 0;
     offered_in_reset = 0;
+    open_handshake_skips = 0;
     hold_cycles = 0;
     hold_release = 0;
     model_reset();
