@@ -158,6 +158,7 @@ class Chip:
         registers = {addr: 0 for addr in NODE_LISTED}
         registers[NODE_ID] = self.tile_types[index]
         registers[NODE_FAIL_LIMIT] = 0xFFFF
+        registers[NODE_CAPTURE_PERIOD] = 1
         return registers
 
     def core_reset(self):

@@ -102,6 +102,10 @@ module fz_top_tb;
   // Blank fuse array
   assign fuse_read_data = '0;
 
+  // Cycles since the core reset left the nodes, the count of their capture phase
+  int unsigned node_cycle;
+  always @(posedge clk) node_cycle <= (dut.core_rst_n === 1'b1) ? node_cycle + 1 : 0;
+
   // Tiles and their monitors
   for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile
     logic scan_enable_q;
@@ -127,7 +131,7 @@ module fz_top_tb;
         if (scan_enable_q === 1'b1 && tile_ctl[tile].scan_enable === 1'b0)
           tile_board.on_scan_enable_fall(tile);
         if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
-          tile_board.on_capture_request(tile);
+          tile_board.on_capture_request(tile, node_cycle);
         if (tile_ctl[tile].repair_shift === 1'b1)
           tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);

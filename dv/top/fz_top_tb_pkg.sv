@@ -11,6 +11,9 @@ package fz_top_tb_pkg;
   // Case file steps, as written by the reference model
   localparam int unsigned CASE_MAGIC = 32'h465A4331;
 
+  // Capture stagger period of the nodes from reset; the cases never write it
+  localparam int unsigned NODE_CAPTURE_PERIOD = 2;
+
   localparam int unsigned OP_END = 'h00;
   localparam int unsigned OP_BUILD = 'h01;
   localparam int unsigned OP_TILE_TYPES = 'h02;
@@ -599,7 +602,7 @@ package fz_top_tb_pkg;
       end
     endfunction
 
-    function void on_capture_request(int unsigned tile);
+    function void on_capture_request(int unsigned tile, int unsigned node_cycle);
       fz_tile_state state;
       state = tiles[tile];
       state.captures++;
@@ -609,11 +612,14 @@ package fz_top_tb_pkg;
       end
       fz_log::check(state.window_open, $sformatf("tile %0d: capture request outside a window",
                                                  tile));
+      // The request rises at the first window cycle at the global phase of the offset,
+      // with the capture period left at its reset value of 2 cycles
       if (state.window_open && state.expected_offset >= 0)
-        fz_log::check(longint'(fz_log::cycle) - state.window_start == state.expected_offset,
-                      $sformatf("tile %0d: capture request %0d cycles into the window, offset %0d",
+        fz_log::check((longint'(fz_log::cycle) - state.window_start < NODE_CAPTURE_PERIOD) &&
+                      (node_cycle % NODE_CAPTURE_PERIOD == state.expected_offset % NODE_CAPTURE_PERIOD),
+                      $sformatf("tile %0d: capture request %0d cycles into the window at phase %0d, offset %0d",
                                 tile, longint'(fz_log::cycle) - state.window_start,
-                                state.expected_offset));
+                                node_cycle % NODE_CAPTURE_PERIOD, state.expected_offset));
       state.window_open = 0;
     endfunction
 
