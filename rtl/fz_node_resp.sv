@@ -26,7 +26,7 @@ module fz_node_resp
     input  logic [DONE_PAYLOAD-1:0][FLIT_W-1:0] shifter_done_words,
     input  logic                                shifter_paused_request,
     output logic                                resp_shifter_paused_taken,
-    input  logic [            STREAM_W-1:0]     shifter_stream_number,
+    input  logic [    STREAM_W-1:0]             shifter_stream_number,
 
     // Register read data and write acknowledge
     input  logic                regs_resp_request,

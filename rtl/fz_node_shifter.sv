@@ -54,12 +54,12 @@ module fz_node_shifter
     input  logic [31:0] mbist_unrepairable_count,
 
     // Done and paused responses
-    output logic                                 shifter_done_request,
-    input  logic                                 resp_shifter_done_taken,
+    output logic                                shifter_done_request,
+    input  logic                                resp_shifter_done_taken,
     output logic [DONE_PAYLOAD-1:0][FLIT_W-1:0] shifter_done_words,
-    output logic                                 shifter_paused_request,
-    input  logic                                 resp_shifter_paused_taken,
-    output logic [             STREAM_W-1:0] shifter_stream_number,
+    output logic                                shifter_paused_request,
+    input  logic                                resp_shifter_paused_taken,
+    output logic [    STREAM_W-1:0]             shifter_stream_number,
 
     // Counters and status
     output logic [31:0] shifter_shift_slots,
@@ -435,15 +435,15 @@ module fz_node_shifter
   // Pulse the engine's marker inputs, one cycle each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbist_start_q <= 1'b0;
-      mbist_pause_q <= 1'b0;
+      mbist_start_q  <= 1'b0;
+      mbist_pause_q  <= 1'b0;
       mbist_resume_q <= 1'b0;
-      mbist_abort_q <= 1'b0;
+      mbist_abort_q  <= 1'b0;
     end else begin
-      mbist_start_q <= setup_apply && setup_mbist && !regs_harvested;
-      mbist_pause_q <= engine_pause;
+      mbist_start_q  <= setup_apply && setup_mbist && !regs_harvested;
+      mbist_pause_q  <= engine_pause;
       mbist_resume_q <= engine_resume;
-      mbist_abort_q <= engine_abort;
+      mbist_abort_q  <= engine_abort;
     end
   end
 
@@ -604,8 +604,9 @@ module fz_node_shifter
     if (mbist_q) begin
       shifter_done_words = {32'd0, mbist_unrepairable_q, mbist_failed_q, 32'd0, mbist_tested_q};
     end else begin
-      shifter_done_words = {capture_errors_q, compare_overflows, compare_fails, lost_strobes_q,
-                            shift_slots_q};
+      shifter_done_words = {
+        capture_errors_q, compare_overflows, compare_fails, lost_strobes_q, shift_slots_q
+      };
     end
   end
 
