@@ -90,34 +90,6 @@ Features not built yet
        bit is used in the stream weight. No top-level test runs a harvested
        tile yet.
 
-Test node weaknesses
---------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Weakness
-     - Reason
-   * - Late capture acknowledge across streams
-     - A setup marker closes an open capture handshake. An acknowledge that
-       arrives after the next stream's setup marker, while that stream's first
-       request is high, would be taken for it.
-   * - Abort of a running MBIST engine
-     - The done response of an aborted MBIST stream waits for the engine's
-       done pulse. An engine that never answers an abort holds the stream
-       until a node reset.
-   * - Capture period from reset
-     - ``CAPTURE_PERIOD`` resets to 1 (2 cycles), so a window must be one
-       cycle longer than the acknowledge path to capture in every pattern
-       from reset. The top-level shared-hub cases use 10-cycle windows, in
-       which about half the windows count a capture error from reset. Their
-       capture error counts are not read.
-   * - MBIST hooks tested against a forced engine
-     - The pause, resume and abort paths were run against engine outputs that
-       the node testbench forces, because the engine in place never pauses.
-       They have not run against the real engine.
-
 Targets
 -------
 
@@ -240,16 +212,31 @@ Weaknesses found by reasoning
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.
    * - Test node
-     - Two markers in a row inside a stream pass the single control slot one
-       after the other, so the data packets behind them wait. At divisor 3
-       this cost one lost strobe in ``node``.
+     - Two markers in a row inside a stream still pass the single control slot
+       one after the other, so the data packets behind them wait. A pause and
+       resume pair loses no strobe because those cycles belong to the pause,
+       but any other pair of markers inside a stream (an unknown kind, or a
+       resume outside a pause) can still cost strobes at small divisors.
    * - Test node
-     - With closely spaced capture windows, a late acknowledge from one window
-       can be taken for the next window's request.
+     - A setup marker closes an open capture handshake. An acknowledge that
+       arrives after the next stream's setup marker, while that stream's
+       first request is high, would be taken for it.
    * - Test node
-     - The capture period resets to 0, which keeps the window-relative offset
-       of earlier releases. Skewed tiles can capture together until software
-       writes ``CAPTURE_PERIOD``.
+     - ``CAPTURE_PERIOD`` resets to 1 (2 cycles), so a window must be one
+       cycle longer than the acknowledge path to capture in every pattern
+       from reset. The top-level shared-hub cases use 10-cycle windows and
+       the tile model answers in 9 cycles, so by the capture rule a window
+       captures only when the phase falls in its first cycle, and the others
+       count a capture error. Those cases do not read the capture error
+       counts.
+   * - Test node
+     - The done response of an aborted MBIST stream waits for the engine's
+       done pulse. An engine that never answers an abort holds its stream
+       until a node reset.
+   * - Test node
+     - The MBIST pause, resume and abort paths were run against engine
+       outputs forced by the node testbench, because the engine in place
+       never pauses. They have not run against the real engine.
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.

@@ -139,9 +139,8 @@ first cycle with ``rst_n`` high. All nodes leave reset in the same cycle, so
 the count is the same in every node. ``CAPTURE_PERIOD`` sets the stagger
 period P as a power of two, P = 2 to the power of ``CAPTURE_PERIOD`` (1 to
 32,768 cycles), and ``CAPTURE_OFFSET`` modulo P is the node's phase. The
-period resets to 2 cycles (``CAPTURE_PERIOD`` = 1), which costs a window one
-cycle more than an unstaggered capture, so windows sized for the acknowledge
-alone still capture from reset in most patterns. Write the period to every
+period resets to 2 cycles (``CAPTURE_PERIOD`` = 1), so from reset a window of
+at least L + 2 cycles (L defined below) captures in every pattern. Write the period to every
 node with one multicast write, and give the nodes that must capture apart
 offsets that differ modulo P. With ``CAPTURE_PERIOD`` at 0 every cycle
 matches, so the request rises in the first window cycle and the offset has no
@@ -154,35 +153,35 @@ Inside a window, with window cycle 0 the first cycle with ``scan_enable`` low:
   synchronized acknowledge of an earlier handshake is still high (that is,
   when ``capture_ack`` was high at the port three cycles before), and the
   request then waits for the next matching cycle.
-* A request that fell without an acknowledge (at a timeout or at the end of
-  its window) leaves the handshake open. The node raises no request until it
-  has seen the late acknowledge of that request, so that acknowledge is never
-  taken for a later window's request. A matching cycle may be used again once
-  ``capture_ack`` has been high at the port four cycles before it or earlier,
-  counted from the cycle before the request fell. Windows that pass while the
-  handshake is open have no request and count one capture error each. The
-  next setup marker closes an open handshake.
 * It falls in the cycle after the synchronized acknowledge is seen high.
 * With ``CAPTURE_TIMEOUT`` T not zero, it falls after T cycles high when no
   acknowledge was seen, and the window counts one capture error.
 * It is low again in the first cycle after the window. A window that ends
   without an acknowledge, including one in which no matching cycle came,
   counts one capture error unless it already timed out.
+* A request that fell without an acknowledge (at a timeout or at the end of
+  its window) leaves the handshake open, and no request rises until the late
+  acknowledge of that request has been seen. A matching cycle can be used
+  again when ``capture_ack`` was high at the port in some cycle from the one
+  before the request fell up to four cycles before the matching cycle.
+  Windows that pass while the handshake is open have no request and count one
+  capture error each. The next setup marker closes an open handshake.
 
 Two nodes whose offsets differ modulo P therefore never raise ``capture_req``
 in the same cycle, whatever the phase of their windows. A fail queue hold or a
 longer path through the mesh moves a node's window but not the cycles in which
 its request may rise.
 
-The request rises within the first P cycles of the window. A window of at
+Unless a handshake is open, the request rises within the first P cycles of the
+window. A window of at
 least P + L cycles, where L is the number of cycles from the request to the
 synchronized acknowledge, captures in every pattern. A shorter window captures
 only in the patterns whose window reaches the node's phase in time, and counts
 a capture error in the others.
 
-A clock controller that never answers therefore gets one request in the
-first window of a stream and none in its later windows, and every window
-counts a capture error.
+A late acknowledge is therefore never taken for a later window's request. A
+clock controller that never answers gets one request in the first window of a
+stream and none in its later windows, and every window counts a capture error.
 
 The acknowledge passes a two-flop synchronizer, so it is seen two cycles after
 it rises at the port. Every capture error sets the sticky capture error bit in
