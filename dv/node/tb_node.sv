@@ -24,6 +24,18 @@ module tb_node;
   // port, was still high: two synchronizer flops and the request flop.
   localparam int unsigned ACK_BLOCK_CYCLES = 3;
 
+  // A late acknowledge clears an unanswered handshake when it is seen with the request
+  // low: two synchronizer flops and the flag itself, before the request decision.
+  localparam int unsigned ACK_CLEAR_CYCLES = 4;
+
+  // CAPTURE_PERIOD from reset, 2 to the power of 1 cycles
+  localparam int unsigned CAPTURE_PERIOD_RESET = 1;
+
+  // Longest gap from the pause slot to the first strobe after a resume that follows
+  // the pause marker directly: the resume and the next data packet pass the control
+  // and data slots one after the other.
+  localparam int unsigned RESUME_GAP_MAX = 40;
+
   class tb_packet;
     logic [31:0] words[$];
     int unsigned gap_after;
@@ -52,7 +64,10 @@ module tb_node;
     bit               read_during;
     bit               body_gap;
     bit               abort;
-    bit               pause_markers;
+    int unsigned      pause_after;
+    int unsigned      pause_hold;
+    bit               keep_period;
+    bit               expect_no_lost;
     bit               expect_hold;
   } stream_cfg_t;
 
@@ -161,11 +176,29 @@ module tb_node;
   int unsigned     offered_in_reset;
   int unsigned     hold_cycles;
   int unsigned     hold_release;
+  int unsigned     unused_index;
+  int unsigned     unused_records;
+  int unsigned     open_handshake_skips;
+
+  // MBIST hooks seen at the engine's ports, and a scripted engine forced onto them
+  int unsigned     mbist_starts;
+  int unsigned     mbist_pauses;
+  int unsigned     mbist_resumes;
+  int unsigned     mbist_aborts;
+  int unsigned     mbist_dones;
+  logic [31:0]     mbist_done_counts[3];
+  int unsigned     sram_accesses;
+  int unsigned     tile_activity;
+  logic            script_done;
+  logic            script_paused;
+  logic [31:0]     script_tested;
+  logic [31:0]     script_failed;
+  logic [31:0]     script_unrepairable;
 
   // Register model
   logic [31:0]     model_regs[256];
   logic [31:0]     model_counters[6];
-  logic [3:0]      model_status;
+  logic [4:0]      model_status;
 
   // Clock, cycle count and watchdog
   initial begin
@@ -415,6 +448,47 @@ module tb_node;
     end
   end
 
+  // Count MBIST hook pulses, each one cycle long, and tile port activity
+  initial begin
+    logic [3:0] pulses_before = '0;
+    mbist_starts = 0;
+    mbist_pauses = 0;
+    mbist_resumes = 0;
+    mbist_aborts = 0;
+    mbist_dones = 0;
+    sram_accesses = 0;
+    tile_activity = 0;
+    forever begin
+      logic [3:0] pulses;
+      @(negedge clk);
+      #1;
+      if (!rst_n) begin
+        pulses_before = '0;
+        continue;
+      end
+      pulses = {u_dut.shifter_mbist_abort, u_dut.shifter_mbist_resume, u_dut.shifter_mbist_pause,
+                u_dut.shifter_mbist_start};
+      check((pulses & pulses_before) == '0, $sformatf("MBIST hook %b held longer than a cycle", pulses));
+      check($countones(pulses) <= 1, $sformatf("MBIST hooks %b pulsed together", pulses));
+      pulses_before = pulses;
+      mbist_starts += pulses[0];
+      mbist_pauses += pulses[1];
+      mbist_resumes += pulses[2];
+      mbist_aborts += pulses[3];
+      if (u_dut.mbist_shifter_done) begin
+        mbist_dones++;
+        mbist_done_counts = '{u_dut.mbist_tested_count, u_dut.mbist_failed_count,
+                              u_dut.mbist_unrepairable_count};
+      end
+      if (node_tile_ctl.mem_read || node_tile_ctl.mem_write || (node_tile_ctl.mem_select != '0)) begin
+        sram_accesses++;
+      end
+      if (node_tile_ctl.scan_enable || node_tile_ctl.shift_strobe || node_tile_ctl.capture_req) begin
+        tile_activity++;
+      end
+    end
+  end
+
   // Wait for a response of one subtype, keeping the others in order
   task automatic wait_response(input fz_resp_e subtype, output tb_packet packet);
     longint unsigned start = cycle;
@@ -463,6 +537,7 @@ module tb_node;
       model_regs[addr] = '0;
     end
     model_regs[NODE_REG_FAIL_LIMIT] = 32'h0000_ffff;
+    model_regs[NODE_REG_CAPTURE_PERIOD] = 32'(CAPTURE_PERIOD_RESET);
     foreach (model_counters[index]) begin
       model_counters[index] = '0;
     end
@@ -485,7 +560,7 @@ module tb_node;
     if (addr == NODE_REG_ID) begin
       return {28'd0, TILE_TYPE};
     end else if (addr == NODE_REG_STATUS) begin
-      return {28'd0, model_status};
+      return {27'd0, model_status};
     end else if ((addr >= NODE_REG_SHIFT_SLOTS) && (addr <= NODE_REG_PATTERNS)) begin
       return model_counters[3'(addr-NODE_REG_SHIFT_SLOTS)];
     end
@@ -645,10 +720,29 @@ module tb_node;
     expect_no_responses("repair");
   endtask
 
+  // A pause marker and a resume marker behind the bits sent so far
+  task automatic add_pause_markers(input stream_cfg_t cfg, input int unsigned bits_before,
+                                   input int unsigned record_bits, inout tb_packet packets[$],
+                                   output int unsigned pause_index, output int unsigned pause_records);
+    fz_stream_word0_t word0 = '0;
+    tb_packet packet;
+    pause_index = packets.size();
+    pause_records = bits_before / record_bits;
+    word0.kind = MARKER_PAUSE;
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    packets.push_back(packet);
+    word0.kind = MARKER_RESUME;
+    packet = new();
+    packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    packets.push_back(packet);
+  endtask
+
   // Build the stream's packets from its records
   // Padding to whole words can complete one more record; it is added to the records.
   task automatic build_stream(input stream_cfg_t cfg, inout logic [23:0] records[$],
-                              output tb_packet packets[$]);
+                              output tb_packet packets[$], output int unsigned pause_index,
+                              output int unsigned pause_records);
     bit stream_bits[$];
     logic [31:0] payload[$];
     int unsigned record_bits = (cfg.format == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
@@ -697,19 +791,14 @@ module tb_node;
     packets.push_back(packet);
 
     // Data packets of seven words, or of random sizes, with pause and resume markers
-    // after the second one when asked
+    // after pause_after of them when asked, or after the last one when there are fewer
+    pause_index = 0;
+    pause_records = 0;
     while (payload.size() != 0) begin
       int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
-      if (cfg.pause_markers && (packets.size() == 3)) begin
-        word0 = '0;
-        word0.kind = MARKER_PAUSE;
-        packet = new();
-        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
-        packets.push_back(packet);
-        word0.kind = MARKER_RESUME;
-        packet = new();
-        packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
-        packets.push_back(packet);
+      if ((cfg.pause_after != 0) && (packets.size() == cfg.pause_after + 1)) begin
+        add_pause_markers(cfg, stream_bits.size() - payload.size() * 32, record_bits, packets, pause_index,
+                          pause_records);
       end
       if (size > payload.size()) begin
         size = payload.size();
@@ -720,6 +809,9 @@ module tb_node;
       packet.gap_after = (cfg.packet_gap_max != 0) ? $urandom_range(0, cfg.packet_gap_max) : 0;
       packets.push_back(packet);
     end
+    if ((cfg.pause_after != 0) && (pause_index == 0)) begin
+      add_pause_markers(cfg, stream_bits.size(), record_bits, packets, pause_index, pause_records);
+    end
 
     // End or abort marker
     word0 = '0;
@@ -729,27 +821,47 @@ module tb_node;
     packets.push_back(packet);
   endtask
 
-  // Request rise inside a window, -1 when the window ends first. With a period the
-  // request waits for the global phase of its offset, else for the offset itself.
+  // Request rise inside a window, -1 when the window ends first. The request waits
+  // for the global phase of its offset, for the synchronized acknowledge to be low and,
+  // after a request that was dropped unanswered at cycle unanswered_drop, for the late
+  // acknowledge of that request.
   function automatic int rise_in_window(input int unsigned start, input int unsigned length,
                                         input int unsigned offset, input int unsigned period_log2,
-                                        ref int unsigned cycles[$], ref bit ack[$]);
+                                        ref int unsigned cycles[$], ref bit ack[$],
+                                        inout int unanswered_drop);
     int unsigned period = 1 << period_log2;
     for (int unsigned at = start; at < start + length; at++) begin
       bit phase_match;
       if (at >= cycles.size()) begin
         return -1;
       end
-      if (period_log2 == 0) begin
-        phase_match = (at - start >= offset);
-      end else begin
-        phase_match = ((cycles[at] % period) == (offset % period));
+      if (unanswered_drop >= 0) begin
+        for (int late = unanswered_drop - 1; late + ACK_CLEAR_CYCLES <= int'(at); late++) begin
+          if ((late >= 0) && ack[late]) begin
+            unanswered_drop = -1;
+            break;
+          end
+        end
       end
-      if (phase_match && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
+      phase_match = ((cycles[at] % period) == (offset % period));
+      if (phase_match && (unanswered_drop >= 0)) begin
+        open_handshake_skips++;
+      end
+      if (phase_match && (unanswered_drop < 0) && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
         return int'(at);
       end
     end
     return -1;
+  endfunction
+
+  // Cycle in which an unacknowledged request falls: its timeout or the window end
+  function automatic int unanswered_drop_cycle(input stream_cfg_t cfg, input int rise,
+                                               input int unsigned window_start);
+    int window_last = int'(window_start + cfg.window) - 1;
+    if ((cfg.timeout != 0) && (rise + int'(cfg.timeout) - 1 < window_last)) begin
+      return rise + int'(cfg.timeout) - 1;
+    end
+    return window_last;
   endfunction
 
   // Capture error of one window from its request rise and the clock controller's behaviour
@@ -771,7 +883,7 @@ module tb_node;
   // 2 when they depend on the phase of each window
   function automatic int unsigned window_error_static(input stream_cfg_t cfg);
     int unsigned latency = cfg.delay + ACK_EXTRA_CYCLES;
-    int unsigned latest_rise = (cfg.period_log2 == 0) ? cfg.offset : (1 << cfg.period_log2) - 1;
+    int unsigned latest_rise = (1 << cfg.period_log2) - 1;
     if ((cfg.mode != CAPTURE_NORMAL) || ((cfg.timeout != 0) && (latency > cfg.timeout - 1))) begin
       return 1;
     end
@@ -805,12 +917,24 @@ module tb_node;
     int unsigned expected_fails[$];
     logic [31:0] expected_words[$];
     logic [5:0] read_tag;
+    int unsigned pause_index;
+    int unsigned pause_records;
+    int unsigned pause_slot;
+    int unsigned pause_gap;
+    int unanswered_drop;
+    bit paused_seen;
+    tb_packet paused_response;
 
     // Settings
     values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
     reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
-    values = '{32'(cfg.period_log2)};
-    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    if (!cfg.keep_period) begin
+      values = '{32'(cfg.period_log2)};
+      reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    end
+    check(model_read(NODE_REG_CAPTURE_PERIOD) == 32'(cfg.period_log2), $sformatf(
+          "stream expects period %0d with the register model at %0d", cfg.period_log2,
+          model_read(NODE_REG_CAPTURE_PERIOD)));
     u_tile.configure_capture(cfg.mode, cfg.delay);
     captures_before = u_tile.capture_count;
 
@@ -822,11 +946,15 @@ module tb_node;
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
     end
-    build_stream(cfg, records, packets);
+    build_stream(cfg, records, packets, pause_index, pause_records);
     cfg.records = records.size();
     $display("[%0d] stream %s: divisor %0d, %0d records of %s, shift count %0d, window %0d, offset %0d, period %0d",
              cycle, name, cfg.divisor, cfg.records, (cfg.format == FORMAT_LOAD_ONLY) ? "8 bits" : "24 bits",
-             cfg.shift_count, cfg.window, cfg.offset, (cfg.period_log2 == 0) ? 0 : (1 << cfg.period_log2));
+             cfg.shift_count, cfg.window, cfg.offset, 1 << cfg.period_log2);
+    if (cfg.pause_after != 0) begin
+      $display("[%0d] stream %s: pause after %0d records, held %0d cycles", cycle, name, pause_records,
+               cfg.pause_hold);
+    end
 
     // Shift it
     trace_strobes.delete();
@@ -845,10 +973,50 @@ module tb_node;
     stall_percent = cfg.stall_percent;
     body_gap_percent = cfg.body_gap ? 30 : 0;
     read_tag = 6'($urandom_range(31));
+    paused_seen = 1'b0;
     foreach (packets[index]) begin
       send_queue.push_back(packets[index]);
       if (cfg.read_during && (index == 2)) begin
         send('{make_header(CLASS_UC_READ, 0, unicast(reg_field(0, 1, NODE_REG_SCRATCH)), read_tag)});
+      end
+
+      // Hold the pause: every record before the marker is shifted, nothing is lost
+      if ((cfg.pause_hold != 0) && (index == pause_index) && (pause_index != 0)) begin
+        int unsigned strobes_at_pause;
+        int unsigned fails_at_pause = 0;
+        int unsigned logged_at_pause = 0;
+        wait_response(RESP_PAUSED, paused_response);
+        paused_seen = 1'b1;
+        check_response_header(paused_response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
+        strobes_at_pause = trace_strobes.size();
+        check(strobes_at_pause == pause_records, $sformatf("%0d strobes at the pause, expected %0d",
+                                                           strobes_at_pause, pause_records));
+        for (int unsigned record = 0; (record < strobes_at_pause) && (record < records.size()); record++) begin
+          if (cfg.compare_en && (cfg.format == FORMAT_COMPARE) &&
+              ((((trace_strobes[record].scan_out ^ records[record][15:8]) & records[record][23:16])) != '0)) begin
+            if (fails_at_pause < cfg.fail_limit) begin
+              logged_at_pause++;
+            end
+            fails_at_pause++;
+          end
+        end
+        check(response_queue.size() == logged_at_pause, $sformatf(
+              "%0d responses before the paused response, expected %0d fail entries",
+              response_queue.size(), logged_at_pause));
+        model_counters = '{pause_records, 0, fails_at_pause, fails_at_pause - logged_at_pause, 0, 0};
+        reg_read_check(NODE_REG_SHIFT_SLOTS, 2, "counters in the pause");
+        reg_read_check(NODE_REG_FAILS, 1, "fails in the pause");
+        begin
+          logic [31:0] status[$];
+          reg_read(NODE_REG_STATUS, 1, 6'd7, status);
+          check(status[0][4] && status[0][1], $sformatf("status %08h in the pause, expected paused and active",
+                                                         status[0]));
+        end
+        repeat (cfg.pause_hold) @(posedge clk);
+        check(trace_strobes.size() == strobes_at_pause, "strobe during the pause");
+        for (int unsigned at = trace_enable.size() - cfg.pause_hold; at < trace_enable.size(); at++) begin
+          check(trace_enable[at] && !trace_req[at], "scan enable low or capture request in the pause");
+        end
       end
     end
     wait_response(RESP_DONE, response);
@@ -863,6 +1031,12 @@ module tb_node;
       wait_response(RESP_READ_DATA, read_response);
       check_response_header(read_response, RESP_READ_DATA, 1, NODE_REG_SCRATCH, read_tag);
       check(read_response.words[1] == model_read(NODE_REG_SCRATCH), "scratch read during a stream");
+    end
+
+    // One paused response per pause marker, before the done response
+    if ((cfg.pause_after != 0) && (pause_index != 0) && !paused_seen) begin
+      wait_response(RESP_PAUSED, paused_response);
+      check_response_header(paused_response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
     end
 
     // Fail entries must all come before the done response
@@ -896,20 +1070,27 @@ module tb_node;
     lost = 0;
     windows = 0;
     window_errors = 0;
+    pause_gap = 0;
+    unanswered_drop = -1;
     if (cfg.check_timing && (strobe_count != 0)) begin
       int unsigned slot = trace_strobes[0].cycle;
       int unsigned matched = 0;
+      bit pause_pending = (cfg.pause_after != 0) && (pause_index != 0) && (pause_records != 0);
       while (slot < trace_enable.size()) begin
         if ((matched < strobe_count) && (trace_strobes[matched].cycle == slot)) begin
           matched++;
           if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
             int unsigned window_start = slot + cfg.divisor;
             int rise = rise_in_window(window_start, cfg.window, cfg.offset, cfg.period_log2, trace_global,
-                                      trace_ack);
+                                      trace_ack, unanswered_drop);
+            bit failed = window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
             windows++;
-            window_errors += window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
+            window_errors += failed;
             if (rise >= 0) begin
               expected_rises.push_back(rise);
+              if (failed) begin
+                unanswered_drop = unanswered_drop_cycle(cfg, rise, window_start);
+              end
             end
             for (int unsigned at = window_start; at < window_start + cfg.window; at++) begin
               if (at < trace_enable.size()) begin
@@ -936,6 +1117,19 @@ module tb_node;
           end else begin
             slot += cfg.divisor;
           end
+        end else if (pause_pending && (matched == pause_records) && trace_enable[slot]) begin
+          // The pause slot: slots restart with the first strobe after the resume
+          pause_pending = 1'b0;
+          pause_slot = slot;
+          while ((slot < trace_enable.size()) && trace_enable[slot] &&
+                 !((matched < strobe_count) && (trace_strobes[matched].cycle == slot))) begin
+            slot++;
+          end
+          pause_gap = slot - pause_slot;
+          if (cfg.pause_hold == 0) begin
+            check(pause_gap <= RESUME_GAP_MAX, $sformatf("%0d cycles from the pause slot to the next strobe",
+                                                         pause_gap));
+          end
         end else if (trace_enable[slot]) begin
           lost++;
           slot += cfg.divisor;
@@ -943,6 +1137,7 @@ module tb_node;
           break;
         end
       end
+      check(!pause_pending, "no pause slot after the records before the pause marker");
       check(matched == strobe_count, $sformatf("only %0d of %0d strobes fell on slot cycles", matched,
                                                strobe_count));
       for (int unsigned at = slot; at < trace_enable.size(); at++) begin
@@ -1030,6 +1225,12 @@ module tb_node;
     if (cfg.expect_hold) begin
       check(hold_cycles != 0, "the fail queue never held a slot");
     end
+    if (cfg.expect_no_lost) begin
+      check(lost == 0, $sformatf("%0d lost strobes", lost));
+    end
+    if (pause_gap != 0) begin
+      $display("[%0d] stream %s: %0d cycles from the pause slot to the next strobe", cycle, name, pause_gap);
+    end
     $display("[%0d] stream %s: %0d slots, %0d lost, %0d fails, %0d logged, %0d windows, %0d capture errors, %0d held cycles",
              cycle, name, strobe_count + lost, lost, fail_count, logged, windows, errors_expected, hold_cycles);
     expect_no_responses(name);
@@ -1064,7 +1265,10 @@ module tb_node;
     cfg.read_during = 1'b0;
     cfg.body_gap = 1'b0;
     cfg.abort = 1'b0;
-    cfg.pause_markers = 1'b0;
+    cfg.pause_after = 0;
+    cfg.pause_hold = 0;
+    cfg.keep_period = 1'b0;
+    cfg.expect_no_lost = 1'b0;
     cfg.expect_hold = 1'b0;
     return cfg;
   endfunction
@@ -1114,7 +1318,7 @@ module tb_node;
       cfg.window = 40;
       cfg.offset = offsets[index];
       cfg.period_log2 = 0;
-      run_stream(cfg, $sformatf("offset %0d", cfg.offset));
+      run_stream(cfg, $sformatf("offset %0d with a period of one cycle", cfg.offset));
     end
     foreach (offsets[index]) begin
       cfg = base_stream(4);
@@ -1164,7 +1368,7 @@ module tb_node;
     cfg.delay = 9;
     cfg.offset = 6;
     cfg.period_log2 = 0;
-    cfg.window = cfg.offset + cfg.delay + ACK_EXTRA_CYCLES - 3;
+    cfg.window = cfg.delay + ACK_EXTRA_CYCLES - 3;
     run_stream(cfg, "acknowledge after the window");
     cfg = base_stream(5);
     cfg.mode = CAPTURE_LATE;
@@ -1190,11 +1394,12 @@ module tb_node;
     int unsigned expected[$];
     int unsigned observed[$];
     int unsigned period = 1 << cfg.period_log2;
+    int unanswered = -1;
     starts.delete();
     rises.delete();
     for (int unsigned group = 1; group * cfg.shift_count <= strobes.size(); group++) begin
       int unsigned start = strobes[group*cfg.shift_count-1].cycle + cfg.divisor;
-      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack);
+      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack, unanswered);
       starts.push_back(start);
       check(rise >= 0, $sformatf("%s: no capture request phase in the window at cycle %0d", who, start));
       if (rise >= 0) begin
@@ -1295,7 +1500,7 @@ module tb_node;
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
     end
-    build_stream(cfg, records, packets);
+    build_stream(cfg, records, packets, unused_index, unused_records);
     $display("[%0d] stagger %s: divisor %0d, %0d records, shift count %0d, window %0d, period %0d, offsets %0d and %0d, start delay %0d",
              cycle, name, cfg.divisor, records.size(), cfg.shift_count, cfg.window, 1 << cfg.period_log2,
              cfg.offset, peer_cfg.offset, main_delay);
@@ -1578,7 +1783,7 @@ module tb_node;
     fz_stream_word0_t word0;
 
     cfg = base_stream(3);
-    cfg.pause_markers = 1'b1;
+    cfg.pause_after = 2;
     run_stream(cfg, "pause and resume markers");
     cfg = base_stream(4);
     cfg.abort = 1'b1;
@@ -1636,8 +1841,8 @@ module tb_node;
     for (int unsigned index = 0; index < second.records; index++) begin
       second_records.push_back(24'($urandom()));
     end
-    build_stream(cfg, records, packets);
-    build_stream(second, second_records, second_packets);
+    build_stream(cfg, records, packets, unused_index, unused_records);
+    build_stream(second, second_records, second_packets, unused_index, unused_records);
     void'(packets.pop_back());
     trace_strobes.delete();
     trace_on = 1'b1;
@@ -1665,7 +1870,460 @@ module tb_node;
       check(trace_strobes[index].scan_in == expected, "scan-in across two streams");
     end
     response_queue.delete();
-    model_status = '0;
+    model_status = {1'b0, model_status[3], 3'b000};
+  endtask
+
+
+  // A marker packet of the given kind and mode
+  function automatic tb_packet marker_packet(input fz_marker_e kind, input int unsigned stream,
+                                             input fz_mode_e mode = MODE_SCAN);
+    fz_stream_word0_t word0 = '0;
+    fz_stream_word1_t word1 = '0;
+    tb_packet packet = new();
+    word0.kind = kind;
+    word0.mode = mode;
+    word0.divisor = 5'd4;
+    word0.weight = 8'd1;
+    if (kind == MARKER_SETUP) begin
+      packet.words = '{make_header(CLASS_STREAM, SETUP_PAYLOAD, multicast_all(), 6'(stream)), word0, word1};
+    end else begin
+      packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(stream)), word0};
+    end
+    return packet;
+  endfunction
+
+  // Wait a bounded time for a counter to reach a value
+  task automatic wait_count(ref int unsigned counter, input int unsigned target, input string what);
+    int unsigned waited = 0;
+    while ((counter < target) && (waited < 200)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(counter == target, $sformatf("%s: count %0d, expected %0d", what, counter, target));
+  endtask
+
+  // No response of one subtype in the queue
+  task automatic check_no_response(input fz_resp_e subtype, input string what);
+    foreach (response_queue[index]) begin
+      fz_header_t header = fz_header_t'(response_queue[index].words[0]);
+      fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
+      fz_resp_field_t field = fz_resp_field_t'(address.field);
+      check(field.subtype != subtype, $sformatf("%s: unexpected response of subtype %0d", what, subtype));
+    end
+  endtask
+
+  // Done response words
+  task automatic check_done_words(input tb_packet response, input int unsigned stream,
+                                  input logic [31:0] expected[5], input string what);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(stream));
+    foreach (expected[index]) begin
+      check(response.words[index+1] == expected[index], $sformatf("%s: done word %0d is %0d, expected %0d",
+                                                                  what, index, response.words[index+1],
+                                                                  expected[index]));
+    end
+  endtask
+
+  // Pause at every divisor with the pause held, and pause and resume back to back
+  task automatic test_pause();
+    stream_cfg_t cfg;
+    for (int unsigned divisor = DIVISOR_MIN; divisor <= DIVISOR_MAX; divisor++) begin
+      cfg = base_stream(divisor);
+      cfg.records = 40 + cfg.shift_count * $urandom_range(1, 3) + $urandom_range(0, cfg.shift_count - 1);
+      cfg.pause_after = $urandom_range(1, 3);
+      cfg.pause_hold = $urandom_range(20, 200);
+      cfg.expect_no_lost = 1'b1;
+      if (divisor >= 5) begin
+        cfg.fail_limit = (divisor % 2 == 0) ? 32'hffff : $urandom_range(1, 6);
+      end
+      if (divisor % 5 == 0) begin
+        cfg.format = FORMAT_LOAD_ONLY;
+        cfg.records = cfg.records * 3;
+      end
+      run_stream(cfg, $sformatf("pause/%0d", divisor));
+    end
+    for (int unsigned divisor = 2; divisor <= 3; divisor++) begin
+      for (int unsigned round = 0; round < 3; round++) begin
+        cfg = base_stream(divisor);
+        cfg.records = 150;
+        cfg.pause_after = $urandom_range(1, 4);
+        cfg.expect_no_lost = 1'b1;
+        run_stream(cfg, $sformatf("pause and resume back to back/%0d", divisor));
+      end
+    end
+  endtask
+
+  // A node that has finished its stream ignores pause and resume markers
+  task automatic test_finished_pause();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    cfg = base_stream(4);
+    run_stream(cfg, "before markers to a finished node");
+    $display("[%0d] finished node: pause and resume after the done response", cycle);
+    trace_strobes.delete();
+    trace_enable.delete();
+    trace_on = 1'b1;
+    send_queue.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, cfg.stream));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    drain_sends();
+    expect_no_responses("pause and resume to a finished node");
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 0, "strobes after pause and resume to a finished node");
+    reg_read_check(NODE_REG_STATUS, 1, "status of a finished node after a pause");
+
+    $display("[%0d] finished node: pause and resume right behind the end marker", cycle);
+    cfg = base_stream(3);
+    for (int unsigned index = 0; index < 30; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    cfg.fail_limit = 0;
+    values_write_capture(cfg);
+    build_stream(cfg, records, packets, unused_index, unused_records);
+    packets.push_back(marker_packet(MARKER_PAUSE, cfg.stream));
+    packets.push_back(marker_packet(MARKER_RESUME, cfg.stream));
+    foreach (packets[index]) begin
+      send_queue.push_back(packets[index]);
+    end
+    wait_response(RESP_DONE, response);
+    check(response.words[1] == records.size(), $sformatf("%0d slots for %0d records", response.words[1],
+                                                         records.size()));
+    drain_sends();
+    repeat (50) @(posedge clk);
+    check_no_response(RESP_PAUSED, "pause behind the end marker");
+    response_queue.delete();
+    model_status[0] = 1'b0;
+  endtask
+
+  // Write the capture settings of a stream that run_stream does not run
+  task automatic values_write_capture(input stream_cfg_t cfg);
+    logic [31:0] values[$];
+    values = '{32'(cfg.offset), 32'(cfg.timeout), 32'(cfg.fail_limit)};
+    reg_write(NODE_REG_CAPTURE_OFFSET, values, 1);
+    values = '{32'(cfg.period_log2)};
+    reg_write(NODE_REG_CAPTURE_PERIOD, values, 1);
+    u_tile.configure_capture(cfg.mode, cfg.delay);
+  endtask
+
+  // A harvested node consumes its packets, answers markers and never touches the tile
+  task automatic test_harvested();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    logic [31:0] values[$];
+    logic [31:0] zeros[5] = '{0, 0, 0, 0, 0};
+    int unsigned pause_index;
+    int unsigned pause_records;
+    int unsigned activity_before;
+    int unsigned starts_before;
+    int unsigned sram_before;
+    longint unsigned delivered;
+
+    values = '{32'h1};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    reg_read_check(NODE_REG_CONTROL, 1, "harvested bit");
+
+    // Scan stream with a held pause
+    cfg = base_stream(3);
+    cfg.records = 90;
+    cfg.fail_limit = 32'hffff;
+    cfg.mask_percent = 100;
+    cfg.pause_after = 2;
+    values_write_capture(cfg);
+    for (int unsigned index = 0; index < cfg.records; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    build_stream(cfg, records, packets, pause_index, pause_records);
+    $display("[%0d] harvested: scan stream of %0d packets with a pause", cycle, packets.size());
+    activity_before = tile_activity;
+    sram_before = sram_accesses;
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    for (int unsigned index = 0; index <= pause_index; index++) begin
+      send_queue.push_back(packets[index]);
+    end
+    drain_sends();
+    delivered = cycle;
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(cfg.stream));
+    check(cycle - delivered <= 12, $sformatf("harvested node answered the pause %0d cycles after it arrived",
+                                             cycle - delivered));
+    for (int unsigned index = pause_index + 1; index < packets.size(); index++) begin
+      send_queue.push_back(packets[index]);
+    end
+    wait_response(RESP_DONE, response);
+    check_done_words(response, cfg.stream, zeros, "harvested scan stream");
+    drain_sends();
+    repeat (20) @(posedge clk);
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 0, "harvested node strobed");
+    check(tile_activity == activity_before, "harvested node raised scan enable, strobe or capture request");
+    check(sram_accesses == sram_before, "harvested node used the SRAM test port");
+    check(u_dut.u_ingress.slot_used_q == '0, "harvested node kept a packet");
+    model_counters = '{0, 0, 0, 0, 0, 0};
+    model_status[0] = 1'b0;
+    model_status[2] = 1'b0;
+    reg_read_check(NODE_REG_SHIFT_SLOTS, 6, "harvested counters");
+    reg_read_check(NODE_REG_STATUS, 1, "harvested status");
+    expect_no_responses("harvested scan stream");
+
+    // MBIST stream: no engine start, paused at once, done with zero counts
+    $display("[%0d] harvested: MBIST stream with a pause", cycle);
+    starts_before = mbist_starts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, 21, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, 21));
+    drain_sends();
+    delivered = cycle;
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'd21);
+    check(cycle - delivered <= 12, "harvested node answered the MBIST pause late");
+    send_queue.push_back(marker_packet(MARKER_RESUME, 21));
+    send_queue.push_back(marker_packet(MARKER_END, 21));
+    wait_response(RESP_DONE, response);
+    check_done_words(response, 21, zeros, "harvested MBIST stream");
+    check(mbist_starts == starts_before, "harvested node started its MBIST engine");
+    check(sram_accesses == sram_before, "harvested node used the SRAM test port");
+    check(tile_activity == activity_before, "harvested MBIST stream moved a scan output");
+    expect_no_responses("harvested MBIST stream");
+
+    // The bit is taken at the setup marker: clear it and shift again
+    values = '{32'h0};
+    reg_write(NODE_REG_CONTROL, values, 1);
+    cfg = base_stream(4);
+    run_stream(cfg, "after the harvested bit is cleared");
+  endtask
+
+  // A late acknowledge of one window never counts for the next window's request
+  task automatic test_late_ack();
+    stream_cfg_t cfg;
+    int unsigned skips_before;
+    for (int unsigned round = 0; round < 3; round++) begin
+      cfg = base_stream(2);
+      cfg.shift_count = 2;
+      cfg.records = 40;
+      cfg.mode = CAPTURE_LATE;
+      cfg.delay = 4 + round * 2;
+      cfg.window = 16 + round * 2;
+      cfg.offset = 0;
+      cfg.period_log2 = round;
+      skips_before = open_handshake_skips;
+      run_stream(cfg, $sformatf("late acknowledge in the next window/%0d", round));
+      check(open_handshake_skips > skips_before, "no late acknowledge reached a later window");
+    end
+    cfg = base_stream(2);
+    cfg.shift_count = 3;
+    cfg.records = 45;
+    cfg.delay = 15;
+    cfg.timeout = 4;
+    cfg.window = 8;
+    cfg.period_log2 = 0;
+    skips_before = open_handshake_skips;
+    run_stream(cfg, "acknowledge after a timeout in the next window");
+    check(open_handshake_skips > skips_before, "no acknowledge after a timeout reached a later window");
+  endtask
+
+  // Drive the engine's outputs from the testbench
+  task automatic script_engine(input bit enable);
+    if (enable) begin
+      script_done = 1'b0;
+      script_paused = 1'b0;
+      script_tested = '0;
+      script_failed = '0;
+      script_unrepairable = '0;
+      force u_dut.mbist_shifter_done = script_done;
+      force u_dut.mbist_shifter_paused = script_paused;
+      force u_dut.mbist_tested_count = script_tested;
+      force u_dut.mbist_failed_count = script_failed;
+      force u_dut.mbist_unrepairable_count = script_unrepairable;
+    end else begin
+      release u_dut.mbist_shifter_done;
+      release u_dut.mbist_shifter_paused;
+      release u_dut.mbist_tested_count;
+      release u_dut.mbist_failed_count;
+      release u_dut.mbist_unrepairable_count;
+    end
+  endtask
+
+  // One engine pulse, with counts for a done pulse
+  task automatic script_pulse(input bit done, input logic [31:0] counts[3]);
+    @(negedge clk);
+    {script_tested, script_failed, script_unrepairable} = {counts[0], counts[1], counts[2]};
+    if (done) begin
+      script_done = 1'b1;
+    end else begin
+      script_paused = 1'b1;
+    end
+    @(negedge clk);
+    script_done = 1'b0;
+    script_paused = 1'b0;
+    {script_tested, script_failed, script_unrepairable} = {$urandom(), $urandom(), $urandom()};
+  endtask
+
+  // MBIST markers against the engine: the skeleton engine, then a scripted one
+  task automatic test_mbist();
+    tb_packet response;
+    logic [31:0] counts[3];
+    logic [31:0] expected[5];
+    int unsigned stream;
+    int unsigned starts;
+    int unsigned pauses;
+    int unsigned resumes;
+    int unsigned aborts;
+    int unsigned dones;
+    int unsigned activity_before = tile_activity;
+
+    // Engine as built: done counts come from its own done pulse
+    $display("[%0d] MBIST: setup and end against the engine as built", cycle);
+    stream = 30;
+    starts = mbist_starts;
+    dones = mbist_dones;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_starts == starts + 1, "MBIST setup marker did not start the engine once");
+    check(mbist_dones == dones + 1, "done response without the engine's done pulse");
+    expected = '{mbist_done_counts[0], 0, mbist_done_counts[1], mbist_done_counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream");
+    expect_no_responses("MBIST stream");
+
+    $display("[%0d] MBIST: pause, resume and end against the engine as built", cycle);
+    stream = 31;
+    dones = mbist_dones;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_dones == dones + 1, "done response without the engine's done pulse");
+    expected = '{mbist_done_counts[0], 0, mbist_done_counts[1], mbist_done_counts[2], 0};
+    check_done_words(response, stream, expected, "paused MBIST stream");
+    expect_no_responses("paused MBIST stream");
+
+    script_engine(1'b1);
+
+    // Start, pause at a boundary, resume, end, then done
+    $display("[%0d] MBIST: scripted engine paused and resumed", cycle);
+    stream = 32;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    resumes = mbist_resumes;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    repeat ($urandom_range(5, 40)) @(posedge clk);
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    repeat ($urandom_range(10, 60)) @(posedge clk);
+    check_no_response(RESP_PAUSED, "paused response before the engine stopped");
+    model_status = {1'b0, model_status[3], 1'b0, 1'b1, 1'b0};
+    reg_read_check(NODE_REG_STATUS, 1, "status while the engine stops");
+    counts = '{$urandom(), $urandom(), $urandom()};
+    script_pulse(1'b0, counts);
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    model_status[4] = 1'b1;
+    reg_read_check(NODE_REG_STATUS, 1, "status of a paused MBIST stream");
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    wait_count(mbist_resumes, resumes + 1, "engine resume");
+    model_status[4] = 1'b0;
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    drain_sends();
+    repeat ($urandom_range(20, 80)) @(posedge clk);
+    check_no_response(RESP_DONE, "done response before the engine finished");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "scripted MBIST stream");
+    model_status[1] = 1'b0;
+    expect_no_responses("scripted MBIST stream");
+
+    // Abort while running: done once the engine ends its run
+    $display("[%0d] MBIST: scripted engine aborted", cycle);
+    stream = 33;
+    aborts = mbist_aborts;
+    starts = mbist_starts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_ABORT, stream));
+    wait_count(mbist_aborts, aborts + 1, "engine abort");
+    repeat ($urandom_range(10, 50)) @(posedge clk);
+    check_no_response(RESP_DONE, "done response before the aborted engine stopped");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "aborted MBIST stream");
+    expect_no_responses("aborted MBIST stream");
+
+    // The engine finishes instead of pausing, before the end marker
+    $display("[%0d] MBIST: scripted engine finishes while a pause waits", cycle);
+    stream = 34;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    resumes = mbist_resumes;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_PAUSED, response);
+    check_response_header(response, RESP_PAUSED, 0, '0, 6'(stream));
+    send_queue.push_back(marker_packet(MARKER_RESUME, stream));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_response(RESP_DONE, response);
+    check(mbist_resumes == resumes, "resume sent to an engine that had finished");
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream finished in a pause");
+    expect_no_responses("MBIST stream finished in a pause");
+
+    // A pause after the end marker stops the engine; a finish answers it with done alone
+    $display("[%0d] MBIST: pause after the end marker", cycle);
+    stream = 35;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause after the end marker");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream finished after its end marker");
+    repeat (30) @(posedge clk);
+    check_no_response(RESP_PAUSED, "paused response next to the done response");
+    expect_no_responses("MBIST pause after the end marker");
+
+    // Abort a paused engine
+    $display("[%0d] MBIST: abort of a paused engine", cycle);
+    stream = 36;
+    starts = mbist_starts;
+    pauses = mbist_pauses;
+    aborts = mbist_aborts;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    send_queue.push_back(marker_packet(MARKER_PAUSE, stream));
+    wait_count(mbist_pauses, pauses + 1, "engine pause");
+    counts = '{0, 0, 0};
+    script_pulse(1'b0, counts);
+    wait_response(RESP_PAUSED, response);
+    send_queue.push_back(marker_packet(MARKER_ABORT, stream));
+    wait_count(mbist_aborts, aborts + 1, "abort of a paused engine");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "aborted paused MBIST stream");
+    expect_no_responses("aborted paused MBIST stream");
+
+    script_engine(1'b0);
+    check(tile_activity == activity_before, "MBIST streams raised scan enable, strobe or capture request");
   endtask
 
   // Reset in mid-stream and an access in the first cycle after it
@@ -1673,18 +2331,31 @@ module tb_node;
     stream_cfg_t cfg;
     tb_packet packets[$];
     logic [23:0] records[$];
-    for (int unsigned round = 0; round < 3; round++) begin
+    int unsigned pause_index;
+    int unsigned pause_records;
+    tb_packet paused_response;
+    for (int unsigned round = 0; round < 4; round++) begin
       cfg = base_stream($urandom_range(2, 8));
       cfg.records = 300;
+      cfg.pause_after = (round == 3) ? $urandom_range(1, 3) : 0;
       for (int unsigned index = 0; index < cfg.records; index++) begin
         records.push_back(24'($urandom()));
       end
-      build_stream(cfg, records, packets);
-      foreach (packets[index]) begin
-        send_queue.push_back(packets[index]);
+      build_stream(cfg, records, packets, pause_index, pause_records);
+      if (cfg.pause_after != 0) begin
+        for (int unsigned index = 0; index <= pause_index; index++) begin
+          send_queue.push_back(packets[index]);
+        end
+        wait_response(RESP_PAUSED, paused_response);
+        repeat ($urandom_range(0, 30)) @(posedge clk);
+        $display("[%0d] reset: in mid-pause after %0d records", cycle, pause_records);
+      end else begin
+        foreach (packets[index]) begin
+          send_queue.push_back(packets[index]);
+        end
+        repeat ($urandom_range(40, 400)) @(posedge clk);
+        $display("[%0d] reset: in mid-stream, round %0d", cycle, round);
       end
-      repeat ($urandom_range(40, 400)) @(posedge clk);
-      $display("[%0d] reset: in mid-stream, round %0d", cycle, round);
       #3;
       rst_n = 1'b0;
       #1;
@@ -1706,8 +2377,13 @@ module tb_node;
       trace_on = 1'b0;
       check(trace_strobes.size() == 0, "strobes after reset without a setup marker");
       expect_no_responses("reset");
+
+      // Capture at the global phase of the reset period, without writing it
       cfg = base_stream($urandom_range(2, 16));
-      run_stream(cfg, "after reset");
+      cfg.keep_period = 1'b1;
+      cfg.period_log2 = CAPTURE_PERIOD_RESET;
+      cfg.window = (1 << CAPTURE_PERIOD_RESET) + cfg.delay + ACK_EXTRA_CYCLES + $urandom_range(0, 6);
+      run_stream(cfg, "after reset with the reset capture period");
     end
   endtask
 
@@ -1731,6 +2407,7 @@ module tb_node;
     errors = 0;
     repair_shifts = 0;
     offered_in_reset = 0;
+    open_handshake_skips = 0;
     hold_cycles = 0;
     hold_release = 0;
     model_reset();
@@ -1747,6 +2424,11 @@ module tb_node;
     test_compare();
     test_lost_strobes();
     test_protocol();
+    test_pause();
+    test_finished_pause();
+    test_late_ack();
+    test_harvested();
+    test_mbist();
     test_reset();
     check(offered_in_reset != 0, "no flit was offered during reset");
 
