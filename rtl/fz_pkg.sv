@@ -158,6 +158,52 @@ package fz_pkg;
   // TAP identification code: version 1, part 0x465a, no manufacturer code
   localparam logic [31:0] TAP_IDCODE = 32'h1465a001;
 
+  // TAP instructions
+  localparam int unsigned TAP_IR_W = 4;
+  localparam logic [TAP_IR_W-1:0] TAP_IR_IDCODE = 4'h1;
+  localparam logic [TAP_IR_W-1:0] TAP_IR_REG_ACCESS = 4'h8;
+  localparam logic [TAP_IR_W-1:0] TAP_IR_INJECT = 4'h9;
+  localparam logic [TAP_IR_W-1:0] TAP_IR_BYPASS = 4'hf;
+
+  // TAP injection FIFO
+  localparam int unsigned TAP_FIFO_WORDS = 16;
+  localparam int unsigned TAP_DROP_W = 16;
+
+  // Register access data register, as shifted in and as captured
+  typedef struct packed {
+    logic                  ignored;
+    logic                  start;
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           wdata;
+  } fz_tap_access_update_t;
+
+  typedef struct packed {
+    logic                  error;
+    logic                  busy;
+    logic                  write;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [31:0]           rdata;
+  } fz_tap_access_capture_t;
+
+  // Injection data register, as shifted in and as captured
+  typedef struct packed {
+    logic              push;
+    logic              last;
+    logic [FLIT_W-1:0] word;
+  } fz_tap_inject_update_t;
+
+  typedef struct packed {
+    logic                  discarding;
+    logic                  open;
+    logic [TAP_DROP_W-1:0] dropped;
+    logic [7:0]            reserved;
+    logic [7:0]            free;
+  } fz_tap_inject_capture_t;
+
+  localparam int unsigned TAP_ACCESS_W = $bits(fz_tap_access_update_t);
+  localparam int unsigned TAP_INJECT_W = $bits(fz_tap_inject_update_t);
+
   // Tags of unicast reads issued inside the controller
   localparam logic [STREAM_W-1:0] TAG_INTERNAL = 6'b100000;
 
@@ -451,6 +497,12 @@ package fz_pkg;
     logic bad_tag;
     logic tap_abandon;
   } fz_ingress_errors_t;
+
+  // Ingress error events of both sources, counted together
+  typedef struct packed {
+    fz_ingress_errors_t axi;
+    fz_ingress_errors_t tap;
+  } fz_bridge_errors_t;
 
   typedef struct packed {
     logic bad_command;

@@ -29,15 +29,118 @@ module fz_tap
     input  fz_reg_rsp_t regs_tap_rsp
 );
 
-  // SKELETON: outputs held idle until the TAP is written
-  logic unused;
-  assign unused = ^{tck, trst_n, tms, tdi, clk, rst_n, bridge_tap_ready, regs_tap_rsp, IDCODE};
-  assign tdo = 1'b0;
-  assign tdo_en = 1'b0;
-  assign tap_bridge_valid = 1'b0;
-  assign tap_bridge_data = '0;
-  assign tap_bridge_last = 1'b0;
-  assign tap_bridge_abandon = 1'b0;
-  assign tap_regs_req = '0;
+  logic                   core_alive_tck;
+  logic                   core_ready_tck;
+  logic                   tap_alive_clk;
+  logic                   tap_ready_clk;
+
+  logic                   dr_tdo;
+  logic                   ctrl_dr_capture;
+  logic                   ctrl_dr_shift;
+  logic                   ctrl_dr_update;
+  logic [   TAP_IR_W-1:0] ctrl_dr_instruction;
+
+  fz_tap_access_capture_t access_dr_capture;
+  logic                   dr_access_start;
+  fz_tap_access_update_t  dr_access_update;
+  fz_tap_inject_capture_t inject_dr_capture;
+  logic                   dr_inject_push;
+  fz_tap_inject_update_t  dr_inject_update;
+
+  // Tell each side whether the other is out of reset. The reset synchronizer
+  // stretches a short reset so that the other clock sees it.
+  fz_reset_sync u_core_alive_sync (
+      .clk        (tck),
+      .async_rst_n(rst_n),
+      .sync_rst_n (core_alive_tck)
+  );
+
+  fz_sync u_core_ready_sync (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(core_alive_tck),
+      .sync_out(core_ready_tck)
+  );
+
+  fz_reset_sync u_tap_alive_sync (
+      .clk        (clk),
+      .async_rst_n(trst_n),
+      .sync_rst_n (tap_alive_clk)
+  );
+
+  fz_sync u_tap_ready_sync (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .async_in(tap_alive_clk),
+      .sync_out(tap_ready_clk)
+  );
+
+  // State machine and instruction register
+  fz_tap_ctrl u_ctrl (
+      .tck                (tck),
+      .tap_rst_n          (trst_n),
+      .tms                (tms),
+      .tdi                (tdi),
+      .dr_tdo             (dr_tdo),
+      .tdo                (tdo),
+      .tdo_en             (tdo_en),
+      .ctrl_dr_capture    (ctrl_dr_capture),
+      .ctrl_dr_shift      (ctrl_dr_shift),
+      .ctrl_dr_update     (ctrl_dr_update),
+      .ctrl_dr_instruction(ctrl_dr_instruction)
+  );
+
+  // Data registers
+  fz_tap_dr #(
+      .IDCODE(IDCODE)
+  ) u_dr (
+      .tck                (tck),
+      .tap_rst_n          (trst_n),
+      .tdi                (tdi),
+      .ctrl_dr_capture    (ctrl_dr_capture),
+      .ctrl_dr_shift      (ctrl_dr_shift),
+      .ctrl_dr_update     (ctrl_dr_update),
+      .ctrl_dr_instruction(ctrl_dr_instruction),
+      .dr_tdo             (dr_tdo),
+      .access_dr_capture  (access_dr_capture),
+      .dr_access_start    (dr_access_start),
+      .dr_access_update   (dr_access_update),
+      .inject_dr_capture  (inject_dr_capture),
+      .dr_inject_push     (dr_inject_push),
+      .dr_inject_update   (dr_inject_update)
+  );
+
+  // Register access crossing
+  fz_tap_access u_access (
+      .tck              (tck),
+      .tap_rst_n        (trst_n),
+      .core_ready_tck   (core_ready_tck),
+      .dr_access_start  (dr_access_start),
+      .dr_access_update (dr_access_update),
+      .access_dr_capture(access_dr_capture),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .tap_ready_clk    (tap_ready_clk),
+      .tap_regs_req     (tap_regs_req),
+      .regs_tap_rsp     (regs_tap_rsp)
+  );
+
+  // Packet injection
+  fz_tap_inject u_inject (
+      .tck               (tck),
+      .tap_rst_n         (trst_n),
+      .core_ready_tck    (core_ready_tck),
+      .dr_inject_push    (dr_inject_push),
+      .dr_inject_update  (dr_inject_update),
+      .inject_dr_capture (inject_dr_capture),
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tap_ready_clk     (tap_ready_clk),
+      .tap_bridge_valid  (tap_bridge_valid),
+      .bridge_tap_ready  (bridge_tap_ready),
+      .tap_bridge_data   (tap_bridge_data),
+      .tap_bridge_last   (tap_bridge_last),
+      .tap_bridge_abandon(tap_bridge_abandon)
+  );
 
 endmodule
