@@ -11,3 +11,6 @@ rtl/fz_tap.sv
 rtl/fz_port_egress_checker.sv
 rtl/fz_port_bridge_checker.sv
 rtl/fz_regs_checker.sv
+rtl/fz_tap_ctrl_checker.sv
+rtl/fz_tap_access_checker.sv
+rtl/fz_tap_inject_checker.sv
