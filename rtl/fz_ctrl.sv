@@ -79,7 +79,7 @@ module fz_ctrl
   logic                        msg_egress_valid;
   logic                        egress_msg_ready;
   fz_egress_msg_t              msg_egress_msg;
-  fz_ingress_errors_t          bridge_regs_errors;
+  fz_bridge_errors_t           bridge_regs_errors;
 
   // Register file links
   fz_reg_req_t                 tap_regs_req;

@@ -38,6 +38,7 @@ package fz_pkg;
   localparam int unsigned STREAM_REGION_FLITS = 32;
   localparam int unsigned STREAM_START_CREDITS = 4;
   localparam int unsigned EGRESS_WORDS = 64;
+  localparam int unsigned READ_TIMEOUT_CYCLES = 1 << 20;
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned BUDGET_W = 16;
   localparam int unsigned APB_ADDR_W = 16;

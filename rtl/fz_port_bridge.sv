@@ -54,7 +54,7 @@ module fz_port_bridge
     output logic           egress_msg_ready,
     input  fz_egress_msg_t msg_egress_msg,
 
-    output fz_ingress_errors_t bridge_regs_errors
+    output fz_bridge_errors_t bridge_regs_errors
 );
 
   localparam int unsigned AXI_WORDS = 2 * MAX_PKT_FLITS;
@@ -125,13 +125,11 @@ module fz_port_bridge
       .axi_merge_data            (axi_merge_data),
       .axi_merge_head            (axi_merge_head),
       .axi_merge_tail            (axi_merge_tail),
-      .axi_merge_errors          (axi_merge_errors),
       .tap_merge_valid           (tap_merge_valid),
       .merge_tap_ready           (merge_tap_ready),
       .tap_merge_data            (tap_merge_data),
       .tap_merge_head            (tap_merge_head),
       .tap_merge_tail            (tap_merge_tail),
-      .tap_merge_errors          (tap_merge_errors),
       .egress_merge_room         (egress_merge_room),
       .merge_egress_reserve      (merge_egress_reserve),
       .merge_egress_reserve_words(merge_egress_reserve_words),
@@ -144,9 +142,12 @@ module fz_port_bridge
       .inject_bridge_ready       (inject_bridge_ready),
       .bridge_inject_data        (bridge_inject_data),
       .bridge_inject_head        (bridge_inject_head),
-      .bridge_inject_tail        (bridge_inject_tail),
-      .bridge_regs_errors        (bridge_regs_errors)
+      .bridge_inject_tail        (bridge_inject_tail)
   );
+
+  // Both sources report their own drop causes, and the register file adds them
+  assign bridge_regs_errors.axi = axi_merge_errors;
+  assign bridge_regs_errors.tap = tap_merge_errors;
 
   // Egress buffer and packer
   fz_port_egress u_egress (

@@ -12,7 +12,6 @@ module fz_port_merge
     input  logic               [FLIT_W-1:0] axi_merge_data,
     input  logic                            axi_merge_head,
     input  logic                            axi_merge_tail,
-    input  fz_ingress_errors_t              axi_merge_errors,
 
     // Checked packets from the TAP
     input  logic                            tap_merge_valid,
@@ -20,7 +19,6 @@ module fz_port_merge
     input  logic               [FLIT_W-1:0] tap_merge_data,
     input  logic                            tap_merge_head,
     input  logic                            tap_merge_tail,
-    input  fz_ingress_errors_t              tap_merge_errors,
 
     // Egress room for read responses
     input  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
@@ -39,15 +37,15 @@ module fz_port_merge
     input  logic              inject_bridge_ready,
     output logic [FLIT_W-1:0] bridge_inject_data,
     output logic              bridge_inject_head,
-    output logic              bridge_inject_tail,
-
-    output fz_ingress_errors_t bridge_regs_errors
+    output logic              bridge_inject_tail
 );
 
   localparam int unsigned SOURCE_AXI = 0;
   localparam int unsigned SOURCE_TAP = 1;
   localparam int unsigned SOURCES = 2;
   localparam int unsigned ROOM_W = $clog2(EGRESS_WORDS + 1);
+  localparam int unsigned REG_QUEUE_WORDS = 16;
+  localparam int unsigned QUEUE_ENTRY_W = FLIT_W + 2;
 
   logic               [SOURCES-1:0] request;
   logic               [SOURCES-1:0] grant;
@@ -63,8 +61,9 @@ module fz_port_merge
   // Only the class and read count of a header are used here
   /* verilator lint_off UNUSEDSIGNAL */
   fz_header_t                       select_header;
-  fz_ucast_addr_t                   select_address;
-  fz_reg_field_t                    select_field;
+  fz_header_t                       queue_header;
+  fz_ucast_addr_t                   queue_address;
+  fz_reg_field_t                    queue_field;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             to_stream;
   logic                             read_head;
@@ -72,6 +71,19 @@ module fz_port_merge
   logic                             stream_load_ok;
   logic                             inject_load_ok;
   logic                             transfer;
+
+  typedef struct packed {
+    logic [FLIT_W-1:0] data;
+    logic              head;
+    logic              tail;
+  } queue_entry_t;
+
+  queue_entry_t                     queue_in;
+  logic                             queue_in_ready;
+  logic                             queue_out_valid;
+  logic                             queue_pop;
+  logic               [QUEUE_ENTRY_W-1:0] queue_out_bits;
+  queue_entry_t                     queue_out;
 
   logic                             stream_valid_q;
   logic               [ FLIT_W-1:0] stream_data_q;
@@ -81,10 +93,6 @@ module fz_port_merge
   logic               [ FLIT_W-1:0] inject_data_q;
   logic                             inject_head_q;
   logic                             inject_tail_q;
-
-  fz_ingress_errors_t               tap_errors_pending_q;
-  fz_ingress_errors_t               tap_errors_all;
-  fz_ingress_errors_t               errors_q;
 
   // Arbitrate whole packets between the two sources
   assign request[SOURCE_AXI] = !busy_q && axi_merge_valid && axi_merge_head;
@@ -116,25 +124,17 @@ module fz_port_merge
     end
   end
 
-  // Route by class and hold reads until their response has room
+  // Route by class. Register packets queue in order behind the merge, so a
+  // read that waits there for egress room never holds stream data.
   assign select_header = fz_header_t'(select_data);
-  assign select_address = fz_ucast_addr_t'(select_header.addressing);
-  assign select_field = fz_reg_field_t'(select_address.field);
   assign to_stream = select_head ?
       (select_header.pkt_class inside {CLASS_STREAM, CLASS_SCAN}) : to_stream_q;
-  assign read_head = select_head && (select_header.pkt_class == CLASS_UC_READ);
-
-  // A read response is its header and count + 1 words
-  assign merge_egress_reserve_words = {1'b0, select_field.count} + 4'd2;
-  assign room_ok = !read_head || (egress_merge_room >= ROOM_W'(merge_egress_reserve_words));
 
   assign stream_load_ok = !stream_valid_q || stream_bridge_ready;
-  assign inject_load_ok = !inject_valid_q || inject_bridge_ready;
-  assign transfer = select_valid && room_ok && (to_stream ? stream_load_ok : inject_load_ok);
+  assign transfer = select_valid && (to_stream ? stream_load_ok : queue_in_ready);
 
   assign merge_axi_ready = transfer && !select;
   assign merge_tap_ready = transfer && select;
-  assign merge_egress_reserve = transfer && read_head;
 
   // Hold the owner until the tail
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,18 +149,12 @@ module fz_port_merge
     end
   end
 
-  // Output registers
+  // Stream output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_valid_q <= 1'b0;
-      inject_valid_q <= 1'b0;
-    end else begin
-      if (stream_load_ok) begin
-        stream_valid_q <= transfer && to_stream;
-      end
-      if (inject_load_ok) begin
-        inject_valid_q <= transfer && !to_stream;
-      end
+    end else if (stream_load_ok) begin
+      stream_valid_q <= transfer && to_stream;
     end
   end
 
@@ -170,10 +164,57 @@ module fz_port_merge
       stream_head_q <= select_head;
       stream_tail_q <= select_tail;
     end
-    if (transfer && !to_stream) begin
-      inject_data_q <= select_data;
-      inject_head_q <= select_head;
-      inject_tail_q <= select_tail;
+  end
+
+  // Register packet queue
+  assign queue_in.data = select_data;
+  assign queue_in.head = select_head;
+  assign queue_in.tail = select_tail;
+
+  fz_fifo #(
+      .WIDTH(QUEUE_ENTRY_W),
+      .DEPTH(REG_QUEUE_WORDS)
+  ) u_reg_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (transfer && !to_stream),
+      .in_ready (queue_in_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out_bits),
+      .count    ()
+  );
+
+  assign queue_out = queue_entry_t'(queue_out_bits);
+
+  // A read leaves the queue once room for its response, the header and
+  // count + 1 words, is reserved
+  assign queue_header = fz_header_t'(queue_out.data);
+  assign queue_address = fz_ucast_addr_t'(queue_header.addressing);
+  assign queue_field = fz_reg_field_t'(queue_address.field);
+  assign read_head = queue_out.head && (queue_header.pkt_class == CLASS_UC_READ);
+  assign merge_egress_reserve_words = {1'b0, queue_field.count} + 4'd2;
+  assign room_ok = !read_head || (egress_merge_room >= ROOM_W'(merge_egress_reserve_words));
+
+  assign inject_load_ok = !inject_valid_q || inject_bridge_ready;
+  assign queue_pop = queue_out_valid && room_ok && inject_load_ok;
+  assign merge_egress_reserve = queue_pop && read_head;
+
+  // Injector output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inject_valid_q <= 1'b0;
+    end else if (inject_load_ok) begin
+      inject_valid_q <= queue_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_pop) begin
+      inject_data_q <= queue_out.data;
+      inject_head_q <= queue_out.head;
+      inject_tail_q <= queue_out.tail;
     end
   end
 
@@ -185,21 +226,5 @@ module fz_port_merge
   assign bridge_inject_data = inject_data_q;
   assign bridge_inject_head = inject_head_q;
   assign bridge_inject_tail = inject_tail_q;
-
-  // Merge error pulses. A TAP cause that meets the same test port cause waits
-  // one cycle, because each cause is a single pulse bit.
-  assign tap_errors_all = tap_errors_pending_q | tap_merge_errors;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tap_errors_pending_q <= '0;
-      errors_q <= '0;
-    end else begin
-      tap_errors_pending_q <= tap_errors_all & axi_merge_errors;
-      errors_q <= axi_merge_errors | tap_errors_all;
-    end
-  end
-
-  assign bridge_regs_errors = errors_q;
 
 endmodule

@@ -34,7 +34,7 @@ module fz_regs
     input  fz_ctrl_status_t ctrl_regs_status,
 
     // Error events
-    input fz_ingress_errors_t bridge_regs_errors,
+    input fz_bridge_errors_t  bridge_regs_errors,
     input fz_stream_errors_t  stream_regs_errors,
     input logic               sink_regs_drop,
 
@@ -153,7 +153,7 @@ module fz_regs
   logic        [              31:0] weight_hi_shadow_q    [    REQUESTERS];
 
   logic        [              31:0] error_count_q         [ERROR_COUNTERS];
-  logic        [ERROR_COUNTERS-1:0] error_event;
+  logic        [               1:0] error_step            [ERROR_COUNTERS];
   logic        [ERROR_COUNTERS-1:0] error_clear;
 
   logic        [              31:0] status_word;
@@ -495,18 +495,19 @@ module fz_regs
     end
   end
 
-  // Error counters saturate, and a write clears them
-  assign error_event = {
-    sink_regs_drop,
-    bridge_regs_errors.tap_abandon,
-    bridge_regs_errors.bad_tag,
-    stream_regs_errors.no_stream,
-    stream_regs_errors.bad_command,
-    bridge_regs_errors.bad_rect,
-    bridge_regs_errors.bad_coord,
-    bridge_regs_errors.bad_class,
-    bridge_regs_errors.bad_length
-  };
+  // Error counters add the events of both ingress sources, saturate, and a
+  // write clears them
+  always_comb begin
+    error_step[0] = 2'(bridge_regs_errors.axi.bad_length) + 2'(bridge_regs_errors.tap.bad_length);
+    error_step[1] = 2'(bridge_regs_errors.axi.bad_class) + 2'(bridge_regs_errors.tap.bad_class);
+    error_step[2] = 2'(bridge_regs_errors.axi.bad_coord) + 2'(bridge_regs_errors.tap.bad_coord);
+    error_step[3] = 2'(bridge_regs_errors.axi.bad_rect) + 2'(bridge_regs_errors.tap.bad_rect);
+    error_step[4] = 2'(stream_regs_errors.bad_command);
+    error_step[5] = 2'(stream_regs_errors.no_stream);
+    error_step[6] = 2'(bridge_regs_errors.axi.bad_tag) + 2'(bridge_regs_errors.tap.bad_tag);
+    error_step[7] = 2'(bridge_regs_errors.axi.tap_abandon) + 2'(bridge_regs_errors.tap.tap_abandon);
+    error_step[8] = 2'(sink_regs_drop);
+  end
 
   always_comb begin
     error_clear = '0;
@@ -523,9 +524,11 @@ module fz_regs
     end else begin
       for (int i = 0; i < ERROR_COUNTERS; i++) begin
         if (error_clear[i]) begin
-          error_count_q[i] <= 32'(error_event[i]);
-        end else if (error_event[i] && (error_count_q[i] != 32'hffff_ffff)) begin
-          error_count_q[i] <= error_count_q[i] + 1'b1;
+          error_count_q[i] <= 32'(error_step[i]);
+        end else if (error_count_q[i] > (32'hffff_ffff - 32'(error_step[i]))) begin
+          error_count_q[i] <= 32'hffff_ffff;
+        end else begin
+          error_count_q[i] <= error_count_q[i] + 32'(error_step[i]);
         end
       end
     end

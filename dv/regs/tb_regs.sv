@@ -44,7 +44,7 @@ module tb_regs;
   fz_reg_rsp_t                         regs_tap_rsp;
   fz_ctrl_cfg_t                        regs_ctrl_cfg;
   fz_ctrl_status_t                     ctrl_regs_status;
-  fz_ingress_errors_t                  bridge_regs_errors;
+  fz_bridge_errors_t                   bridge_regs_errors;
   fz_stream_errors_t                   stream_regs_errors;
   logic                                sink_regs_drop;
   fz_reg_req_t                         regs_gov_req;
@@ -100,7 +100,7 @@ module tb_regs;
   int unsigned               window_served        [WINDOWS];
   int unsigned               error_pulse_pct;
   int unsigned               weight_mode;
-  fz_ingress_errors_t        manual_bridge_errors;
+  fz_bridge_errors_t         manual_bridge_errors;
   logic                      manual_drop;
 
   // Clock and watchdog
@@ -146,7 +146,7 @@ module tb_regs;
     stream_regs_errors = '0;
     sink_regs_drop = manual_drop;
     if (rst_n && ($urandom_range(99) < error_pulse_pct)) begin
-      bridge_regs_errors = fz_ingress_errors_t'($urandom());
+      bridge_regs_errors = fz_bridge_errors_t'($urandom());
       stream_regs_errors = fz_stream_errors_t'($urandom());
       sink_regs_drop = $urandom_range(1);
     end
@@ -154,14 +154,14 @@ module tb_regs;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      error_expected[0] += bridge_regs_errors.bad_length;
-      error_expected[1] += bridge_regs_errors.bad_class;
-      error_expected[2] += bridge_regs_errors.bad_coord;
-      error_expected[3] += bridge_regs_errors.bad_rect;
+      error_expected[0] += bridge_regs_errors.axi.bad_length + bridge_regs_errors.tap.bad_length;
+      error_expected[1] += bridge_regs_errors.axi.bad_class + bridge_regs_errors.tap.bad_class;
+      error_expected[2] += bridge_regs_errors.axi.bad_coord + bridge_regs_errors.tap.bad_coord;
+      error_expected[3] += bridge_regs_errors.axi.bad_rect + bridge_regs_errors.tap.bad_rect;
       error_expected[4] += stream_regs_errors.bad_command;
       error_expected[5] += stream_regs_errors.no_stream;
-      error_expected[6] += bridge_regs_errors.bad_tag;
-      error_expected[7] += bridge_regs_errors.tap_abandon;
+      error_expected[6] += bridge_regs_errors.axi.bad_tag + bridge_regs_errors.tap.bad_tag;
+      error_expected[7] += bridge_regs_errors.axi.tap_abandon + bridge_regs_errors.tap.tap_abandon;
       error_expected[8] += sink_regs_drop;
     end
   end
@@ -631,11 +631,33 @@ module tb_regs;
     // Saturation from a deposited count
     @(negedge clk);
     u_dut.error_count_q[3] = 32'hffff_fffd;
-    manual_bridge_errors.bad_rect = 1'b1;
+    manual_bridge_errors.axi.bad_rect = 1'b1;
     repeat (5) @(negedge clk);
-    manual_bridge_errors.bad_rect = 1'b0;
+    manual_bridge_errors.axi.bad_rect = 1'b0;
     apb_read(16'h008c, rdata, error);
     check(!error && (rdata == 32'hffff_ffff), $sformatf("counter saturates, read %08h", rdata));
+
+    // Both sources one below the limit: a step of two saturates
+    @(negedge clk);
+    u_dut.error_count_q[6] = 32'hffff_fffe;
+    manual_bridge_errors.axi.bad_tag = 1'b1;
+    manual_bridge_errors.tap.bad_tag = 1'b1;
+    @(negedge clk);
+    manual_bridge_errors.axi.bad_tag = 1'b0;
+    manual_bridge_errors.tap.bad_tag = 1'b0;
+    apb_read(16'h0098, rdata, error);
+    check(!error && (rdata == 32'hffff_ffff), $sformatf("double step saturates, read %08h", rdata));
+
+    // One cause from both sources in one cycle and in the next counts four
+    apb_write(16'h0080, 0, 4'b1111, error);
+    @(negedge clk);
+    manual_bridge_errors.axi.bad_length = 1'b1;
+    manual_bridge_errors.tap.bad_length = 1'b1;
+    repeat (2) @(negedge clk);
+    manual_bridge_errors.axi.bad_length = 1'b0;
+    manual_bridge_errors.tap.bad_length = 1'b0;
+    apb_read(16'h0080, rdata, error);
+    check(!error && (rdata == 4), $sformatf("same cause from both sources, read %0d", rdata));
   endtask
 
   task automatic phase_clear_with_event();
@@ -645,7 +667,7 @@ module tb_regs;
     for (int i = 0; i < 9; i++) begin
       apb_write(16'h0080 + 16'(4 * i), 0, 4'b1111, error);
     end
-    // An event in the setup cycle of the clearing write counts as one
+    // Events in the setup cycle of the clearing write are kept
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -653,9 +675,11 @@ module tb_regs;
     paddr = 16'h0084;
     pwdata = '0;
     pstrb = 4'b1111;
-    manual_bridge_errors.bad_class = 1'b1;
+    manual_bridge_errors.axi.bad_class = 1'b1;
+    manual_bridge_errors.tap.bad_class = 1'b1;
     @(negedge clk);
-    manual_bridge_errors.bad_class = 1'b0;
+    manual_bridge_errors.axi.bad_class = 1'b0;
+    manual_bridge_errors.tap.bad_class = 1'b0;
     penable = 1'b1;
     @(posedge clk);
     check(pready && !pslverr, "clearing write completes");
@@ -663,7 +687,7 @@ module tb_regs;
     psel = 1'b0;
     penable = 1'b0;
     apb_read(16'h0084, rdata, error);
-    check(!error && (rdata == 1), $sformatf("event during clear counts once, read %0d", rdata));
+    check(!error && (rdata == 2), $sformatf("events during clear count, read %0d", rdata));
   endtask
 
   task automatic phase_irq();
@@ -680,9 +704,9 @@ module tb_regs;
     ctrl_regs_status.stream_error = 1'b1;
     @(negedge clk);
     ctrl_regs_status.stream_flagged = 1'b1;
-    manual_bridge_errors.bad_tag = 1'b1;
+    manual_bridge_errors.axi.bad_tag = 1'b1;
     @(negedge clk);
-    manual_bridge_errors.bad_tag = 1'b0;
+    manual_bridge_errors.axi.bad_tag = 1'b0;
     manual_drop = 1'b1;
     @(negedge clk);
     manual_drop = 1'b0;
@@ -787,6 +811,8 @@ module tb_regs;
     bit error;
     $display("[%0d] reset during a window access", cycle);
     window_delay_max = 50;
+    // Let a window access left by the traffic before finish
+    while (regs_gov_req.valid || regs_stream_req.valid || regs_repair_req.valid) @(posedge clk);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
