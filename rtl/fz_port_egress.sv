@@ -35,6 +35,7 @@ module fz_port_egress
   localparam int unsigned SOURCE_BUFFER = 0;
   localparam int unsigned SOURCE_MSG = 1;
   localparam int unsigned SOURCES = 2;
+  localparam int unsigned TIMER_W = $clog2(READ_TIMEOUT_CYCLES + 1);
 
   typedef enum logic [1:0] {
     OUT_BOUNDARY = 2'd0,
@@ -51,6 +52,13 @@ module fz_port_egress
   logic           [COUNT_W-1:0] reserved_q;
   logic           [COUNT_W-1:0] packets_q;
   logic                         sink_at_head_q;
+  logic                         sink_drop_q;
+  logic           [COUNT_W-1:0] outstanding_q;
+  logic           [TIMER_W-1:0] read_timer_q;
+  logic                         read_expired;
+  logic                         sink_short;
+  logic                         sink_head_drop;
+  logic                         sink_keep;
 
   out_state_e                   out_state_q;
   logic                         out_valid_q;
@@ -81,14 +89,19 @@ module fz_port_egress
   fz_header_t                   msg_header;
   fz_ucast_addr_t               msg_address;
 
-  // Sink side, a whole packet is claimed at its head
-  assign sink_write = sink_egress_valid && (stored_q != COUNT_W'(EGRESS_WORDS));
+  // Sink side, a whole packet is claimed at its head. Read data that comes
+  // after its reservation was given back takes free room, or is dropped
+  // whole when there is none.
   assign sink_head = sink_egress_valid && sink_at_head_q;
   assign sink_header = fz_header_t'(sink_egress_data);
   assign sink_words = COUNT_W'(sink_header.length) + 1'b1;
+  assign sink_short = sink_egress_reserved && (reserved_q < sink_words);
+  assign sink_head_drop = sink_head && sink_short && (free_words < (sink_words - reserved_q));
+  assign sink_keep = sink_at_head_q ? !sink_head_drop : !sink_drop_q;
+  assign sink_write = sink_egress_valid && sink_keep && (stored_q != COUNT_W'(EGRESS_WORDS));
   assign sink_claim = (sink_head && !sink_egress_reserved) ? sink_words : '0;
-  assign sink_release = !(sink_head && sink_egress_reserved) ? '0 :
-                        (reserved_q < sink_words) ? reserved_q : sink_words;
+  assign sink_release = !(sink_head && sink_egress_reserved && !sink_head_drop) ? '0 :
+                        sink_short ? reserved_q : sink_words;
 
   assign free_words = COUNT_W'(EGRESS_WORDS) - allocated_q;
   assign egress_sink_free = free_words;
@@ -99,8 +112,36 @@ module fz_port_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sink_at_head_q <= 1'b1;
+      sink_drop_q <= 1'b0;
     end else if (sink_egress_valid) begin
       sink_at_head_q <= sink_egress_last;
+      if (sink_at_head_q) begin
+        sink_drop_q <= sink_head_drop;
+      end
+    end
+  end
+
+  // Give back every reservation when no reserved read data has arrived for
+  // READ_TIMEOUT_CYCLES while reads are outstanding
+  assign read_expired = (outstanding_q != '0) && (read_timer_q == TIMER_W'(READ_TIMEOUT_CYCLES)) &&
+                        !(sink_head && sink_egress_reserved);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+      read_timer_q <= '0;
+    end else begin
+      if (read_expired) begin
+        outstanding_q <= COUNT_W'(merge_egress_reserve);
+      end else begin
+        outstanding_q <= outstanding_q + COUNT_W'(merge_egress_reserve) -
+            COUNT_W'(sink_head && sink_egress_reserved && (outstanding_q != '0));
+      end
+      if ((outstanding_q == '0) || (sink_head && sink_egress_reserved) || read_expired) begin
+        read_timer_q <= '0;
+      end else begin
+        read_timer_q <= read_timer_q + 1'b1;
+      end
     end
   end
 
@@ -129,12 +170,12 @@ module fz_port_egress
     end else begin
       stored_q <= stored_q + COUNT_W'(sink_write) - COUNT_W'(buffer_read);
       allocated_q <= allocated_q
-                     + (sink_head ? sink_words : '0)
+                     + ((sink_head && !sink_head_drop) ? sink_words : '0)
                      - sink_release
                      + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0)
+                     - (read_expired ? reserved_q : '0)
                      - COUNT_W'(buffer_read);
-      reserved_q <= reserved_q
-                    - sink_release
+      reserved_q <= (read_expired ? '0 : reserved_q - sink_release)
                     + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0);
       packets_q <= packets_q
                    + COUNT_W'(sink_write && sink_egress_last)

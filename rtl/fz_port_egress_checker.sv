@@ -21,7 +21,11 @@ module fz_port_egress_checker
     input logic                              merge_egress_reserve,
     input logic [                       3:0] merge_egress_reserve_words,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
-    input logic                              buffer_read
+    input logic                              buffer_read,
+    input logic                              sink_keep,
+    input logic                              sink_head_drop,
+    input logic                              read_expired,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] outstanding_q
 );
 
   localparam int unsigned COUNT_W = $clog2(EGRESS_WORDS + 1);
@@ -37,12 +41,35 @@ module fz_port_egress_checker
   // Never push into a full buffer
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sink_egress_valid |-> (stored_q != COUNT_W'(EGRESS_WORDS)));
+    sink_egress_valid && sink_keep |-> (stored_q != COUNT_W'(EGRESS_WORDS)));
 
-  // A read response arrives only against its reservation
+  // A read response arrives against its reservation until a reservation
+  // has been given back
+  logic expired_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expired_seen_q <= 1'b0;
+    end else if (read_expired) begin
+      expired_seen_q <= 1'b1;
+    end
+  end
+
   a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sink_egress_valid && sink_at_head_q && sink_egress_reserved |-> reserved_q >= sink_words);
+    sink_egress_valid && sink_at_head_q && sink_egress_reserved && !expired_seen_q |->
+      reserved_q >= sink_words);
+  a_drop_after_expiry :
+  assert property (@(posedge clk) disable iff (!rst_n) sink_head_drop |-> expired_seen_q);
+
+  // Every outstanding read holds at least two words
+  a_outstanding_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !expired_seen_q |-> (2 * outstanding_q) <= reserved_q);
+  a_expire_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) read_expired |-> (outstanding_q != '0));
+  read_expired_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) read_expired);
 
   // Reserve only within the room offered
   a_reserve_room :
@@ -69,7 +96,11 @@ bind fz_port_egress fz_port_egress_checker u_checker (
     .merge_egress_reserve      (merge_egress_reserve),
     .merge_egress_reserve_words(merge_egress_reserve_words),
     .egress_merge_room         (egress_merge_room),
-    .buffer_read               (buffer_read)
+    .buffer_read               (buffer_read),
+    .sink_keep                 (sink_keep),
+    .sink_head_drop            (sink_head_drop),
+    .read_expired              (read_expired),
+    .outstanding_q             (outstanding_q)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

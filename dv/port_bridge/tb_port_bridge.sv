@@ -5,7 +5,7 @@
 module tb_port_bridge;
   import fz_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned WATCHDOG_CYCLES = 3000000;
   localparam int unsigned EGRESS_LIMIT = 64;
 `ifdef FZ_SMALL
   localparam int unsigned GRID = 4;
@@ -84,7 +84,7 @@ module tb_port_bridge;
   logic                                            msg_egress_valid;
   logic                                            egress_msg_ready;
   fz_egress_msg_t                                  msg_egress_msg;
-  fz_ingress_errors_t                              bridge_regs_errors;
+  fz_bridge_errors_t                               bridge_regs_errors;
 
   fz_port_bridge u_dut (
       .clk                 (clk),
@@ -173,6 +173,12 @@ module tb_port_bridge;
   int unsigned        stall_cycles;
   logic               axi_started;
   logic               read_seen;
+  logic               both_class_now;
+  logic               both_class_prev;
+  int unsigned        both_class_cycles;
+  int unsigned        both_class_runs;
+  bit                 lose_reads;
+  logic        [31:0] lost_reads           [     $];
 
   // Clock and watchdog
   initial begin
@@ -202,21 +208,21 @@ module tb_port_bridge;
     int unsigned class_value;
     int unsigned length;
     header = words[0][31:0];
-    class_value = header[31:29];
-    length = header[28:26];
+    class_value = 32'(header[31:29]);
+    length = 32'(header[28:26]);
     if (class_value >= 5) begin
       return FATE_BAD_CLASS;
     end
     if (class_value <= 2) begin
-      if ((header[25:22] >= GRID) || (header[21:18] >= GRID) ||
-          (header[17:14] >= GRID) || (header[13:10] >= GRID)) begin
+      if ((32'(header[25:22]) >= GRID) || (32'(header[21:18]) >= GRID) ||
+          (32'(header[17:14]) >= GRID) || (32'(header[13:10]) >= GRID)) begin
         return FATE_BAD_COORD;
       end
       if ((header[25:22] > header[17:14]) || (header[21:18] > header[13:10])) begin
         return FATE_BAD_RECT;
       end
     end else begin
-      if ((header[25:22] >= GRID) || (header[21:18] >= GRID)) begin
+      if ((32'(header[25:22]) >= GRID) || (32'(header[21:18]) >= GRID)) begin
         return FATE_BAD_COORD;
       end
       if (header[5] && ((class_value == 4) || header[17])) begin
@@ -529,8 +535,12 @@ module tb_port_bridge;
       if (bridge_inject_head && (bridge_inject_data[31:29] == 3'd4)) begin
         read_seen <= 1'b1;
         reads_sent++;
-        pending_reads.push_back(bridge_inject_data);
-        pending_read_due.push_back(cycle + $urandom_range(read_delay_max));
+        if (lose_reads) begin
+          lost_reads.push_back(bridge_inject_data);
+        end else begin
+          pending_reads.push_back(bridge_inject_data);
+          pending_read_due.push_back(cycle + $urandom_range(read_delay_max));
+        end
       end
       if (bridge_inject_tail) begin
         if (packet_matches(exp_axi_inject, got_inject)) begin
@@ -554,7 +564,7 @@ module tb_port_bridge;
     int unsigned count;
     if ((sink_words.size() == 0) && rst_n) begin
       if ((pending_reads.size() > 0) && (cycle >= pending_read_due[0])) begin
-        count = pending_reads[0][16:14] + 1;
+        count = 32'(pending_reads[0][16:14]) + 1;
         header = {
           3'd6,
           3'(count),
@@ -614,7 +624,7 @@ module tb_port_bridge;
       message.subtype = ($urandom_range(1) == 0) ? RESP_CREDIT : RESP_EVENT;
       message.aux = 8'($urandom());
       message.stream = 6'($urandom());
-      message.has_payload = $urandom_range(1);
+      message.has_payload = 1'($urandom_range(1));
       message.payload = $urandom();
       msg_egress_valid <= 1'b1;
       msg_egress_msg   <= message;
@@ -660,12 +670,17 @@ module tb_port_bridge;
   // Error pulse counts
   always @(posedge clk) begin
     if (rst_n) begin
-      got_errors[CAUSE_LENGTH] += bridge_regs_errors.bad_length;
-      got_errors[CAUSE_CLASS] += bridge_regs_errors.bad_class;
-      got_errors[CAUSE_COORD] += bridge_regs_errors.bad_coord;
-      got_errors[CAUSE_RECT] += bridge_regs_errors.bad_rect;
-      got_errors[CAUSE_TAG] += bridge_regs_errors.bad_tag;
-      got_errors[CAUSE_ABANDON] += bridge_regs_errors.tap_abandon;
+      got_errors[CAUSE_LENGTH] += 32'(bridge_regs_errors.axi.bad_length) + 32'(bridge_regs_errors.tap.bad_length);
+      got_errors[CAUSE_CLASS] += 32'(bridge_regs_errors.axi.bad_class) + 32'(bridge_regs_errors.tap.bad_class);
+      got_errors[CAUSE_COORD] += 32'(bridge_regs_errors.axi.bad_coord) + 32'(bridge_regs_errors.tap.bad_coord);
+      got_errors[CAUSE_RECT] += 32'(bridge_regs_errors.axi.bad_rect) + 32'(bridge_regs_errors.tap.bad_rect);
+      got_errors[CAUSE_TAG] += 32'(bridge_regs_errors.axi.bad_tag) + 32'(bridge_regs_errors.tap.bad_tag);
+      got_errors[CAUSE_ABANDON] += 32'(bridge_regs_errors.axi.tap_abandon) +
+          32'(bridge_regs_errors.tap.tap_abandon);
+      both_class_now = bridge_regs_errors.axi.bad_class && bridge_regs_errors.tap.bad_class;
+      if (both_class_now) both_class_cycles++;
+      if (both_class_now && both_class_prev) both_class_runs++;
+      both_class_prev <= both_class_now;
     end
   end
 
@@ -882,6 +897,113 @@ module tb_port_bridge;
     drain_and_check("reads under backpressure");
   endtask
 
+  // One error cause from both sources in one cycle and the next
+  task automatic phase_same_cause();
+    logic [32:0] words[$];
+    $display("[%0d] one cause from both sources in consecutive cycles", cycle);
+    set_traffic(0, 0, 100, 100, 0, 0);
+    both_class_cycles = 0;
+    both_class_runs = 0;
+    @(negedge clk);
+    for (int i = 0; i < 4; i++) begin
+      make_packet(KIND_BAD_CLASS, words);
+      words = words[0:0];
+      words[0][28:26] = 3'd0;
+      words[0][32] = 1'b1;
+      if (i < 2) begin
+        axi_words.push_back(words[0]);
+        axi_fates.push_back(int'(packet_fate(words)));
+      end else begin
+        tap_words.push_back(words[0]);
+        tap_fates.push_back(int'(packet_fate(words)));
+        tap_abandon_at.push_back(0);
+      end
+    end
+    drain_and_check("same cause");
+    check(both_class_cycles == 2, $sformatf("both sources reported in %0d cycles, expected 2",
+                                            both_class_cycles));
+    check(both_class_runs == 1, "both sources reported in two consecutive cycles");
+  endtask
+
+  // A read waiting for egress room lets stream data of its own source pass
+  task automatic phase_read_parked();
+    logic [32:0] words[$];
+    int unsigned waited;
+    $display("[%0d] stream data passes a read that waits for egress", cycle);
+    set_traffic(0, 100, 100, 0, 0, 0);
+    read_delay_max = 5;
+    fail_pct = 100;
+    while (egress_sink_free >= 3) @(posedge clk);
+    fail_pct = 0;
+    repeat (4) @(posedge clk);
+
+    make_packet(KIND_UC_READ, words);
+    words[0][16:14] = 3'd6;
+    words[0][28:26] = 3'd0;
+    words = words[0:0];
+    words[0][32] = 1'b1;
+    axi_words.push_back(words[0]);
+    axi_fates.push_back(int'(packet_fate(words)));
+    read_seen = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      send_axi(($urandom_range(1) == 0) ? KIND_STREAM : KIND_SCAN);
+    end
+    waited = 0;
+    while (((axi_words.size() > 0) || (exp_axi_stream.size() > 0)) && (waited < 2000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check((axi_words.size() == 0) && (exp_axi_stream.size() == 0),
+          "stream packets behind a waiting read are delivered");
+    check(!read_seen, "the read still waits for egress room");
+    egress_ready_pct = 100;
+    drain_and_check("read parked");
+    check(read_seen, "the parked read is sent once egress drains");
+  endtask
+
+  // A read whose response never comes gives its reservation back
+  task automatic phase_read_timeout();
+    logic [32:0] words[$];
+    int unsigned count;
+    int unsigned free_before;
+    int unsigned waited;
+    $display("[%0d] reservation of an unanswered read given back", cycle);
+    set_traffic(0, 100, 100, 100, 0, 0);
+    repeat (20) @(posedge clk);
+    free_before = 32'(egress_sink_free);
+    check(free_before == EGRESS_LIMIT, $sformatf("egress empty before the read, free %0d",
+                                                 free_before));
+    lose_reads = 1'b1;
+    make_packet(KIND_UC_READ, words);
+    words[0][28:26] = 3'd0;
+    words = words[0:0];
+    words[0][32] = 1'b1;
+    count = 32'(words[0][16:14]) + 1;
+    axi_words.push_back(words[0]);
+    axi_fates.push_back(int'(packet_fate(words)));
+    read_seen = 1'b0;
+    while (!read_seen) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check(32'(egress_sink_free) == free_before - count - 1, $sformatf(
+          "read reserves %0d words, free %0d", count + 1, egress_sink_free));
+    repeat (READ_TIMEOUT_CYCLES - 10) @(posedge clk);
+    check(32'(egress_sink_free) == free_before - count - 1, "reservation kept until the timeout");
+    waited = 0;
+    while ((32'(egress_sink_free) != free_before) && (waited < 40)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(32'(egress_sink_free) == free_before, $sformatf(
+          "reservation given back after the timeout, free %0d", egress_sink_free));
+
+    // The late answer still leaves on egress while there is room
+    lose_reads = 1'b0;
+    pending_reads.push_back(lost_reads.pop_front());
+    pending_read_due.push_back(cycle);
+    drain_and_check("read timeout");
+    check(32'(egress_sink_free) == free_before, "late read data leaves no reservation behind");
+  endtask
+
   task automatic phase_messages();
     $display("[%0d] controller messages packed among buffered packets", cycle);
     set_traffic(100, 100, 100, 60, 20, 60);
@@ -932,6 +1054,8 @@ module tb_port_bridge;
     stream_bridge_ready = 1'b0;
     inject_bridge_ready = 1'b0;
     buffer_words = 0;
+    both_class_prev = 1'b0;
+    lose_reads = 1'b0;
     read_delay_max = 10;
     set_traffic(0, 50, 100, 100, 0, 0);
     clear_model();
@@ -941,6 +1065,9 @@ module tb_port_bridge;
     phase_back_to_back();
     phase_tap_merge();
     phase_read_reservation();
+    phase_same_cause();
+    phase_read_parked();
+    phase_read_timeout();
     phase_messages();
     phase_random(600, "mixed");
     phase_reset_mid_packet();
