@@ -47,9 +47,10 @@ module fz_tap_access_checker
     busy_q && core_ready_tck && !response_valid |=> busy_q);
   a_response_expected :
   assert property (@(posedge tck) disable iff (!tap_rst_n) response_valid |-> busy_q);
+  // Room is missing only when a core reset has begun and is about to be seen
   a_idle_room :
   assert property (@(posedge tck) disable iff (!tap_rst_n)
-    live_q[2] && !busy_q && core_ready_tck |-> request_room);
+    live_q[2] && !busy_q && core_ready_tck && !request_room |-> ##[1:2] !core_ready_tck);
 
   // Register port: the request holds until ready, then drops
   a_request_hold :
