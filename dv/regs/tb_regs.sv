@@ -96,6 +96,7 @@ module tb_regs;
   int unsigned               error_expected       [      9];
   logic               [31:0] window_mem           [WINDOWS]          [logic [15:0]];
   int unsigned               window_delay_max;
+  int unsigned               window_delay_min;
   fz_reg_req_t               window_log           [WINDOWS]          [$];
   int unsigned               window_served        [WINDOWS];
   int unsigned               error_pulse_pct;
@@ -196,7 +197,7 @@ module tb_regs;
     end
     if (!window_seen[window]) begin
       window_seen[window] = 1'b1;
-      window_wait[window] = $urandom_range(window_delay_max);
+      window_wait[window] = $urandom_range(window_delay_max, window_delay_min);
       window_log[window].push_back(request);
     end
     if (window_wait[window] == 0) begin
@@ -810,9 +811,9 @@ module tb_regs;
     logic [31:0] rdata;
     bit error;
     $display("[%0d] reset during a window access", cycle);
+    // The window answers late enough for the reset to meet it
+    window_delay_min = 10;
     window_delay_max = 50;
-    // Let a window access left by the traffic before finish
-    while (regs_gov_req.valid || regs_stream_req.valid || regs_repair_req.valid) @(posedge clk);
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -830,6 +831,7 @@ module tb_regs;
     psel = 1'b0;
     penable = 1'b0;
     apply_reset(3);
+    window_delay_min = 0;
     window_delay_max = 3;
     window_seen[WINDOW_TILE] = 1'b0;
     repeat (3) @(posedge clk);
