@@ -65,11 +65,13 @@ set_input_delay -clock clk -min $core_input_min $core_inputs
 set_output_delay -clock clk -max $core_output_max $core_outputs
 set_output_delay -clock clk -min $core_output_min $core_outputs
 
-# Apply TAP port delays
+# Apply TAP port delays. The tester drives tms and tdi from the falling edge
+# of tck and samples tdo at the rising edge, as the TAP drives tdo from its
+# falling edge, so each direction has half a tck period.
 if {$have_tck} {
   if {[llength $tap_inputs] > 0} {
-    set_input_delay -clock tck -max $tap_input_max $tap_inputs
-    set_input_delay -clock tck -min $tap_input_min $tap_inputs
+    set_input_delay -clock tck -clock_fall -max $tap_input_max $tap_inputs
+    set_input_delay -clock tck -clock_fall -min $tap_input_min $tap_inputs
   }
   if {[llength $tap_outputs] > 0} {
     set_output_delay -clock tck -max $tap_output_max $tap_outputs
