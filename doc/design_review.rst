@@ -120,11 +120,14 @@ First review
        dropped while nodes believe logging is lossless, and the read never
        returns.
      - high
-     - Register reads reserve egress room before injection. Fail drops are
+     - Register reads reserve egress room before injection and wait for it
+       off the ingress path, so stream data passes them. A read that is never
+       answered gives its room back after 1,048,576 cycles. Fail drops are
        counted globally and per stream. The lossless claim covers the mesh
        only.
      - ``top_backpressure_small``, ``port_bridge_large``,
-       ``port_bridge_small`` and ``resp_sink``.
+       ``port_bridge_small`` (stream data past a waiting read, the timeout)
+       and ``resp_sink``.
 
 Second review
 -------------

@@ -7,9 +7,9 @@ it from three chip-side ports: an AXI4-Stream pair for the high-speed test
 port, an APB4 register port and an IEEE 1149.1 TAP. On the other side every
 tile has a test node that shifts its scan chains, compares the responses,
 runs memory tests and loads the repair chain. This document gives what you
-see at those ports, fully enough to verify the block from it. Its last three
-chapters give the detailed rules of stream control, the test node and the
-controller registers.
+see at those ports, fully enough to verify the block from it. Its last four
+chapters give the detailed rules of stream control, the test node, the
+controller registers and the test access port.
 
 Builds
 ------
@@ -82,7 +82,8 @@ A TAP reset returns the TAP controller to Test-Logic-Reset and abandons a
 half-shifted injection packet, which the port bridge drops and counts in
 ``ERR_TAP_ABANDON``. The core keeps running. A core reset alone empties the
 injection FIFO and fails a TAP register access that is in flight with its
-status bit, and the TAP stays usable.
+error bit, and the TAP stays usable. The chapter on the test access port
+gives both cases bit by bit.
 
 Ports
 -----
@@ -624,11 +625,24 @@ The controller sinks every response flit from the mesh in the cycle it
 arrives. Fail entries, read data and write acknowledges wait in a 64-word
 egress buffer. A fail entry that does not fit is dropped whole and counted in
 ``ERR_EGRESS_DROP`` and in the stream's egress drops. A write acknowledge that
-does not fit is dropped and counted in ``ERR_EGRESS_DROP`` as well. A tester read is sent into the mesh only
-after room for its response has been reserved, so read data is never
-dropped. Tester credits and stream events wait for egress and are never
-dropped. A complete fail log therefore needs a tester that keeps egress
-drained.
+does not fit is dropped and counted in ``ERR_EGRESS_DROP`` as well. Tester
+credits and stream events wait for egress and are never dropped. A complete
+fail log therefore needs a tester that keeps egress drained.
+
+A tester read is sent into the mesh only after room for its response (its
+count plus two words) has been reserved, so read data is never dropped.
+Register packets (classes 2, 3 and 4) from both ingress sources wait for this
+in a 16-word queue of their own, in the order they were taken, so a read that
+waits for room holds the register packets behind it but never stream commands
+or scan data. When the queue is full, the next register packet waits at
+ingress and holds the packets behind it on its port.
+
+Every read of a tile inside the build is answered while the core stays out of
+reset. A read is lost only when its node never answers, for example a node
+that is broken or not clocked. When reads are outstanding and no read data
+has arrived for 1,048,576 cycles, the bridge gives back the room of every
+outstanding read. Read data that arrives after that takes free egress room
+like a fail entry, and is dropped whole, without a count, when there is none.
 
 Ordering
 --------
@@ -646,6 +660,10 @@ Ordering
      - kept in ingress order at every node they reach
    * - APB and TAP register accesses in the same cycle
      - APB is served first, the TAP access in the next cycle
+   * - register packets of both ingress sources
+     - kept in the order the bridge took them, up to the mesh
+   * - stream data and a register read that waits for egress room
+     - the stream data passes the read
    * - a register read of a node during a stream
      - served between packets of the stream, in no fixed order against its data
    * - fail entries of one node
@@ -689,3 +707,5 @@ the merge RAM is never cleared word by word at boot.
 .. include:: node.rst
 
 .. include:: registers.rst
+
+.. include:: tap.rst

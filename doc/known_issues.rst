@@ -66,9 +66,10 @@ Features not built yet
    * - Feature
      - State
    * - TAP
-     - BYPASS, IDCODE, register access and packet injection are not built.
-       ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
-       and register file is idle.
+     - Built and checked by its unit test ``tap``. The top-level tests of the
+       TAP (IDCODE and BYPASS at the pins, TAP against APB on one register,
+       an injected stream against the same stream through AXI4-Stream) are
+       not written yet.
    * - MBIST engine, redundancy analysis, signature and chain read-back
      - Not built. An MBIST setup marker runs as a stream without records and
        ends with a done response of zero counts. The SRAM test port is idle and
@@ -196,15 +197,24 @@ Weaknesses found by reasoning
        cannot reach the governor that early through the port bridge, but
        nothing checks it.
    * - Port bridge
-     - When the AXI4-Stream and TAP paths report the same error cause in one
-       cycle, the TAP event is counted a cycle late, and a second TAP event of
-       that cause in the next cycle is lost.
+     - Register packets wait for egress room in a 16-word queue. When reads
+       that wait fill it, the next register packet waits at ingress and holds
+       the stream data behind it on the same port.
    * - Port bridge
-     - A read whose response never returns keeps its egress reservation until
-       reset.
-   * - Port bridge
-     - A read that waits for egress room holds every ingress packet behind
-       it, stream data included.
+     - The read timeout gives back the room of every outstanding read at once,
+       also of reads that are only slow. Their data then needs free egress
+       room and is dropped without a count when there is none. That drop is
+       checked by an assertion, and no test reaches it.
+   * - TAP
+     - A start while an access is busy is ignored without a trace in the
+       captured status.
+   * - TAP
+     - The TAP sees the end of a core reset four to five ``tck`` cycles late,
+       so an access started in that window ends with the error bit.
+   * - TAP
+     - The unit test cannot reach the case where a request crosses into the
+       core while a ``trst_n`` is still being synchronized there. A mutant
+       that removes that guard passed the test.
    * - Port bridge and response sink
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.

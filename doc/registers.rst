@@ -149,7 +149,7 @@ zero and ignore writes.
      - ``ERR_TAP_ABANDON``
      - RC
      - 0x0
-     - 31:0 TAP injection packets abandoned by a TAP reset
+     - 31:0 TAP injection packets abandoned at the port bridge
    * - 0x00a0
      - ``ERR_EGRESS_DROP``
      - RC
@@ -214,17 +214,15 @@ word first: that read latches the high word of the same cycle, and the next
 read of the high word returns it. APB and TAP each have their own latch.
 
 The error counters saturate at 0xffffffff. A write of any value clears a
-counter. An event in the same cycle as the clearing write leaves the counter
-at 1. An ingress packet that fails several checks is counted once, under the
+counter. Events in the same cycle as the clearing write are kept, so the
+counter then reads 1 or 2. An ingress packet that fails several checks is counted once, under the
 first failing check in this order: class, coordinates, rectangle, tag, length.
 A tester read whose count field is 7 asks for eight words, which no response
 packet can carry, and is counted in ``ERR_BAD_LENGTH``.
 
 The test port and the TAP have their own ingress checks. When both report the
-same cause in one cycle, the TAP event is counted one cycle later. A second
-TAP event of that cause in the very next cycle is lost. TAP packets arrive
-several hundred core cycles apart, so this only happens with back-to-back
-one-word errors on both paths.
+same cause in one cycle, the counter adds two in that cycle, so no event is
+lost or delayed.
 
 Interrupts
 ----------
@@ -269,7 +267,8 @@ check every value in this document against a model written in the testbench,
 in both builds and from a random start state. They cover the reset values,
 read and write of every register, every ``pslverr`` case, window forwarding
 with a stretched ``ready``, APB and TAP in the same cycle, both counter
-carries, counter saturation and clear, the interrupt causes, a reset during a
+carries, counter saturation and clear, one error cause from both ingress
+sources in consecutive cycles, the interrupt causes, a reset during a
 window access and an access in the first cycle after reset. Saturation and the
 cycle counter carry are reached by loading a count close to the limit into the
 counter from the testbench.

@@ -25,8 +25,16 @@ Unit tests
    * - ``port_bridge_large``, ``port_bridge_small``
      - Every malformed packet kind, back-to-back packets at one word per
        cycle, TLAST early and late, TAP merge and abandon, read reservation
-       under egress backpressure, message packing, reset in mid-packet and an
-       access in the first cycle after reset.
+       under egress backpressure, stream data passing a read that waits for
+       egress room, the reservation given back by the read timeout, one error
+       cause from both sources in consecutive cycles, message packing, reset
+       in mid-packet and an access in the first cycle after reset.
+   * - ``tap``
+     - Every controller state transition against a model of the standard,
+       IDCODE after both TAP resets, BYPASS and every unused code, register
+       accesses through a register file model, injection with FIFO full and
+       dropped words, ``trst_n`` and ``rst_n`` in mid-traffic and accesses
+       around the end of each reset, with ``tck`` at 50 MHz.
    * - ``regs_large``, ``regs_small``
      - Access type and reset value of every register, ``pslverr`` cases,
        window forwarding with a stretched ``pready``, APB against TAP in one
