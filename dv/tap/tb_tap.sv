@@ -132,12 +132,14 @@ module tb_tap;
   // Follow tms, compare the controller state and tdo_en every cycle
   state_e model_state;
   int unsigned state_mismatches;
+  bit monitor_on;
 
   always @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
       model_state <= S_RESET;
     end else begin
-      if (tdo_en !== ((model_state == S_SHIFT_DR) || (model_state == S_SHIFT_IR))) begin
+      if (monitor_on &&
+          (tdo_en !== ((model_state == S_SHIFT_DR) || (model_state == S_SHIFT_IR)))) begin
         state_mismatches++;
         check(1'b0, $sformatf("tdo_en %b in state %s", tdo_en, model_state.name()));
       end
@@ -146,7 +148,7 @@ module tb_tap;
   end
 
   always @(negedge tck) begin
-    if (trst_n && (u_dut.u_ctrl.state_q !== model_state)) begin
+    if (monitor_on && trst_n && (u_dut.u_ctrl.state_q !== model_state)) begin
       state_mismatches++;
       check(1'b0, $sformatf("controller state %h, model %s", u_dut.u_ctrl.state_q,
                             model_state.name()));
@@ -655,7 +657,7 @@ module tb_tap;
     load_ir(IR_INJECT);
     bridge_ready_pct = 60;
     inject_status(status);
-    check((status.free == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
+    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
           !status.discarding && (status.reserved == 0), $sformatf("idle injection status %h",
                                                                   status));
     for (int i = 0; i < 12; i++) begin
@@ -665,7 +667,7 @@ module tb_tap;
     inject_scan(1'b0, 1'b1, 32'hffff_ffff, status);
     bridge_compare("injection");
     inject_status(status);
-    check((status.free == FIFO_WORDS) && (status.dropped == 0), "FIFO empty after the packets");
+    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0), "FIFO empty after the packets");
   endtask
 
   task automatic phase_fifo_full();
@@ -703,7 +705,7 @@ module tb_tap;
     inject_packet(3);
     bridge_compare("after FIFO full");
     inject_status(status);
-    check((status.free == FIFO_WORDS) && (status.dropped == 10), $sformatf(
+    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 10), $sformatf(
           "drop count kept, status %h", status));
   endtask
 
@@ -726,7 +728,7 @@ module tb_tap;
     idle(1);
     load_ir(IR_INJECT);
     inject_status(status);
-    check((status.free == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
+    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
           !status.discarding, $sformatf("injection status after trst_n %h", status));
     inject_packet(4);
     bridge_compare("packet after trst_n");
@@ -745,7 +747,7 @@ module tb_tap;
     bridge_compare("trst_n with words in the FIFO");
     load_ir(IR_INJECT);
     inject_status(status);
-    check(status.free == FIFO_WORDS, "FIFO emptied by trst_n");
+    check(32'(status.free) == FIFO_WORDS, "FIFO emptied by trst_n");
     inject_packet(2);
     bridge_compare("packet after the second trst_n");
 
@@ -826,6 +828,7 @@ module tb_tap;
     failures = 0;
     tck_count = 0;
     state_mismatches = 0;
+    monitor_on = 1'b0;
     reg_delay_min = 0;
     reg_delay_max = 6;
     bridge_ready_pct = 100;
@@ -842,6 +845,7 @@ module tb_tap;
     core_reset_release();
     @(negedge tck);
     trst_n = 1'b1;
+    monitor_on = 1'b1;
     idle(8);
 
     phase_idcode_after_trst();
