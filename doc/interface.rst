@@ -79,8 +79,8 @@ accept a transfer. Stream admission is held after every core reset until
 repair-done, so a stream opened in that first cycle is queued, not refused.
 
 A TAP reset returns the TAP controller to Test-Logic-Reset and abandons a
-half-shifted injection packet, which the port bridge drops and counts in
-``ERR_TAP_ABANDON``. The core keeps running. A core reset alone empties the
+half-shifted injection packet. If part of it has reached the port bridge, the
+bridge drops that part and counts one in ``ERR_TAP_ABANDON``. The core keeps running. A core reset alone empties the
 injection FIFO and fails a TAP register access that is in flight with its
 error bit, and the TAP stays usable. The chapter on the test access port
 gives both cases bit by bit.
