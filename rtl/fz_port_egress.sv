@@ -129,7 +129,7 @@ module fz_port_egress
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
-      read_timer_q <= '0;
+      read_timer_q  <= '0;
     end else begin
       if (read_expired) begin
         outstanding_q <= COUNT_W'(merge_egress_reserve);

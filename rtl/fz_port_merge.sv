@@ -7,18 +7,18 @@ module fz_port_merge
     input logic rst_n,
 
     // Checked packets from the test port
-    input  logic                            axi_merge_valid,
-    output logic                            merge_axi_ready,
-    input  logic               [FLIT_W-1:0] axi_merge_data,
-    input  logic                            axi_merge_head,
-    input  logic                            axi_merge_tail,
+    input  logic              axi_merge_valid,
+    output logic              merge_axi_ready,
+    input  logic [FLIT_W-1:0] axi_merge_data,
+    input  logic              axi_merge_head,
+    input  logic              axi_merge_tail,
 
     // Checked packets from the TAP
-    input  logic                            tap_merge_valid,
-    output logic                            merge_tap_ready,
-    input  logic               [FLIT_W-1:0] tap_merge_data,
-    input  logic                            tap_merge_head,
-    input  logic                            tap_merge_tail,
+    input  logic              tap_merge_valid,
+    output logic              merge_tap_ready,
+    input  logic [FLIT_W-1:0] tap_merge_data,
+    input  logic              tap_merge_head,
+    input  logic              tap_merge_tail,
 
     // Egress room for read responses
     input  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
@@ -47,30 +47,30 @@ module fz_port_merge
   localparam int unsigned REG_QUEUE_WORDS = 16;
   localparam int unsigned QUEUE_ENTRY_W = FLIT_W + 2;
 
-  logic               [SOURCES-1:0] request;
-  logic               [SOURCES-1:0] grant;
-  logic                             busy_q;
-  logic                             owner_q;
-  logic                             to_stream_q;
-  logic                             select;
+  logic           [SOURCES-1:0] request;
+  logic           [SOURCES-1:0] grant;
+  logic                         busy_q;
+  logic                         owner_q;
+  logic                         to_stream_q;
+  logic                         select;
 
-  logic                             select_valid;
-  logic               [ FLIT_W-1:0] select_data;
-  logic                             select_head;
-  logic                             select_tail;
+  logic                         select_valid;
+  logic           [ FLIT_W-1:0] select_data;
+  logic                         select_head;
+  logic                         select_tail;
   // Only the class and read count of a header are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_header_t                       select_header;
-  fz_header_t                       queue_header;
-  fz_ucast_addr_t                   queue_address;
-  fz_reg_field_t                    queue_field;
+  fz_header_t                   select_header;
+  fz_header_t                   queue_header;
+  fz_ucast_addr_t               queue_address;
+  fz_reg_field_t                queue_field;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             to_stream;
-  logic                             read_head;
-  logic                             room_ok;
-  logic                             stream_load_ok;
-  logic                             inject_load_ok;
-  logic                             transfer;
+  logic                         to_stream;
+  logic                         read_head;
+  logic                         room_ok;
+  logic                         stream_load_ok;
+  logic                         inject_load_ok;
+  logic                         transfer;
 
   typedef struct packed {
     logic [FLIT_W-1:0] data;
@@ -82,15 +82,15 @@ module fz_port_merge
   logic                             queue_in_ready;
   logic                             queue_out_valid;
   logic                             queue_pop;
-  logic               [QUEUE_ENTRY_W-1:0] queue_out_bits;
+  logic         [QUEUE_ENTRY_W-1:0] queue_out_bits;
   queue_entry_t                     queue_out;
 
   logic                             stream_valid_q;
-  logic               [ FLIT_W-1:0] stream_data_q;
+  logic         [       FLIT_W-1:0] stream_data_q;
   logic                             stream_head_q;
   logic                             stream_tail_q;
   logic                             inject_valid_q;
-  logic               [ FLIT_W-1:0] inject_data_q;
+  logic         [       FLIT_W-1:0] inject_data_q;
   logic                             inject_head_q;
   logic                             inject_tail_q;
 
@@ -219,12 +219,12 @@ module fz_port_merge
   end
 
   assign bridge_stream_valid = stream_valid_q;
-  assign bridge_stream_data = stream_data_q;
-  assign bridge_stream_head = stream_head_q;
-  assign bridge_stream_tail = stream_tail_q;
+  assign bridge_stream_data  = stream_data_q;
+  assign bridge_stream_head  = stream_head_q;
+  assign bridge_stream_tail  = stream_tail_q;
   assign bridge_inject_valid = inject_valid_q;
-  assign bridge_inject_data = inject_data_q;
-  assign bridge_inject_head = inject_head_q;
-  assign bridge_inject_tail = inject_tail_q;
+  assign bridge_inject_data  = inject_data_q;
+  assign bridge_inject_head  = inject_head_q;
+  assign bridge_inject_tail  = inject_tail_q;
 
 endmodule

@@ -34,9 +34,9 @@ module fz_regs
     input  fz_ctrl_status_t ctrl_regs_status,
 
     // Error events
-    input fz_bridge_errors_t  bridge_regs_errors,
-    input fz_stream_errors_t  stream_regs_errors,
-    input logic               sink_regs_drop,
+    input fz_bridge_errors_t bridge_regs_errors,
+    input fz_stream_errors_t stream_regs_errors,
+    input logic              sink_regs_drop,
 
     // Unit windows
     output fz_reg_req_t regs_gov_req,

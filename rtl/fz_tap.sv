@@ -29,23 +29,23 @@ module fz_tap
     input  fz_reg_rsp_t regs_tap_rsp
 );
 
-  logic                   core_alive_tck;
-  logic                   core_ready_tck;
-  logic                   tap_alive_clk;
-  logic                   tap_ready_clk;
+  logic                                  core_alive_tck;
+  logic                                  core_ready_tck;
+  logic                                  tap_alive_clk;
+  logic                                  tap_ready_clk;
 
-  logic                   dr_tdo;
-  logic                   ctrl_dr_capture;
-  logic                   ctrl_dr_shift;
-  logic                   ctrl_dr_update;
-  logic [   TAP_IR_W-1:0] ctrl_dr_instruction;
+  logic                                  dr_tdo;
+  logic                                  ctrl_dr_capture;
+  logic                                  ctrl_dr_shift;
+  logic                                  ctrl_dr_update;
+  logic                   [TAP_IR_W-1:0] ctrl_dr_instruction;
 
-  fz_tap_access_capture_t access_dr_capture;
-  logic                   dr_access_start;
-  fz_tap_access_update_t  dr_access_update;
-  fz_tap_inject_capture_t inject_dr_capture;
-  logic                   dr_inject_push;
-  fz_tap_inject_update_t  dr_inject_update;
+  fz_tap_access_capture_t                access_dr_capture;
+  logic                                  dr_access_start;
+  fz_tap_access_update_t                 dr_access_update;
+  fz_tap_inject_capture_t                inject_dr_capture;
+  logic                                  dr_inject_push;
+  fz_tap_inject_update_t                 dr_inject_update;
 
   // Tell each side whether the other is out of reset. The reset synchronizer
   // stretches a short reset so that the other clock sees it.

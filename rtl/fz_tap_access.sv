@@ -38,30 +38,30 @@ module fz_tap_access
   } access_response_t;
 
   // Test clock side
-  logic                   busy_q;
-  logic                   error_q;
-  logic                   write_q;
-  logic [APB_ADDR_W-1:0]  addr_q;
-  logic [31:0]            rdata_q;
-  logic                   request_push;
-  logic                   request_room;
-  access_request_t        request_in;
-  logic                   response_valid;
-  access_response_t       response_out;
-  logic [RESPONSE_W-1:0]  response_out_bits;
-  logic                   accept;
+  logic                              busy_q;
+  logic                              error_q;
+  logic                              write_q;
+  logic             [APB_ADDR_W-1:0] addr_q;
+  logic             [          31:0] rdata_q;
+  logic                              request_push;
+  logic                              request_room;
+  access_request_t                   request_in;
+  logic                              response_valid;
+  access_response_t                  response_out;
+  logic             [RESPONSE_W-1:0] response_out_bits;
+  logic                              accept;
 
   // Core clock side
-  logic                   request_valid;
-  logic                   request_pop;
-  access_request_t        request_out;
-  logic [REQUEST_W-1:0]   request_out_bits;
-  logic                   pending_q;
-  logic                   orphan_q;
-  fz_reg_req_t            regs_req_q;
-  logic                   response_push;
-  logic                   response_room;
-  access_response_t       response_in;
+  logic                              request_valid;
+  logic                              request_pop;
+  access_request_t                   request_out;
+  logic             [ REQUEST_W-1:0] request_out_bits;
+  logic                              pending_q;
+  logic                              orphan_q;
+  fz_reg_req_t                       regs_req_q;
+  logic                              response_push;
+  logic                              response_room;
+  access_response_t                  response_in;
 
   // Take a new access only when idle. With the core in reset it ends at once
   // with the error status and nothing is sent.
@@ -73,16 +73,16 @@ module fz_tap_access
 
   always_ff @(posedge tck or negedge tap_rst_n) begin
     if (!tap_rst_n) begin
-      busy_q <= 1'b0;
+      busy_q  <= 1'b0;
       error_q <= 1'b0;
       write_q <= 1'b0;
-      addr_q <= '0;
+      addr_q  <= '0;
       rdata_q <= '0;
     end else if (accept) begin
-      busy_q <= request_push;
+      busy_q  <= request_push;
       error_q <= !request_push;
       write_q <= dr_access_update.write;
-      addr_q <= dr_access_update.addr;
+      addr_q  <= dr_access_update.addr;
       rdata_q <= '0;
     end else if (busy_q && !core_ready_tck) begin
       busy_q  <= 1'b0;
@@ -95,9 +95,9 @@ module fz_tap_access
   end
 
   assign access_dr_capture.error = error_q;
-  assign access_dr_capture.busy = busy_q;
+  assign access_dr_capture.busy  = busy_q;
   assign access_dr_capture.write = write_q;
-  assign access_dr_capture.addr = addr_q;
+  assign access_dr_capture.addr  = addr_q;
   assign access_dr_capture.rdata = rdata_q;
 
   // Requests to the core clock

@@ -15,9 +15,9 @@ module fz_tap_ctrl
     output logic tdo_en,
 
     // State decode for the data registers
-    output logic                  ctrl_dr_capture,
-    output logic                  ctrl_dr_shift,
-    output logic                  ctrl_dr_update,
+    output logic                ctrl_dr_capture,
+    output logic                ctrl_dr_shift,
+    output logic                ctrl_dr_update,
     output logic [TAP_IR_W-1:0] ctrl_dr_instruction
 );
 

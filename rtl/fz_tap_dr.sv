@@ -103,8 +103,8 @@ module fz_tap_dr
 
   // Act on Update-DR
   assign dr_access_update = fz_tap_access_update_t'(access_q);
-  assign dr_access_start = ctrl_dr_update && (select == SELECT_ACCESS) && dr_access_update.start;
+  assign dr_access_start  = ctrl_dr_update && (select == SELECT_ACCESS) && dr_access_update.start;
   assign dr_inject_update = fz_tap_inject_update_t'(inject_q);
-  assign dr_inject_push = ctrl_dr_update && (select == SELECT_INJECT) && dr_inject_update.push;
+  assign dr_inject_push   = ctrl_dr_update && (select == SELECT_INJECT) && dr_inject_update.push;
 
 endmodule

@@ -37,40 +37,40 @@ module fz_tap_inject
   } inject_entry_t;
 
   // Test clock side
-  logic                    fifo_tck_rst_n;
-  logic                    fifo_clk_rst_n;
-  logic                    open_q;
-  logic                    discarding_q;
-  logic                    abandon_pending_q;
-  logic [  TAP_DROP_W-1:0] dropped_q;
-  logic [     COUNT_W-1:0] pushed_q;
-  logic [     COUNT_W-1:0] popped_gray_tck;
-  logic [     COUNT_W-1:0] popped_tck;
-  logic [     COUNT_W-1:0] used;
-  logic [     COUNT_W-1:0] free_words;
-  logic                    fifo_room;
-  logic                    word_room;
-  logic                    word_push;
-  logic                    word_drop;
-  logic                    abandon_push;
-  logic                    fifo_push;
-  inject_entry_t           fifo_in;
+  logic                           fifo_tck_rst_n;
+  logic                           fifo_clk_rst_n;
+  logic                           open_q;
+  logic                           discarding_q;
+  logic                           abandon_pending_q;
+  logic          [TAP_DROP_W-1:0] dropped_q;
+  logic          [   COUNT_W-1:0] pushed_q;
+  logic          [   COUNT_W-1:0] popped_gray_tck;
+  logic          [   COUNT_W-1:0] popped_tck;
+  logic          [   COUNT_W-1:0] used;
+  logic          [   COUNT_W-1:0] free_words;
+  logic                           fifo_room;
+  logic                           word_room;
+  logic                           word_push;
+  logic                           word_drop;
+  logic                           abandon_push;
+  logic                           fifo_push;
+  inject_entry_t                  fifo_in;
 
   // Core clock side
-  logic                    fifo_valid;
-  logic                    fifo_pop;
-  inject_entry_t           fifo_out;
-  logic [     ENTRY_W-1:0] fifo_out_bits;
-  logic [     COUNT_W-1:0] popped_q;
-  logic [     COUNT_W-1:0] popped_gray_q;
-  logic                    tap_reset_seen_q;
-  logic                    bridge_open_q;
-  logic                    out_valid_q;
-  logic [      FLIT_W-1:0] out_word_q;
-  logic                    out_last_q;
-  logic                    abandon_q;
-  logic                    out_load;
-  logic                    settle;
+  logic                           fifo_valid;
+  logic                           fifo_pop;
+  inject_entry_t                  fifo_out;
+  logic          [   ENTRY_W-1:0] fifo_out_bits;
+  logic          [   COUNT_W-1:0] popped_q;
+  logic          [   COUNT_W-1:0] popped_gray_q;
+  logic                           tap_reset_seen_q;
+  logic                           bridge_open_q;
+  logic                           out_valid_q;
+  logic          [    FLIT_W-1:0] out_word_q;
+  logic                           out_last_q;
+  logic                           abandon_q;
+  logic                           out_load;
+  logic                           settle;
 
   // The FIFO and both pointer counts restart on a reset of either side
   fz_reset_sync u_tck_reset_sync (
@@ -203,7 +203,7 @@ module fz_tap_inject
 
   // A TAP reset is settled once the word on offer has gone: the packet is
   // then abandoned if the bridge holds part of it.
-  assign settle = tap_reset_seen_q && !out_valid_q;
+  assign settle   = tap_reset_seen_q && !out_valid_q;
   assign out_load = !out_valid_q && !tap_reset_seen_q && tap_ready_clk;
   assign fifo_pop = fifo_valid && out_load;
 
@@ -235,8 +235,8 @@ module fz_tap_inject
 
       if (fifo_pop && !fifo_out.abandon) begin
         out_valid_q <= 1'b1;
-        out_word_q <= fifo_out.word;
-        out_last_q <= fifo_out.last;
+        out_word_q  <= fifo_out.word;
+        out_last_q  <= fifo_out.last;
       end else if (bridge_tap_ready) begin
         out_valid_q <= 1'b0;
       end

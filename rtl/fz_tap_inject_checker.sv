@@ -69,7 +69,9 @@ module fz_tap_inject_checker
     dr_inject_push |-> (word_push != word_drop));
   a_drop_counted :
   assert property (@(posedge tck) disable iff (!tap_rst_n)
-    word_drop && (dropped_q != '1) |=> dropped_q == $past(dropped_q) + 1'b1);
+    word_drop && (dropped_q != '1) |=> dropped_q == $past(
+      dropped_q
+  ) + 1'b1);
   a_pending_closed :
   assert property (@(posedge tck) disable iff (!tap_rst_n) abandon_pending_q |-> !open_q);
   a_discard_closed :
@@ -88,8 +90,9 @@ module fz_tap_inject_checker
   a_abandon_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tap_bridge_abandon |=> !tap_bridge_abandon);
   a_abandon_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tap_bridge_abandon |-> $past(bridge_open_q) && !bridge_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) tap_bridge_abandon |-> $past(
+      bridge_open_q
+  ) && !bridge_open_q);
   a_pop_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     fifo_pop |-> fifo_valid && !out_valid_q && tap_ready_clk);

@@ -50,41 +50,41 @@ module tb_port_bridge;
   localparam int unsigned CAUSE_TAG = 4;
   localparam int unsigned CAUSE_ABANDON = 5;
 
-  logic                                            clk;
-  logic                                            rst_n;
+  logic                                           clk;
+  logic                                           rst_n;
 
-  logic                                            s_axis_tvalid;
-  logic                                            s_axis_tready;
-  logic               [                      31:0] s_axis_tdata;
-  logic                                            s_axis_tlast;
-  logic                                            m_axis_tvalid;
-  logic                                            m_axis_tready;
-  logic               [                      31:0] m_axis_tdata;
-  logic                                            m_axis_tlast;
-  logic                                            tap_bridge_valid;
-  logic                                            bridge_tap_ready;
-  logic               [                      31:0] tap_bridge_data;
-  logic                                            tap_bridge_last;
-  logic                                            tap_bridge_abandon;
-  logic                                            bridge_stream_valid;
-  logic                                            stream_bridge_ready;
-  logic               [                      31:0] bridge_stream_data;
-  logic                                            bridge_stream_head;
-  logic                                            bridge_stream_tail;
-  logic                                            bridge_inject_valid;
-  logic                                            inject_bridge_ready;
-  logic               [                      31:0] bridge_inject_data;
-  logic                                            bridge_inject_head;
-  logic                                            bridge_inject_tail;
-  logic                                            sink_egress_valid;
-  logic               [                      31:0] sink_egress_data;
-  logic                                            sink_egress_last;
-  logic                                            sink_egress_reserved;
-  logic               [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free;
-  logic                                            msg_egress_valid;
-  logic                                            egress_msg_ready;
-  fz_egress_msg_t                                  msg_egress_msg;
-  fz_bridge_errors_t                               bridge_regs_errors;
+  logic                                           s_axis_tvalid;
+  logic                                           s_axis_tready;
+  logic              [                      31:0] s_axis_tdata;
+  logic                                           s_axis_tlast;
+  logic                                           m_axis_tvalid;
+  logic                                           m_axis_tready;
+  logic              [                      31:0] m_axis_tdata;
+  logic                                           m_axis_tlast;
+  logic                                           tap_bridge_valid;
+  logic                                           bridge_tap_ready;
+  logic              [                      31:0] tap_bridge_data;
+  logic                                           tap_bridge_last;
+  logic                                           tap_bridge_abandon;
+  logic                                           bridge_stream_valid;
+  logic                                           stream_bridge_ready;
+  logic              [                      31:0] bridge_stream_data;
+  logic                                           bridge_stream_head;
+  logic                                           bridge_stream_tail;
+  logic                                           bridge_inject_valid;
+  logic                                           inject_bridge_ready;
+  logic              [                      31:0] bridge_inject_data;
+  logic                                           bridge_inject_head;
+  logic                                           bridge_inject_tail;
+  logic                                           sink_egress_valid;
+  logic              [                      31:0] sink_egress_data;
+  logic                                           sink_egress_last;
+  logic                                           sink_egress_reserved;
+  logic              [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free;
+  logic                                           msg_egress_valid;
+  logic                                           egress_msg_ready;
+  fz_egress_msg_t                                 msg_egress_msg;
+  fz_bridge_errors_t                              bridge_regs_errors;
 
   fz_port_bridge u_dut (
       .clk                 (clk),
@@ -903,7 +903,7 @@ module tb_port_bridge;
     $display("[%0d] one cause from both sources in consecutive cycles", cycle);
     set_traffic(0, 0, 100, 100, 0, 0);
     both_class_cycles = 0;
-    both_class_runs = 0;
+    both_class_runs   = 0;
     @(negedge clk);
     for (int i = 0; i < 4; i++) begin
       make_packet(KIND_BAD_CLASS, words);
@@ -920,8 +920,8 @@ module tb_port_bridge;
       end
     end
     drain_and_check("same cause");
-    check(both_class_cycles == 2, $sformatf("both sources reported in %0d cycles, expected 2",
-                                            both_class_cycles));
+    check(both_class_cycles == 2, $sformatf(
+          "both sources reported in %0d cycles, expected 2", both_class_cycles));
     check(both_class_runs == 1, "both sources reported in two consecutive cycles");
   endtask
 
@@ -971,8 +971,8 @@ module tb_port_bridge;
     set_traffic(0, 100, 100, 100, 0, 0);
     repeat (20) @(posedge clk);
     free_before = 32'(egress_sink_free);
-    check(free_before == EGRESS_LIMIT, $sformatf("egress empty before the read, free %0d",
-                                                 free_before));
+    check(free_before == EGRESS_LIMIT, $sformatf(
+          "egress empty before the read, free %0d", free_before));
     lose_reads = 1'b1;
     make_packet(KIND_UC_READ, words);
     words[0][28:26] = 3'd0;

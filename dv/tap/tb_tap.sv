@@ -40,21 +40,21 @@ module tb_tap;
   } state_e;
 
   // Ports
-  logic        tck;
-  logic        trst_n;
-  logic        tms;
-  logic        tdi;
-  logic        tdo;
-  logic        tdo_en;
-  logic        clk;
-  logic        rst_n;
-  logic        tap_bridge_valid;
-  logic        bridge_tap_ready;
-  logic [31:0] tap_bridge_data;
-  logic        tap_bridge_last;
-  logic        tap_bridge_abandon;
-  fz_reg_req_t tap_regs_req;
-  fz_reg_rsp_t regs_tap_rsp;
+  logic               tck;
+  logic               trst_n;
+  logic               tms;
+  logic               tdi;
+  logic               tdo;
+  logic               tdo_en;
+  logic               clk;
+  logic               rst_n;
+  logic               tap_bridge_valid;
+  logic               bridge_tap_ready;
+  logic        [31:0] tap_bridge_data;
+  logic               tap_bridge_last;
+  logic               tap_bridge_abandon;
+  fz_reg_req_t        tap_regs_req;
+  fz_reg_rsp_t        regs_tap_rsp;
 
   fz_tap u_dut (
       .tck               (tck),
@@ -150,8 +150,8 @@ module tb_tap;
   always @(negedge tck) begin
     if (monitor_on && trst_n && (u_dut.u_ctrl.state_q !== model_state)) begin
       state_mismatches++;
-      check(1'b0, $sformatf("controller state %h, model %s", u_dut.u_ctrl.state_q,
-                            model_state.name()));
+      check(1'b0, $sformatf(
+            "controller state %h, model %s", u_dut.u_ctrl.state_q, model_state.name()));
     end
   end
 
@@ -239,7 +239,7 @@ module tb_tap;
     end else begin
       regs_tap_rsp.ready <= 1'b0;
       if (!reg_serving && tap_regs_req.valid && !regs_tap_rsp.ready) begin
-        reg_serving = 1'b1;
+        reg_serving   = 1'b1;
         reg_countdown = $urandom_range(reg_delay_max, reg_delay_min);
         reg_log.push_back(tap_regs_req);
       end else if (reg_serving && (reg_countdown != 0)) begin
@@ -255,8 +255,8 @@ module tb_tap;
           reg_mem[tap_regs_req.addr] = tap_regs_req.wdata;
           regs_tap_rsp.rdata <= $urandom();
         end else begin
-          regs_tap_rsp.rdata <= reg_mem.exists(tap_regs_req.addr) ?
-              reg_mem[tap_regs_req.addr] : reg_default(tap_regs_req.addr);
+          regs_tap_rsp.rdata <= reg_mem.exists(tap_regs_req.addr) ? reg_mem[tap_regs_req.addr] :
+              reg_default(tap_regs_req.addr);
         end
       end
     end
@@ -367,12 +367,11 @@ module tb_tap;
       else quiet = 0;
     end
     check(bridge_got.size() == bridge_expected.size(), $sformatf(
-          "%s: bridge saw %0d events, expected %0d", what, bridge_got.size(),
-          bridge_expected.size()));
+          "%s: bridge saw %0d events, expected %0d", what, bridge_got.size(), bridge_expected.size()
+          ));
     for (int i = 0; (i < bridge_got.size()) && (i < bridge_expected.size()); i++) begin
       check(bridge_got[i] == bridge_expected[i], $sformatf(
-            "%s: bridge event %0d is %h, expected %h", what, i, bridge_got[i],
-            bridge_expected[i]));
+            "%s: bridge event %0d is %h, expected %h", what, i, bridge_got[i], bridge_expected[i]));
     end
     bridge_got = {};
     bridge_expected = {};
@@ -419,11 +418,42 @@ module tb_tap;
     state_e target[16];
     state_e expected;
     $display("[%0d] every state transition", tck_count);
-    target = '{S_RESET, S_IDLE, S_SELECT_DR, S_CAPTURE_DR, S_SHIFT_DR, S_EXIT1_DR, S_PAUSE_DR,
-               S_EXIT2_DR, S_UPDATE_DR, S_SELECT_IR, S_CAPTURE_IR, S_SHIFT_IR, S_EXIT1_IR,
-               S_PAUSE_IR, S_EXIT2_IR, S_UPDATE_IR};
-    path = '{8'b0, 8'b0, 8'b10, 8'b010, 8'b0010, 8'b1010, 8'b01010, 8'b101010, 8'b11010, 8'b110,
-             8'b0110, 8'b00110, 8'b10110, 8'b010110, 8'b1010110, 8'b110110};
+    target = '{
+        S_RESET,
+        S_IDLE,
+        S_SELECT_DR,
+        S_CAPTURE_DR,
+        S_SHIFT_DR,
+        S_EXIT1_DR,
+        S_PAUSE_DR,
+        S_EXIT2_DR,
+        S_UPDATE_DR,
+        S_SELECT_IR,
+        S_CAPTURE_IR,
+        S_SHIFT_IR,
+        S_EXIT1_IR,
+        S_PAUSE_IR,
+        S_EXIT2_IR,
+        S_UPDATE_IR
+    };
+    path = '{
+        8'b0,
+        8'b0,
+        8'b10,
+        8'b010,
+        8'b0010,
+        8'b1010,
+        8'b01010,
+        8'b101010,
+        8'b11010,
+        8'b110,
+        8'b0110,
+        8'b00110,
+        8'b10110,
+        8'b010110,
+        8'b1010110,
+        8'b110110
+    };
     length = '{0, 1, 2, 3, 4, 4, 5, 6, 5, 3, 4, 5, 5, 6, 7, 6};
     state_mismatches = 0;
     for (int s = 0; s < 16; s++) begin
@@ -509,8 +539,8 @@ module tb_tap;
       end
       if (polls > 1) busy_seen++;
     end
-    check(reg_log.size() == 40, $sformatf("40 requests reached the register file, saw %0d",
-                                          reg_log.size()));
+    check(reg_log.size() == 40, $sformatf(
+          "40 requests reached the register file, saw %0d", reg_log.size()));
 
     // Refused accesses report the error and no data
     tap_access(1'b0, 16'h0042, 32'h0, result, polls);
@@ -532,8 +562,8 @@ module tb_tap;
     end while (result.busy && (polls < 100));
     check(!result.busy && !result.error && (result.addr == 16'h0010), $sformatf(
           "slow access completes, capture %h after %0d polls", result, polls));
-    check(reg_log.size() == 1, $sformatf("a start while busy is ignored, %0d requests",
-                                         reg_log.size()));
+    check(reg_log.size() == 1, $sformatf(
+          "a start while busy is ignored, %0d requests", reg_log.size()));
     check(!reg_mem.exists(16'h0400), "the ignored start has no effect");
     reg_delay_min = 0;
     reg_delay_max = 6;
@@ -646,8 +676,8 @@ module tb_tap;
     check(!result.error && (result.rdata == 32'h4444_0044), $sformatf(
           "first read after trst_n returns its own data, %08h", result.rdata));
     check(served <= 1, "the cut access was served at most once");
-    check(reg_log.size() == 2, $sformatf("the cut access was served, then the new one, saw %0d",
-                                         reg_log.size()));
+    check(reg_log.size() == 2, $sformatf(
+          "the cut access was served, then the new one, saw %0d", reg_log.size()));
     reg_delay_max = 6;
   endtask
 
@@ -657,9 +687,10 @@ module tb_tap;
     load_ir(IR_INJECT);
     bridge_ready_pct = 60;
     inject_status(status);
-    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
-          !status.discarding && (status.reserved == 0), $sformatf("idle injection status %h",
-                                                                  status));
+    check(
+        (32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
+          !status.discarding && (status.reserved == 0),
+        $sformatf("idle injection status %h", status));
     for (int i = 0; i < 12; i++) begin
       inject_packet($urandom_range(8, 1));
     end
@@ -667,7 +698,8 @@ module tb_tap;
     inject_scan(1'b0, 1'b1, 32'hffff_ffff, status);
     bridge_compare("injection");
     inject_status(status);
-    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0), "FIFO empty after the packets");
+    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0),
+          "FIFO empty after the packets");
   endtask
 
   task automatic phase_fifo_full();
@@ -698,8 +730,8 @@ module tb_tap;
     check(status.discarding && (status.dropped == 9), $sformatf("discarding, status %h", status));
     inject_word(1'b1, $urandom());
     inject_status(status);
-    check(!status.discarding && (status.dropped == 10), $sformatf("packet ended, status %h",
-                                                                  status));
+    check(!status.discarding && (status.dropped == 10), $sformatf("packet ended, status %h", status
+          ));
     bridge_ready_pct = 100;
     bridge_compare("FIFO full");
     inject_packet(3);
@@ -728,8 +760,10 @@ module tb_tap;
     idle(1);
     load_ir(IR_INJECT);
     inject_status(status);
-    check((32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
-          !status.discarding, $sformatf("injection status after trst_n %h", status));
+    check(
+        (32'(status.free) == FIFO_WORDS) && (status.dropped == 0) && !status.open &&
+          !status.discarding,
+        $sformatf("injection status after trst_n %h", status));
     inject_packet(4);
     bridge_compare("packet after trst_n");
 
@@ -840,7 +874,7 @@ module tb_tap;
     rst_n = 1'b1;
     #0.2;
     trst_n = 1'b0;
-    rst_n = 1'b0;
+    rst_n  = 1'b0;
     repeat (3) @(posedge tck);
     core_reset_release();
     @(negedge tck);
