@@ -185,10 +185,16 @@ module fz_ctrl
   logic                        sink_gov_paused_valid;
   logic [STREAM_W-1:0]         sink_gov_paused_stream;
   fz_flit_t                    sink_comp_flit;
-
-  // Paused responses wait for the governor's pause logic
-  logic unused_paused;
-  assign unused_paused = ^{sink_gov_paused_valid, sink_gov_paused_stream};
+  logic                        stream_gov_open_mbist;
+  logic                        gov_stream_pause_valid;
+  logic [STREAM_W-1:0]         gov_stream_pause_stream;
+  logic                        gov_stream_resume_valid;
+  logic [STREAM_W-1:0]         gov_stream_resume_stream;
+  logic                        gov_paused_valid;
+  logic [STREAM_W-1:0]         gov_paused_stream;
+  logic [STREAMS-1:0]          msg_gov_paused_busy;
+  logic [31:0]                 gov_stats_paused_cycles;
+  logic                        gov_stats_flagged;
 
   // Split the repair window between the programmer and the fuse reader
   assign reader_window = (regs_repair_req.addr >= REG_BOOT_STATUS);
@@ -418,6 +424,7 @@ module fz_ctrl
     .stream_gov_open_stream   (stream_gov_open_stream),
     .stream_gov_open_addr     (stream_gov_open_addr),
     .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_open_mbist    (stream_gov_open_mbist),
     .stream_gov_end_valid     (stream_gov_end_valid),
     .stream_gov_end_stream    (stream_gov_end_stream),
     .gov_stream_admit_valid   (gov_stream_admit_valid),
@@ -430,6 +437,13 @@ module fz_ctrl
     .gov_done_stream          (gov_done_stream),
     .gov_error_valid          (gov_error_valid),
     .gov_error_stream         (gov_error_stream),
+    .gov_stream_pause_valid   (gov_stream_pause_valid),
+    .gov_stream_pause_stream  (gov_stream_pause_stream),
+    .gov_stream_resume_valid  (gov_stream_resume_valid),
+    .gov_stream_resume_stream (gov_stream_resume_stream),
+    .gov_paused_valid         (gov_paused_valid),
+    .gov_paused_stream        (gov_paused_stream),
+    .msg_gov_paused_busy      (msg_gov_paused_busy),
     .stats_stream             (stats_stream),
     .gov_stats_state          (gov_stats_state),
     .gov_stats_held           (gov_stats_held),
@@ -438,6 +452,8 @@ module fz_ctrl
     .gov_stats_end_stamp      (gov_stats_end_stamp),
     .gov_stats_now            (gov_stats_now),
     .gov_stats_weight         (gov_stats_weight),
+    .gov_stats_paused_cycles  (gov_stats_paused_cycles),
+    .gov_stats_flagged        (gov_stats_flagged),
     .stats_gov_clear_valid    (stats_gov_clear_valid),
     .stats_gov_clear_stream   (stats_gov_clear_stream)
   );
@@ -452,6 +468,7 @@ module fz_ctrl
     .stream_gov_open_stream   (stream_gov_open_stream),
     .stream_gov_open_addr     (stream_gov_open_addr),
     .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_open_mbist    (stream_gov_open_mbist),
     .stream_gov_end_valid     (stream_gov_end_valid),
     .stream_gov_end_stream    (stream_gov_end_stream),
     .gov_stream_admit_valid   (gov_stream_admit_valid),
@@ -464,8 +481,17 @@ module fz_ctrl
     .gov_done_stream          (gov_done_stream),
     .gov_error_valid          (gov_error_valid),
     .gov_error_stream         (gov_error_stream),
+    .gov_stream_pause_valid   (gov_stream_pause_valid),
+    .gov_stream_pause_stream  (gov_stream_pause_stream),
+    .gov_stream_resume_valid  (gov_stream_resume_valid),
+    .gov_stream_resume_stream (gov_stream_resume_stream),
+    .gov_paused_valid         (gov_paused_valid),
+    .gov_paused_stream        (gov_paused_stream),
+    .msg_gov_paused_busy      (msg_gov_paused_busy),
     .sink_gov_done_valid      (sink_gov_done_valid),
     .sink_gov_done_stream     (sink_gov_done_stream),
+    .sink_gov_paused_valid    (sink_gov_paused_valid),
+    .sink_gov_paused_stream   (sink_gov_paused_stream),
     .sink_gov_loaded_valid    (sink_loaded_valid),
     .sink_gov_loaded_tile     (sink_loaded_tile),
     .sink_gov_loaded_type     (sink_loaded_type),
@@ -479,6 +505,8 @@ module fz_ctrl
     .gov_stats_end_stamp      (gov_stats_end_stamp),
     .gov_stats_now            (gov_stats_now),
     .gov_stats_weight         (gov_stats_weight),
+    .gov_stats_paused_cycles  (gov_stats_paused_cycles),
+    .gov_stats_flagged        (gov_stats_flagged),
     .stats_gov_clear_valid    (stats_gov_clear_valid),
     .stats_gov_clear_stream   (stats_gov_clear_stream),
     .ctrl_regs_status         (gov_regs_status)

@@ -11,6 +11,7 @@ rtl/fz_stream_ctrl.sv
 rtl/fz_governor_tiles.sv
 rtl/fz_governor_weight.sv
 rtl/fz_governor_admit.sv
+rtl/fz_governor_age.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv

@@ -17,6 +17,7 @@ module fz_governor
   input  logic [STREAM_W-1:0]       stream_gov_open_stream,
   input  fz_mcast_addr_t            stream_gov_open_addr,
   input  logic [WEIGHT_W-1:0]       stream_gov_open_weight,
+  input  logic                      stream_gov_open_mbist,
   input  logic                      stream_gov_end_valid,
   input  logic [STREAM_W-1:0]       stream_gov_end_stream,
   output logic                      gov_stream_admit_valid,
@@ -29,10 +30,19 @@ module fz_governor
   output logic [STREAM_W-1:0]       gov_done_stream,
   output logic                      gov_error_valid,
   output logic [STREAM_W-1:0]       gov_error_stream,
+  output logic                      gov_stream_pause_valid,
+  output logic [STREAM_W-1:0]       gov_stream_pause_stream,
+  output logic                      gov_stream_resume_valid,
+  output logic [STREAM_W-1:0]       gov_stream_resume_stream,
+  output logic                      gov_paused_valid,
+  output logic [STREAM_W-1:0]       gov_paused_stream,
+  input  logic [STREAMS-1:0]        msg_gov_paused_busy,
 
   // Responses
   input  logic                      sink_gov_done_valid,
   input  logic [STREAM_W-1:0]       sink_gov_done_stream,
+  input  logic                      sink_gov_paused_valid,
+  input  logic [STREAM_W-1:0]       sink_gov_paused_stream,
   input  logic                      sink_gov_loaded_valid,
   input  logic [TILE_INDEX_W-1:0]   sink_gov_loaded_tile,
   input  logic [3:0]                sink_gov_loaded_type,
@@ -50,6 +60,8 @@ module fz_governor
   output logic [31:0]               gov_stats_end_stamp,
   output logic [31:0]               gov_stats_now,
   output logic [BUDGET_W-1:0]       gov_stats_weight,
+  output logic [31:0]               gov_stats_paused_cycles,
+  output logic                      gov_stats_flagged,
   input  logic                      stats_gov_clear_valid,
   input  logic [STREAM_W-1:0]       stats_gov_clear_stream,
 
@@ -57,31 +69,74 @@ module fz_governor
   output fz_ctrl_status_t           ctrl_regs_status
 );
 
-  localparam int unsigned SCAN_STAGES = 3;
+  localparam int unsigned SCAN_STAGES = 5;
+  localparam int unsigned TOTAL_W = BUDGET_W + 2;
+  localparam int unsigned PASS_W = 8;
+
+  // One-hot to stream number
+  function automatic logic [STREAM_W-1:0] encode(input logic [STREAMS-1:0] onehot);
+    logic [STREAM_W-1:0] stream_number;
+    stream_number = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (onehot[stream]) begin
+        stream_number |= STREAM_W'(stream);
+      end
+    end
+    return stream_number;
+  endfunction
+
+  // Weight of a one-hot stream
+  function automatic logic [BUDGET_W-1:0] pick_weight(input logic [STREAMS-1:0] onehot,
+                                                      input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
+    logic [BUDGET_W-1:0] weight;
+    weight = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
+    end
+    return weight;
+  endfunction
 
   fz_stream_state_e               state_q [STREAMS];
   logic [STREAMS-1:0]             held_q;
   logic [STREAMS-1:0]             end_injected_q;
+  logic [STREAMS-1:0]             mbist_q;
   fz_mcast_addr_t [STREAMS-1:0]   addr_q;
   logic [STREAMS-1:0][WEIGHT_W-1:0] tile_weight_q;
   logic [STREAMS-1:0][BUDGET_W-1:0] weight_q;
   logic [TILE_COUNT_W-1:0]        tiles_q [STREAMS];
   logic [TILE_COUNT_W-1:0]        done_left_q [STREAMS];
+  logic [TILE_COUNT_W-1:0]        answer_left_q [STREAMS];
+  logic [PASS_W-1:0]              pass_q [STREAMS];
+  logic [STREAMS-1:0]             flag_q;
+  logic [31:0]                    paused_cycles_q [STREAMS];
   logic [31:0]                    admit_stamp_q [STREAMS];
   logic [31:0]                    end_stamp_q [STREAMS];
   logic [STREAMS-1:0]             complete_q;
+
+  logic [STREAMS-1:0]             queued;
+  logic [STREAMS-1:0]             admitted;
+  logic [STREAMS-1:0]             pausing;
+  logic [STREAMS-1:0]             paused;
   logic [STREAMS-1:0]             error_state;
+  logic [STREAMS-1:0]             weight_ok;
+  logic [STREAMS-1:0]             aged;
+  logic [STREAMS-1:0]             flagged;
 
   logic [31:0]                    now_q;
   logic [BUDGET_W:0]              charged_q;
+  logic [BUDGET_W:0]              pausing_q;
+  logic [BUDGET_W:0]              total_q;
   logic [BUDGET_W-1:0]            live_q;
-  logic                           budget_lower;
+  logic [BUDGET_W-1:0]            target;
+  logic                           budget_pending;
+  logic                           resume_block;
   logic                           admit_hold;
 
   logic [NUM_TILES-1:0][3:0]      tiles_type;
   logic [NUM_TILES-1:0]           tiles_type_valid;
   logic [NUM_TILES-1:0]           tiles_harvested;
   logic [NUM_TILES-1:0]           tiles_busy;
+  logic [NUM_TILES-1:0]           tiles_paused;
 
   logic                           weight_valid;
   logic                           weight_ready;
@@ -93,6 +148,11 @@ module fz_governor
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
   logic [NUM_TILES-1:0]           admit_set;
+  logic                           admit_flag_valid;
+  logic [STREAM_W-1:0]            admit_flag_stream;
+  logic                           admit_flag_value;
+  logic [STREAMS-1:0]             admit_onehot_q;
+  logic [STREAMS-1:0]             admit_older;
 
   logic                           release_valid;
   logic [STREAM_W-1:0]            release_stream;
@@ -100,19 +160,87 @@ module fz_governor
   logic                           clear_pending_q;
   logic [STREAM_W-1:0]            clear_stream_q;
 
+  logic [STREAMS-1:0]             pause_candidate;
+  logic [STREAMS-1:0]             pause_youngest;
+  logic                           pause_over;
+  logic [TOTAL_W-1:0]             pause_remaining;
+  logic                           pause_pick_valid_q;
+  logic [STREAMS-1:0]             pause_pick_q;
+  logic [BUDGET_W-1:0]            pause_weight_q;
+  logic                           pause_apply;
+  logic [STREAM_W-1:0]            pause_stream;
+
+  logic [STREAMS-1:0]             paused_ready;
+  logic [STREAMS-1:0]             paused_first;
+  logic                           paused_pick_valid_q;
+  logic [STREAMS-1:0]             paused_pick_q;
+  logic [BUDGET_W-1:0]            paused_weight_q;
+  logic                           paused_apply;
+  logic [STREAM_W-1:0]            paused_stream;
+
+  logic [STREAMS-1:0]             resume_candidate;
+  logic [STREAMS-1:0]             resume_oldest;
+  logic                           resume_pick_valid_q;
+  logic [STREAMS-1:0]             resume_pick_q;
+  logic [BUDGET_W-1:0]            resume_weight_q;
+  logic                           resume_fits;
+  logic                           resume_event_busy;
+  logic                           resume_apply;
+  logic [STREAM_W-1:0]            resume_stream;
+
   logic [STREAM_W-1:0]            scan_index_q;
   logic [SCAN_STAGES-1:0]         scan_valid_q;
   logic [STREAM_W-1:0]            scan_stream_q [SCAN_STAGES];
   logic [31:0]                    scan_stamp_q;
+  logic [16:0]                    scan_low_q;
+  logic [15:0]                    scan_high_q;
   logic [31:0]                    scan_age_q;
+  logic                           scan_high_greater_q;
+  logic                           scan_high_equal_q;
+  logic                           scan_low_greater_q;
   logic                           timeout_valid;
+  logic [STREAM_W-1:0]            timeout_stream;
+  logic                           timeout_pausing;
 
-  logic [BUDGET_W:0]              charge_add;
-  logic [BUDGET_W:0]              charge_sub;
+  logic [STREAMS-1:0]             open_hit;
+  logic [STREAMS-1:0]             weight_hit;
+  logic [STREAMS-1:0]             end_hit;
+  logic [STREAMS-1:0]             admit_hit;
+  logic [STREAMS-1:0]             pause_hit;
+  logic [STREAMS-1:0]             paused_hit;
+  logic [STREAMS-1:0]             resume_hit;
+  logic [STREAMS-1:0]             timeout_hit;
+  logic [STREAMS-1:0]             release_hit;
+  logic [STREAMS-1:0]             done_hit;
+  logic [STREAMS-1:0]             answer_hit;
 
-  // Admission is held until repair-done and while a lower budget waits to take effect
-  assign budget_lower = (regs_ctrl_cfg.budget < live_q);
-  assign admit_hold = !dist_gov_repair_done || budget_lower;
+  logic [TOTAL_W-1:0]             charged_add;
+  logic [TOTAL_W-1:0]             charged_sub;
+  logic [TOTAL_W-1:0]             pausing_add;
+  logic [TOTAL_W-1:0]             pausing_sub;
+  logic [TOTAL_W-1:0]             total_add;
+  logic [TOTAL_W-1:0]             total_sub;
+  logic [BUDGET_W-1:0]            release_weight;
+  fz_stream_state_e               release_state;
+
+  assign target = regs_ctrl_cfg.budget;
+
+  // Stream classes from the state table
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
+    assign queued[stream] = (state_q[stream] == STREAM_QUEUED);
+    assign admitted[stream] = (state_q[stream] == STREAM_ADMITTED);
+    assign pausing[stream] = (state_q[stream] == STREAM_PAUSING);
+    assign paused[stream] = (state_q[stream] == STREAM_PAUSED);
+    assign error_state[stream] = (state_q[stream] == STREAM_ERROR);
+    assign weight_ok[stream] = (weight_q[stream] <= live_q);
+    assign aged[stream] = queued[stream] && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
+    assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
+  end
+
+  // Admission waits for repair-done, for a lower budget to take effect and for paused streams
+  assign budget_pending = (target < live_q);
+  assign resume_block = ((paused & weight_ok) != '0);
+  assign admit_hold = !dist_gov_repair_done || budget_pending || resume_block;
 
   // Tile table
   fz_governor_tiles u_tiles (
@@ -128,10 +256,15 @@ module fz_governor
     .admit_tiles_claim_set   (admit_set),
     .gov_tiles_release_valid (release_valid),
     .gov_tiles_release_stream(release_stream),
+    .gov_tiles_pause_valid   (paused_apply),
+    .gov_tiles_pause_stream  (paused_stream),
+    .gov_tiles_resume_valid  (resume_apply),
+    .gov_tiles_resume_stream (resume_stream),
     .tiles_type              (tiles_type),
     .tiles_type_valid        (tiles_type_valid),
     .tiles_harvested         (tiles_harvested),
-    .tiles_busy              (tiles_busy)
+    .tiles_busy              (tiles_busy),
+    .tiles_paused            (tiles_paused)
   );
 
   // Weight of each opened stream, computed once the tile table is complete
@@ -162,16 +295,35 @@ module fz_governor
     .weight_ready     (weight_ready),
     .weight_stream    (weight_stream),
     .gov_admit_hold   (admit_hold),
+    .gov_aged         (aged),
     .gov_addr         (addr_q),
     .gov_weight       (weight_q),
-    .gov_charged_total(charged_q),
+    .gov_charged_total(total_q),
     .gov_live_budget  (live_q),
     .tiles_type       (tiles_type),
     .tiles_type_valid (tiles_type_valid),
     .tiles_busy       (tiles_busy),
+    .tiles_paused     (tiles_paused),
     .admit_valid      (admit_valid),
     .admit_stream     (admit_stream),
-    .admit_set        (admit_set)
+    .admit_set        (admit_set),
+    .admit_flag_valid (admit_flag_valid),
+    .admit_flag_stream(admit_flag_stream),
+    .admit_flag_value (admit_flag_value)
+  );
+
+  // Age order
+  fz_governor_age u_age (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .stream_gov_open_valid (stream_gov_open_valid),
+    .stream_gov_open_stream(stream_gov_open_stream),
+    .age_pause_candidate   (pause_candidate),
+    .age_pause_youngest    (pause_youngest),
+    .age_resume_candidate  (resume_candidate),
+    .age_resume_oldest     (resume_oldest),
+    .age_admit_onehot      (admit_onehot_q),
+    .age_admit_older       (admit_older)
   );
 
   // Cycle time for stamps
@@ -183,6 +335,83 @@ module fz_governor
     end
   end
 
+  // Decrease: pick the youngest stream that may pause while the others stay over the target.
+  // The pick of the previous cycle is applied now, so its weight is taken off here.
+  assign pause_candidate = admitted & (mbist_q | ~end_injected_q) & ~pause_pick_q;
+  assign pause_remaining = TOTAL_W'(charged_q) - (pause_pick_valid_q ? TOTAL_W'(pause_weight_q) : '0);
+  assign pause_over = (pause_remaining > TOTAL_W'(target));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_pick_valid_q <= 1'b0;
+      pause_pick_q <= '0;
+      pause_weight_q <= '0;
+    end else begin
+      pause_pick_valid_q <= budget_pending && pause_over && (pause_youngest != '0);
+      pause_pick_q <= (budget_pending && pause_over) ? pause_youngest : '0;
+      pause_weight_q <= pick_weight(pause_youngest, weight_q);
+    end
+  end
+
+  assign pause_apply = pause_pick_valid_q && budget_pending && ((pause_pick_q & admitted & ~timeout_hit & ~release_hit) != '0);
+  assign pause_stream = encode(pause_pick_q);
+
+  // Pausing streams whose every tile has answered become paused, one per cycle
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_paused_ready
+    assign paused_ready[stream] = pausing[stream] && (answer_left_q[stream] == '0)
+                               && !((done_left_q[stream] == '0) && end_injected_q[stream])
+                               && !paused_pick_q[stream];
+  end
+
+  always_comb begin
+    paused_first = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (paused_ready[stream]) begin
+        paused_first = '0;
+        paused_first[stream] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      paused_pick_valid_q <= 1'b0;
+      paused_pick_q <= '0;
+      paused_weight_q <= '0;
+    end else begin
+      paused_pick_valid_q <= (paused_ready != '0);
+      paused_pick_q <= paused_first;
+      paused_weight_q <= pick_weight(paused_first, weight_q);
+    end
+  end
+
+  assign paused_apply = paused_pick_valid_q
+                     && ((paused_pick_q & pausing & ~timeout_hit & ~release_hit) != '0);
+  assign paused_stream = encode(paused_pick_q);
+
+  // Resume: the oldest paused stream within the live budget, once no decrease is pending
+  assign resume_candidate = paused & weight_ok & ~resume_pick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_pick_valid_q <= 1'b0;
+      resume_pick_q <= '0;
+      resume_weight_q <= '0;
+    end else begin
+      resume_pick_valid_q <= (resume_oldest != '0);
+      resume_pick_q <= resume_oldest;
+      resume_weight_q <= pick_weight(resume_oldest, weight_q);
+    end
+  end
+
+  // Hold a resume until the stream's paused event has left, so its events keep their order
+  assign resume_fits = (TOTAL_W'(total_q) + TOTAL_W'(resume_weight_q) <= TOTAL_W'(live_q));
+  assign resume_event_busy = ((resume_pick_q & msg_gov_paused_busy) != '0)
+                          || (gov_paused_valid && (gov_paused_stream == resume_stream));
+  assign resume_apply = resume_pick_valid_q && !budget_pending && resume_fits && !resume_event_busy
+                     && ((resume_pick_q & paused & ~release_hit) != '0);
+  assign resume_stream = encode(resume_pick_q);
+
   // Streams with every done response in, oldest number first
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_complete
     always_ff @(posedge clk or negedge rst_n) begin
@@ -190,12 +419,12 @@ module fz_governor
         complete_q[stream] <= 1'b0;
       end else begin
         complete_q[stream] <= (done_left_q[stream] == '0)
-                           && (((state_q[stream] == STREAM_ADMITTED) && end_injected_q[stream])
-                               || ((state_q[stream] == STREAM_ERROR) && held_q[stream]))
-                           && !(release_valid && (release_stream == STREAM_W'(stream)));
+                           && (((admitted[stream] || pausing[stream] || paused[stream])
+                                && end_injected_q[stream])
+                               || (error_state[stream] && held_q[stream]))
+                           && !release_hit[stream];
       end
     end
-    assign error_state[stream] = (state_q[stream] == STREAM_ERROR);
   end
 
   always_comb begin
@@ -229,111 +458,247 @@ module fz_governor
     end
   end
 
-  // Completion timeout, one stream per cycle
+  // Completion timeout, one stream per cycle. The age subtract and the compare are split
+  // into 16-bit halves over two stages each to keep the carry chains short.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_index_q <= '0;
       scan_valid_q <= '0;
       scan_stamp_q <= '0;
+      scan_low_q <= '0;
+      scan_high_q <= '0;
       scan_age_q <= '0;
+      scan_high_greater_q <= 1'b0;
+      scan_high_equal_q <= 1'b0;
+      scan_low_greater_q <= 1'b0;
       for (int stage = 0; stage < SCAN_STAGES; stage++) begin
         scan_stream_q[stage] <= '0;
       end
     end else begin
       scan_index_q <= scan_index_q + 1'b1;
-      scan_valid_q[0] <= (state_q[scan_index_q] == STREAM_ADMITTED) && end_injected_q[scan_index_q];
+
+      // Read the stamp
+      scan_valid_q[0] <= (admitted[scan_index_q] && end_injected_q[scan_index_q])
+                      || pausing[scan_index_q];
       scan_stream_q[0] <= scan_index_q;
       scan_stamp_q <= end_stamp_q[scan_index_q];
+
+      // Subtract the halves
       scan_valid_q[1] <= scan_valid_q[0];
       scan_stream_q[1] <= scan_stream_q[0];
-      scan_age_q <= now_q - scan_stamp_q;
-      scan_valid_q[2] <= scan_valid_q[1] && (regs_ctrl_cfg.stream_timeout != '0)
-                      && (scan_age_q > regs_ctrl_cfg.stream_timeout);
+      scan_low_q <= {1'b0, now_q[15:0]} - {1'b0, scan_stamp_q[15:0]};
+      scan_high_q <= now_q[31:16] - scan_stamp_q[31:16];
+
+      // Take the borrow
+      scan_valid_q[2] <= scan_valid_q[1];
       scan_stream_q[2] <= scan_stream_q[1];
+      scan_age_q <= {scan_high_q - 16'(scan_low_q[16]), scan_low_q[15:0]};
+
+      // Compare the halves
+      scan_valid_q[3] <= scan_valid_q[2] && (regs_ctrl_cfg.stream_timeout != '0);
+      scan_stream_q[3] <= scan_stream_q[2];
+      scan_high_greater_q <= (scan_age_q[31:16] > regs_ctrl_cfg.stream_timeout[31:16]);
+      scan_high_equal_q <= (scan_age_q[31:16] == regs_ctrl_cfg.stream_timeout[31:16]);
+      scan_low_greater_q <= (scan_age_q[15:0] > regs_ctrl_cfg.stream_timeout[15:0]);
+
+      // Join
+      scan_valid_q[4] <= scan_valid_q[3]
+                      && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
+      scan_stream_q[4] <= scan_stream_q[3];
     end
   end
 
-  assign timeout_valid = scan_valid_q[2] && (state_q[scan_stream_q[2]] == STREAM_ADMITTED)
-                      && !(release_valid && (release_stream == scan_stream_q[2]));
+  assign timeout_stream = scan_stream_q[4];
+  assign timeout_pausing = pausing[timeout_stream];
+  assign timeout_valid = scan_valid_q[4]
+                      && ((admitted[timeout_stream] && end_injected_q[timeout_stream]) || timeout_pausing)
+                      && !(release_valid && (release_stream == timeout_stream));
+
+  // Per-stream events of this cycle
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
+    assign open_hit[stream] = stream_gov_open_valid && (stream_gov_open_stream == STREAM_W'(stream));
+    assign weight_hit[stream] = weight_valid && weight_ready && (weight_stream == STREAM_W'(stream));
+    assign end_hit[stream] = stream_gov_end_valid && (stream_gov_end_stream == STREAM_W'(stream));
+    assign admit_hit[stream] = admit_valid && (admit_stream == STREAM_W'(stream));
+    assign pause_hit[stream] = pause_apply && pause_pick_q[stream];
+    assign paused_hit[stream] = paused_apply && paused_pick_q[stream];
+    assign resume_hit[stream] = resume_apply && resume_pick_q[stream];
+    assign timeout_hit[stream] = timeout_valid && (timeout_stream == STREAM_W'(stream));
+    assign release_hit[stream] = release_valid && (release_stream == STREAM_W'(stream));
+    assign done_hit[stream] = sink_gov_done_valid && (sink_gov_done_stream == STREAM_W'(stream))
+                           && (done_left_q[stream] != '0)
+                           && (admitted[stream] || pausing[stream]
+                               || (error_state[stream] && held_q[stream]));
+    assign answer_hit[stream] = pausing[stream] && (answer_left_q[stream] != '0)
+                             && (done_hit[stream]
+                                 || (sink_gov_paused_valid
+                                     && (sink_gov_paused_stream == STREAM_W'(stream))));
+  end
 
   // Stream states
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int stream = 0; stream < STREAMS; stream++) begin
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_state
+    logic [TILE_COUNT_W-1:0] done_left_next;
+
+    assign done_left_next = done_left_q[stream] - TILE_COUNT_W'(done_hit[stream]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
         state_q[stream] <= STREAM_FREE;
-        done_left_q[stream] <= '0;
+        held_q[stream] <= 1'b0;
+        end_injected_q[stream] <= 1'b0;
+        mbist_q[stream] <= 1'b0;
+        addr_q[stream] <= '0;
+        tile_weight_q[stream] <= '0;
+        weight_q[stream] <= '0;
         tiles_q[stream] <= '0;
-      end
-      held_q <= '0;
-      end_injected_q <= '0;
-      addr_q <= '0;
-      tile_weight_q <= '0;
-      weight_q <= '0;
-    end else begin
-      if (stream_gov_open_valid) begin
-        state_q[stream_gov_open_stream] <= STREAM_QUEUED;
-        held_q[stream_gov_open_stream] <= 1'b0;
-        end_injected_q[stream_gov_open_stream] <= 1'b0;
-        addr_q[stream_gov_open_stream] <= stream_gov_open_addr;
-        tile_weight_q[stream_gov_open_stream] <= stream_gov_open_weight;
-        weight_q[stream_gov_open_stream] <= '0;
-        tiles_q[stream_gov_open_stream] <= '0;
-        done_left_q[stream_gov_open_stream] <= '0;
-      end
-      if (weight_valid && weight_ready) begin
-        weight_q[weight_stream] <= weight_value;
-        tiles_q[weight_stream] <= weight_tiles;
-      end
-      if (stream_gov_end_valid) begin
-        end_injected_q[stream_gov_end_stream] <= 1'b1;
-      end
-      if (sink_gov_done_valid && (done_left_q[sink_gov_done_stream] != '0)
-          && ((state_q[sink_gov_done_stream] == STREAM_ADMITTED)
-              || ((state_q[sink_gov_done_stream] == STREAM_ERROR) && held_q[sink_gov_done_stream]))) begin
-        done_left_q[sink_gov_done_stream] <= done_left_q[sink_gov_done_stream] - 1'b1;
-      end
-      if (admit_valid) begin
-        state_q[admit_stream] <= STREAM_ADMITTED;
-        done_left_q[admit_stream] <= tiles_q[admit_stream];
-      end
-      if (timeout_valid) begin
-        state_q[scan_stream_q[2]] <= STREAM_ERROR;
-        held_q[scan_stream_q[2]] <= 1'b1;
-      end
-      if (release_valid) begin
-        held_q[release_stream] <= 1'b0;
-        if (state_q[release_stream] == STREAM_ADMITTED) begin
-          state_q[release_stream] <= STREAM_DONE;
+        done_left_q[stream] <= '0;
+        answer_left_q[stream] <= '0;
+        pass_q[stream] <= '0;
+        flag_q[stream] <= 1'b0;
+        paused_cycles_q[stream] <= '0;
+      end else if (open_hit[stream]) begin
+        state_q[stream] <= STREAM_QUEUED;
+        held_q[stream] <= 1'b0;
+        end_injected_q[stream] <= 1'b0;
+        mbist_q[stream] <= stream_gov_open_mbist;
+        addr_q[stream] <= stream_gov_open_addr;
+        tile_weight_q[stream] <= stream_gov_open_weight;
+        weight_q[stream] <= '0;
+        tiles_q[stream] <= '0;
+        done_left_q[stream] <= '0;
+        answer_left_q[stream] <= '0;
+        pass_q[stream] <= '0;
+        flag_q[stream] <= 1'b0;
+        paused_cycles_q[stream] <= '0;
+      end else begin
+        if (weight_hit[stream]) begin
+          weight_q[stream] <= weight_value;
+          tiles_q[stream] <= weight_tiles;
+        end
+        if (end_hit[stream]) begin
+          end_injected_q[stream] <= 1'b1;
+        end
+
+        // Done and paused answers
+        done_left_q[stream] <= admit_hit[stream] ? tiles_q[stream] : done_left_next;
+        if (pause_hit[stream]) begin
+          answer_left_q[stream] <= done_left_next;
+        end else if (answer_hit[stream]) begin
+          answer_left_q[stream] <= answer_left_q[stream] - 1'b1;
+        end
+
+        // Passed over by a younger admission
+        if (queued[stream] && admit_older[stream] && (pass_q[stream] != '1)) begin
+          pass_q[stream] <= pass_q[stream] + 1'b1;
+        end
+        if (admit_hit[stream]) begin
+          flag_q[stream] <= 1'b0;
+        end else if (admit_flag_valid && (admit_flag_stream == STREAM_W'(stream))) begin
+          flag_q[stream] <= admit_flag_value;
+        end
+
+        if (pausing[stream] || paused[stream]) begin
+          paused_cycles_q[stream] <= paused_cycles_q[stream] + 32'd1;
+        end
+
+        // State moves, at most one per stream and cycle
+        if (admit_hit[stream]) begin
+          state_q[stream] <= STREAM_ADMITTED;
+        end else if (timeout_hit[stream]) begin
+          state_q[stream] <= STREAM_ERROR;
+          held_q[stream] <= 1'b1;
+        end else if (release_hit[stream]) begin
+          held_q[stream] <= 1'b0;
+          if (state_q[stream] != STREAM_ERROR) begin
+            state_q[stream] <= STREAM_DONE;
+          end
+        end else if (pause_hit[stream]) begin
+          state_q[stream] <= STREAM_PAUSING;
+        end else if (paused_hit[stream]) begin
+          state_q[stream] <= STREAM_PAUSED;
+        end else if (resume_hit[stream]) begin
+          state_q[stream] <= STREAM_ADMITTED;
         end
       end
     end
   end
 
-  // Stamps
+  // Stamps: the timeout counts from the end marker, from the pause, or from the resume
   always_ff @(posedge clk) begin
     if (admit_valid) begin
       admit_stamp_q[admit_stream] <= now_q;
     end
-    if (stream_gov_end_valid) begin
-      end_stamp_q[stream_gov_end_stream] <= now_q;
-    end
-    if (release_valid) begin
-      end_stamp_q[release_stream] <= now_q;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (end_hit[stream] || pause_hit[stream] || resume_hit[stream] || release_hit[stream]) begin
+        end_stamp_q[stream] <= now_q;
+      end
     end
   end
 
-  // Charged total: admitted streams and streams in error that still hold their tiles
-  assign charge_add = admit_valid ? (BUDGET_W + 1)'(weight_q[admit_stream]) : '0;
-  assign charge_sub = release_valid ? (BUDGET_W + 1)'(weight_q[release_stream]) : '0;
+  // Admission one-hot for the pass counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_onehot_q <= '0;
+    end else begin
+      admit_onehot_q <= admit_hit;
+    end
+  end
 
+  // Totals: admitted and error streams that hold their tiles, and pausing streams
+  assign release_weight = weight_q[release_stream];
+  assign release_state = state_q[release_stream];
+
+  always_comb begin
+    charged_add = '0;
+    charged_sub = '0;
+    pausing_add = '0;
+    pausing_sub = '0;
+    total_add = '0;
+    total_sub = '0;
+    if (admit_valid) begin
+      total_add += TOTAL_W'(weight_q[admit_stream]);
+      charged_add += TOTAL_W'(weight_q[admit_stream]);
+    end
+    if (resume_apply) begin
+      charged_add += TOTAL_W'(resume_weight_q);
+      total_add += TOTAL_W'(resume_weight_q);
+    end
+    if (pause_apply) begin
+      charged_sub += TOTAL_W'(pause_weight_q);
+      pausing_add += TOTAL_W'(pause_weight_q);
+    end
+    if (paused_apply) begin
+      pausing_sub += TOTAL_W'(paused_weight_q);
+      total_sub += TOTAL_W'(paused_weight_q);
+    end
+    if (timeout_valid && timeout_pausing) begin
+      charged_add += TOTAL_W'(weight_q[timeout_stream]);
+      pausing_sub += TOTAL_W'(weight_q[timeout_stream]);
+    end
+    if (release_valid) begin
+      if ((release_state == STREAM_ADMITTED) || (release_state == STREAM_ERROR)) begin
+        charged_sub += TOTAL_W'(release_weight);
+        total_sub += TOTAL_W'(release_weight);
+      end else if (release_state == STREAM_PAUSING) begin
+        pausing_sub += TOTAL_W'(release_weight);
+        total_sub += TOTAL_W'(release_weight);
+      end
+    end
+  end
+
+  // The live budget follows a raise at once and a lower target once the totals fit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charged_q <= '0;
+      pausing_q <= '0;
+      total_q <= '0;
       live_q <= '0;
     end else begin
-      charged_q <= charged_q + charge_add - charge_sub;
-      if (!budget_lower || (charged_q + charge_add <= (BUDGET_W + 1)'(regs_ctrl_cfg.budget))) begin
-        live_q <= regs_ctrl_cfg.budget;
+      total_q <= (BUDGET_W + 1)'(TOTAL_W'(total_q) + total_add - total_sub);
+      charged_q <= (BUDGET_W + 1)'(TOTAL_W'(charged_q) + charged_add - charged_sub);
+      pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
+      if (!budget_pending || (total_q <= (BUDGET_W + 1)'(target))) begin
+        live_q <= target;
       end
     end
   end
@@ -351,17 +716,29 @@ module fz_governor
       gov_done_stream <= '0;
       gov_error_valid <= 1'b0;
       gov_error_stream <= '0;
+      gov_stream_pause_valid <= 1'b0;
+      gov_stream_pause_stream <= '0;
+      gov_stream_resume_valid <= 1'b0;
+      gov_stream_resume_stream <= '0;
+      gov_paused_valid <= 1'b0;
+      gov_paused_stream <= '0;
     end else begin
       gov_stream_admit_valid <= admit_valid;
       gov_stream_admit_stream <= admit_stream;
       gov_stream_abort_valid <= timeout_valid;
-      gov_stream_abort_stream <= scan_stream_q[2];
+      gov_stream_abort_stream <= timeout_stream;
       gov_stream_release_valid <= release_valid;
       gov_stream_release_stream <= release_stream;
-      gov_done_valid <= release_valid && (state_q[release_stream] == STREAM_ADMITTED);
+      gov_done_valid <= release_valid && (release_state != STREAM_ERROR);
       gov_done_stream <= release_stream;
       gov_error_valid <= timeout_valid;
-      gov_error_stream <= scan_stream_q[2];
+      gov_error_stream <= timeout_stream;
+      gov_stream_pause_valid <= pause_apply;
+      gov_stream_pause_stream <= pause_stream;
+      gov_stream_resume_valid <= resume_apply;
+      gov_stream_resume_stream <= resume_stream;
+      gov_paused_valid <= paused_apply;
+      gov_paused_stream <= paused_stream;
     end
   end
 
@@ -373,17 +750,19 @@ module fz_governor
   assign gov_stats_end_stamp = end_stamp_q[stats_stream];
   assign gov_stats_now = now_q;
   assign gov_stats_weight = weight_q[stats_stream];
+  assign gov_stats_paused_cycles = paused_cycles_q[stats_stream];
+  assign gov_stats_flagged = flagged[stats_stream];
 
   // Status
   always_comb begin
     ctrl_regs_status = '0;
     ctrl_regs_status.live_budget = live_q;
     ctrl_regs_status.admitted_weight = charged_q[BUDGET_W-1:0];
-    ctrl_regs_status.pausing_weight = '0;
-    ctrl_regs_status.budget_pending = budget_lower;
+    ctrl_regs_status.pausing_weight = pausing_q[BUDGET_W-1:0];
+    ctrl_regs_status.budget_pending = budget_pending;
     ctrl_regs_status.repair_done = dist_gov_repair_done;
     ctrl_regs_status.admission_held = !dist_gov_repair_done;
-    ctrl_regs_status.stream_flagged = 1'b0;
+    ctrl_regs_status.stream_flagged = (flagged != '0);
     ctrl_regs_status.stream_error = (error_state != '0);
   end
 

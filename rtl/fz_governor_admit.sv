@@ -11,8 +11,12 @@ module fz_governor_admit
   output logic                             weight_ready,
   input  logic [STREAM_W-1:0]              weight_stream,
 
-  // Admission stopped (before repair-done, or while the budget comes down)
+  // Admission stopped (before repair-done, while the budget comes down, or while a paused
+  // stream waits to resume)
   input  logic                             gov_admit_hold,
+
+  // Streams passed over for AGE_LIMIT admissions
+  input  logic [STREAMS-1:0]               gov_aged,
 
   // Stream parameters
   input  fz_mcast_addr_t [STREAMS-1:0]     gov_addr,
@@ -26,11 +30,17 @@ module fz_governor_admit
   input  logic [NUM_TILES-1:0][3:0]        tiles_type,
   input  logic [NUM_TILES-1:0]             tiles_type_valid,
   input  logic [NUM_TILES-1:0]             tiles_busy,
+  input  logic [NUM_TILES-1:0]             tiles_paused,
 
   // Admission
   output logic                             admit_valid,
   output logic [STREAM_W-1:0]              admit_stream,
-  output logic [NUM_TILES-1:0]             admit_set
+  output logic [NUM_TILES-1:0]             admit_set,
+
+  // Aged stream examined, flagged when it cannot block
+  output logic                             admit_flag_valid,
+  output logic [STREAM_W-1:0]              admit_flag_stream,
+  output logic                             admit_flag_value
 );
 
   logic [STREAM_W-1:0]   next_q [STREAMS];
@@ -45,6 +55,7 @@ module fz_governor_admit
   logic [STREAM_W-1:0]   check_stream_q;
   logic [NUM_TILES-1:0]  check_set_q;
   logic [BUDGET_W-1:0]   check_weight_q;
+  logic                  check_aged_q;
 
   logic [NUM_TILES-1:0]  cursor_set;
   fz_mcast_addr_t        cursor_addr;
@@ -60,6 +71,8 @@ module fz_governor_admit
   logic                  remove_is_head;
   logic                  remove_is_tail;
   logic                  list_single;
+  logic                  flagged;
+  logic                  block;
 
   assign list_empty = (listed_q == '0);
 
@@ -85,6 +98,15 @@ module fz_governor_admit
   assign needed = (BUDGET_W + 2)'(gov_charged_total) + (BUDGET_W + 2)'(check_weight_q);
   assign fits = (needed <= (BUDGET_W + 2)'(gov_live_budget));
   assign remove = check_valid_q && listed_q[check_stream_q] && !gov_admit_hold && !conflict && fits;
+
+  // An aged stream that is not admitted sends the walk back to the oldest stream, unless it
+  // is over the live budget or needs a tile of a paused stream
+  assign flagged = (check_weight_q > gov_live_budget) || ((check_set_q & tiles_paused) != '0);
+  assign block = check_valid_q && listed_q[check_stream_q] && check_aged_q && !flagged && !remove;
+
+  assign admit_flag_valid = check_valid_q && listed_q[check_stream_q];
+  assign admit_flag_stream = check_stream_q;
+  assign admit_flag_value = check_aged_q && flagged && !remove;
 
   assign admit_valid = remove;
   assign admit_stream = check_stream_q;
@@ -143,6 +165,8 @@ module fz_governor_admit
     end else if (remove) begin
       cursor_valid_q <= !list_single;
       cursor_q <= remove_is_head ? remove_next : head_q;
+    end else if (block) begin
+      cursor_q <= head_q;
     end else if (!cursor_valid_q) begin
       cursor_valid_q <= insert || !list_empty;
       cursor_q <= list_empty ? weight_stream : head_q;
@@ -157,16 +181,17 @@ module fz_governor_admit
       check_valid_q <= 1'b0;
       check_stream_q <= '0;
       check_weight_q <= '0;
+      check_aged_q <= 1'b0;
     end else begin
-      check_valid_q <= cursor_valid_q && !remove && listed_q[cursor_q];
+      check_valid_q <= cursor_valid_q && !remove && !block && listed_q[cursor_q];
       check_stream_q <= cursor_q;
       check_weight_q <= gov_weight[cursor_q];
+      check_aged_q <= gov_aged[cursor_q];
     end
   end
 
   always_ff @(posedge clk) begin
     check_set_q <= cursor_set;
   end
-
 
 endmodule

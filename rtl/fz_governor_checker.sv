@@ -9,6 +9,12 @@ module fz_governor_checker
   input logic                  rst_n,
   input fz_ctrl_status_t       ctrl_regs_status,
   input logic [BUDGET_W:0]     charged_q,
+  input logic [BUDGET_W:0]     pausing_q,
+  input logic [BUDGET_W:0]     total_q,
+  input logic                  budget_pending,
+  input logic                  pause_apply,
+  input logic                  resume_apply,
+  input logic                  paused_apply,
   input logic [BUDGET_W-1:0]   live_q,
   input logic                  admit_hold,
   input logic                  admit_valid,
@@ -34,7 +40,19 @@ module fz_governor_checker
     32'(ctrl_regs_status.admitted_weight) + 32'(ctrl_regs_status.pausing_weight)
       <= 32'(ctrl_regs_status.live_budget));
   a_total_width: assert property (@(posedge clk) disable iff (!rst_n)
-    charged_q <= (BUDGET_W + 1)'(live_q));
+    32'(charged_q) + 32'(pausing_q) <= 32'(live_q));
+  a_total_sum: assert property (@(posedge clk) disable iff (!rst_n)
+    32'(total_q) == 32'(charged_q) + 32'(pausing_q));
+
+  // Two-phase decrease: streams pause only while a decrease is pending and resume only after
+  a_pause_pending: assert property (@(posedge clk) disable iff (!rst_n)
+    pause_apply |-> budget_pending);
+  a_resume_not_pending: assert property (@(posedge clk) disable iff (!rst_n)
+    resume_apply |-> !budget_pending);
+  a_no_admit_with_resume: assert property (@(posedge clk) disable iff (!rst_n)
+    resume_apply |-> !admit_valid);
+  a_one_move: assert property (@(posedge clk) disable iff (!rst_n)
+    !(pause_apply && resume_apply));
 
   // Admission only when allowed, and only onto free tiles
   a_admit_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,6 +81,12 @@ bind fz_governor fz_governor_checker u_checker (
   .rst_n                (rst_n),
   .ctrl_regs_status     (ctrl_regs_status),
   .charged_q            (charged_q),
+  .pausing_q            (pausing_q),
+  .total_q              (total_q),
+  .budget_pending       (budget_pending),
+  .pause_apply          (pause_apply),
+  .resume_apply         (resume_apply),
+  .paused_apply         (paused_apply),
   .live_q               (live_q),
   .admit_hold           (admit_hold),
   .admit_valid          (admit_valid),

@@ -24,11 +24,18 @@ module fz_governor_tiles
   input  logic                             gov_tiles_release_valid,
   input  logic [STREAM_W-1:0]              gov_tiles_release_stream,
 
+  // Tiles of a stream that became paused or was resumed
+  input  logic                             gov_tiles_pause_valid,
+  input  logic [STREAM_W-1:0]              gov_tiles_pause_stream,
+  input  logic                             gov_tiles_resume_valid,
+  input  logic [STREAM_W-1:0]              gov_tiles_resume_stream,
+
   // Table view
   output logic [NUM_TILES-1:0][3:0]        tiles_type,
   output logic [NUM_TILES-1:0]             tiles_type_valid,
   output logic [NUM_TILES-1:0]             tiles_harvested,
-  output logic [NUM_TILES-1:0]             tiles_busy
+  output logic [NUM_TILES-1:0]             tiles_busy,
+  output logic [NUM_TILES-1:0]             tiles_paused
 );
 
   localparam int unsigned TILE_FIELD_TYPE = 0;
@@ -39,6 +46,7 @@ module fz_governor_tiles
   logic [NUM_TILES-1:0] type_valid_q;
   logic [NUM_TILES-1:0] harvested_q;
   logic [NUM_TILES-1:0] busy_q;
+  logic [NUM_TILES-1:0] paused_q;
   logic [STREAM_W-1:0]  owner_q [NUM_TILES];
 
   logic [7:0]           access_index;
@@ -77,6 +85,8 @@ module fz_governor_tiles
     logic harvest_write;
     logic claim;
     logic release_tile;
+    logic pause_tile;
+    logic resume_tile;
 
     assign loaded = sink_gov_loaded_valid && (sink_gov_loaded_tile == TILE_INDEX_W'(tile));
     assign harvest_write = access_take && regs_gov_req.write && access_in_build
@@ -84,6 +94,9 @@ module fz_governor_tiles
     assign claim = admit_tiles_claim_valid && admit_tiles_claim_set[tile];
     assign release_tile = gov_tiles_release_valid && busy_q[tile]
                        && (owner_q[tile] == gov_tiles_release_stream);
+    assign pause_tile = gov_tiles_pause_valid && busy_q[tile]
+                     && (owner_q[tile] == gov_tiles_pause_stream);
+    assign resume_tile = gov_tiles_resume_valid && (owner_q[tile] == gov_tiles_resume_stream);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -91,6 +104,7 @@ module fz_governor_tiles
         type_valid_q[tile] <= 1'b0;
         harvested_q[tile] <= 1'b0;
         busy_q[tile] <= 1'b0;
+        paused_q[tile] <= 1'b0;
         owner_q[tile] <= '0;
       end else begin
         if (loaded) begin
@@ -106,6 +120,11 @@ module fz_governor_tiles
         end else if (release_tile) begin
           busy_q[tile] <= 1'b0;
         end
+        if (claim || release_tile || resume_tile) begin
+          paused_q[tile] <= 1'b0;
+        end else if (pause_tile) begin
+          paused_q[tile] <= 1'b1;
+        end
       end
     end
 
@@ -113,6 +132,7 @@ module fz_governor_tiles
     assign tiles_type_valid[tile] = type_valid_q[tile];
     assign tiles_harvested[tile] = harvested_q[tile];
     assign tiles_busy[tile] = busy_q[tile];
+    assign tiles_paused[tile] = paused_q[tile];
   end
 
 endmodule

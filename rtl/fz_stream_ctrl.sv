@@ -52,6 +52,7 @@ module fz_stream_ctrl
   output logic [STREAM_W-1:0]            stream_gov_open_stream,
   output fz_mcast_addr_t                 stream_gov_open_addr,
   output logic [WEIGHT_W-1:0]            stream_gov_open_weight,
+  output logic                           stream_gov_open_mbist,
   output logic                           stream_gov_end_valid,
   output logic [STREAM_W-1:0]            stream_gov_end_stream,
   input  logic                           gov_stream_admit_valid,
@@ -64,6 +65,13 @@ module fz_stream_ctrl
   input  logic [STREAM_W-1:0]            gov_done_stream,
   input  logic                           gov_error_valid,
   input  logic [STREAM_W-1:0]            gov_error_stream,
+  input  logic                           gov_stream_pause_valid,
+  input  logic [STREAM_W-1:0]            gov_stream_pause_stream,
+  input  logic                           gov_stream_resume_valid,
+  input  logic [STREAM_W-1:0]            gov_stream_resume_stream,
+  input  logic                           gov_paused_valid,
+  input  logic [STREAM_W-1:0]            gov_paused_stream,
+  output logic [STREAMS-1:0]             msg_gov_paused_busy,
   output logic [STREAM_W-1:0]            stats_stream,
   input  fz_stream_state_e               gov_stats_state,
   input  logic                           gov_stats_held,
@@ -72,6 +80,8 @@ module fz_stream_ctrl
   input  logic [31:0]                    gov_stats_end_stamp,
   input  logic [31:0]                    gov_stats_now,
   input  logic [BUDGET_W-1:0]            gov_stats_weight,
+  input  logic [31:0]                    gov_stats_paused_cycles,
+  input  logic                           gov_stats_flagged,
   output logic                           stats_gov_clear_valid,
   output logic [STREAM_W-1:0]            stats_gov_clear_stream
 );
@@ -84,6 +94,7 @@ module fz_stream_ctrl
   fz_stream_word1_t [STREAMS-1:0] table_word1;
   logic [STREAMS-1:0]             table_allocated;
   logic [STREAMS-1:0]             table_closed;
+  logic [STREAMS-1:0]             table_mbist;
 
   logic                           ingress_open_valid;
   logic [STREAM_W-1:0]            ingress_open_stream;
@@ -135,6 +146,8 @@ module fz_stream_ctrl
   logic [STREAM_W-1:0]            inject_slots_free_stream;
   logic                           inject_setup_valid;
   logic [STREAM_W-1:0]            inject_setup_stream;
+  logic                           inject_resume_valid;
+  logic [STREAM_W-1:0]            inject_resume_stream;
   logic                           inject_link_valid;
   logic                           link_inject_ready;
   logic                           inject_link_head;
@@ -253,7 +266,12 @@ module fz_stream_ctrl
     .gov_stream_abort_stream  (gov_stream_abort_stream),
     .gov_stream_release_valid (gov_stream_release_valid),
     .gov_stream_release_stream(gov_stream_release_stream),
+    .gov_stream_pause_valid   (gov_stream_pause_valid),
+    .gov_stream_pause_stream  (gov_stream_pause_stream),
+    .gov_stream_resume_valid  (gov_stream_resume_valid),
+    .gov_stream_resume_stream (gov_stream_resume_stream),
     .table_closed             (table_closed),
+    .table_mbist              (table_mbist),
     .slots_ready              (slots_ready),
     .slots_empty              (slots_empty),
     .slots_head_slot          (slots_head_slot),
@@ -293,6 +311,8 @@ module fz_stream_ctrl
     .inject_slots_free_stream(inject_slots_free_stream),
     .inject_setup_valid      (inject_setup_valid),
     .inject_setup_stream     (inject_setup_stream),
+    .inject_resume_valid     (inject_resume_valid),
+    .inject_resume_stream    (inject_resume_stream),
     .inject_end_valid        (stream_gov_end_valid),
     .inject_end_stream       (stream_gov_end_stream),
     .inject_link_valid       (inject_link_valid),
@@ -336,6 +356,10 @@ module fz_stream_ctrl
     .rst_n                   (rst_n),
     .inject_setup_valid      (inject_setup_valid),
     .inject_setup_stream     (inject_setup_stream),
+    .inject_resume_valid     (inject_resume_valid),
+    .inject_resume_stream    (inject_resume_stream),
+    .gov_paused_valid        (gov_paused_valid),
+    .gov_paused_stream       (gov_paused_stream),
     .inject_slots_free_valid (inject_slots_free_valid),
     .inject_slots_free_stream(inject_slots_free_stream),
     .ingress_reject_valid    (ingress_reject_valid),
@@ -347,7 +371,8 @@ module fz_stream_ctrl
     .msg_egress_valid        (msg_egress_valid),
     .egress_msg_ready        (egress_msg_ready),
     .msg_egress_msg          (msg_egress_msg),
-    .msg_ingress_busy        (msg_ingress_busy)
+    .msg_ingress_busy        (msg_ingress_busy),
+    .msg_gov_paused_busy     (msg_gov_paused_busy)
   );
 
   // Statistics and register window
@@ -375,6 +400,8 @@ module fz_stream_ctrl
     .gov_stats_end_stamp   (gov_stats_end_stamp),
     .gov_stats_now         (gov_stats_now),
     .gov_stats_weight      (gov_stats_weight),
+    .gov_stats_paused_cycles(gov_stats_paused_cycles),
+    .gov_stats_flagged     (gov_stats_flagged),
     .stats_gov_clear_valid (stats_gov_clear_valid),
     .stats_gov_clear_stream(stats_gov_clear_stream),
     .stats_event_count     (stats_event_count)
@@ -388,5 +415,11 @@ module fz_stream_ctrl
   assign stream_gov_open_stream = ingress_open_stream;
   assign stream_gov_open_addr = table_addr[ingress_open_stream];
   assign stream_gov_open_weight = table_word0[ingress_open_stream].weight;
+  assign stream_gov_open_mbist = (table_word0[ingress_open_stream].mode == MODE_MBIST);
+
+  // Mode of each stream for the pause rule
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_mode
+    assign table_mbist[stream] = (table_word0[stream].mode == MODE_MBIST);
+  end
 
 endmodule

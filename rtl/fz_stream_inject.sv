@@ -34,9 +34,11 @@ module fz_stream_inject
   output logic                           inject_slots_free_valid,
   output logic [STREAM_W-1:0]            inject_slots_free_stream,
 
-  // Markers sent
+  // Setup and resume markers gone onto the link, end marker started
   output logic                           inject_setup_valid,
   output logic [STREAM_W-1:0]            inject_setup_stream,
+  output logic                           inject_resume_valid,
+  output logic [STREAM_W-1:0]            inject_resume_stream,
   output logic                           inject_end_valid,
   output logic [STREAM_W-1:0]            inject_end_stream,
 
@@ -67,9 +69,12 @@ module fz_stream_inject
   } desc_t;
 
   typedef struct packed {
-    logic              head;
-    logic              tail;
-    logic [FLIT_W-1:0] data;
+    logic                setup_tail;
+    logic                resume_tail;
+    logic [STREAM_W-1:0] stream;
+    logic                head;
+    logic                tail;
+    logic [FLIT_W-1:0]   data;
   } queue_flit_t;
 
   desc_t                     desc;
@@ -159,11 +164,15 @@ module fz_stream_inject
         push_count = 2'd2;
         push_flit[1].data = start_word0;
         push_flit[1].tail = (desc.marker != MARKER_SETUP);
+        push_flit[1].resume_tail = (desc.marker == MARKER_RESUME);
+        push_flit[1].stream = desc.stream;
       end
     end else if (setup_tail_q && (queue_count_q != QUEUE_FULL)) begin
       push_count = 2'd1;
       push_flit[0].data = table_word1[stream_q];
       push_flit[0].tail = 1'b1;
+      push_flit[0].setup_tail = 1'b1;
+      push_flit[0].stream = stream_q;
     end
   end
 
@@ -208,14 +217,18 @@ module fz_stream_inject
       inject_slots_free_stream <= '0;
       inject_setup_valid <= 1'b0;
       inject_setup_stream <= '0;
+      inject_resume_valid <= 1'b0;
+      inject_resume_stream <= '0;
       inject_end_valid <= 1'b0;
       inject_end_stream <= '0;
     end else begin
       inject_slots_free_valid <= (start && desc.is_data && (desc.words == 3'd0))
                               || (inject_buffer_read && read_last);
       inject_slots_free_stream <= start ? desc.stream : stream_q;
-      inject_setup_valid <= start && !desc.is_data && (desc.marker == MARKER_SETUP);
-      inject_setup_stream <= desc.stream;
+      inject_setup_valid <= pop && queue_q[queue_read_q].setup_tail;
+      inject_setup_stream <= queue_q[queue_read_q].stream;
+      inject_resume_valid <= pop && queue_q[queue_read_q].resume_tail;
+      inject_resume_stream <= queue_q[queue_read_q].stream;
       inject_end_valid <= start && !desc.is_data && (desc.marker == MARKER_END);
       inject_end_stream <= desc.stream;
     end

@@ -9,6 +9,10 @@ module fz_stream_msg
   // Message causes, one pulse each
   input  logic                  inject_setup_valid,
   input  logic [STREAM_W-1:0]   inject_setup_stream,
+  input  logic                  inject_resume_valid,
+  input  logic [STREAM_W-1:0]   inject_resume_stream,
+  input  logic                  gov_paused_valid,
+  input  logic [STREAM_W-1:0]   gov_paused_stream,
   input  logic                  inject_slots_free_valid,
   input  logic [STREAM_W-1:0]   inject_slots_free_stream,
   input  logic                  ingress_reject_valid,
@@ -24,15 +28,22 @@ module fz_stream_msg
   output fz_egress_msg_t        msg_egress_msg,
 
   // Messages of a stream's last use still waiting
-  output logic [STREAMS-1:0]    msg_ingress_busy
+  output logic [STREAMS-1:0]    msg_ingress_busy,
+
+  // Paused event not yet left, which holds the stream's resume
+  output logic [STREAMS-1:0]    msg_gov_paused_busy
 );
 
   localparam int unsigned CREDIT_COUNT_W = 3;
+  localparam int unsigned REJECT_COUNT_W = 4;
 
   logic [STREAMS-1:0]      admitted_q;
   logic [STREAMS-1:0]      done_q;
   logic [STREAMS-1:0]      error_q;
-  logic [STREAMS-1:0]      rejected_q;
+  logic [REJECT_COUNT_W-1:0] rejected_q [STREAMS];
+  logic [STREAMS-1:0]      reject_pending;
+  logic [STREAMS-1:0]      paused_q;
+  logic [STREAMS-1:0]      resumed_q;
   logic [CREDIT_COUNT_W-1:0] credits_q [STREAMS];
   logic [STREAMS-1:0]      credit_pending;
   logic [STREAMS-1:0]      request;
@@ -43,6 +54,8 @@ module fz_stream_msg
   logic                    take_admitted;
   logic                    take_credit;
   logic                    take_rejected;
+  logic                    take_resumed;
+  logic                    take_paused;
   logic                    take_done;
   logic                    take_error;
   logic                    out_valid_q;
@@ -50,9 +63,11 @@ module fz_stream_msg
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pending
     assign credit_pending[stream] = (credits_q[stream] != '0);
+    assign reject_pending[stream] = (rejected_q[stream] != '0);
   end
 
-  assign request = admitted_q | done_q | error_q | rejected_q | credit_pending;
+  assign request = admitted_q | done_q | error_q | reject_pending | credit_pending | paused_q
+                 | resumed_q;
 
   fz_rr_arb #(
     .N(STREAMS)
@@ -76,13 +91,20 @@ module fz_stream_msg
   // Load the output register when it is empty or being taken
   assign load = (request != '0) && (!out_valid_q || egress_msg_ready);
 
-  // Within a stream: admitted, then credits, then rejected, then done or error
+  // Within a stream: admitted, credits, resumed, paused, rejected, then done or error. A
+  // resume waits for the paused event to leave, so a waiting resumed event is always the
+  // older of the two.
   always_comb begin
     take_admitted = admitted_q[grant_stream];
     take_credit = !take_admitted && credit_pending[grant_stream];
-    take_rejected = !take_admitted && !take_credit && rejected_q[grant_stream];
-    take_error = !take_admitted && !take_credit && !take_rejected && error_q[grant_stream];
-    take_done = !take_admitted && !take_credit && !take_rejected && !take_error;
+    take_resumed = !take_admitted && !take_credit && resumed_q[grant_stream];
+    take_paused = !take_admitted && !take_credit && !take_resumed && paused_q[grant_stream];
+    take_rejected = !take_admitted && !take_credit && !take_resumed && !take_paused
+                 && reject_pending[grant_stream];
+    take_error = !take_admitted && !take_credit && !take_resumed && !take_paused && !take_rejected
+              && error_q[grant_stream];
+    take_done = !take_admitted && !take_credit && !take_resumed && !take_paused && !take_rejected
+             && !take_error;
 
     next_msg.subtype = RESP_EVENT;
     next_msg.stream = grant_stream;
@@ -96,6 +118,10 @@ module fz_stream_msg
       next_msg.aux = '0;
       next_msg.has_payload = 1'b1;
       next_msg.payload = 32'(credits_q[grant_stream]);
+    end else if (take_resumed) begin
+      next_msg.aux = EVENT_RESUMED;
+    end else if (take_paused) begin
+      next_msg.aux = EVENT_PAUSED;
     end else if (take_rejected) begin
       next_msg.aux = EVENT_REJECTED;
     end else if (take_error) begin
@@ -109,9 +135,11 @@ module fz_stream_msg
       admitted_q <= '0;
       done_q <= '0;
       error_q <= '0;
-      rejected_q <= '0;
+      paused_q <= '0;
+      resumed_q <= '0;
       for (int stream = 0; stream < STREAMS; stream++) begin
         credits_q[stream] <= '0;
+        rejected_q[stream] <= '0;
       end
     end else begin
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -138,11 +166,24 @@ module fz_stream_msg
           error_q[stream] <= 1'b0;
         end
 
-        if (ingress_reject_valid && (ingress_reject_stream == STREAM_W'(stream))) begin
-          rejected_q[stream] <= 1'b1;
-        end else if (granted && take_rejected) begin
-          rejected_q[stream] <= 1'b0;
+        if (gov_paused_valid && (gov_paused_stream == STREAM_W'(stream))) begin
+          paused_q[stream] <= 1'b1;
+        end else if (granted && take_paused) begin
+          paused_q[stream] <= 1'b0;
         end
+
+        if (inject_resume_valid && (inject_resume_stream == STREAM_W'(stream))) begin
+          resumed_q[stream] <= 1'b1;
+        end else if (granted && take_resumed) begin
+          resumed_q[stream] <= 1'b0;
+        end
+
+        // Count rejected OPENs, one event each. Past the count's limit an OPEN gets no event.
+        rejected_q[stream] <= rejected_q[stream]
+                            + REJECT_COUNT_W'(ingress_reject_valid
+                                              && (ingress_reject_stream == STREAM_W'(stream))
+                                              && (rejected_q[stream] != '1))
+                            - REJECT_COUNT_W'(granted && take_rejected);
 
         // Coalesce credits returned while the stream waits for egress
         credits_q[stream] <= ((granted && take_credit) ? '0 : credits_q[stream])
@@ -170,9 +211,13 @@ module fz_stream_msg
   // A stream number stays in use until its last messages have left
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_busy
     assign msg_ingress_busy[stream] = admitted_q[stream] || done_q[stream] || error_q[stream]
-                                   || credit_pending[stream]
+                                   || credit_pending[stream] || paused_q[stream] || resumed_q[stream]
                                    || (out_valid_q && (out_msg_q.stream == STREAM_W'(stream))
                                        && (out_msg_q.aux != EVENT_REJECTED));
+    assign msg_gov_paused_busy[stream] = paused_q[stream]
+                                      || (out_valid_q && (out_msg_q.stream == STREAM_W'(stream))
+                                          && (out_msg_q.subtype == RESP_EVENT)
+                                          && (out_msg_q.aux == EVENT_PAUSED));
   end
 
 endmodule

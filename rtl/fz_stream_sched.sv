@@ -17,7 +17,12 @@ module fz_stream_sched
   input  logic [STREAM_W-1:0]         gov_stream_abort_stream,
   input  logic                        gov_stream_release_valid,
   input  logic [STREAM_W-1:0]         gov_stream_release_stream,
+  input  logic                        gov_stream_pause_valid,
+  input  logic [STREAM_W-1:0]         gov_stream_pause_stream,
+  input  logic                        gov_stream_resume_valid,
+  input  logic [STREAM_W-1:0]         gov_stream_resume_stream,
   input  logic [STREAMS-1:0]          table_closed,
+  input  logic [STREAMS-1:0]          table_mbist,
 
   // Buffered packets
   input  logic [STREAMS-1:0]          slots_ready,
@@ -61,6 +66,12 @@ module fz_stream_sched
   logic [STREAMS-1:0]  setup_sent_q;
   logic [STREAMS-1:0]  end_sent_q;
   logic [STREAMS-1:0]  abort_wanted_q;
+  logic [STREAMS-1:0]  pausing_q;
+  logic [STREAMS-1:0]  pause_sent_q;
+  logic [STREAMS-1:0]  resume_wanted_q;
+  logic [STREAMS-1:0]  pause_request;
+  logic [STREAMS-1:0]  resume_request;
+  logic [STREAMS-1:0]  flowing;
   logic [STREAMS-1:0]  setup_request;
   logic [STREAMS-1:0]  data_request;
   logic [STREAMS-1:0]  end_request;
@@ -72,12 +83,18 @@ module fz_stream_sched
   logic                desc_ready;
   desc_t               desc;
 
-  // Requests from registered state
+  // Requests from registered state. A pausing stream sends nothing after its pause marker,
+  // and a resumed stream sends its resume marker before anything else.
+  assign flowing = admitted_q & setup_sent_q & ~pausing_q & ~resume_wanted_q;
   assign setup_request = admitted_q & ~setup_sent_q;
-  assign data_request = admitted_q & setup_sent_q & slots_ready & pace_sched_ok;
-  assign end_request = admitted_q & setup_sent_q & table_closed & slots_empty & ~end_sent_q;
-  assign abort_request = abort_wanted_q & end_sent_q;
-  assign request = setup_request | data_request | end_request | abort_request;
+  assign data_request = flowing & slots_ready & pace_sched_ok;
+  assign end_request = flowing & table_closed & slots_empty & ~end_sent_q;
+  assign pause_request = pausing_q & setup_sent_q & ~pause_sent_q & ~abort_wanted_q
+                       & (table_mbist | ~end_sent_q);
+  assign resume_request = resume_wanted_q & setup_sent_q;
+  assign abort_request = abort_wanted_q & (setup_sent_q | ~admitted_q);
+  assign request = setup_request | data_request | end_request | pause_request | resume_request
+                 | abort_request;
 
   fz_rr_arb #(
     .N(STREAMS)
@@ -110,6 +127,10 @@ module fz_stream_sched
     desc.words = slots_head_length[grant_stream];
     if (setup_request[grant_stream]) begin
       desc.marker = MARKER_SETUP;
+    end else if (resume_request[grant_stream]) begin
+      desc.marker = MARKER_RESUME;
+    end else if (pause_request[grant_stream]) begin
+      desc.marker = MARKER_PAUSE;
     end else if (data_request[grant_stream]) begin
       desc.is_data = 1'b1;
     end else if (end_request[grant_stream]) begin
@@ -150,17 +171,39 @@ module fz_stream_sched
       setup_sent_q <= '0;
       end_sent_q <= '0;
       abort_wanted_q <= '0;
+      pausing_q <= '0;
+      pause_sent_q <= '0;
+      resume_wanted_q <= '0;
     end else begin
       if (ingress_open_valid) begin
         admitted_q[ingress_open_stream] <= 1'b0;
         setup_sent_q[ingress_open_stream] <= 1'b0;
         end_sent_q[ingress_open_stream] <= 1'b0;
         abort_wanted_q[ingress_open_stream] <= 1'b0;
+        pausing_q[ingress_open_stream] <= 1'b0;
+        pause_sent_q[ingress_open_stream] <= 1'b0;
+        resume_wanted_q[ingress_open_stream] <= 1'b0;
+      end
+      if (gov_stream_pause_valid) begin
+        pausing_q[gov_stream_pause_stream] <= 1'b1;
+      end
+      if (gov_stream_resume_valid) begin
+        pausing_q[gov_stream_resume_stream] <= 1'b0;
+        pause_sent_q[gov_stream_resume_stream] <= 1'b0;
+        resume_wanted_q[gov_stream_resume_stream] <= 1'b1;
+      end
+      if (pick && (desc.marker == MARKER_PAUSE)) begin
+        pause_sent_q[grant_stream] <= 1'b1;
+      end
+      if (pick && (desc.marker == MARKER_RESUME)) begin
+        resume_wanted_q[grant_stream] <= 1'b0;
       end
       // Keep a wanted abort through the release. A write of 0 to the state word can release
       // the stream before its abort marker has left, and the nodes must still be stopped.
       if (gov_stream_release_valid) begin
         admitted_q[gov_stream_release_stream] <= 1'b0;
+        pausing_q[gov_stream_release_stream] <= 1'b0;
+        resume_wanted_q[gov_stream_release_stream] <= 1'b0;
       end
       if (gov_stream_admit_valid) begin
         admitted_q[gov_stream_admit_stream] <= 1'b1;

@@ -37,6 +37,8 @@ module fz_stream_stats
   input  logic [31:0]                       gov_stats_end_stamp,
   input  logic [31:0]                       gov_stats_now,
   input  logic [BUDGET_W-1:0]               gov_stats_weight,
+  input  logic [31:0]                       gov_stats_paused_cycles,
+  input  logic                              gov_stats_flagged,
 
   // Release of a stream in error by a write of 0 to its state word
   output logic                              stats_gov_clear_valid,
@@ -92,6 +94,8 @@ module fz_stream_stats
   logic [31:0]             look_end_q;
   logic [31:0]             look_now_q;
   logic [BUDGET_W-1:0]     look_weight_q;
+  logic [31:0]             look_paused_q;
+  logic                    look_flagged_q;
   logic [31:0]             look_packets_q;
   logic [31:0]             look_flits_q;
   logic                    look_closed_q;
@@ -255,6 +259,8 @@ module fz_stream_stats
       look_end_q <= gov_stats_end_stamp;
       look_now_q <= gov_stats_now;
       look_weight_q <= gov_stats_weight;
+      look_paused_q <= gov_stats_paused_cycles;
+      look_flagged_q <= gov_stats_flagged;
       look_packets_q <= inject_stats_packets;
       look_flits_q <= inject_stats_flits;
       look_closed_q <= table_closed[access_stream_q];
@@ -293,12 +299,13 @@ module fz_stream_stats
         answer_data[4] = look_end_sent_q;
         answer_data[7:5] = look_used_q;
         answer_data[8] = look_held_q;
+        answer_data[9] = look_flagged_q;
         answer_data[24:16] = look_done_left_q;
       end
       4'd1: answer_data = look_packets_q;
       4'd2: answer_data = look_flits_q;
       4'd3: answer_data = admitted_cycles;
-      4'd4: answer_data = '0;
+      4'd4: answer_data = look_paused_q;
       4'd5: answer_data = look_opened_q ? ram_rdata[0*32+:32] : '0;
       4'd6: answer_data = look_opened_q ? ram_rdata[1*32+:32] : '0;
       4'd7: answer_data = look_opened_q ? ram_rdata[2*32+:32] : '0;
