@@ -233,7 +233,8 @@ module fz_governor
     assign paused[stream] = (state_q[stream] == STREAM_PAUSED);
     assign error_state[stream] = (state_q[stream] == STREAM_ERROR);
     assign weight_ok[stream] = (weight_q[stream] <= live_q);
-    assign aged[stream] = queued[stream] && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
+    assign aged[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
+                       && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
     assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
   end
 

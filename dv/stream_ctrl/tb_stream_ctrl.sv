@@ -53,6 +53,14 @@ module tb_stream_ctrl;
   logic [STREAM_W-1:0]   gov_done_stream;
   logic                  gov_error_valid;
   logic [STREAM_W-1:0]   gov_error_stream;
+  logic                  stream_gov_open_mbist;
+  logic                  gov_stream_pause_valid;
+  logic [STREAM_W-1:0]   gov_stream_pause_stream;
+  logic                  gov_stream_resume_valid;
+  logic [STREAM_W-1:0]   gov_stream_resume_stream;
+  logic                  gov_paused_valid;
+  logic [STREAM_W-1:0]   gov_paused_stream;
+  logic [STREAMS-1:0]    msg_gov_paused_busy;
   logic [STREAM_W-1:0]   stats_stream;
   fz_stream_state_e      gov_stats_state;
   logic                  stats_gov_clear_valid;
@@ -92,6 +100,7 @@ module tb_stream_ctrl;
     .stream_gov_open_stream   (stream_gov_open_stream),
     .stream_gov_open_addr     (stream_gov_open_addr),
     .stream_gov_open_weight   (stream_gov_open_weight),
+    .stream_gov_open_mbist    (stream_gov_open_mbist),
     .stream_gov_end_valid     (stream_gov_end_valid),
     .stream_gov_end_stream    (stream_gov_end_stream),
     .gov_stream_admit_valid   (gov_stream_admit_valid),
@@ -104,6 +113,13 @@ module tb_stream_ctrl;
     .gov_done_stream          (gov_done_stream),
     .gov_error_valid          (gov_error_valid),
     .gov_error_stream         (gov_error_stream),
+    .gov_stream_pause_valid   (gov_stream_pause_valid),
+    .gov_stream_pause_stream  (gov_stream_pause_stream),
+    .gov_stream_resume_valid  (gov_stream_resume_valid),
+    .gov_stream_resume_stream (gov_stream_resume_stream),
+    .gov_paused_valid         (gov_paused_valid),
+    .gov_paused_stream        (gov_paused_stream),
+    .msg_gov_paused_busy      (msg_gov_paused_busy),
     .stats_stream             (stats_stream),
     .gov_stats_state          (gov_stats_state),
     .gov_stats_held           (1'b0),
@@ -112,6 +128,8 @@ module tb_stream_ctrl;
     .gov_stats_end_stamp      (32'd0),
     .gov_stats_now            (32'd0),
     .gov_stats_weight         (16'd0),
+    .gov_stats_paused_cycles  (32'd0),
+    .gov_stats_flagged        (1'b0),
     .stats_gov_clear_valid    (stats_gov_clear_valid),
     .stats_gov_clear_stream   (stats_gov_clear_stream)
   );
@@ -155,6 +173,14 @@ module tb_stream_ctrl;
   int unsigned          data_bits[STREAMS][$];
   int unsigned          data_head_cycle[STREAMS][$];
   int unsigned          abort_markers[STREAMS];
+  int unsigned          pause_markers[STREAMS];
+  int unsigned          resume_markers[STREAMS];
+  int unsigned          paused_events[STREAMS];
+  int unsigned          resumed_events[STREAMS];
+  int unsigned          data_at_pause[STREAMS];
+  bit                   model_mbist[STREAMS];
+  bit                   model_pausing[STREAMS];
+  bit                   model_resumed[STREAMS];
   int unsigned          mesh_head_cycle;
   bit                   mesh_credit_hold;
   fz_stream_state_e     model_state[STREAMS];
@@ -173,6 +199,9 @@ module tb_stream_ctrl;
   int unsigned          admit_q[$];
   int unsigned          release_q[$];
   int unsigned          abort_q[$];
+  int unsigned          pause_q[$];
+  int unsigned          resume_q[$];
+  int unsigned          paused_event_q[$];
 
   // Watchdog and clock
   initial begin
@@ -264,7 +293,8 @@ module tb_stream_ctrl;
     if (header.pkt_class == CLASS_SCAN) begin
       packet_t expected;
       check(vc == VC_MCAST, "data on the multicast VC");
-      check(model_mesh_phase[stream] == 1, $sformatf("data of stream %0d after setup and before end", stream));
+      check(model_mesh_phase[stream] == 1, $sformatf("data of stream %0d after setup, before end and not paused",
+            stream));
       if (model_data[stream].size() == 0) begin
         check(1'b0, $sformatf("unexpected data packet for stream %0d", stream));
       end else begin
@@ -298,6 +328,25 @@ module tb_stream_ctrl;
           check(model_closed[stream], "end only after CLOSE");
           check(model_data[stream].size() == 0, $sformatf("end after the last data of stream %0d", stream));
           model_mesh_phase[stream] = 2;
+        end
+        MARKER_PAUSE: begin
+          check(model_pausing[stream], $sformatf("pause marker of stream %0d only after a pause", stream));
+          check((model_mesh_phase[stream] == 1) || (model_mbist[stream] && (model_mesh_phase[stream] == 2)),
+                $sformatf("pause marker of stream %0d after setup, and after end only for MBIST", stream));
+          check(mesh_packet.size() == 2, "pause length");
+          check({4'(MARKER_PAUSE), model_word0[stream][27:0]} == mesh_packet[1], "pause word 0");
+          pause_markers[stream]++;
+          data_at_pause[stream] = data_seen[stream];
+          model_mesh_phase[stream] = (model_mesh_phase[stream] == 2) ? 5 : 4;
+        end
+        MARKER_RESUME: begin
+          check(model_resumed[stream], $sformatf("resume marker of stream %0d only after a resume", stream));
+          check(model_mesh_phase[stream] inside {4, 5}, $sformatf("resume of stream %0d after its pause", stream));
+          check(mesh_packet.size() == 2, "resume length");
+          check({4'(MARKER_RESUME), model_word0[stream][27:0]} == mesh_packet[1], "resume word 0");
+          resume_markers[stream]++;
+          model_resumed[stream] = 1'b0;
+          model_mesh_phase[stream] = (model_mesh_phase[stream] == 5) ? 2 : 1;
         end
         MARKER_ABORT: begin
           check(model_mesh_phase[stream] == 2, $sformatf("abort of stream %0d after its end marker", stream));
@@ -352,7 +401,19 @@ module tb_stream_ctrl;
           case (fz_event_e'(msg_egress_msg.aux))
             EVENT_ADMITTED: begin
               check(model_state[stream] != STREAM_QUEUED, "admitted event only after admission");
+              check(model_mesh_phase[stream] >= 1,
+                    $sformatf("admitted event of stream %0d after its setup marker left on the link", stream));
               admitted_events[stream]++;
+            end
+            EVENT_PAUSED: begin
+              check(paused_events[stream] == resumed_events[stream], "paused event after a resumed event");
+              paused_events[stream]++;
+            end
+            EVENT_RESUMED: begin
+              check(paused_events[stream] == resumed_events[stream] + 1, "resumed event after its paused event");
+              check(resume_markers[stream] == resumed_events[stream] + 1,
+                    $sformatf("resumed event of stream %0d after its resume marker left on the link", stream));
+              resumed_events[stream]++;
             end
             EVENT_DONE: done_events[stream]++;
             EVENT_REJECTED: rejected_events[stream]++;
@@ -372,7 +433,10 @@ module tb_stream_ctrl;
       if (stream_regs_errors.bad_command) bad_command_count++;
       if (stream_regs_errors.no_stream) no_stream_count++;
       if (stream_gov_end_valid) end_pulses[stream_gov_end_stream]++;
-      if (stream_gov_open_valid) open_pulses[stream_gov_open_stream]++;
+      if (stream_gov_open_valid) begin
+        open_pulses[stream_gov_open_stream]++;
+        check(stream_gov_open_mbist == model_mbist[stream_gov_open_stream], "mode given to the governor at OPEN");
+      end
     end
   end
 
@@ -389,7 +453,34 @@ module tb_stream_ctrl;
       gov_done_stream <= '0;
       gov_error_valid <= 1'b0;
       gov_error_stream <= '0;
+      gov_stream_pause_valid <= 1'b0;
+      gov_stream_pause_stream <= '0;
+      gov_stream_resume_valid <= 1'b0;
+      gov_stream_resume_stream <= '0;
+      gov_paused_valid <= 1'b0;
+      gov_paused_stream <= '0;
     end else begin
+      gov_stream_pause_valid <= (pause_q.size() != 0);
+      if (pause_q.size() != 0) begin
+        gov_stream_pause_stream <= pause_q[0];
+        model_pausing[pause_q[0]] = 1'b1;
+        model_state[pause_q[0]] = STREAM_PAUSING;
+        void'(pause_q.pop_front());
+      end
+      gov_stream_resume_valid <= (resume_q.size() != 0);
+      if (resume_q.size() != 0) begin
+        gov_stream_resume_stream <= resume_q[0];
+        model_pausing[resume_q[0]] = 1'b0;
+        model_resumed[resume_q[0]] = 1'b1;
+        model_state[resume_q[0]] = STREAM_ADMITTED;
+        void'(resume_q.pop_front());
+      end
+      gov_paused_valid <= (paused_event_q.size() != 0);
+      if (paused_event_q.size() != 0) begin
+        gov_paused_stream <= paused_event_q[0];
+        model_state[paused_event_q[0]] = STREAM_PAUSED;
+        void'(paused_event_q.pop_front());
+      end
       gov_stream_admit_valid <= (admit_q.size() != 0);
       if (admit_q.size() != 0) begin
         gov_stream_admit_stream <= admit_q[0];
@@ -403,6 +494,7 @@ module tb_stream_ctrl;
         gov_done_stream <= release_q[0];
         model_state[release_q[0]] = STREAM_DONE;
         model_open[release_q[0]] = 1'b0;
+        model_pausing[release_q[0]] = 1'b0;
         void'(release_q.pop_front());
       end
       gov_stream_abort_valid <= (abort_q.size() != 0);
@@ -485,7 +577,8 @@ module tb_stream_ctrl;
 
   // Commands
   task automatic send_open(input int stream, input int divisor, input fz_format_e format,
-                           input int shift_count, input int window, input bit expect_ok);
+                           input int shift_count, input int window, input bit expect_ok,
+                           input bit mbist = 1'b0);
     fz_stream_word0_t word0;
     fz_stream_word1_t word1;
     fz_mcast_addr_t   addr;
@@ -493,7 +586,7 @@ module tb_stream_ctrl;
     addr = random_rect();
     word0 = '0;
     word0.kind = CMD_OPEN;
-    word0.mode = MODE_SCAN;
+    word0.mode = mbist ? MODE_MBIST : MODE_SCAN;
     word0.format = format;
     word0.compare_en = 1'b1;
     word0.divisor = 5'(divisor);
@@ -507,6 +600,14 @@ module tb_stream_ctrl;
       model_addr[stream] = addr;
       model_word0[stream] = word0;
       model_word1[stream] = word1;
+      model_mbist[stream] = mbist;
+      admitted_events[stream] = 0;
+      model_pausing[stream] = 1'b0;
+      model_resumed[stream] = 1'b0;
+      pause_markers[stream] = 0;
+      resume_markers[stream] = 0;
+      paused_events[stream] = 0;
+      resumed_events[stream] = 0;
       model_mesh_phase[stream] = 0;
       model_data[stream].delete();
       tester_credits[stream] = STREAM_START_CREDITS;
@@ -1052,6 +1153,142 @@ module tb_stream_ctrl;
     check(data_seen[stream] == 30, "stream packets all injected beside the register packets");
   endtask
 
+  task automatic wait_until_paused_busy(input int stream, input bit value, input int limit);
+    int unsigned deadline;
+    deadline = cycle + limit;
+    while ((msg_gov_paused_busy[stream] != value) && (cycle < deadline)) @(posedge clk);
+  endtask
+
+  // Phase 10: pause and resume markers, their events and the ADMITTED order
+  task automatic phase_pause();
+    int          stream;
+    int          others[$];
+    int unsigned limit;
+    int unsigned rejected_before;
+    $display("phase 10: pause and resume markers, paused and resumed events, admitted after setup");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 2;
+
+    // A slow scan stream paused after its first packet, then resumed
+    stream = 44;
+    send_open(stream, 16, FORMAT_LOAD_ONLY, 100, 0, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    for (int packet = 0; packet < 4; packet++) send_data(stream, 7, 1'b1);
+    limit = cycle + 5000;
+    while ((data_seen[stream] == 0) && (cycle < limit)) @(posedge clk);
+    pause_q.push_back(stream);
+    wait_cycles(400);
+    check(pause_markers[stream] == 1, $sformatf("one pause marker for stream %0d", stream));
+    check(data_at_pause[stream] < 4, $sformatf("pause marker after %0d of 4 packets", data_at_pause[stream]));
+    check(data_seen[stream] == data_at_pause[stream], "nothing injected after the pause marker");
+    // The paused event waits for egress, and the resume waits for the event
+    egress_ready_percent = 0;
+    wait_cycles(4);
+    paused_event_q.push_back(stream);
+    wait_until_paused_busy(stream, 1'b1, 20);
+    check(msg_gov_paused_busy[stream], "paused event pending holds the resume");
+    wait_cycles(50);
+    check(msg_gov_paused_busy[stream] && (paused_events[stream] == 0), "paused event still waits for egress");
+    egress_ready_percent = 100;
+    wait_until_paused_busy(stream, 1'b0, 50);
+    check(!msg_gov_paused_busy[stream] && (paused_events[stream] == 1), "paused event left on egress");
+    resume_q.push_back(stream);
+    send_close(stream, 1'b1);
+    limit = cycle + 2000;
+    while ((resume_markers[stream] == 0) && (cycle < limit)) @(posedge clk);
+    finish_stream(stream);
+    $display("  stream %0d: %0d data before the pause marker, %0d in all, phase %0d", stream,
+             data_at_pause[stream], data_seen[stream], model_mesh_phase[stream]);
+    check(resume_markers[stream] == 1, "one resume marker");
+    check(resumed_events[stream] == 1, "one resumed event");
+    check(data_seen[stream] == 4, "every packet injected after the resume");
+    check(admitted_events[stream] == 1, "one admitted event");
+
+    // A scan stream whose end marker is out gets no pause marker
+    stream = 45;
+    send_open(stream, 4, FORMAT_COMPARE, 16, 0, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    send_data(stream, 5, 1'b1);
+    send_close(stream, 1'b1);
+    wait_stream_end(stream);
+    pause_q.push_back(stream);
+    wait_cycles(200);
+    check(pause_markers[stream] == 0, "no pause marker after the end marker of a scan stream");
+    release_q.push_back(stream);
+    wait_cycles(40);
+
+    // An MBIST stream pauses after its end marker and resumes
+    stream = 46;
+    send_open(stream, 2, FORMAT_COMPARE, 0, 0, 1'b1, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    send_close(stream, 1'b1);
+    wait_stream_end(stream);
+    pause_q.push_back(stream);
+    wait_cycles(100);
+    check(pause_markers[stream] == 1, "MBIST stream paused after its end marker");
+    paused_event_q.push_back(stream);
+    wait_cycles(20);
+    resume_q.push_back(stream);
+    wait_cycles(100);
+    check(resume_markers[stream] == 1 && resumed_events[stream] == 1, "MBIST stream resumed");
+    release_q.push_back(stream);
+    wait_cycles(40);
+
+    // Pause chosen before the setup marker could leave: setup, then pause
+    mesh_credit_hold = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      others.push_back(47 + index);
+      send_open(others[index], 16, FORMAT_LOAD_ONLY, 100, 0, 1'b1);
+    end
+    stream = 58;
+    send_open(stream, 8, FORMAT_COMPARE, 16, 0, 1'b1);
+    wait_ingress_empty();
+    foreach (others[index]) admit_q.push_back(others[index]);
+    foreach (others[index]) begin
+      send_data(others[index], 7, 1'b1);
+      send_data(others[index], 7, 1'b1);
+    end
+    wait_ingress_empty();
+    wait_cycles(40);
+    admit_q.push_back(stream);
+    wait_cycles(2);
+    pause_q.push_back(stream);
+    wait_cycles(200);
+    check(admitted_events[stream] == 0, "no admitted event while the setup marker waits for the link");
+    mesh_credit_hold = 1'b0;
+    limit = cycle + 2000;
+    while ((pause_markers[stream] == 0) && (cycle < limit)) @(posedge clk);
+    check(pause_markers[stream] == 1, "pause marker follows the setup marker");
+    wait_cycles(40);
+    check(admitted_events[stream] == 1, "admitted event after the setup marker left");
+    release_q.push_back(stream);
+    wait_cycles(20);
+    foreach (others[index]) begin
+      send_close(others[index], 1'b1);
+      finish_stream(others[index]);
+    end
+
+    // Rejected OPENs waiting for egress each get an event
+    stream = 59;
+    send_open(stream, 4, FORMAT_COMPARE, 16, 0, 1'b1);
+    wait_ingress_empty();
+    rejected_before = rejected_events[stream];
+    egress_ready_percent = 0;
+    for (int index = 0; index < 3; index++) send_open(stream, 4, FORMAT_COMPARE, 16, 0, 1'b0);
+    wait_ingress_empty();
+    wait_cycles(20);
+    egress_ready_percent = 100;
+    wait_cycles(40);
+    check(rejected_events[stream] == rejected_before + 3,
+          $sformatf("three rejected OPENs give three events (%0d)", rejected_events[stream] - rejected_before));
+    admit_q.push_back(stream);
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1091,6 +1328,7 @@ module tb_stream_ctrl;
     phase_abort_release();
     phase_slot_pacing();
     phase_bridge();
+    phase_pause();
 
     wait_cycles(50);
     if (errors == 0) begin
