@@ -390,8 +390,10 @@ module fz_governor
                      && ((paused_pick_q & pausing & ~timeout_hit & ~release_hit) != '0);
   assign paused_stream = encode(paused_pick_q);
 
-  // Resume: the oldest paused stream within the live budget, once no decrease is pending
-  assign resume_candidate = paused & weight_ok & ~resume_pick_q;
+  // Resume: the oldest paused stream within the live budget, once no decrease is pending. The
+  // pick of the previous cycle is applied only while it is still the oldest, so a stream that
+  // became paused meanwhile is never overtaken.
+  assign resume_candidate = paused & weight_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -410,7 +412,7 @@ module fz_governor
   assign resume_event_busy = ((resume_pick_q & msg_gov_paused_busy) != '0)
                           || (gov_paused_valid && (gov_paused_stream == resume_stream));
   assign resume_apply = resume_pick_valid_q && !budget_pending && resume_fits && !resume_event_busy
-                     && ((resume_pick_q & paused & ~release_hit) != '0);
+                     && ((resume_pick_q & resume_oldest & ~release_hit) != '0);
   assign resume_stream = encode(resume_pick_q);
 
   // Streams with every done response in, oldest number first

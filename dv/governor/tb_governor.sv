@@ -43,6 +43,18 @@ module tb_governor;
   logic                    clear_valid;
   logic [STREAM_W-1:0]     clear_stream;
   fz_ctrl_status_t         status;
+  logic                    open_mbist;
+  logic                    pause_valid;
+  logic [STREAM_W-1:0]     pause_stream;
+  logic                    resume_valid;
+  logic [STREAM_W-1:0]     resume_stream;
+  logic                    paused_event_valid;
+  logic [STREAM_W-1:0]     paused_event_stream;
+  logic [STREAMS-1:0]      paused_busy;
+  logic                    paused_valid;
+  logic [STREAM_W-1:0]     paused_stream;
+  logic [31:0]             look_paused_cycles;
+  logic                    look_flagged;
 
   fz_governor u_dut (
     .clk                      (clk),
@@ -53,6 +65,7 @@ module tb_governor;
     .stream_gov_open_stream   (open_stream),
     .stream_gov_open_addr     (open_addr),
     .stream_gov_open_weight   (open_weight),
+    .stream_gov_open_mbist    (open_mbist),
     .stream_gov_end_valid     (end_valid),
     .stream_gov_end_stream    (end_stream),
     .gov_stream_admit_valid   (admit_valid),
@@ -65,8 +78,17 @@ module tb_governor;
     .gov_done_stream          (done_event_stream),
     .gov_error_valid          (error_event_valid),
     .gov_error_stream         (error_event_stream),
+    .gov_stream_pause_valid   (pause_valid),
+    .gov_stream_pause_stream  (pause_stream),
+    .gov_stream_resume_valid  (resume_valid),
+    .gov_stream_resume_stream (resume_stream),
+    .gov_paused_valid         (paused_event_valid),
+    .gov_paused_stream        (paused_event_stream),
+    .msg_gov_paused_busy      (paused_busy),
     .sink_gov_done_valid      (done_valid),
     .sink_gov_done_stream     (done_stream),
+    .sink_gov_paused_valid    (paused_valid),
+    .sink_gov_paused_stream   (paused_stream),
     .sink_gov_loaded_valid    (loaded_valid),
     .sink_gov_loaded_tile     (loaded_tile),
     .sink_gov_loaded_type     (loaded_type),
@@ -80,6 +102,8 @@ module tb_governor;
     .gov_stats_end_stamp      (look_end_stamp),
     .gov_stats_now            (look_now),
     .gov_stats_weight         (look_weight),
+    .gov_stats_paused_cycles  (look_paused_cycles),
+    .gov_stats_flagged        (look_flagged),
     .stats_gov_clear_valid    (clear_valid),
     .stats_gov_clear_stream   (clear_stream),
     .ctrl_regs_status         (status)
@@ -106,6 +130,26 @@ module tb_governor;
   int unsigned          done_events[STREAMS];
   int unsigned          error_events[STREAMS];
   int unsigned          abort_count[STREAMS];
+  fz_stream_state_e     model_state[STREAMS];
+  int unsigned          model_pausing;
+  bit                   model_end[STREAMS];
+  bit                   model_mbist[STREAMS];
+  int unsigned          open_seq[STREAMS];
+  int unsigned          open_counter;
+  int unsigned          model_done_left[STREAMS];
+  int unsigned          model_answers[STREAMS];
+  int unsigned          pause_cycle[STREAMS];
+  int unsigned          model_paused_cycles[STREAMS];
+  int unsigned          pause_order[$];
+  int unsigned          pause_at[$];
+  int unsigned          resume_order[$];
+  int unsigned          paused_events[STREAMS];
+  int unsigned          prev_live;
+  bit                   prev_pending;
+  int unsigned          prev_target;
+  int unsigned          admit_order_after[$];
+  int unsigned          prev_total;
+  bit                   prev_run;
 
   initial begin
     clk = 1'b0;
@@ -138,16 +182,29 @@ module tb_governor;
         && ((addr.tile_type == 4'hf) || (addr.tile_type == tile_type[tile]));
   endfunction
 
-  // Every admission is checked against the rules
+  function automatic bit pausable(input int stream);
+    return model_admitted[stream] && (model_state[stream] == STREAM_ADMITTED)
+        && (model_mbist[stream] || !model_end[stream]);
+  endfunction
+
+  // Every admission, pause, resume and release is checked against the rules. Pulses seen at
+  // one edge belong to the cycle before, so the budget of that cycle is kept in prev_*.
   always @(posedge clk) begin
     if (rst_n && admit_valid) begin
       int stream;
       stream = admit_stream;
       check(repair_done, "admission only after repair-done");
       check(!model_admitted[stream], "admitted once");
-      check(model_charged + model_weight[stream] <= status.live_budget,
-            $sformatf("stream %0d weight %0d fits (charged %0d, live %0d)", stream, model_weight[stream],
-                      model_charged, status.live_budget));
+      check(model_charged + model_pausing + model_weight[stream] <= status.live_budget,
+            $sformatf("stream %0d weight %0d fits (charged %0d, pausing %0d, live %0d)", stream,
+                      model_weight[stream], model_charged, model_pausing, status.live_budget));
+      check(!prev_pending, "no admission while a decrease is pending");
+      foreach (model_state[other]) begin
+        if (model_admitted[other] && (model_state[other] == STREAM_PAUSED)
+            && (model_weight[other] <= prev_live)) begin
+          check(1'b0, $sformatf("stream %0d admitted while paused stream %0d waits to resume", stream, other));
+        end
+      end
       for (int tile = 0; tile < NUM_TILES; tile++) begin
         if (in_set(model_addr[stream], tile)) begin
           check(!model_busy[tile], $sformatf("tile %0d of stream %0d free at admission", tile, stream));
@@ -156,9 +213,59 @@ module tb_governor;
         end
       end
       model_admitted[stream] = 1'b1;
+      model_state[stream] = STREAM_ADMITTED;
+      model_done_left[stream] = model_tiles[stream];
       model_charged += model_weight[stream];
       admit_order.push_back(stream);
+      admit_order_after.push_back(stream);
       admit_cycle[stream] = cycle;
+    end
+    if (rst_n && pause_valid) begin
+      int stream;
+      stream = pause_stream;
+      check(prev_pending, $sformatf("stream %0d paused only while a decrease is pending", stream));
+      check(pausable(stream), $sformatf("stream %0d may pause", stream));
+      check(model_charged > prev_target, $sformatf("stream %0d paused while the admitted total %0d is over %0d",
+            stream, model_charged, prev_target));
+      foreach (model_state[other]) begin
+        if ((other != stream) && pausable(other) && (open_seq[other] > open_seq[stream])) begin
+          check(1'b0, $sformatf("stream %0d paused before the younger stream %0d", stream, other));
+        end
+      end
+      model_state[stream] = STREAM_PAUSING;
+      model_charged -= model_weight[stream];
+      model_pausing += model_weight[stream];
+      model_answers[stream] = model_done_left[stream];
+      pause_cycle[stream] = cycle;
+      pause_order.push_back(stream);
+      pause_at.push_back(cycle);
+    end
+    if (rst_n && paused_event_valid) begin
+      int stream;
+      stream = paused_event_stream;
+      check(model_state[stream] == STREAM_PAUSING, $sformatf("stream %0d paused from pausing", stream));
+      check(model_answers[stream] == 0, $sformatf("stream %0d paused once every tile answered", stream));
+      model_state[stream] = STREAM_PAUSED;
+      model_pausing -= model_weight[stream];
+      paused_events[stream]++;
+    end
+    if (rst_n && resume_valid) begin
+      int stream;
+      stream = resume_stream;
+      check(model_state[stream] == STREAM_PAUSED, $sformatf("stream %0d resumed from paused", stream));
+      check(!prev_pending, "no resume while a decrease is pending");
+      check(model_charged + model_pausing + model_weight[stream] <= prev_live,
+            $sformatf("resumed stream %0d fits", stream));
+      foreach (model_state[other]) begin
+        if ((other != stream) && model_admitted[other] && (model_state[other] == STREAM_PAUSED)
+            && (model_weight[other] <= prev_live) && (open_seq[other] < open_seq[stream])) begin
+          check(1'b0, $sformatf("stream %0d resumed before the older paused stream %0d", stream, other));
+        end
+      end
+      model_state[stream] = STREAM_ADMITTED;
+      model_charged += model_weight[stream];
+      model_paused_cycles[stream] += cycle - pause_cycle[stream];
+      resume_order.push_back(stream);
     end
     if (rst_n && release_valid) begin
       int stream;
@@ -167,28 +274,70 @@ module tb_governor;
       for (int tile = 0; tile < NUM_TILES; tile++) begin
         if (model_busy[tile] && (model_owner[tile] == stream)) model_busy[tile] = 1'b0;
       end
+      if (model_state[stream] == STREAM_PAUSING) begin
+        model_pausing -= model_weight[stream];
+      end else if (model_state[stream] != STREAM_PAUSED) begin
+        model_charged -= model_weight[stream];
+      end
+      if (model_state[stream] inside {STREAM_PAUSING, STREAM_PAUSED}) begin
+        model_paused_cycles[stream] += cycle - pause_cycle[stream];
+      end
       model_admitted[stream] = 1'b0;
       model_live[stream] = 1'b0;
-      model_charged -= model_weight[stream];
+      model_state[stream] = STREAM_DONE;
       release_count[stream]++;
     end
     if (rst_n && done_event_valid) done_events[done_event_stream]++;
-    if (rst_n && error_event_valid) error_events[error_event_stream]++;
+    if (rst_n && error_event_valid) begin
+      int stream;
+      stream = error_event_stream;
+      error_events[stream]++;
+      // A pausing stream that times out is charged again until its nodes answer the abort
+      if (model_state[stream] == STREAM_PAUSING) begin
+        model_pausing -= model_weight[stream];
+        model_charged += model_weight[stream];
+        model_paused_cycles[stream] += cycle - pause_cycle[stream];
+      end
+      model_state[stream] = STREAM_ERROR;
+    end
     if (rst_n && abort_valid) abort_count[abort_stream]++;
     if (rst_n) begin
       check(32'(status.admitted_weight) + 32'(status.pausing_weight) <= 32'(status.live_budget),
             "admitted weight within the live budget");
-      check(status.admitted_weight == 16'(model_charged) || admit_valid || release_valid,
-            "admitted weight matches the model");
+      check(status.admitted_weight == 16'(model_charged),
+            $sformatf("admitted weight %0d matches the model %0d", status.admitted_weight, model_charged));
+      check(status.pausing_weight == 16'(model_pausing),
+            $sformatf("pausing weight %0d matches the model %0d", status.pausing_weight, model_pausing));
+      check(status.budget_pending == (cfg.budget < status.live_budget), "pending bit");
+      // The live budget follows a raise at once and a lower target once the totals fit
+      if (!prev_run) begin
+        check(status.live_budget == '0, "live budget 0 in the first cycle after reset");
+      end else if (prev_target >= prev_live) begin
+        check(status.live_budget == 16'(prev_target), "raise takes effect at once");
+      end else if (prev_total > prev_target) begin
+        check(status.live_budget == 16'(prev_live), "live budget kept while the totals do not fit");
+      end
     end
+    prev_live = status.live_budget;
+    prev_pending = status.budget_pending;
+    prev_target = cfg.budget;
+    prev_total = model_charged + model_pausing;
+    prev_run = rst_n;
   end
 
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);
   endtask
 
+  // Budget writes land between clock edges
+  task automatic set_budget(input int value);
+    @(negedge clk);
+    cfg.budget = 16'(value);
+  endtask
+
   // Stimulus, driven between clock edges
-  task automatic open(input int stream, input fz_mcast_addr_t addr, input int weight);
+  task automatic open(input int stream, input fz_mcast_addr_t addr, input int weight,
+                      input bit mbist = 1'b0);
     int unsigned live;
     live = 0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
@@ -200,17 +349,26 @@ module tb_governor;
     model_weight[stream] = live * weight;
     model_live[stream] = 1'b1;
     if (model_weight[stream] > 65535) model_weight[stream] = 65535;
+    model_state[stream] = STREAM_QUEUED;
+    model_end[stream] = 1'b0;
+    model_mbist[stream] = mbist;
+    model_paused_cycles[stream] = 0;
+    paused_events[stream] = 0;
+    open_seq[stream] = ++open_counter;
     @(negedge clk);
     open_valid = 1'b1;
     open_stream = STREAM_W'(stream);
     open_addr = addr;
     open_weight = WEIGHT_W'(weight);
+    open_mbist = mbist;
     @(negedge clk);
     open_valid = 1'b0;
+    open_mbist = 1'b0;
   endtask
 
   task automatic end_stream_now(input int stream);
     @(negedge clk);
+    model_end[stream] = 1'b1;
     end_valid = 1'b1;
     end_stream = STREAM_W'(stream);
     @(negedge clk);
@@ -222,8 +380,22 @@ module tb_governor;
       @(negedge clk);
       done_valid = 1'b1;
       done_stream = STREAM_W'(stream);
+      if (model_done_left[stream] > 0) model_done_left[stream]--;
+      if ((model_state[stream] == STREAM_PAUSING) && (model_answers[stream] > 0)) model_answers[stream]--;
       @(negedge clk);
       done_valid = 1'b0;
+    end
+  endtask
+
+  // Paused responses of nodes that reached the pause marker
+  task automatic send_paused(input int stream, input int count);
+    for (int index = 0; index < count; index++) begin
+      @(negedge clk);
+      paused_valid = 1'b1;
+      paused_stream = STREAM_W'(stream);
+      if ((model_state[stream] == STREAM_PAUSING) && (model_answers[stream] > 0)) model_answers[stream]--;
+      @(negedge clk);
+      paused_valid = 1'b0;
     end
   endtask
 
@@ -304,8 +476,18 @@ module tb_governor;
       error_events[stream] = 0;
       abort_count[stream] = 0;
     end
+    foreach (model_state[stream]) begin
+      model_state[stream] = STREAM_FREE;
+      model_end[stream] = 1'b0;
+      model_done_left[stream] = 0;
+      model_answers[stream] = 0;
+    end
     model_charged = 0;
+    model_pausing = 0;
     admit_order.delete();
+    pause_order.delete();
+    pause_at.delete();
+    resume_order.delete();
   endtask
 
   // Phase 1: a stream opened in the first cycle after reset waits for repair-done
@@ -313,7 +495,7 @@ module tb_governor;
     logic [31:0] value;
     logic        error;
     $display("phase 1: stream opened in the first cycle after reset, admission held until repair-done");
-    cfg.budget = 16'hffff;
+    set_budget(16'hffff);
     @(negedge clk);
     rst_n = 1'b1;
     open(5, rect(0, 0, 1, 1, 15), 3);
@@ -351,7 +533,7 @@ module tb_governor;
       tile_access(1'b0, NUM_TILES, '0, value, error);
       check(error, "tile outside the build answers with an error");
     end
-    cfg.budget = 16'd100;
+    set_budget(16'd100);
     wait_cycles(4);
     // Disjoint streams that fit are admitted in the order they were opened
     admit_order.delete();
@@ -396,7 +578,7 @@ module tb_governor;
     check(!model_admitted[30], "stream above the live budget is not admitted");
     check(model_admitted[31], "younger stream admitted past it");
     complete(31);
-    cfg.budget = 16'hffff;
+    set_budget(16'hffff);
     wait_admitted(30, 200);
     check(model_admitted[30], "raised budget admits the heavy stream");
     complete(30);
@@ -449,7 +631,7 @@ module tb_governor;
     int unsigned releases_before;
     int unsigned done_before;
     $display("phase 5: timeout with budget 100, weight 60 held against a stream of weight 80");
-    cfg.budget = 16'd100;
+    set_budget(16'd100);
     cfg.stream_timeout = 32'd200;
     wait_cycles(4);
     releases_before = release_count[5];
@@ -486,7 +668,7 @@ module tb_governor;
     int opened[$];
     int stream;
     $display("phase 4: random streams against the budget and tile rules");
-    cfg.budget = 16'($urandom_range(20, 300));
+    set_budget(16'($urandom_range(20, 300)));
     for (int round = 0; round < 40; round++) begin
       stream = -1;
       while (stream < 0) begin
@@ -520,7 +702,7 @@ module tb_governor;
         end
       end
       if (!any) begin
-        cfg.budget = 16'hffff;
+        set_budget(16'hffff);
         wait_cycles(60);
         any = 1'b0;
         foreach (model_live[other]) any |= model_live[other];
@@ -531,6 +713,325 @@ module tb_governor;
       check(release_count[opened[index]] >= 1, $sformatf("stream %0d finished", opened[index]));
     end
     check(status.admitted_weight == 0, "nothing charged at the end");
+  endtask
+
+  task automatic wait_until(input int limit, ref bit flag);
+    int unsigned deadline;
+    deadline = cycle + limit;
+    while (!flag && (cycle < deadline)) @(posedge clk);
+  endtask
+
+  task automatic finish_all();
+    foreach (model_admitted[other]) begin
+      if (model_admitted[other] && (model_state[other] == STREAM_ADMITTED)) complete(other);
+    end
+  endtask
+
+  task automatic set_harvested(input int tile, input bit value);
+    logic [31:0] rdata;
+    logic        error;
+    tile_access(1'b1, tile, 32'(value) << 4, rdata, error);
+    check(!error, "harvested write accepted");
+    tile_harvested[tile] = value;
+  endtask
+
+  // Phase 6: two-phase decrease with three admitted streams, a raise while it is pending,
+  // resume order ahead of a queued stream, the paused event hold and paused cycles
+  task automatic phase_decrease();
+    int          unit;
+    int unsigned write_cycle;
+    int unsigned last_answer_cycle;
+    int unsigned live_cycle;
+    $display("phase 6: two-phase decrease with three admitted streams");
+    unit = 2 * TILE_GRID_DIM;
+    set_budget(3 * unit + 1);
+    wait_cycles(4);
+    open(1, rect(0, 1, TILE_GRID_DIM - 1, 1, 15), 2);
+    open(2, rect(0, 2, TILE_GRID_DIM - 1, 2, 15), 2);
+    open(3, rect(0, 3, TILE_GRID_DIM - 1, 3, 15), 2);
+    wait_admitted(3, 200);
+    check(model_admitted[1] && model_admitted[2] && model_admitted[3], "three streams admitted");
+    pause_order.delete();
+    pause_at.delete();
+    resume_order.delete();
+
+    // Lower to one stream's weight: the two youngest pause, youngest first, one per cycle
+    set_budget(unit);
+    write_cycle = cycle;
+    wait_cycles(10);
+    check(pause_order.size() == 2, $sformatf("two streams pausing (%0d)", pause_order.size()));
+    if (pause_order.size() == 2) begin
+      check(pause_order[0] == 3 && pause_order[1] == 2, "youngest pauses first");
+      check(pause_at[1] == pause_at[0] + 1, "one pause per cycle");
+      $display("  pauses %0d and %0d cycles after the write", pause_at[0] - write_cycle,
+               pause_at[1] - write_cycle);
+      check(pause_at[0] - write_cycle <= 4, "first pause within 4 cycles of the write");
+    end
+    check(status.budget_pending, "decrease pending");
+    check(status.live_budget == 16'(3 * unit + 1), "live budget kept while streams pause");
+    check(status.pausing_weight == 16'(2 * unit), "pausing weight of two streams");
+    look_stream = 3;
+    #1;
+    check(look_state == STREAM_PAUSING, "youngest stream pausing");
+
+    // The youngest answers; the older pausing stream keeps the live budget up
+    send_paused(3, TILE_GRID_DIM);
+    wait_cycles(6);
+    check(paused_events[3] == 1, "paused event once every tile answered");
+    check(status.live_budget == 16'(3 * unit + 1), "live budget kept while one stream still pauses");
+
+    // A raise that is still below the live budget, met by admitted plus pausing
+    set_budget(2 * unit);
+    wait_cycles(3);
+    check(status.live_budget == 16'(2 * unit) && !status.budget_pending, "raise during the decrease reaches the live budget");
+
+    // The middle stream answers while its paused event is held on egress
+    paused_busy[2] = 1'b1;
+    send_paused(2, TILE_GRID_DIM);
+    last_answer_cycle = cycle;
+    wait_cycles(40);
+    check(paused_events[2] == 1, "second stream paused");
+    check(resume_order.size() == 0, "no resume while the paused event waits");
+    open(4, rect(0, 0, 0, 0, 15), 1);
+    paused_busy[2] = 1'b0;
+    wait_cycles(40);
+    check(resume_order.size() == 1 && resume_order[0] == 2, "older paused stream resumed first");
+    check(!model_admitted[4], "queued stream waits while a paused stream can resume");
+    look_stream = 2;
+    #1;
+    check(look_paused_cycles == model_paused_cycles[2], $sformatf("paused cycles %0d, expected %0d",
+          look_paused_cycles, model_paused_cycles[2]));
+    set_budget(3 * unit + 1);
+    wait_admitted(4, 200);
+    check(resume_order.size() == 2 && resume_order[1] == 3, $sformatf("youngest resumed once it fits (%p)",
+          resume_order));
+    check(model_admitted[4], "queued stream admitted after the resumes");
+    check(admit_cycle[4] > 0, "admission recorded");
+    finish_all();
+    check(status.admitted_weight == 0 && status.pausing_weight == 0, "nothing charged after the decrease test");
+
+    // Bound of the governor's share: from the last answer to the live budget
+    set_budget(3 * unit + 1);
+    open(5, rect(0, 1, TILE_GRID_DIM - 1, 1, 15), 2);
+    open(6, rect(0, 2, TILE_GRID_DIM - 1, 2, 15), 2);
+    wait_admitted(6, 200);
+    set_budget(unit);
+    wait_cycles(8);
+    send_paused(6, TILE_GRID_DIM);
+    last_answer_cycle = cycle;
+    live_cycle = 0;
+    for (int step = 0; step < 20; step++) begin
+      @(posedge clk);
+      if ((live_cycle == 0) && (status.live_budget == 16'(unit))) live_cycle = cycle;
+    end
+    $display("  live budget reached %0d cycles after the last paused response", live_cycle - last_answer_cycle);
+    check((live_cycle != 0) && (live_cycle - last_answer_cycle <= 4),
+          "live budget within 4 cycles of the last answer");
+    set_budget(3 * unit + 1);
+    wait_cycles(20);
+    finish_all();
+  endtask
+
+  // Phase 7: an aged stream that needs a tile of a younger paused stream
+  task automatic phase_aged_paused();
+    $display("phase 7: aged stream against a younger paused stream");
+    cfg.age_limit = 8'd1;
+    set_budget(100);
+    wait_cycles(4);
+    admit_order.delete();
+    // X at 60 with its end marker out, A at 60 over the rest, P at 30 overlapping A
+    open(10, rect(0, 1, 1, 2, 15), 15);
+    wait_admitted(10, 100);
+    end_stream_now(10);
+    open(11, rect(2, 1, 3, 2, 15), 15);
+    open(12, rect(3, 2, 3, 3, 15), 15);
+    wait_admitted(12, 100);
+    check(model_weight[10] == 60 && model_weight[11] == 60 && model_weight[12] == 30, "weights 60, 60, 30");
+    check(model_admitted[12] && !model_admitted[11], "younger P admitted past A");
+    // A is aged now and holds back a younger stream that fits
+    open(13, rect(0, 3, 0, 3, 15), 5);
+    wait_cycles(60);
+    check(!model_admitted[13], "aged stream blocks a younger one that fits");
+    check(!status.stream_flagged, "aged stream within the budget is not flagged");
+    // Lower the budget below P: P pauses, X cannot (its end marker is out)
+    set_budget(20);
+    wait_cycles(10);
+    check(pause_order.size() >= 1 && pause_order[$] == 12, "P pauses");
+    send_paused(12, model_tiles[12]);
+    wait_cycles(10);
+    check(status.budget_pending, "X still charged with its end marker out");
+    send_dones(10, model_tiles[10]);
+    wait_cycles(10);
+    check(!status.budget_pending && status.live_budget == 20, "live budget reached once X is done");
+    // A over the budget and on P's tiles, P over the budget: both flagged, neither blocks
+    wait_admitted(13, 100);
+    check(model_admitted[13], "younger stream admitted past the flagged streams");
+    check(status.stream_flagged, "status shows a flagged stream");
+    look_stream = 11;
+    #1;
+    check(look_flagged, "aged stream flagged");
+    look_stream = 12;
+    #1;
+    check(look_flagged, "paused stream over the live budget flagged");
+    // Raise: P resumes before the queued A, and A then blocks younger streams until it fits
+    set_budget(100);
+    wait_cycles(10);
+    check(resume_order.size() >= 1 && resume_order[$] == 12, "P resumed ahead of the queued A");
+    look_stream = 11;
+    #1;
+    check(!look_flagged, "A no longer flagged once P runs");
+    open(14, rect(0, 0, 1, 0, 15), 1);
+    wait_cycles(60);
+    check(!model_admitted[11] && !model_admitted[14], "A waits for P's tiles and holds back the younger stream");
+    complete(12);
+    wait_admitted(14, 200);
+    check(model_admitted[11] && model_admitted[14], "A and then the younger stream admitted");
+    check(admit_cycle[11] < admit_cycle[14], "A admitted before the younger stream");
+    finish_all();
+    cfg.age_limit = '0;
+  endtask
+
+  // Phase 8: pause of an MBIST stream with a finished and a harvested tile, and a scan stream
+  // whose end marker is out
+  task automatic phase_finished_harvested();
+    int harvested_tile;
+    $display("phase 8: pause with a finished and a harvested tile, scan stream with its end out");
+    harvested_tile = 2 * TILE_GRID_DIM + 1;
+    set_harvested(harvested_tile, 1'b1);
+    set_budget(100);
+    pause_order.delete();
+    resume_order.delete();
+    open(20, rect(0, 1, 1, 1, 15), 10);
+    open(21, rect(0, 2, 3, 2, 15), 10, 1'b1);
+    wait_admitted(21, 100);
+    check(model_weight[21] == 30 && model_tiles[21] == 4, "harvested tile not charged but counted");
+    end_stream_now(20);
+    end_stream_now(21);
+    send_dones(21, 1);
+    set_budget(10);
+    wait_cycles(10);
+    check(pause_order.size() == 1 && pause_order[0] == 21, "only the MBIST stream pauses");
+    // One tile finished before the marker, the harvested tile answers at once, one answers
+    send_dones(21, 1);
+    send_paused(21, 1);
+    wait_cycles(5);
+    check(paused_events[21] == 0, "not paused while a tile has not answered");
+    send_paused(21, 1);
+    wait_cycles(5);
+    check(paused_events[21] == 1, "paused with a finished and a harvested tile");
+    check(status.budget_pending, "scan stream with its end out stays charged");
+    send_dones(20, model_tiles[20]);
+    wait_cycles(10);
+    check(!status.budget_pending && status.live_budget == 10, "live budget reached once the scan stream is done");
+    set_budget(100);
+    wait_cycles(10);
+    check(resume_order.size() == 1 && resume_order[0] == 21, "MBIST stream resumed");
+    send_dones(21, 2);
+    wait_cycles(10);
+    check(!model_admitted[21] && done_events[21] > 0, "MBIST stream done after the resume");
+    set_harvested(harvested_tile, 1'b0);
+  endtask
+
+  // Phase 9: completion timeout of a pausing stream
+  task automatic phase_pause_timeout();
+    $display("phase 9: timeout while pausing");
+    cfg.stream_timeout = 32'd200;
+    set_budget(100);
+    open(30, rect(0, 1, 1, 1, 15), 20);
+    wait_admitted(30, 100);
+    set_budget(10);
+    wait_cycles(150);
+    check(error_events[30] == 0, "no error before the timeout");
+    check(status.pausing_weight == 40, "stream pausing");
+    wait_cycles(200);
+    check(error_events[30] == 1 && abort_count[30] == 1, "pausing stream timed out and aborted");
+    check(status.admitted_weight == 40 && status.pausing_weight == 0, "timed-out stream charged again");
+    check(status.budget_pending, "decrease waits for the aborted stream");
+    send_dones(30, model_tiles[30]);
+    wait_cycles(10);
+    check(!model_admitted[30] && !status.budget_pending, "released by the abort answers, live budget reached");
+    cfg.stream_timeout = '0;
+    set_budget(100);
+  endtask
+
+  // Phase 10: a change of the harvested bit after the weight is known changes nothing
+  task automatic phase_harvest_change();
+    int tile;
+    $display("phase 10: harvested bit changed for a queued and an admitted stream");
+    tile = 3 * TILE_GRID_DIM;
+    set_budget(10);
+    wait_cycles(4);
+    open(40, rect(0, 3, 1, 3, 15), 10);
+    wait_cycles(60);
+    check(!model_admitted[40], "stream queued over the budget");
+    set_harvested(tile, 1'b1);
+    set_budget(100);
+    wait_admitted(40, 100);
+    look_stream = 40;
+    #1;
+    check(look_weight == 20, $sformatf("queued stream keeps its weight (%0d)", look_weight));
+    set_harvested(tile, 1'b0);
+    wait_cycles(4);
+    check(status.admitted_weight == 20, "admitted stream keeps its weight");
+    complete(40);
+    set_harvested(tile, 1'b1);
+    open(41, rect(0, 3, 1, 3, 15), 10);
+    wait_admitted(41, 100);
+    look_stream = 41;
+    #1;
+    check(look_weight == 10, "stream opened after the change uses the new bit");
+    complete(41);
+    set_harvested(tile, 1'b0);
+  endtask
+
+  // Phase 11: core reset while a stream pauses, and an OPEN in the first cycle after it
+  task automatic phase_reset_pausing();
+    $display("phase 11: core reset while pausing, OPEN in the first cycle the governor can take it");
+    set_budget(100);
+    open(50, rect(0, 1, 1, 1, 15), 20);
+    wait_admitted(50, 100);
+    set_budget(10);
+    wait_cycles(10);
+    check(status.pausing_weight == 40, "stream pausing before the reset");
+    @(negedge clk);
+    rst_n = 1'b0;
+    repair_done = 1'b0;
+    wait_cycles(3);
+    reset_model();
+    foreach (model_live[stream]) model_live[stream] = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    // Stream control needs several cycles to decode an OPEN, so the earliest OPEN reaches the
+    // governor in the second cycle after reset; the checker asserts that
+    @(negedge clk);
+    model_addr[51] = rect(0, 1, 1, 1, 15);
+    model_tiles[51] = 2;
+    model_weight[51] = 2 * 7;
+    model_live[51] = 1'b1;
+    model_state[51] = STREAM_QUEUED;
+    model_end[51] = 1'b0;
+    model_mbist[51] = 1'b0;
+    open_seq[51] = ++open_counter;
+    open_valid = 1'b1;
+    open_stream = 6'd51;
+    open_addr = rect(0, 1, 1, 1, 15);
+    open_weight = 8'd7;
+    @(negedge clk);
+    open_valid = 1'b0;
+    wait_cycles(2);
+    check(status.pausing_weight == 0 && status.admitted_weight == 0, "nothing charged after the reset");
+    check(status.live_budget == 10 && !status.budget_pending, "live budget is the target after the reset");
+    wait_cycles(50);
+    check(!model_admitted[51], "OPEN after reset waits for repair-done");
+    load_types();
+    @(negedge clk);
+    repair_done = 1'b1;
+    wait_cycles(60);
+    check(!model_admitted[51], "stream of weight 14 waits under a budget of 10");
+    set_budget(100);
+    wait_admitted(51, 100);
+    check(model_admitted[51] && (status.admitted_weight == 14), "OPEN from the first cycle after reset admitted");
+    complete(51);
   endtask
 
   initial begin
@@ -558,6 +1059,10 @@ module tb_governor;
     look_stream = '0;
     clear_valid = 1'b0;
     clear_stream = '0;
+    open_mbist = 1'b0;
+    paused_valid = 1'b0;
+    paused_stream = '0;
+    paused_busy = '0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
       tile_type[tile] = 4'($urandom_range(3));
       tile_harvested[tile] = 1'b0;
@@ -570,6 +1075,12 @@ module tb_governor;
     phase_timeout();
     phase_timeout_hold();
     phase_random();
+    phase_decrease();
+    phase_aged_paused();
+    phase_finished_harvested();
+    phase_pause_timeout();
+    phase_harvest_change();
+    phase_reset_pausing();
 
     wait_cycles(20);
     if (errors == 0) begin
