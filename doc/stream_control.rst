@@ -13,7 +13,8 @@ leaves, and collects the responses that come back. Four units do this work.
    * - ``fz_stream_ctrl``
      - stream table, stream buffer, tester credits, pacing, injection into router (0,0)
    * - ``fz_governor``
-     - tile table, tile sets and weights, admission, done counting, completion timeout
+     - tile table, tile sets and weights, admission, aging, budget decrease, pause and
+       resume, done counting, completion timeout
    * - ``fz_resp_sink``
      - takes every response flit from the mesh and dispatches it
    * - ``fz_repair_dist``
@@ -29,7 +30,8 @@ controller sends a setup marker into the mesh followed by the data packets as
 the nodes can take them. After CLOSE, once the last data packet has left the
 stream buffer, an end marker follows. Every tile of the set answers the end
 marker with a done response, and when the last one is in, the stream is
-released and a done event goes out on egress.
+released and a done event goes out on egress. When ``BUDGET`` is lowered, an
+admitted stream may be paused and later resumed on the way.
 
 .. list-table::
    :header-rows: 1
@@ -46,9 +48,12 @@ released and a done event goes out on egress.
    * - ``ADMITTED``
      - 2
      - charged to the budget, tiles held, packets flowing
-   * - ``PAUSING``, ``PAUSED``
-     - 3, 4
-     - reserved for the budget decrease (not built yet)
+   * - ``PAUSING``
+     - 3
+     - chosen to pause, its pause marker sent or on its way, tiles still answering
+   * - ``PAUSED``
+     - 4
+     - every tile answered the pause marker or had sent done, tiles still held
    * - ``DONE``
      - 5
      - every tile answered, released
@@ -76,7 +81,9 @@ format, compare enable, divisor, shift count and capture window, gives the
 stream four packet credits and clears its statistics. A CLOSE is accepted when
 word 0 kind is 2 and the stream is open and not yet closed. Any other command
 is dropped and counted in ``ERR_BAD_COMMAND``. A dropped OPEN is also answered
-with a rejected event, while a dropped CLOSE or unknown command is not.
+with a rejected event of its own, while a dropped CLOSE or unknown command is
+not. Up to 15 rejected events of one stream can wait for egress. An OPEN
+rejected while 15 wait gets no event, and only ``ERR_BAD_COMMAND`` counts it.
 
 Data packets
 ------------
@@ -134,7 +141,8 @@ The scheduler picks one packet per cycle, round-robin over the streams that
 have something to send. For each stream the order is the setup marker after
 admission, then its data packets in arrival order, then the end marker once
 CLOSE has arrived and every slot is empty, then an abort marker if the
-completion timeout expires.
+completion timeout expires. A pause and a resume (see Budget decrease) add
+their markers into this order.
 
 .. list-table::
    :header-rows: 1
@@ -145,11 +153,14 @@ completion timeout expires.
      - word 0 as the OPEN word 0 with kind 1, word 1 as the OPEN word 1
    * - end
      - word 0 as the OPEN word 0 with kind 2
+   * - pause
+     - word 0 as the OPEN word 0 with kind 3
+   * - resume
+     - word 0 as the OPEN word 0 with kind 4
    * - abort
      - word 0 as the OPEN word 0 with kind 5
 
-Markers carry the stream's OPEN rectangle and type. Kinds 3 and 4 (pause and
-resume) are reserved for the budget decrease.
+Markers carry the stream's OPEN rectangle and type.
 
 Each stream is paced so that no node ever holds more than its two data slots
 of the stream. The controller models the consumption from the setup marker on:
@@ -223,8 +234,13 @@ weight times the number of tiles of the set that are not harvested, saturated
 at 65,535. The governor computes tile sets and weights one stream at a time in
 OPEN order, one grid row per cycle, so a stream's weight is known G + 3 cycles
 after it reaches the head of that queue (19 cycles in the large build, 7 in the
-small). The harvested bit is read at that time, so set it before you open a
-stream that covers the tile.
+small). The harvested bit is read at that time and at no other, so set it
+before you open a stream that covers the tile. A later change of the bit
+changes neither the weight nor the tile set of a stream that is queued with
+its weight known, admitted, pausing or paused; such a stream keeps the weight
+it was given and is released with it. The change applies to every stream whose
+weight is computed afterwards. A harvested tile stays in the tile set, so it
+is still held by the stream and still sends its done response.
 
 Weights are computed only after repair-done. After every core reset the
 distributor loads every tile and repair-done is raised when all tiles have
@@ -236,19 +252,123 @@ per cycle, oldest first, starting again from the oldest after every admission.
 A stream is admitted when all of the following hold:
 
 * repair-done is set and no budget decrease is pending,
-* no tile of its set is held by an admitted stream or by a stream in error
-  that has not been released,
-* the charged total plus its weight is at or under the live budget.
+* no paused stream waits to resume (a paused stream whose weight is at or under
+  the live budget),
+* no tile of its set is held by a stream that is admitted, pausing, paused or
+  in error and not yet released,
+* ``ADMITTED_WEIGHT`` plus ``PAUSING_WEIGHT`` plus its weight is at or under
+  the live budget.
 
 A stream that does not fit is passed over, so younger streams that fit go
-ahead of it. Aging (``AGE_LIMIT``) is not built yet.
+ahead of it. The age of a stream is its OPEN order, and it is used everywhere
+below.
 
-The charged total (``ADMITTED_WEIGHT``) holds admitted streams and streams in
-error that have not been released. Raising ``BUDGET`` raises the live budget at
-once. Lowering it stops admission until the charged total is at or under the
-new value, and the live budget then takes it. Until pausing is built, this
-happens only as streams finish. Every cycle the charged total plus
-``PAUSING_WEIGHT`` is at or under ``LIVE_BUDGET``.
+``ADMITTED_WEIGHT`` holds the admitted streams and the streams in error that
+have not been released, ``PAUSING_WEIGHT`` the pausing streams. Paused streams
+are in neither. Every cycle ``ADMITTED_WEIGHT`` plus ``PAUSING_WEIGHT`` is at
+or under ``LIVE_BUDGET``.
+
+Aging
+-----
+
+Each time a stream is admitted, every older stream that is still queued counts
+one pass. A stream whose count has reached ``AGE_LIMIT`` is aged. When the
+admission walk reaches an aged stream that it cannot admit, the walk starts
+again from the oldest stream, so no younger stream is admitted until the aged
+one fits. Two cases are exempt, and the stream is flagged instead of blocking:
+
+* its weight is over the live budget,
+* a tile of its set is held by a paused stream.
+
+A flag is set or cleared each time the walk examines the stream, and cleared
+at admission. A paused stream whose weight is over the live budget is flagged
+as well. ``STATUS.stream_flagged`` is set while any stream is flagged, and bit
+9 of a stream's state word shows its own flag. ``AGE_LIMIT`` resets to 16, and
+0 turns aging off. The count saturates at 255.
+
+Budget decrease
+---------------
+
+The ``BUDGET`` register holds the target, and ``LIVE_BUDGET`` the budget that
+admission and the invariant use. A target at or over the live budget is taken
+at once, in the cycle after the write. A lower target is taken in two phases,
+and ``STATUS.budget_pending`` is set until it is taken.
+
+In the first phase, admission and resumes stop. While ``ADMITTED_WEIGHT`` is
+over the target, the youngest admitted stream that may pause moves to
+``PAUSING``, one stream per cycle. Its weight moves from ``ADMITTED_WEIGHT`` to
+``PAUSING_WEIGHT``. A scan stream whose end marker has been sent may not pause
+and stays charged until it is done. An MBIST stream may pause at any time
+before it is done. Streams in error are never paused. The first stream moves
+at most 4 cycles after the write.
+
+The scheduler sends no more data of a pausing stream and sends its pause
+marker after its last data packet. If the setup marker has not left yet, the
+pause marker follows it. A scan stream whose end marker was already picked
+when the pause came gets no pause marker, and its done responses answer the
+pause.
+
+In the second phase the governor waits for answers. A pausing stream becomes
+``PAUSED`` when every tile of its set has either answered the pause marker with
+a paused response or sent its done response, before or after the pause (a
+finished node ignores pause and resume markers, and a harvested node answers
+at once). Its weight then leaves ``PAUSING_WEIGHT``, and a paused event is
+sent. A pausing stream whose last done response arrives after its end marker
+is done and released instead.
+
+The live budget takes the target, and ``budget_pending`` clears, 1 cycle after
+``ADMITTED_WEIGHT`` plus ``PAUSING_WEIGHT`` is at or under the target. A new
+target written while a decrease is pending starts over from the current
+state: a target at or over the live budget is taken at once, and the streams
+that are already pausing go on to pause. Streams are never paused once the
+pending decrease is over.
+
+Resume
+------
+
+Without a pending decrease, the oldest paused stream whose weight is at or
+under the live budget is resumed once ``ADMITTED_WEIGHT`` plus
+``PAUSING_WEIGHT`` plus its weight fits under the live budget and its paused
+event has left on egress. Its weight returns to ``ADMITTED_WEIGHT``. While such
+a stream waits, no queued stream is admitted, and a younger paused stream does
+not overtake it. Resumes take at least 2 cycles each. A paused stream over the
+live budget waits, is flagged and holds back nothing.
+
+A resumed stream sends its resume marker before anything else, then its data
+from the first packet not yet sent, and its end marker when it is due. Its
+weight is the one computed at OPEN, whatever the harvested bits say now.
+
+Bound on the decrease
+---------------------
+
+The time from a write of a lower target to the live budget taking it is
+bounded when no stream in error holds weight and the multicast VC into router
+(0,0) is not held by the mesh. With n streams to pause, H the largest hop count
+from router (0,0) to a tile of those streams, N the number of their tiles, R
+the record bits, D the divisor, S the shift count and W the capture window of
+the slowest of them, it is at most
+
+``T = (4 + n) + 56 + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
+
+cycles. The terms are the choice of the pausing streams, the wait of the pause
+marker on the link (the eight-word injection queue, two queued descriptors
+and one packet of each other link source, 56 words at most), the mesh
+latency to the farthest tile, the records a node may still hold (pacing keeps
+at most two packets, 448 bits, ahead of it), their capture windows, the way
+back, one cycle per paused response at the response sink, and the governor's
+own latency. An MBIST node stops at its next operation boundary instead of
+shifting. A scan stream whose end marker was out stays charged until done,
+which is bounded by the same drain term.
+
+For example, three compare streams (R = 24) at divisor 4 over the whole large
+build with a shift count of 100 and no capture window give
+T = 7 + 56 + 42 + 76 + 42 + 256 + 4 = 483 cycles.
+
+The governor's own terms were measured by ``make test`` (``governor_small``
+and ``governor_large``, phase 6): the first stream moved to pausing 2 cycles
+after the write and the second in the next cycle, and the live budget took the
+target 3 cycles after the last paused response reached the governor. The
+whole bound is measured by the top-level budget tests.
 
 Done and timeout
 ----------------
@@ -259,11 +379,17 @@ stream goes to ``DONE``, its tiles and weight are released and a done event is
 sent. A stream with an empty tile set is done when its end marker has been
 sent.
 
-The completion timeout runs once the end marker has been sent. If the stream
-is not done ``STREAM_TIMEOUT`` cycles later, it goes to ``ERROR``, an error
-event is sent and an abort marker follows its end marker. Streams are checked
-one per cycle in turn, so the error is raised between 1 and 67 cycles after
-the timeout expires. A ``STREAM_TIMEOUT`` of 0 disables the check.
+The completion timeout runs only while nothing is left to inject: for an
+admitted stream from its end marker, or from its last resume if that came
+later, and for a pausing stream from the cycle it was chosen to pause. A
+paused stream is not timed. If the stream is not done, or not paused,
+``STREAM_TIMEOUT`` cycles later, it goes to ``ERROR``, an error event is sent
+and an abort marker follows its last marker. A pausing stream that times out
+moves its weight back to ``ADMITTED_WEIGHT``, so a pending decrease waits for
+its tiles to answer the abort. Streams are checked one per cycle in turn and
+the check is pipelined over five cycles, so the error is raised between 1 and
+70 cycles after the timeout expires. A ``STREAM_TIMEOUT`` of 0 disables the
+check.
 
 A node that receives the abort marker stops the stream and answers with its
 done response, and a node that had already finished ignores the marker. The
@@ -292,18 +418,26 @@ egress room rather than being dropped.
    * - Event
      - Sent when
    * - admitted (1)
-     - the stream's setup marker is queued for injection
+     - the last word of the stream's setup marker has gone into router (0,0)
+   * - paused (2)
+     - the stream became ``PAUSED``
+   * - resumed (3)
+     - the last word of the stream's resume marker has gone into router (0,0)
    * - done (4)
      - the stream is released after its last done response
    * - error (5)
      - the completion timeout expired
    * - rejected (6)
-     - an OPEN was dropped
+     - an OPEN was dropped, one event per OPEN
 
+The admitted event of a stream therefore leaves egress at least 2 cycles after
+the setup marker's last word was on the link into router (0,0), and the same
+holds for a resumed event and its resume marker. A stream is resumed only
+after its paused event has left egress, so the events of one stream leave in
+the order admitted, then paused and resumed in pairs, then done or error.
 Within one stream, waiting messages leave in the order admitted, credit,
-rejected, then done or error. Streams are served round-robin, so messages of
-different streams leave in no fixed order. Several rejected OPENs of one stream
-that wait for egress together are answered by one rejected event.
+resumed, paused, rejected, then done or error. Streams are served round-robin,
+so messages of different streams leave in no fixed order.
 
 Response sink
 -------------
@@ -329,7 +463,9 @@ credit in the next cycle.
      - counted by the governor, sums added to the stream statistics
    * - repair loaded
      - fills the tile's type, counted for repair-done
-   * - paused and other subtypes
+   * - paused
+     - counted by the governor as the tile's answer to a pause marker
+   * - other subtypes
      - discarded
 
 Stream window
@@ -348,7 +484,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
    * - 0
      - state
      - 2:0 state, 3 closed (kept until the next OPEN), 4 end marker sent, 7:5 buffered packets, 8 held in
-       error, 24:16 done responses still expected
+       error, 9 flagged, 24:16 done responses still expected
    * - 1
      - packets injected
      - data packets sent into the mesh
@@ -360,7 +496,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
      - cycles from admission to release, or to now while charged
    * - 4
      - paused cycles
-     - reads 0 until pausing is built
+     - cycles spent in ``PAUSING`` or ``PAUSED`` since OPEN
    * - 5
      - shift slots
      - sum of done word 0
@@ -404,8 +540,6 @@ held by a half-built repair packet.
 Not built yet
 -------------
 
-* Pause and resume markers, the two-phase budget decrease and paused cycles.
-* Aging and the flagged status bit.
 * The TAP (``tdo`` and ``tdo_en`` are held low), the fuse path (the repair
   window answers every access with an error) and reads made inside the
   controller.
@@ -430,7 +564,12 @@ run in every test.
        first cycle after reset, an abort marker kept through a release in the
        next cycle with the link stalled and an OPEN refused until it leaves,
        injection times of a slow and a fast stream against the slot rule
-       computed from a node-time schedule
+       computed from a node-time schedule, a pause marker after the last
+       injected packet and no data until the resume marker, the paused event
+       held on egress holding the resume, no pause marker for a scan stream
+       whose end marker is out, an MBIST stream paused after its end marker,
+       a pause chosen before the setup marker could leave and no admitted
+       event until it left, three rejected OPENs giving three events
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
@@ -438,7 +577,15 @@ run in every test.
        with abort and late done responses, release by a state word write, a
        timed-out stream of weight 60 holding off a stream of weight 80 under a
        budget of 100 until its last done response, random streams against the
-       budget invariant
+       budget invariant, two-phase decrease with three admitted streams
+       (youngest first, one per cycle, live budget kept until admitted plus
+       pausing fit), a raise during a pending decrease, resume order ahead of
+       a queued stream and behind a held paused event, paused cycles, the
+       design review's case R5 (an aged stream needing a tile of a younger
+       paused stream), aging flags, a scan stream with its end marker out
+       never paused, an MBIST pause with a finished and a harvested tile, a
+       timeout while pausing, a harvested bit changed for a queued and an
+       admitted stream, a core reset while pausing followed by an OPEN
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
@@ -448,3 +595,18 @@ The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router
 (0,0) modelled as reading each word at once. The repair distributor and the
 controller wrapper have no test of their own yet.
+
+The governor model in the testbench checks every admission, pause, paused
+event and resume against the rules above in every test, and compares
+``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``, ``LIVE_BUDGET`` and
+``budget_pending`` with its own values every cycle. An OPEN reaches the
+governor no earlier than the second cycle after a core reset, because stream
+control needs several cycles to decode it, and the governor's bound checker
+asserts that the weight queue takes every OPEN.
+
+The protocol between governor, scheduler and nodes is also model-checked in
+Murphi, as the stream protocol model chapter describes. The budget invariant
+is stated for SymbiYosys in ``fz_governor_props`` (admitted plus pausing at or
+under the live budget, with the totals equal to the sums over the stream
+states) and run in simulation by ``governor_props_small``. The results of
+``make formal`` for the governor are listed in the known issues.

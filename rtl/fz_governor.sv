@@ -144,6 +144,7 @@ module fz_governor
   logic [TILE_COUNT_W-1:0]        weight_tiles;
   logic [BUDGET_W-1:0]            weight_value;
   logic [STREAM_W:0]              weight_queue_count;
+  logic                           weight_queue_ready;
 
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
@@ -285,7 +286,8 @@ module fz_governor
     .weight_stream         (weight_stream),
     .weight_tiles          (weight_tiles),
     .weight_value          (weight_value),
-    .weight_queue_count    (weight_queue_count)
+    .weight_queue_count    (weight_queue_count),
+    .weight_queue_ready    (weight_queue_ready)
   );
 
   // Admission

@@ -22,6 +22,7 @@ module fz_governor_checker
   input logic [NUM_TILES-1:0]  tiles_busy,
   input logic                  stream_gov_open_valid,
   input logic [STREAM_W:0]     weight_queue_count,
+  input logic                  weight_queue_ready,
   input logic                  dist_gov_repair_done,
   input fz_reg_req_t           regs_gov_req,
   input fz_reg_rsp_t           gov_regs_rsp
@@ -64,9 +65,11 @@ module fz_governor_checker
   a_nothing_before_repair: assert property (@(posedge clk) disable iff (!rst_n)
     !dist_gov_repair_done |-> (charged_q == '0));
 
-  // Weight queue never overflows
+  // Weight queue never overflows and is out of reset for every OPEN
   a_weight_queue: assert property (@(posedge clk) disable iff (!rst_n)
     stream_gov_open_valid |-> weight_queue_count < (STREAM_W + 1)'(STREAMS));
+  a_weight_queue_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    stream_gov_open_valid |-> weight_queue_ready);
 
   // Register window answers once per request
   a_tile_answer: assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +97,7 @@ bind fz_governor fz_governor_checker u_checker (
   .tiles_busy           (tiles_busy),
   .stream_gov_open_valid(stream_gov_open_valid),
   .weight_queue_count   (weight_queue_count),
+  .weight_queue_ready   (weight_queue_ready),
   .dist_gov_repair_done (dist_gov_repair_done),
   .regs_gov_req         (regs_gov_req),
   .gov_regs_rsp         (gov_regs_rsp)

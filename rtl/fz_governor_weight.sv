@@ -29,8 +29,9 @@ module fz_governor_weight
   output logic [TILE_COUNT_W-1:0]        weight_tiles,
   output logic [BUDGET_W-1:0]            weight_value,
 
-  // Queue depth for the checker
-  output logic [STREAM_W:0]              weight_queue_count
+  // Queue depth and readiness for the checker
+  output logic [STREAM_W:0]              weight_queue_count,
+  output logic                           weight_queue_ready
 );
 
   localparam int unsigned ROW_W = $clog2(TILE_GRID_DIM);
@@ -72,7 +73,7 @@ module fz_governor_weight
     .clk      (clk),
     .rst_n    (rst_n),
     .in_valid (stream_gov_open_valid),
-    .in_ready (),
+    .in_ready (weight_queue_ready),
     .in_data  (stream_gov_open_stream),
     .out_valid(queue_valid),
     .out_ready(queue_pop),

@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
+read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
 prep -top fz_governor_formal
 
 [files]
@@ -15,6 +15,7 @@ prep -top fz_governor_formal
 ../../rtl/fz_governor_tiles.sv
 ../../rtl/fz_governor_weight.sv
 ../../rtl/fz_governor_admit.sv
+../../rtl/fz_governor_age.sv
 ../../rtl/fz_governor.sv
 fz_governor_props.sv
 fz_governor_formal.sv

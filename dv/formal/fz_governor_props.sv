@@ -15,6 +15,8 @@ module fz_governor_props
   input fz_ctrl_status_t                  ctrl_regs_status,
   /* verilator lint_on UNUSEDSIGNAL */
   input logic [BUDGET_W:0]                charged_q,
+  input logic [BUDGET_W:0]                pausing_q,
+  input logic [BUDGET_W:0]                total_q,
   input logic [BUDGET_W-1:0]              live_q,
   input fz_stream_state_e                 state_q [STREAMS],
   input logic [STREAMS-1:0]               held_q,
@@ -33,7 +35,11 @@ module fz_governor_props
 );
 
   logic [STREAMS-1:0] charged;
+  logic [STREAMS-1:0] paused_or_pausing;
   logic [SUM_W-1:0]   charged_sum;
+  logic [SUM_W-1:0]   pausing_sum;
+  logic               pausing_is_sum;
+  logic               total_is_both;
   logic [STREAMS-1:0] placed_once;
   logic [STREAMS-1:0] placed_queued;
   logic               budget_held;
@@ -45,16 +51,25 @@ module fz_governor_props
   logic               queue_pointers;
   logic               streams_placed;
 
-  // Count charged streams
+  // Count charged and pausing streams
   always_comb begin
     charged_sum = '0;
+    pausing_sum = '0;
     for (int stream = 0; stream < STREAMS; stream++) begin
       charged[stream] = (state_q[stream] == STREAM_ADMITTED)
                      || ((state_q[stream] == STREAM_ERROR) && held_q[stream]);
       if (charged[stream]) begin
         charged_sum += SUM_W'(weight_q[stream]);
       end
+      if (state_q[stream] == STREAM_PAUSING) begin
+        pausing_sum += SUM_W'(weight_q[stream]);
+      end
     end
+  end
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pause_class
+    assign paused_or_pausing[stream] = (state_q[stream] == STREAM_PAUSING)
+                                    || (state_q[stream] == STREAM_PAUSED);
   end
 
   // Mark live entries of the weight queue
@@ -94,11 +109,13 @@ module fz_governor_props
   // Budget invariant on the status the register file reads
   assign budget_held = (32'(ctrl_regs_status.admitted_weight) + 32'(ctrl_regs_status.pausing_weight)
                         <= 32'(ctrl_regs_status.live_budget));
-  assign total_in_live = (charged_q <= (BUDGET_W + 1)'(live_q));
+  assign total_in_live = (32'(charged_q) + 32'(pausing_q) <= 32'(live_q));
 
   // Supporting invariants for induction
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
-  assign complete_charged = ((complete_q & ~charged) == '0);
+  assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
+  assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
+  assign complete_charged = ((complete_q & ~(charged | paused_or_pausing)) == '0);
   assign held_in_error = (held_q & ~charged) == '0;
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
@@ -113,6 +130,8 @@ module fz_governor_props
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
       f_total_is_sum: assert (total_is_sum);
+      f_pausing_is_sum: assert (pausing_is_sum);
+      f_total_is_both: assert (total_is_both);
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
       f_held_in_error: assert (held_in_error);
@@ -124,6 +143,8 @@ module fz_governor_props
   p_budget: assert property (@(posedge clk) disable iff (!rst_n) budget_held);
   p_total_in_live: assert property (@(posedge clk) disable iff (!rst_n) total_in_live);
   p_total_is_sum: assert property (@(posedge clk) disable iff (!rst_n) total_is_sum);
+  p_pausing_is_sum: assert property (@(posedge clk) disable iff (!rst_n) pausing_is_sum);
+  p_total_is_both: assert property (@(posedge clk) disable iff (!rst_n) total_is_both);
   p_complete_charged: assert property (@(posedge clk) disable iff (!rst_n) complete_charged);
   p_streams_placed: assert property (@(posedge clk) disable iff (!rst_n) streams_placed);
   p_held_in_error: assert property (@(posedge clk) disable iff (!rst_n) held_in_error);
@@ -138,6 +159,8 @@ bind fz_governor fz_governor_props u_props (
   .rst_n            (rst_n),
   .ctrl_regs_status (ctrl_regs_status),
   .charged_q        (charged_q),
+  .pausing_q        (pausing_q),
+  .total_q          (total_q),
   .live_q           (live_q),
   .state_q          (state_q),
   .held_q           (held_q),
