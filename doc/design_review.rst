@@ -49,10 +49,13 @@ First review
        one per cycle, and the live budget takes the target only when admitted
        plus pausing fits. The invariant is admitted plus pausing at or under
        the live budget.
-     - The invariant is an assertion in the governor's checker, run by
-       ``governor_small`` and ``governor_large``, and a proof in ``make
-       formal``. The pause itself is not built yet, so the decrease is not
-       covered.
+     - ``governor_small`` and ``governor_large`` (phase 6: three admitted
+       streams, youngest first and one per cycle, live budget kept until
+       admitted plus pausing fit, the governor's share of the bound
+       measured). The invariant is an assertion in the governor's checker in
+       every test, and a property in ``make formal`` (see the known issues
+       for its state). The top-level decrease mid-pattern and the measurement
+       of the whole bound are left to the top-level tests.
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
@@ -72,8 +75,12 @@ First review
        budget or blocked by a paused stream's tiles never blocks younger
        streams and is flagged. The completion timeout runs only when nothing
        is left to inject.
-     - Not yet covered: pause, resume and aging are not built. The timeout
-       rule is covered by ``governor_small`` and ``governor_large``.
+     - ``governor_small`` and ``governor_large`` (phase 7 replays the case:
+       the aged stream is flagged while the younger stream is paused over
+       the budget, the paused stream resumes before it, and it then blocks a
+       younger stream until it fits). The stream protocol model finds this
+       deadlock when the rule is taken out. The timeout rule is covered by
+       phases 3 and 9.
    * - R6
      - The budget is lowered during an MBIST stream or during the last packets
        of a scan stream. The pause answer comes at once while the engine keeps
@@ -82,7 +89,13 @@ First review
      - The MBIST engine halts at an operation boundary on a pause marker, every
        resume sends a resume marker, and a scan stream whose end marker is out
        is not paused.
-     - Not yet covered: MBIST and pause are not built.
+     - Controller side: ``governor_small`` and ``governor_large`` (phase 7:
+       a scan stream with its end marker out stays charged and is not
+       paused; phase 8: an MBIST stream paused after its end marker and
+       resumed) and ``stream_ctrl`` (phase 10: no pause marker after a scan
+       end marker, pause and resume markers of an MBIST stream). The engine's
+       halt at an operation boundary belongs to the node and is not covered
+       here.
    * - R7
      - A fuse session aborts after its start marker. Its header has no length,
        the boot walk stops there and every later session is lost.
@@ -146,8 +159,11 @@ Second review
      - A pausing stream becomes paused when every tile has sent its done
        response or answered the marker. Finished nodes ignore pause and resume
        markers, and harvested nodes answer pause markers.
-     - Not yet covered: pause, MBIST and harvesting are not built. The rule
-       is in the specification.
+     - ``governor_small`` and ``governor_large`` (phase 8: an MBIST stream
+       with one tile that sent done before the pause, one that sends done
+       after it, a harvested tile and a running tile becomes paused exactly
+       when the last of them has answered). The node's side is not covered
+       here.
    * - S2
      - An MBIST stream outlives its completion timeout. Its tokens and tiles
        are released while the engines still run, and late done responses are
@@ -156,8 +172,9 @@ Second review
      - On timeout the stream is marked error and an abort marker is sent. Its
        tokens, tiles and number stay held until every tile has answered or a
        core reset.
-     - ``governor_small`` and ``governor_large`` (phase 5) and
-       ``stream_ctrl`` (phase 7, which failed on the earlier design).
+     - ``governor_small`` and ``governor_large`` (phase 5, and phase 9 for a
+       stream that times out while pausing) and ``stream_ctrl`` (phase 7,
+       which failed on the earlier design).
    * - S3
      - A slow and a fast stream share a hub. With a three-packet lead the slow
        stream's third packet waits at the hub's multicast input behind its

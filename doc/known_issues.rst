@@ -78,10 +78,10 @@ Features not built yet
        every tile with zeros, which is the specified boot from a blank array.
        The register window at 0x0400 answers every access with ``pslverr``.
    * - Pause, resume, two-phase budget decrease and aging
-     - Not built. Lowering ``BUDGET`` below the charged total stops admission
-       until streams finish. Pause and resume markers are consumed by the
-       nodes without effect, ``PAUSING_WEIGHT`` and the paused-cycle
-       statistic read 0.
+     - Built in the governor and stream control and tested at unit level
+       (``governor_small``, ``governor_large``, ``stream_ctrl``). What a node
+       does with pause and resume markers is the node's part. No top-level
+       test of a budget decrease was run with these units.
    * - Harvested tiles
      - The harvested bit is stored in the node and in the tile table and is
        used in the stream weight, but a harvested node still shifts, captures
@@ -102,8 +102,10 @@ Targets
    * - Shift continuity, four tile types at 86% of link payload, under 3% lost
      - Not measured. The test is not built.
    * - Power: admitted weight at or under the budget every cycle
-     - Asserted every cycle in the governor's checker during every test. The
-       proof in ``make formal`` is undecided (see below).
+     - Asserted every cycle in the governor's checker during every test as
+       admitted plus pausing at or under the live budget, and checked against
+       the testbench model every cycle in the governor tests. The proof in
+       ``make formal`` is undecided (see below).
    * - Power: 90% average utilization with 64 queued groups
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
@@ -149,7 +151,10 @@ Checks that do not pass yet
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
-       ``make model`` applies.
+       ``make model`` applies. The stream protocol model found no error in
+       443,856 states in 21 s. Its liveness properties were not shown to fail
+       by a planted fault, and it leaves out time, MBIST on two nodes and
+       events (see its chapter).
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
 
@@ -183,18 +188,33 @@ Weaknesses found by reasoning
        arrives. The write is meant for a tile table that names a tile the
        stream never reached.
    * - Stream control
-     - Several rejected OPENs of one stream that wait for egress together
-       produce a single rejected event.
-   * - Stream control
-     - The ADMITTED event can leave on egress before the setup marker has left
-       on the link.
+     - At most 15 rejected events of one stream wait for egress. An OPEN
+       rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only, as the
+       specification states.
    * - Governor
-     - The harvested bit is read when a stream's weight is computed, not
-       again later.
+     - A resume waits until the stream's paused event has left egress, so a
+       tester that holds egress ``TREADY`` low keeps paused streams paused,
+       and with them every queued stream.
    * - Governor
      - The weight queue refuses a push in the first cycle after reset. An OPEN
-       cannot reach the governor that early through the port bridge, but
-       nothing checks it.
+       cannot reach the governor that early through stream control, and the
+       governor's checker now asserts that the queue takes every OPEN.
+   * - Governor
+     - The choice of the next stream to pause uses the totals of the previous
+       cycle. A stream released in the cycle of a choice is not seen, so one
+       stream more than needed can be paused. It is resumed once the decrease
+       is over.
+   * - Governor
+     - A stream in error holds its weight until its tiles answer the abort, so
+       a decrease that needs that weight has no bound other than the
+       completion timeout and the abort answers.
+   * - Governor
+     - The age order is a 64 x 64 flop matrix and each stream has a 32-bit
+       paused-cycle counter, about 6,100 flops for the decrease, resume and
+       statistics together.
+   * - Governor
+     - ``fz_governor.sv`` is about 750 lines, of which about 200 are
+       declarations, at the limit of the file-size rule.
    * - Port bridge
      - When the AXI4-Stream and TAP paths report the same error cause in one
        cycle, the TAP event is counted a cycle late, and a second TAP event of

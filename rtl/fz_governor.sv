@@ -356,7 +356,8 @@ module fz_governor
     end
   end
 
-  assign pause_apply = pause_pick_valid_q && budget_pending && ((pause_pick_q & admitted & ~timeout_hit & ~release_hit) != '0);
+  assign pause_apply = pause_pick_valid_q && budget_pending
+                    && ((pause_pick_q & admitted & ~timeout_hit & ~release_hit) != '0);
   assign pause_stream = encode(pause_pick_q);
 
   // Pausing streams whose every tile has answered become paused, one per cycle

@@ -33,7 +33,15 @@ module fz_stream_ctrl_checker
   input logic                             ingress_slots_alloc_valid,
   input logic [STREAM_W-1:0]              ingress_slots_alloc_stream,
   input logic [STREAMS-1:0]               table_allocated,
-  input logic [STREAMS-1:0]               slots_room
+  input logic [STREAMS-1:0]               slots_room,
+  input logic                             sched_pick,
+  input logic [STREAM_W-1:0]              sched_pick_stream,
+  input logic                             sched_pick_data,
+  input fz_marker_e                       sched_pick_marker,
+  input logic [STREAMS-1:0]               sched_pausing,
+  input logic [STREAMS-1:0]               sched_pause_sent,
+  input logic [STREAMS-1:0]               sched_end_sent_flags,
+  input logic [STREAMS-1:0]               table_mbist
 );
 
   logic       mesh_in_packet_q;
@@ -108,6 +116,16 @@ module fz_stream_ctrl_checker
   a_mesh_framing: assert property (@(posedge clk) disable iff (!rst_n)
     ctrl_mesh_flit.valid |-> (ctrl_mesh_flit.head == !mesh_in_packet_q));
 
+  // Nothing of a pausing stream after its pause marker, and no pause marker after a scan end
+  a_pause_last: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_pick && sched_pausing[sched_pick_stream]
+    |-> !sched_pick_data && (sched_pick_marker != MARKER_END));
+  a_pause_once: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_pick && (sched_pick_marker == MARKER_PAUSE) |-> !sched_pause_sent[sched_pick_stream]);
+  a_pause_after_scan_end: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_pick && (sched_pick_marker == MARKER_PAUSE)
+    |-> table_mbist[sched_pick_stream] || !sched_end_sent_flags[sched_pick_stream]);
+
 endmodule
 
 bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
@@ -139,7 +157,15 @@ bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
   .ingress_slots_alloc_valid (ingress_slots_alloc_valid),
   .ingress_slots_alloc_stream(ingress_slots_alloc_stream),
   .table_allocated           (table_allocated),
-  .slots_room                (slots_room)
+  .slots_room                (slots_room),
+  .sched_pick                (u_sched.pick),
+  .sched_pick_stream         (u_sched.grant_stream),
+  .sched_pick_data           (u_sched.desc.is_data),
+  .sched_pick_marker         (u_sched.desc.marker),
+  .sched_pausing             (u_sched.pausing_q),
+  .sched_pause_sent          (u_sched.pause_sent_q),
+  .sched_end_sent_flags      (u_sched.end_sent_q),
+  .table_mbist               (table_mbist)
 );
 
 `endif
