@@ -61,7 +61,7 @@ cycle after its reset is released.
 
 Scan data and markers keep their arrival order. A marker takes effect only
 when every data packet that arrived before it has been unpacked, and an end
-marker only when every record before it has been shifted. Register packets in
+or pause marker only when every record before it has been shifted. Register packets in
 the control slot are served one at a time, in arrival order, between the
 packets of a stream.
 
