@@ -71,14 +71,70 @@ Repair records and redundancy
 Each memory has two spare rows and two spare columns. Before a run the node
 reads its tile's repair chain back (a full circular shift, so the chain keeps
 its contents), and the rows and columns already in use there are not free for
-this run. Memories apply the repairs loaded in their chain, so repaired rows
-and columns do not fail again.
+this run. For memory m the free rows are 2 minus the number of set valid bits
+among row 0 and row 1 of record m of the chain, and the free columns are 2
+minus the number of nonzero column fields. Memories apply the repairs loaded in
+their chain, so repaired rows and columns do not fail again.
 
 The signature holds only new repairs, in the record format of the repair
-field, rows in row 0 then row 1 and columns in column 0 then column 1. A
-column is stored as its IO index plus 1. The exact rules of fail
-collection and of the choice between covers are given in the chapter on the
-test node.
+field. A column is stored as its IO index plus 1.
+
+Fail collection
+~~~~~~~~~~~~~~~
+
+Redundancy analysis keeps, for the memory under test, a fail CAM of 8 entries,
+a list of must-repair rows and a list of must-repair columns (both empty at the
+start of the memory) and an unrepairable flag (clear at the start). An entry
+holds a row and a set of one or two columns. Let FR and FC be the memory's free
+rows and free columns. Every fail (row r, set F of failing IO indices) is
+applied in the order of the reads, by these steps:
+
+#. The fail is ignored when the memory is already unrepairable or r is a
+   must-repair row.
+#. The must-repair columns are removed from F. The fail is ignored when F is
+   then empty.
+#. Let U be F together with the columns of the entry holding r, if there is
+   one.
+#. When U has more than FC columns, r becomes a must-repair row. If the list
+   already holds FR rows, the memory is unrepairable instead. Otherwise r is
+   appended to the list and the entry holding r, if any, is freed. The fail
+   ends here.
+#. Otherwise the entry holding r takes U as its columns. When no entry holds r,
+   the free entry with the lowest index takes r and U. When no entry is free,
+   the CAM has overflowed and the memory is unrepairable.
+#. Each column of F that was not in the entry before this fail is counted: the
+   number of valid entries that now hold it. Every such column whose count is
+   above FR becomes a must-repair column, in increasing IO index. If the list
+   would then hold more than FC columns, the memory is unrepairable. Otherwise
+   the columns are appended and removed from every entry, and an entry left
+   with no column is freed.
+
+A fail of a row that is not in the CAM therefore becomes a must-repair row at
+once when it has more than FC failing columns, and with FC equal to 0 every
+failing row is must-repair. Entries are only freed in steps 4 and 6.
+
+Cover
+~~~~~
+
+After the last read of the memory has been compared, the entries still in the
+CAM are covered with the spares left, FR minus the must-repair rows and FC
+minus the must-repair columns. A candidate is a set S of at most two valid
+entries, whose rows are taken as spare rows. Its forced columns are the union
+of the columns of the valid entries outside S. A candidate fits when S has no
+more entries than the rows left and its forced columns are no more than the
+columns left. Among the fitting candidates the one with the fewest spares in
+total (entries of S plus forced columns) is taken, then the one with fewer
+entries in S, then the one with the lowest entry index first, then the lowest
+second entry index. The empty set is a candidate, so a memory whose CAM is
+empty is covered by its must-repair spares alone. When no candidate fits, the
+memory is unrepairable.
+
+The record of a repairable memory lists the must-repair rows in the order they
+became must-repair, then the rows of S in increasing entry index, as row 0 then
+row 1 with their valid bits set. Its columns are the must-repair columns in the
+order they became must-repair, then the forced columns in increasing IO index,
+as column 0 then column 1. Unused row and column fields are 0. The record of an
+unrepairable memory is 0, and so is the record of a memory without fails.
 
 Done response
 -------------
