@@ -33,15 +33,6 @@ module fz_node_repair
     output logic repair_busy
 );
 
-  // SKELETON: read-back answers with an empty field until it is written
-  logic readback_unused;
-  assign readback_unused = tile_repair_so;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) repair_mbist_readback_done <= 1'b0;
-    else repair_mbist_readback_done <= mbist_repair_readback;
-  end
-  assign repair_mbist_field = '0;
-
   localparam int unsigned FIELD_WORDS = REPAIR_FIELD_WORDS;
   localparam int unsigned WORD_ADDR_W = $clog2(FIELD_WORDS);
   localparam int unsigned INDEX_W = $clog2(MAX_PKT_FLITS);
@@ -50,54 +41,64 @@ module fz_node_repair
   localparam logic [11:0] PART_OFFSET_1 = 12'd7;
   localparam logic [11:0] PART_OFFSET_2 = 12'd14;
   localparam logic [WORD_ADDR_W-1:0] LAST_WORD = WORD_ADDR_W'(FIELD_WORDS - 1);
+  localparam int unsigned REPAIR_COUNT_W = $clog2(REPAIR_FIELD_BITS);
+  localparam logic [REPAIR_COUNT_W-1:0] READBACK_LAST = REPAIR_COUNT_W'(REPAIR_FIELD_BITS - 1);
 
   typedef enum logic [2:0] {
     REPAIR_STATE_COLLECT = 3'd0,
-    REPAIR_STATE_FETCH   = 3'd1,
-    REPAIR_STATE_SHIFT   = 3'd2,
-    REPAIR_STATE_UPDATE  = 3'd3,
-    REPAIR_STATE_REPORT  = 3'd4
+    REPAIR_STATE_FETCH = 3'd1,
+    REPAIR_STATE_SHIFT = 3'd2,
+    REPAIR_STATE_UPDATE = 3'd3,
+    REPAIR_STATE_REPORT = 3'd4,
+    REPAIR_STATE_READBACK = 3'd5
   } fz_repair_state_e;
 
-  fz_repair_state_e                                 state_q;
-  logic             [        PARTS-1:0]             received_q;
-  logic                                             copying_q;
-  logic             [       SLOT_W-1:0]             copy_slot_q;
-  logic             [      INDEX_W-1:0]             copy_index_q;
-  logic             [        PARTS-1:0]             copy_part_q;
-  logic             [  WORD_ADDR_W-1:0]             copy_addr_q;
-  logic             [       FLIT_W-1:0]             shift_word_q;
-  logic             [  BIT_INDEX_W-1:0]             bit_index_q;
-  logic             [  WORD_ADDR_W-1:0]             word_addr_q;
-  logic                                             si_q;
-  logic                                             shift_q;
-  logic                                             update_q;
-  logic                                             loaded_q;
+  fz_repair_state_e                                     state_q;
+  logic             [            PARTS-1:0]             received_q;
+  logic                                                 copying_q;
+  logic             [           SLOT_W-1:0]             copy_slot_q;
+  logic             [          INDEX_W-1:0]             copy_index_q;
+  logic             [            PARTS-1:0]             copy_part_q;
+  logic             [      WORD_ADDR_W-1:0]             copy_addr_q;
+  logic             [           FLIT_W-1:0]             shift_word_q;
+  logic             [      BIT_INDEX_W-1:0]             bit_index_q;
+  logic             [      WORD_ADDR_W-1:0]             word_addr_q;
+  logic                                                 si_q;
+  logic                                                 shift_q;
+  logic                                                 update_q;
+  logic                                                 loaded_q;
+  logic             [   REPAIR_COUNT_W-1:0]             readback_count_q;
+  logic                                                 readback_shift_q;
+  logic                                                 readback_done_q;
+  logic             [REPAIR_FIELD_BITS-1:0]             readback_field_q;
+  logic             [            PARTS-1:0]             received_next;
+  logic                                                 readback_start;
+  logic                                                 readback_last;
 
-  logic             [        SLOTS-1:0]             slot_is_repair;
-  logic                                             found;
-  logic             [       SLOT_W-1:0]             found_slot;
+  logic             [            SLOTS-1:0]             slot_is_repair;
+  logic                                                 found;
+  logic             [           SLOT_W-1:0]             found_slot;
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_header_t                                       found_header;
-  fz_ucast_addr_t                                   found_address;
+  fz_header_t                                           found_header;
+  fz_ucast_addr_t                                       found_address;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [        PARTS-1:0]             found_part;
-  logic             [  WORD_ADDR_W-1:0]             found_addr;
+  logic             [            PARTS-1:0]             found_part;
+  logic             [      WORD_ADDR_W-1:0]             found_addr;
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_header_t                                       copy_header;
-  logic             [MAX_PKT_FLITS-1:0][FLIT_W-1:0] found_words;
-  logic             [MAX_PKT_FLITS-1:0][FLIT_W-1:0] copy_words;
+  fz_header_t                                           copy_header;
+  logic             [    MAX_PKT_FLITS-1:0][FLIT_W-1:0] found_words;
+  logic             [    MAX_PKT_FLITS-1:0][FLIT_W-1:0] copy_words;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                             copy_start;
-  logic                                             copy_last;
-  logic                                             copy_write;
-  logic                                             ram_enable;
-  logic                                             ram_write;
-  logic             [  WORD_ADDR_W-1:0]             ram_addr;
-  logic             [       FLIT_W-1:0]             ram_wdata;
-  logic             [       FLIT_W-1:0]             ram_rdata;
-  logic                                             word_last_bit;
-  logic                                             fetch_next;
+  logic                                                 copy_start;
+  logic                                                 copy_last;
+  logic                                                 copy_write;
+  logic                                                 ram_enable;
+  logic                                                 ram_write;
+  logic             [      WORD_ADDR_W-1:0]             ram_addr;
+  logic             [           FLIT_W-1:0]             ram_wdata;
+  logic             [           FLIT_W-1:0]             ram_rdata;
+  logic                                                 word_last_bit;
+  logic                                                 fetch_next;
 
   // Find a complete repair packet
   always_comb begin
@@ -183,9 +184,13 @@ module fz_node_repair
     end
   end
 
-  // Chain load sequence
+  // Chain load and read-back sequence
   assign word_last_bit = (bit_index_q == BIT_INDEX_W'(FLIT_W - 1));
   assign fetch_next = (state_q == REPAIR_STATE_SHIFT) && (bit_index_q == '0) && (word_addr_q != LAST_WORD);
+  assign received_next = received_q | ((copying_q && copy_last) ? copy_part_q : '0);
+  assign readback_start = (state_q == REPAIR_STATE_COLLECT) && mbist_repair_readback &&
+                          !readback_done_q && (received_next != '1);
+  assign readback_last = (readback_count_q == READBACK_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,15 +199,24 @@ module fz_node_repair
       bit_index_q <= '0;
       word_addr_q <= '0;
       loaded_q <= 1'b0;
+      readback_count_q <= '0;
     end else begin
       case (state_q)
         REPAIR_STATE_COLLECT: begin
-          if (copying_q && copy_last) begin
-            received_q <= received_q | copy_part_q;
-            if ((received_q | copy_part_q) == '1) begin
-              state_q <= REPAIR_STATE_FETCH;
-              word_addr_q <= '0;
-            end
+          received_q <= received_next;
+          if (readback_start) begin
+            state_q <= REPAIR_STATE_READBACK;
+            readback_count_q <= '0;
+          end else if (received_next == '1) begin
+            state_q <= REPAIR_STATE_FETCH;
+            word_addr_q <= '0;
+          end
+        end
+        REPAIR_STATE_READBACK: begin
+          received_q <= received_next;
+          readback_count_q <= readback_count_q + 1'b1;
+          if (readback_last) begin
+            state_q <= REPAIR_STATE_COLLECT;
           end
         end
         REPAIR_STATE_FETCH: begin
@@ -229,6 +243,25 @@ module fz_node_repair
           end
         end
       endcase
+    end
+  end
+
+  // Rotate the chain through its serial output and keep what leaves it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_shift_q <= 1'b0;
+      readback_done_q  <= 1'b0;
+    end else begin
+      readback_shift_q <= (state_q == REPAIR_STATE_READBACK);
+      readback_done_q  <= readback_shift_q && (state_q != REPAIR_STATE_READBACK);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_field_q <= '0;
+    end else if (readback_shift_q) begin
+      readback_field_q <= {tile_repair_so, readback_field_q[REPAIR_FIELD_BITS-1:1]};
     end
   end
 
@@ -259,7 +292,7 @@ module fz_node_repair
       shift_q <= 1'b0;
       update_q <= 1'b0;
     end else begin
-      shift_q  <= (state_q == REPAIR_STATE_SHIFT);
+      shift_q  <= (state_q == REPAIR_STATE_SHIFT) || (state_q == REPAIR_STATE_READBACK);
       update_q <= (state_q == REPAIR_STATE_UPDATE);
       if (state_q == REPAIR_STATE_SHIFT) begin
         si_q <= (bit_index_q == '0) ? ram_rdata[0] : shift_word_q[0];
@@ -268,11 +301,16 @@ module fz_node_repair
     end
   end
 
-  assign repair_tile_si = si_q;
+  // The read-back feeds the serial output straight back to the input, because a
+  // registered loop would hold 641 bits and leave the chain rotated by one.
+  assign repair_tile_si = readback_shift_q ? tile_repair_so : si_q;
   assign repair_tile_shift = shift_q;
   assign repair_tile_update = update_q;
   assign repair_resp_request = (state_q == REPAIR_STATE_REPORT);
   assign repair_loaded = loaded_q;
-  assign repair_busy = copying_q || (state_q != REPAIR_STATE_COLLECT);
+  assign repair_busy = copying_q || (state_q != REPAIR_STATE_COLLECT) || readback_shift_q ||
+                       readback_done_q;
+  assign repair_mbist_readback_done = readback_done_q;
+  assign repair_mbist_field = readback_field_q;
 
 endmodule
