@@ -1,0 +1,402 @@
+// Redundancy analysis fail CAM and must-repair lists
+
+module fz_node_ra_cam #(
+    parameter  int unsigned ROW_W   = 12,
+    parameter  int unsigned DATA_W  = 72,
+    parameter  int unsigned ENTRIES = 8,
+    localparam int unsigned COL_W   = $clog2(DATA_W),
+    localparam int unsigned SPARES  = 2,
+    localparam int unsigned PICKS   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Memory start with its free spares
+    input logic       engine_ra_clear,
+    input logic [1:0] engine_ra_free_rows,
+    input logic [1:0] engine_ra_free_cols,
+
+    // Fails from the compare stage
+    input logic              compare_ra_fail_valid,
+    input logic [ ROW_W-1:0] compare_ra_fail_row,
+    input logic [DATA_W-1:0] compare_ra_fail_bits,
+
+    // State for the cover
+    output logic [ENTRIES-1:0]                        cam_entry_valid,
+    output logic [ENTRIES-1:0][ ROW_W-1:0]            cam_entry_row,
+    output logic [ENTRIES-1:0][SPARES-1:0]            cam_entry_col_valid,
+    output logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] cam_entry_col,
+    output logic [        1:0]                        cam_must_row_count,
+    output logic [ SPARES-1:0][ ROW_W-1:0]            cam_must_row,
+    output logic [        1:0]                        cam_must_col_count,
+    output logic [ SPARES-1:0][ COL_W-1:0]            cam_must_col,
+    output logic [        1:0]                        cam_free_rows,
+    output logic [        1:0]                        cam_free_cols,
+    output logic                                      cam_unrepairable,
+    output logic                                      cam_busy
+);
+
+  // Lowest set bit of a vector, as a one-hot vector
+  function automatic logic [DATA_W-1:0] lowest_bit(input logic [DATA_W-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [COL_W-1:0] one_hot_index(input logic [DATA_W-1:0] one_hot);
+    logic [COL_W-1:0] index;
+    index = '0;
+    for (int bit_index = 0; bit_index < DATA_W; bit_index++) begin
+      if (one_hot[bit_index]) begin
+        index = index | COL_W'(bit_index);
+      end
+    end
+    return index;
+  endfunction
+
+  // Extract stage 1
+  logic                                      pick1_valid_q;
+  logic [  ROW_W-1:0]                        pick1_row_q;
+  logic [        1:0]                        pick1_found_q;
+  logic [        1:0][ COL_W-1:0]            pick1_index_q;
+  logic [ DATA_W-1:0]                        pick1_rest_q;
+
+  // Extract stage 2
+  logic                                      pick2_valid_q;
+  logic [  ROW_W-1:0]                        pick2_row_q;
+  logic [  PICKS-1:0]                        pick2_found_q;
+  logic [  PICKS-1:0][ COL_W-1:0]            pick2_index_q;
+  logic                                      pick2_more_q;
+
+  // CAM state
+  logic [ENTRIES-1:0]                        entry_valid_q;
+  logic [ENTRIES-1:0][ ROW_W-1:0]            entry_row_q;
+  logic [ENTRIES-1:0][SPARES-1:0]            entry_col_valid_q;
+  logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] entry_col_q;
+  logic [        1:0]                        must_row_count_q;
+  logic [ SPARES-1:0][ ROW_W-1:0]            must_row_q;
+  logic [        1:0]                        must_col_count_q;
+  logic [ SPARES-1:0][ COL_W-1:0]            must_col_q;
+  logic [        1:0]                        free_rows_q;
+  logic [        1:0]                        free_cols_q;
+  logic                                      unrepairable_q;
+
+  logic [ DATA_W-1:0]                        first_bit;
+  logic [ DATA_W-1:0]                        second_bit;
+  logic [ DATA_W-1:0]                        third_bit;
+  logic [ DATA_W-1:0]                        fourth_bit;
+  logic [ DATA_W-1:0]                        second_rest;
+
+  // Take the two lowest failing columns, then the next two
+  assign first_bit   = lowest_bit(compare_ra_fail_bits);
+  assign second_bit  = lowest_bit(compare_ra_fail_bits & ~first_bit);
+  assign third_bit   = lowest_bit(pick1_rest_q);
+  assign second_rest = pick1_rest_q & ~third_bit;
+  assign fourth_bit  = lowest_bit(second_rest);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick1_valid_q <= 1'b0;
+      pick2_valid_q <= 1'b0;
+    end else begin
+      pick1_valid_q <= compare_ra_fail_valid && !engine_ra_clear;
+      pick2_valid_q <= pick1_valid_q && !engine_ra_clear;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick1_row_q   <= '0;
+      pick1_found_q <= '0;
+      pick1_index_q <= '0;
+      pick1_rest_q  <= '0;
+    end else if (compare_ra_fail_valid) begin
+      pick1_row_q      <= compare_ra_fail_row;
+      pick1_found_q[0] <= |first_bit;
+      pick1_found_q[1] <= |second_bit;
+      pick1_index_q[0] <= one_hot_index(first_bit);
+      pick1_index_q[1] <= one_hot_index(second_bit);
+      pick1_rest_q     <= compare_ra_fail_bits & ~first_bit & ~second_bit;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick2_row_q   <= '0;
+      pick2_found_q <= '0;
+      pick2_index_q <= '0;
+      pick2_more_q  <= 1'b0;
+    end else if (pick1_valid_q) begin
+      pick2_row_q        <= pick1_row_q;
+      pick2_found_q[1:0] <= pick1_found_q;
+      pick2_found_q[2]   <= |third_bit;
+      pick2_found_q[3]   <= |fourth_bit;
+      pick2_index_q[0]   <= pick1_index_q[0];
+      pick2_index_q[1]   <= pick1_index_q[1];
+      pick2_index_q[2]   <= one_hot_index(third_bit);
+      pick2_index_q[3]   <= one_hot_index(fourth_bit);
+      pick2_more_q       <= |(second_rest & ~fourth_bit);
+    end
+  end
+
+  // Filter the failing columns through the must-repair columns
+  logic [PICKS-1:0]            pick_kept;
+  logic [      2:0]            kept_count;
+  logic [      1:0]            new_count_raw;
+  logic [      1:0]            fail_col_valid;
+  logic [      1:0][COL_W-1:0] fail_col;
+  logic                        row_is_must;
+
+  always_comb begin
+    row_is_must = 1'b0;
+    for (int slot = 0; slot < SPARES; slot++) begin
+      if ((2'(slot) < must_row_count_q) && (must_row_q[slot] == pick2_row_q)) begin
+        row_is_must = 1'b1;
+      end
+    end
+
+    kept_count = '0;
+    fail_col_valid = '0;
+    fail_col = '0;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      pick_kept[pick] = pick2_found_q[pick];
+      for (int slot = 0; slot < SPARES; slot++) begin
+        if ((2'(slot) < must_col_count_q) && (must_col_q[slot] == pick2_index_q[pick])) begin
+          pick_kept[pick] = 1'b0;
+        end
+      end
+      if (pick_kept[pick]) begin
+        if (kept_count == 3'd0) begin
+          fail_col_valid[0] = 1'b1;
+          fail_col[0] = pick2_index_q[pick];
+        end else if (kept_count == 3'd1) begin
+          fail_col_valid[1] = 1'b1;
+          fail_col[1] = pick2_index_q[pick];
+        end
+        kept_count = kept_count + 1'b1;
+      end
+    end
+    new_count_raw = (pick2_more_q || (kept_count > 3'd2)) ? 2'd3 : kept_count[1:0];
+  end
+
+  // Look up the row
+  logic [ENTRIES-1:0]            entry_hit;
+  logic                          hit;
+  logic [ENTRIES-1:0]            hit_one_hot;
+  logic [ SPARES-1:0]            hit_col_valid;
+  logic [ SPARES-1:0][COL_W-1:0] hit_col;
+  logic [ENTRIES-1:0]            free_one_hot;
+  logic                          any_free;
+
+  always_comb begin
+    hit = 1'b0;
+    hit_col_valid = '0;
+    hit_col = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      entry_hit[entry] = entry_valid_q[entry] && (entry_row_q[entry] == pick2_row_q);
+      if (entry_hit[entry]) begin
+        hit = 1'b1;
+        hit_col_valid = hit_col_valid | entry_col_valid_q[entry];
+        for (int slot = 0; slot < SPARES; slot++) begin
+          hit_col[slot] = hit_col[slot] | entry_col_q[entry][slot];
+        end
+      end
+    end
+    hit_one_hot = entry_hit;
+
+    any_free = 1'b0;
+    free_one_hot = '0;
+    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
+      if (!entry_valid_q[entry]) begin
+        any_free = 1'b1;
+        free_one_hot = '0;
+        free_one_hot[entry] = 1'b1;
+      end
+    end
+  end
+
+  // Union of the entry's columns with the new ones
+  logic [1:0] col_is_new;
+  logic [2:0] old_count;
+  logic [2:0] union_count;
+  logic       union_over;
+
+  always_comb begin
+    old_count = 3'(hit_col_valid[0]) + 3'(hit_col_valid[1]);
+    for (int index = 0; index < 2; index++) begin
+      col_is_new[index] = fail_col_valid[index];
+      for (int slot = 0; slot < SPARES; slot++) begin
+        if (hit_col_valid[slot] && (hit_col[slot] == fail_col[index])) begin
+          col_is_new[index] = 1'b0;
+        end
+      end
+    end
+    union_count = old_count + 3'(col_is_new[0]) + 3'(col_is_new[1]);
+    union_over  = (new_count_raw == 2'd3) || (union_count > 3'(free_cols_q));
+  end
+
+  // Count the entries that will hold each new column
+  logic [ENTRIES-1:0]      target_one_hot;
+  logic [        1:0][3:0] col_entries;
+  logic [        1:0]      col_must;
+  logic [        1:0]      col_must_count;
+
+  always_comb begin
+    target_one_hot = hit ? hit_one_hot : free_one_hot;
+    for (int index = 0; index < 2; index++) begin
+      col_entries[index] = 4'd1;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (entry_valid_q[entry] && !target_one_hot[entry] &&
+            ((entry_col_valid_q[entry][0] && (entry_col_q[entry][0] == fail_col[index])) ||
+             (entry_col_valid_q[entry][1] && (entry_col_q[entry][1] == fail_col[index])))) begin
+          col_entries[index] = col_entries[index] + 1'b1;
+        end
+      end
+      col_must[index] = col_is_new[index] && (col_entries[index] > 4'(free_rows_q));
+    end
+    col_must_count = 2'(col_must[0]) + 2'(col_must[1]);
+  end
+
+  // Apply the fail
+  logic                                      fail_apply;
+  logic                                      make_must_row;
+  logic                                      place_entry;
+  logic                                      set_unrepairable;
+  logic [ENTRIES-1:0]                        entry_valid_next;
+  logic [ENTRIES-1:0][ ROW_W-1:0]            entry_row_next;
+  logic [ENTRIES-1:0][SPARES-1:0]            entry_col_valid_next;
+  logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] entry_col_next;
+  logic [        1:0]                        must_row_count_next;
+  logic [ SPARES-1:0][ ROW_W-1:0]            must_row_next;
+  logic [        1:0]                        must_col_count_next;
+  logic [ SPARES-1:0][ COL_W-1:0]            must_col_next;
+  logic [        2:0]                        must_col_total;
+  logic                                      append_slot;
+
+  always_comb begin
+    fail_apply = pick2_valid_q && !unrepairable_q && !row_is_must && (new_count_raw != 2'd0);
+    make_must_row = fail_apply && union_over;
+    place_entry = fail_apply && !union_over;
+    must_col_total = 3'(must_col_count_q) + 3'(col_must_count);
+    append_slot = '0;
+    set_unrepairable = 1'b0;
+
+    entry_valid_next = entry_valid_q;
+    entry_row_next = entry_row_q;
+    entry_col_valid_next = entry_col_valid_q;
+    entry_col_next = entry_col_q;
+    must_row_count_next = must_row_count_q;
+    must_row_next = must_row_q;
+    must_col_count_next = must_col_count_q;
+    must_col_next = must_col_q;
+
+    // Make the row must-repair
+    if (make_must_row) begin
+      if (must_row_count_q >= free_rows_q) begin
+        set_unrepairable = 1'b1;
+      end else begin
+        must_row_count_next = must_row_count_q + 1'b1;
+        must_row_next[must_row_count_q[0]] = pick2_row_q;
+        entry_valid_next = entry_valid_q & ~hit_one_hot;
+      end
+    end
+
+    // Write the entry, or overflow
+    if (place_entry) begin
+      if (!hit && !any_free) begin
+        set_unrepairable = 1'b1;
+      end else if (must_col_total > 3'(free_cols_q)) begin
+        set_unrepairable = 1'b1;
+      end else begin
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (target_one_hot[entry]) begin
+            entry_valid_next[entry] = 1'b1;
+            entry_row_next[entry]   = pick2_row_q;
+            if (!hit) begin
+              entry_col_valid_next[entry] = '0;
+            end
+            for (int index = 0; index < 2; index++) begin
+              if (col_is_new[index]) begin
+                append_slot = entry_col_valid_next[entry][0];
+                entry_col_valid_next[entry][append_slot] = 1'b1;
+                entry_col_next[entry][append_slot] = fail_col[index];
+              end
+            end
+          end
+        end
+
+        // Make columns must-repair and take them out of every entry
+        for (int index = 0; index < 2; index++) begin
+          if (col_must[index]) begin
+            must_col_next[must_col_count_next[0]] = fail_col[index];
+            must_col_count_next = must_col_count_next + 1'b1;
+            for (int entry = 0; entry < ENTRIES; entry++) begin
+              for (int slot = 0; slot < SPARES; slot++) begin
+                if (entry_col_next[entry][slot] == fail_col[index]) begin
+                  entry_col_valid_next[entry][slot] = 1'b0;
+                end
+              end
+            end
+          end
+        end
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          if (entry_col_valid_next[entry] == '0) begin
+            entry_valid_next[entry] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q <= '0;
+      must_row_count_q <= '0;
+      must_col_count_q <= '0;
+      free_rows_q <= '0;
+      free_cols_q <= '0;
+      unrepairable_q <= 1'b0;
+    end else if (engine_ra_clear) begin
+      entry_valid_q <= '0;
+      must_row_count_q <= '0;
+      must_col_count_q <= '0;
+      free_rows_q <= engine_ra_free_rows;
+      free_cols_q <= engine_ra_free_cols;
+      unrepairable_q <= 1'b0;
+    end else if (pick2_valid_q) begin
+      entry_valid_q <= entry_valid_next;
+      must_row_count_q <= must_row_count_next;
+      must_col_count_q <= must_col_count_next;
+      unrepairable_q <= unrepairable_q || set_unrepairable;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_row_q <= '0;
+      entry_col_valid_q <= '0;
+      entry_col_q <= '0;
+      must_row_q <= '0;
+      must_col_q <= '0;
+    end else if (pick2_valid_q && !set_unrepairable) begin
+      entry_row_q <= entry_row_next;
+      entry_col_valid_q <= entry_col_valid_next;
+      entry_col_q <= entry_col_next;
+      must_row_q <= must_row_next;
+      must_col_q <= must_col_next;
+    end
+  end
+
+  assign cam_entry_valid = entry_valid_q;
+  assign cam_entry_row = entry_row_q;
+  assign cam_entry_col_valid = entry_col_valid_q;
+  assign cam_entry_col = entry_col_q;
+  assign cam_must_row_count = must_row_count_q;
+  assign cam_must_row = must_row_q;
+  assign cam_must_col_count = must_col_count_q;
+  assign cam_must_col = must_col_q;
+  assign cam_free_rows = free_rows_q;
+  assign cam_free_cols = free_cols_q;
+  assign cam_unrepairable = unrepairable_q;
+  assign cam_busy = compare_ra_fail_valid || pick1_valid_q || pick2_valid_q;
+
+endmodule
