@@ -7,7 +7,8 @@ module fz_node_mbist_engine
     localparam int unsigned COLUMN_W = 3,
     localparam int unsigned ELEMENT_W = $clog2(MARCH_ELEMENTS),
     localparam int unsigned OP_W = $clog2(MARCH_OPS),
-    localparam int unsigned MEMORY_W = MEM_SELECT_W + 1
+    localparam int unsigned MEMORY_W = MEM_SELECT_W + 1,
+    localparam int unsigned DRAIN_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,13 +45,11 @@ module fz_node_mbist_engine
     output logic         [  MEM_DATA_W-1:0] engine_data_width_mask,
     output logic         [MEM_SELECT_W-1:0] engine_data_memory,
     input  logic                            data_ra_fail_valid,
-    input  logic                            data_busy,
 
     // Redundancy analysis
     output logic       engine_ra_clear,
     output logic [1:0] engine_ra_free_rows,
     output logic [1:0] engine_ra_free_cols,
-    input  logic       cam_busy,
     output logic       engine_cover_start,
     input  logic       cover_done,
 
@@ -67,6 +66,8 @@ module fz_node_mbist_engine
     output logic                    engine_aborted,
     output logic                    mbist_busy
 );
+
+  localparam int unsigned DRAIN_CYCLES = MEM_READ_LATENCY + 6;
 
   typedef enum logic [3:0] {
     ENGINE_IDLE     = 4'd0,
@@ -98,6 +99,7 @@ module fz_node_mbist_engine
   logic                                  ended_q;
   logic                                  aborted_q;
 
+  logic              [      DRAIN_W-1:0] drain_q;
   logic                                  active;
   logic                                  halt_request;
   logic                                  pipes_empty;
@@ -119,7 +121,22 @@ module fz_node_mbist_engine
   assign control = regs_engine_control;
   assign active = (state_q != ENGINE_IDLE);
   assign halt_request = pause_pending_q || abort_pending_q;
-  assign pipes_empty = !data_busy && !cam_busy;
+  // Wait out the compare and CAM pipeline for a fixed time after the last operation,
+  // so the cycles of a memory do not depend on where its last read falls
+  assign pipes_empty = (drain_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else if ((state_q == ENGINE_DRAIN) || (state_q == ENGINE_HALT)) begin
+      if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+    end else begin
+      drain_q <= DRAIN_W'(DRAIN_CYCLES - 1);
+    end
+  end
+
 
   // Find the next enabled memory
   always_comb begin
