@@ -92,7 +92,10 @@ module fz_node_mbist
   logic                                                          data_ra_fail_valid;
   logic              [         ROW_W-1:0]                        data_ra_fail_row;
   logic              [    MEM_DATA_W-1:0]                        data_ra_fail_bits;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                          data_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Redundancy analysis
   logic              [       ENTRIES-1:0]                        cam_entry_valid;
@@ -106,7 +109,10 @@ module fz_node_mbist
   logic              [               1:0]                        cam_free_rows;
   logic              [               1:0]                        cam_free_cols;
   logic                                                          cam_unrepairable;
+  // Read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                          cam_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                          cover_done;
   logic                                                          cover_unrepairable;
   logic              [        SPARES-1:0]                        cover_row_valid;
