@@ -70,7 +70,7 @@ module fz_node_mbist_address
 
   assign address_row = row_q;
   assign address_column_odd = column_q[0];
-  assign address_word = MEM_ADDR_W'({row_q, column_q} >> (2'(COLUMN_W) - engine_address_column_bits));
+  assign address_word = (MEM_ADDR_W'(row_q) << engine_address_column_bits) | MEM_ADDR_W'(column_q);
   assign address_last = row_end && column_end;
 
 endmodule

@@ -189,7 +189,7 @@ module fz_node_repair
   assign fetch_next = (state_q == REPAIR_STATE_SHIFT) && (bit_index_q == '0) && (word_addr_q != LAST_WORD);
   assign received_next = received_q | ((copying_q && copy_last) ? copy_part_q : '0);
   assign readback_start = (state_q == REPAIR_STATE_COLLECT) && mbist_repair_readback &&
-                          !readback_done_q && (received_next != '1);
+                          !readback_shift_q && !readback_done_q && (received_next != '1);
   assign readback_last = (readback_count_q == READBACK_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin

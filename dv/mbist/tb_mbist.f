@@ -1,0 +1,4 @@
+-f rtl/fz_common.f
+-f rtl/fz_node.f
+-f dv/checkers.f
+dv/mbist/tb_mbist.sv
