@@ -5,31 +5,31 @@ module fz_node_mbist_checker
 #(
     localparam int unsigned ROW_W = $clog2(MEM_ROWS_MAX)
 ) (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    mem_read,
-    input logic                    mem_write,
-    input logic                    engine_paused,
-    input logic                    data_busy,
-    input logic                    cam_busy,
-    input logic                    engine_ra_clear,
-    input logic [             1:0] engine_ra_free_rows,
-    input logic [             1:0] engine_ra_free_cols,
-    input logic                    fail_valid,
-    input logic [       ROW_W-1:0] fail_row,
-    input logic [  MEM_DATA_W-1:0] fail_bits,
-    input logic                    cover_start,
-    input logic                    cover_done,
-    input logic                    cover_unrepairable,
-    input fz_repair_record_t       cover_record,
-    input logic                    readback,
-    input logic                    readback_done,
-    input logic                    start,
-    input logic                    done,
-    input logic                    busy
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               mem_read,
+    input logic                               mem_write,
+    input logic                               engine_paused,
+    input logic                               data_busy,
+    input logic                               cam_busy,
+    input logic                               engine_ra_clear,
+    input logic              [           1:0] engine_ra_free_rows,
+    input logic              [           1:0] engine_ra_free_cols,
+    input logic                               fail_valid,
+    input logic              [     ROW_W-1:0] fail_row,
+    input logic              [MEM_DATA_W-1:0] fail_bits,
+    input logic                               cover_start,
+    input logic                               cover_done,
+    input logic                               cover_unrepairable,
+    input fz_repair_record_t                  cover_record,
+    input logic                               readback,
+    input logic                               readback_done,
+    input logic                               start,
+    input logic                               done,
+    input logic                               busy
 );
 
-  logic [MEM_DATA_W-1:0] fail_map[int unsigned];
+  logic [MEM_DATA_W-1:0] fail_map         [int unsigned];
   logic [           1:0] free_rows_q;
   logic [           1:0] free_cols_q;
   logic                  cover_exists_q;
@@ -61,8 +61,8 @@ module fz_node_mbist_checker
   endfunction
 
   // Check that a record repairs every failing cell within the free spares
-  function automatic bit record_covers(input fz_repair_record_t record, input int unsigned free_rows,
-                                       input int unsigned free_cols);
+  function automatic bit record_covers(input fz_repair_record_t record,
+                                       input int unsigned free_rows, input int unsigned free_cols);
     if ((record.row0_valid + record.row1_valid > free_rows) ||
         ((record.col0 != 0) + (record.col1 != 0) > free_cols)) begin
       return 1'b0;

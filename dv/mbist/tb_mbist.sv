@@ -16,6 +16,8 @@ module tb_mbist;
   // the first operation on the port, as the MBIST chapter states them
   localparam int unsigned MEMORY_OVERHEAD = 14;
   localparam int unsigned START_TO_FIRST_OP = 647;
+  localparam int unsigned LAST_OP_TO_DONE = 14;
+  localparam int unsigned PAUSE_TO_PAUSED = 10;
 
   typedef enum int {
     FAULT_CELL,
@@ -109,6 +111,8 @@ module tb_mbist;
   int unsigned                               fails_seen;
   longint unsigned                           pause_seen_cycle;
   longint unsigned                           abort_seen_cycle;
+  longint unsigned                           paused_seen_cycle;
+  longint unsigned                           done_seen_cycle;
 
   fz_node_mbist u_dut (
       .clk                       (clk),
@@ -613,6 +617,8 @@ module tb_mbist;
       end
     end
     if (pause) pause_seen_cycle = cycle;
+    if (paused) paused_seen_cycle = cycle;
+    if (done) done_seen_cycle = cycle;
     if (abort) abort_seen_cycle = cycle;
     if (rst_n && u_dut.data_ra_fail_valid) begin
       fails_seen++;
@@ -863,6 +869,12 @@ module tb_mbist;
         paused_run = 1'b1;
         while (!paused && !done && (cycle < pause_cycle + 50)) @(posedge clk);
         check(paused, $sformatf("%s: no paused answer within 50 cycles", label));
+        @(posedge clk);
+        check(paused_seen_cycle == pause_seen_cycle + PAUSE_TO_PAUSED, $sformatf(
+              "%s: paused answer %0d cycles after the pause",
+              label,
+              paused_seen_cycle - pause_seen_cycle
+              ));
         check(last_op_cycle <= pause_seen_cycle + 1, $sformatf(
               "%s: operation %0d cycles after the pause", label, last_op_cycle - pause_seen_cycle));
         hold = 20 + $urandom_range(200);
@@ -936,6 +948,12 @@ module tb_mbist;
     check(chain_q == chain_before, $sformatf("%s: the read-back changed the repair chain", label));
 
     // Cycles per memory when the run was neither paused nor aborted
+    @(posedge clk);
+    if (!paused_run && (abort_cycle == 0) && (tested != '0)) begin
+      check(done_seen_cycle == last_op_cycle + LAST_OP_TO_DONE, $sformatf(
+            "%s: done %0d cycles after the last operation", label, done_seen_cycle - last_op_cycle
+            ));
+    end
     if (!paused_run && (abort_cycle == 0)) begin
       int previous;
       previous = -1;
@@ -969,6 +987,17 @@ module tb_mbist;
     reg_read(NODE_REG_MBIST_OPS_LO, word);
     check(word == expected_ops_issued(tested, abort_cycle != 0), $sformatf(
           "%s: operation count %0d", label, word));
+
+    // A finished engine ignores pause and resume markers
+    pulse_pause();
+    repeat (20) begin
+      @(posedge clk);
+      check(!paused && !busy && !mem_read && !mem_write, $sformatf(
+            "%s: a pause after done was answered", label));
+    end
+    pulse_resume();
+    repeat (5) @(posedge clk);
+    check(!busy, $sformatf("%s: a resume after done started the engine", label));
     $display("%s: done, tested %h, %0d checks so far", label, tested, checks);
   endtask
 
