@@ -28,7 +28,12 @@ Program registers
        1 checkerboard, 2 row stripe, 3 column stripe), 31:16 memory enable
    * - 0x31
      - ``MBIST_STATUS``
-     - read only, defined by the engine
+     - read only: bit 0 busy, bit 1 paused, bit 2 a run has ended since the
+       last start, bit 3 that run ended by an abort, 7:4 the memory under test
+       or last tested
+   * - 0x32
+     - ``MBIST_OPERATIONS``
+     - read only: test port operations issued since the last start
    * - 0x40 to 0x4f
      - ``GEOMETRY`` 0 to 15
      - 6:0 width (1 to 72), 9:8 column address bits C (0 to 3),
@@ -43,6 +48,17 @@ Program registers
    * - 0x75
      - ``SIGNATURE`` word 21
      - 15:0 unrepairable memories, 31:16 zero
+
+A written field outside its range is stored as the nearest limit: an operation
+count of 0 as 1 and of 7 as 6, an element count of 0 as 1 and above 16 as 16, a
+width of 0 as 1 and above 72 as 72, and R of 0 as 1 and above ``4096 / 2^C`` as
+``4096 / 2^C``. Reserved bits read 0, and so do the addresses 0x33 to 0x3f and
+0x50 to 0x5f. At reset every element holds one r0 in ascending fast-column
+order, the control register selects one element, the solid background and no
+memory, and every geometry is one row of one bit. Writes to 0x20 to 0x5f are
+ignored while a run is active (``MBIST_STATUS`` bit 0), so a run always uses
+the program it started with. A signature read never clears the signature. It
+is cleared by the next start and by reset.
 
 Addresses
 ---------
@@ -63,7 +79,8 @@ bits as its failing columns (IO indices).
 
 The test port takes one operation per cycle. A read issued in cycle t
 (``mem_read`` high) returns ``mem_rdata`` to be sampled at the end of cycle
-``t + 2``.
+``t + 2``. ``mem_select``, ``mem_addr`` and ``mem_wdata`` are meaningful only
+while ``mem_read`` or ``mem_write`` is high, and ``mem_wdata`` is 0 for reads.
 
 Repair records and redundancy
 -----------------------------
@@ -136,10 +153,107 @@ order they became must-repair, then the forced columns in increasing IO index,
 as column 0 then column 1. Unused row and column fields are 0. The record of an
 unrepairable memory is 0, and so is the record of a memory without fails.
 
+Run sequence
+------------
+
+A run starts at the setup marker of an MBIST stream. The engine first reads
+the repair chain back: the node raises ``repair_shift`` for 640 cycles with
+``repair_si`` driven straight from ``repair_so`` and never raises
+``repair_update``. The read-back waits while a repair load is shifting, and a
+repair load waits while a read-back runs. The enabled memories are then tested
+in increasing index, each with every element of the program, and each is
+followed by its redundancy analysis. Disabled memories are skipped and keep a
+zero record and zero status bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Cycles
+   * - setup marker pulse to the first operation on the port
+     - 647, of which 640 are the read-back
+   * - first operation of a memory to the first operation of the next
+     - N + 14
+   * - last operation of a run to the done pulse
+     - 14
+   * - pause marker pulse during operations to the paused pulse
+     - 10
+
+N is the number of operations of the memory, ``R * 2^C`` times the sum of the
+operation counts of the program's elements. The 14 cycles of overhead are a
+fixed drain of 8 cycles that covers the read latency and the compare and fail
+CAM pipeline, 4 cycles of cover evaluation and 2 cycles to select and load the
+next memory. Neither depends on where the memory's last read falls.
+
+Pause, resume and abort
+-----------------------
+
+A pause marker stops the engine before the next test port operation. The
+operations already issued are compared and applied to the fail CAM, and the
+node then answers with one paused pulse. Address, element, operation,
+background, fail CAM and the failing flag are kept, so a resume marker
+continues with the operation that would have come next and the fail map is
+that of an unpaused run. The resumed operation reaches the port two cycles
+after the resume marker. A pause that arrives while no operation is due (during
+the read-back, a drain, a cover or memory selection) takes effect before the
+next operation. When no memory is left to test the pause is dropped and the
+done response follows instead.
+
+An abort marker stops the engine at the same boundary, or at once while it is
+paused, and the done response follows. The memory whose operations were cut
+short is discarded: it is not marked tested and its record stays 0. A memory
+whose last operation was issued before the abort completes with its record. An
+abort during the read-back lets the read-back finish, so the chain keeps its
+contents.
+
+The engine answers only the markers of a run. Pause, resume and abort markers
+while it is idle are ignored, as is a second setup marker during a run. A
+resume marker that arrives before the engine has paused is ignored. A node
+that has finished its run therefore ignores the stream's later markers.
+``mbist_busy`` stays high from the setup marker to the done pulse, paused
+time included, so the node clock runs while the engine waits for a resume.
+
 Done response
 -------------
 
 The done response of an MBIST stream carries the memories tested in word 0,
 0 in word 1, the failing memories in word 2, the unrepairable memories in word
-3 and 0 in word 4. A harvested node tests nothing and answers with zero
-counts.
+3 and 0 in word 4. A memory is failing when at least one of its reads had a
+compared bit that differed, whether or not redundancy analysis used the fail.
+A harvested node tests nothing and answers with zero counts.
+
+Reset
+-----
+
+A core reset ends a run without a done response, clears the program to its
+reset values and clears the signature. A reset during the read-back leaves the
+chain rotated by the bits shifted so far. The repair boot that follows every
+core reset reloads every chain, so this has no lasting effect.
+
+Verification
+------------
+
+``dv/mbist/mbist.test`` runs the unit testbench on three seeds under the
+simulator and under Verilator. It drives ``fz_node_mbist`` together with the
+chain loader's read-back, a 640-bit chain model and sixteen memories of its own
+with stuck-at cells, whole rows and whole columns, which apply the repairs held
+in the chain. Its model, written from this chapter, gives every test port
+operation (memory, address, direction and write data), every fail entering
+redundancy analysis, every record and the signature, and an exhaustive search
+over spare columns checks each verdict of that model. The runs cover every
+background, every address order, must-repair rows and columns, a CAM overflow,
+a memory with no cover, spares used before the run (both rows used and one new
+fail taking a column, and every spare used), faults inside repaired rows and
+columns, random geometries up to a full 4,096-word memory, a pause and resume
+at a random operation, an abort, the signature read twice and its clearing at
+the next start, pause and resume after done, and reset in mid-run followed by
+a register write in the first cycle after it. The interval table above is
+checked cycle for cycle.
+
+A bound checker (``dv/mbist/fz_node_mbist_checker.sv``) asserts in simulation
+that every verdict equals an exhaustive search of the memory's fail map and
+that every record covers that map with the free spares. The same property is
+proved with SymbiYosys (``dv/formal/fz_ra.sby``, run by ``make formal``) on the
+fail CAM and cover at 4 rows and 5 IOs for up to five fails with any free
+spares, as a bounded check of depth 20 from reset.
+
