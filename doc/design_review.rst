@@ -82,7 +82,10 @@ First review
      - The MBIST engine halts at an operation boundary on a pause marker, every
        resume sends a resume marker, and a scan stream whose end marker is out
        is not paused.
-     - Not yet covered: MBIST and pause are not built.
+     - MBIST part at unit level by ``mbist`` (a pause at a random operation,
+       the paused answer, an idle port while paused and the same fail map after
+       the resume). Not yet covered at the top level with the governor, because
+       the shifter does not yet pass MBIST markers to the engine.
    * - R7
      - A fuse session aborts after its start marker. Its header has no length,
        the boot walk stops there and every later session is lost.
@@ -95,7 +98,9 @@ First review
        the session commits without the repairs.
      - high
      - Signature reads do not clear. The next MBIST clears.
-     - Not yet covered: the signature is not built.
+     - At unit level by ``mbist`` (every run reads the signature twice and
+       checks it unchanged, and checks that the next start clears it). Not yet
+       covered by a top-level test that compresses, programs and boots.
    * - R9
      - A blank fuse array, or a stream opened in the first cycle after reset,
        finds the tile table's type column empty, so the stream is admitted
@@ -114,7 +119,10 @@ First review
      - The node reads the repair chain back before MBIST and redundancy
        analysis counts those spares as used. Memory models apply loaded
        repairs.
-     - Not yet covered: MBIST and redundancy analysis are not built.
+     - At unit level by ``mbist``: memory 4 of the directed runs has both rows
+       used in the chain and gets one new fail, which takes a column spare, and
+       memory 5 has every spare used and is unrepairable. Not yet covered at the
+       top level through the fuse path.
    * - R11
      - The tester holds egress TREADY low. Fail entries and read data are
        dropped while nodes believe logging is lossless, and the read never
@@ -146,8 +154,9 @@ Second review
      - A pausing stream becomes paused when every tile has sent its done
        response or answered the marker. Finished nodes ignore pause and resume
        markers, and harvested nodes answer pause markers.
-     - Not yet covered: pause, MBIST and harvesting are not built. The rule
-       is in the specification.
+     - The engine side at unit level by ``mbist`` (a finished engine ignores a
+       pause and a resume marker). Not yet covered at the top level: the
+       shifter does not yet pass MBIST markers and harvesting is not built.
    * - S2
      - An MBIST stream outlives its completion timeout. Its tokens and tiles
        are released while the engines still run, and late done responses are

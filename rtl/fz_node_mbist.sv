@@ -49,6 +49,16 @@ module fz_node_mbist
   localparam int unsigned ELEMENT_ADDR_W = $clog2(MARCH_ELEMENTS);
   localparam int unsigned MEMORY_ADDR_W = $clog2(MEMS_PER_TILE);
 
+  // Reset program: one r0 per element, one element, one row of one bit
+  localparam fz_march_element_t ELEMENT_RESET = '{op_count: 3'd1, default: '0};
+  localparam fz_mbist_control_t CONTROL_RESET = '{
+      mem_enable: '0,
+      reserved: '0,
+      background: BACKGROUND_SOLID,
+      element_count: 5'd1
+  };
+  localparam fz_mem_geometry_t GEOMETRY_RESET = '{width: 7'd1, rows: 13'd1, default: '0};
+
   fz_march_element_t [MARCH_ELEMENTS-1:0]                        element_q;
   fz_mbist_control_t                                             control_q;
   fz_mem_geometry_t  [ MEMS_PER_TILE-1:0]                        geometry_q;
@@ -161,28 +171,30 @@ module fz_node_mbist
   // Program registers, held while a run is active
   assign program_write = regs_mbist_write && !mbist_busy;
 
+  for (genvar element = 0; element < MARCH_ELEMENTS; element++) begin : g_element
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        element_q[element] <= ELEMENT_RESET;
+      end else if (program_write && (regs_mbist_addr == NODE_REG_MARCH_BASE + 8'(element))) begin
+        element_q[element] <= element_write;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int element = 0; element < MARCH_ELEMENTS; element++) begin
-        element_q[element] <= '0;
-        element_q[element].op_count <= 3'd1;
-      end
-      control_q <= '0;
-      control_q.element_count <= 5'd1;
-      for (int memory = 0; memory < MEMS_PER_TILE; memory++) begin
-        geometry_q[memory] <= '0;
-        geometry_q[memory].width <= 7'd1;
-        geometry_q[memory].rows <= 13'd1;
-      end
-    end else if (program_write) begin
-      if (regs_mbist_addr[7:4] == NODE_REG_MARCH_BASE[7:4]) begin
-        element_q[regs_mbist_addr[ELEMENT_ADDR_W-1:0]] <= element_write;
-      end
-      if (regs_mbist_addr == NODE_REG_MBIST_CONTROL) begin
-        control_q <= control_write;
-      end
-      if (regs_mbist_addr[7:4] == NODE_REG_GEOMETRY_BASE[7:4]) begin
-        geometry_q[regs_mbist_addr[MEMORY_ADDR_W-1:0]] <= geometry_write;
+      control_q <= CONTROL_RESET;
+    end else if (program_write && (regs_mbist_addr == NODE_REG_MBIST_CONTROL)) begin
+      control_q <= control_write;
+    end
+  end
+
+  for (genvar memory = 0; memory < MEMS_PER_TILE; memory++) begin : g_geometry
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        geometry_q[memory] <= GEOMETRY_RESET;
+      end else if (program_write && (regs_mbist_addr == NODE_REG_GEOMETRY_BASE + 8'(memory))) begin
+        geometry_q[memory] <= geometry_write;
       end
     end
   end
