@@ -69,10 +69,14 @@ Features not built yet
      - BYPASS, IDCODE, register access and packet injection are not built.
        ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
        and register file is idle.
-   * - MBIST engine, redundancy analysis, signature and chain read-back
-     - Not built. An MBIST setup marker runs as a stream without records and
-       ends with a done response of zero counts. The SRAM test port is idle and
-       the signature registers read 0.
+   * - MBIST at the top level
+     - The engine, redundancy analysis, signature and chain read-back are built
+       and tested at unit level (``mbist``). The shifter does not yet pass the
+       setup, pause, resume and abort markers of an MBIST stream to the engine,
+       so an MBIST stream still ends with zero counts and the engine never
+       starts in the top-level tests. The tile model has no SRAMs behind the
+       test port yet, and the register header does not list the MBIST
+       registers.
    * - Repair compressor, fuse programmer, fuse reader and decompressor
      - Not built. The fuse ports are idle and the repair distributor loads
        every tile with zeros, which is the specified boot from a blank array.
@@ -122,6 +126,33 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
+
+MBIST weaknesses
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Effect
+   * - A repair load arrives during an MBIST run
+     - The chain changes after the read-back, so redundancy analysis still
+       counts the spares it read and the memories apply repairs it did not
+       see. Nothing detects this. Load repairs before or after a run.
+   * - Core reset during the read-back
+     - The chain is left rotated by the bits shifted so far. The repair boot
+       after every core reset reloads it.
+   * - Read-back path
+     - ``repair_si`` is driven from ``repair_so`` through one multiplexer in
+       the node during the read-back, a path from the tile's last chain flop
+       back into its first. It must be timed as a tile-to-tile path.
+   * - Clock gate while paused
+     - ``mbist_busy`` stays high while the engine is paused, so the node clock
+       keeps running until the resume or abort.
+   * - Verilator build time
+     - The ``mbist`` testbench takes about 13 minutes to build under Verilator
+       on a loaded machine, almost all in the C++ compile.
 
 Checks that do not pass yet
 ---------------------------

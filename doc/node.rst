@@ -326,8 +326,8 @@ and a write to it, or to a read-only register, is ignored.
 
 ``STATUS`` bit 1 is high from the setup marker until the done response has
 left. The counters are 32 bits and wrap. The MBIST program and geometry
-addresses (0x20 to 0x5f) and the signature (0x60 to 0x75) are reserved for the
-MBIST engine and read 0.
+addresses (0x20 to 0x5f) and the signature (0x60 to 0x75) belong to the MBIST
+engine and are given in the MBIST chapter.
 
 A read is answered by one read-data response. A unicast write with its ack bit
 set is answered by one write acknowledge after its last word has been written.
@@ -345,7 +345,10 @@ first, with ``repair_shift`` high for 640 consecutive cycles. It raises
 ``repair_update`` for one cycle right after the last shift and then sends a
 repair-loaded response with stream field 0 and the tile type in aux 3:0. A
 repair packet that arrives during the shift waits in its slot until the
-response has been sent.
+response has been sent. Before an MBIST run the node also reads the chain
+back by shifting it round once, as the MBIST chapter describes. Repair packets
+are still copied into the buffer during the read-back, and the load starts when
+the read-back has ended.
 
 Clock gating and reset
 ----------------------
@@ -379,9 +382,10 @@ Limits of this release
   example) pass the control slot one after the other, and the data packets
   behind them wait for the second one. At small divisors this loses strobes,
   which the node test shows at divisor 3.
-* The MBIST engine, redundancy analysis and the repair chain read-back are not
-  built. An MBIST setup marker runs as a stream without records and ends with a
-  done response of zero counts. The SRAM test port is held idle.
+* The MBIST engine, redundancy analysis and the repair chain read-back are
+  built, but MBIST markers do not yet reach the engine. An MBIST setup marker
+  runs as a stream without records and ends with a done response of zero
+  counts.
 
 Verification
 ------------
