@@ -1,5 +1,8 @@
 // MBIST engine and redundancy analysis checker
 
+// The search computes in int and compares with the design's narrow fields
+/* verilator lint_off WIDTHEXPAND */
+
 module fz_node_mbist_checker
   import fz_pkg::*;
 #(
