@@ -98,6 +98,9 @@ First review
        resumed) and ``stream_ctrl`` (phase 10: no pause marker after a scan
        end marker, pause and resume markers of an MBIST stream). The
        top-level case is not built yet.
+       Engine side: ``mbist`` (a pause at a random operation, the paused
+       answer, an idle port while paused and the same fail map after the
+       resume).
    * - R7
      - A fuse session aborts after its start marker. Its header has no length,
        the boot walk stops there and every later session is lost.
@@ -110,7 +113,9 @@ First review
        the session commits without the repairs.
      - high
      - Signature reads do not clear. The next MBIST clears.
-     - Not yet covered: the signature is not built.
+     - At unit level by ``mbist`` (every run reads the signature twice and
+       checks it unchanged, and checks that the next start clears it). Not yet
+       covered by a top-level test that compresses, programs and boots.
    * - R9
      - A blank fuse array, or a stream opened in the first cycle after reset,
        finds the tile table's type column empty, so the stream is admitted
@@ -129,7 +134,10 @@ First review
      - The node reads the repair chain back before MBIST and redundancy
        analysis counts those spares as used. Memory models apply loaded
        repairs.
-     - Not yet covered: MBIST and redundancy analysis are not built.
+     - At unit level by ``mbist``: memory 4 of the directed runs has both rows
+       used in the chain and gets one new fail, which takes a column spare, and
+       memory 5 has every spare used and is unrepairable. Not yet covered at the
+       top level through the fuse path.
    * - R11
      - The tester holds egress TREADY low. Fail entries and read data are
        dropped while nodes believe logging is lossless, and the read never
@@ -171,8 +179,9 @@ Second review
        Controller side: ``governor_small`` and ``governor_large`` (phase 8:
        an MBIST stream with one tile that sent done before the pause, one that
        sends done after it, a harvested tile and a running tile becomes paused
-       exactly when the last of them has answered). The directed top-level
-       test is not built yet.
+       exactly when the last of them has answered). Engine side: ``mbist``
+       (a finished engine ignores a pause and a resume marker). The directed
+       top-level test is not built yet.
    * - S2
      - An MBIST stream outlives its completion timeout. Its tokens and tiles
        are released while the engines still run, and late done responses are

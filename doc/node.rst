@@ -466,9 +466,9 @@ and a write to it, or to a read-only register, is ignored.
 
 ``STATUS`` bit 1 is high from the setup marker until the done response has
 left, and bit 4 from the pause slot until the resume marker is taken. The
-counters of an MBIST stream stay 0. The counters are 32 bits and wrap. The MBIST program and geometry
-addresses (0x20 to 0x5f) and the signature (0x60 to 0x75) are reserved for the
-MBIST engine and read 0.
+counters of an MBIST stream stay 0. The counters are 32 bits and wrap. The
+MBIST program and geometry addresses (0x20 to 0x5f) and the signature (0x60 to
+0x75) belong to the MBIST engine and are given in the MBIST chapter.
 
 A read is answered by one read-data response. A unicast write with its ack bit
 set is answered by one write acknowledge after its last word has been written.
@@ -486,7 +486,10 @@ first, with ``repair_shift`` high for 640 consecutive cycles. It raises
 ``repair_update`` for one cycle right after the last shift and then sends a
 repair-loaded response with stream field 0 and the tile type in aux 3:0. A
 repair packet that arrives during the shift waits in its slot until the
-response has been sent.
+response has been sent. Before an MBIST run the node also reads the chain
+back by shifting it round once, as the MBIST chapter describes. Repair packets
+are still copied into the buffer during the read-back, and the load starts when
+the read-back has ended.
 
 Clock gating and reset
 ----------------------
@@ -513,13 +516,6 @@ Limits of this release
   arrives after the next stream's setup marker and while that stream's first
   request is high would be taken for it. A clock controller that is this late
   is outside the handshake's timing.
-* The MBIST engine, redundancy analysis and the repair chain read-back are not
-  built. The engine in their place ends every run one cycle after its start
-  with zero counts and never stops at a pause, so an MBIST stream's pause is
-  answered as for a finished engine. The SRAM test port is held idle.
-* The rule that an abort ends a running engine's run with a done pulse belongs
-  to the engine. An engine that never answers an abort leaves its stream
-  without a done response until a node reset.
 
 Verification
 ------------
