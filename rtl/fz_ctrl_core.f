@@ -15,7 +15,9 @@ rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
 rtl/fz_lz_encoder.sv
+rtl/fz_comp_fetch.sv
 rtl/fz_compressor.sv
+rtl/fz_fuse_word.sv
 rtl/fz_fuse_prog.sv
 rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv

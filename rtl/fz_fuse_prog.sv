@@ -41,27 +41,537 @@ module fz_fuse_prog
     output logic prog_busy
 );
 
-  // SKELETON: outputs held idle until the programmer is written
-  logic unused;
-  assign unused = ^{regs_ctrl_cfg, regs_prog_req, reader_prog_valid, reader_prog_next_free,
-                    reader_prog_blocked, comp_prog_busy, comp_prog_word_valid, comp_prog_word,
-                    comp_prog_end_valid, comp_prog_mask, comp_prog_token_bits, comp_prog_bytes,
-                    comp_prog_cycles, fuse_read_data};
-  logic answered_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) answered_q <= 1'b0;
-    else answered_q <= regs_prog_req.valid && !answered_q;
+  localparam int unsigned WORD_ADDR_W = FUSE_ADDR_W + 1;
+  localparam int unsigned MASK_INDEX_W = (FUSE_MASK_WORDS > 1) ? $clog2(FUSE_MASK_WORDS) : 1;
+  localparam int unsigned LATENCY_MAX = 16;
+  localparam logic [WORD_ADDR_W-1:0] ARRAY_END = WORD_ADDR_W'(FUSE_WORDS);
+  localparam logic [WORD_ADDR_W-1:0] MASK_WORDS = WORD_ADDR_W'(FUSE_MASK_WORDS);
+  localparam logic [WORD_ADDR_W-1:0] MIN_LENGTH = WORD_ADDR_W'(FUSE_MASK_WORDS + 2);
+  localparam logic [31:0] MARKER_WORD = {FUSE_MARKER, 24'd0};
+
+  // Register fields
+  localparam int unsigned PROG_CONTROL_START_BIT = 0;
+  localparam int unsigned PROG_CONTROL_DRY_RUN_BIT = 1;
+  localparam int unsigned PROG_STATUS_BUSY_BIT = 0;
+  localparam int unsigned PROG_STATUS_DONE_BIT = 1;
+  localparam int unsigned PROG_STATUS_COMMITTED_BIT = 2;
+  localparam int unsigned PROG_STATUS_ABORTED_BIT = 3;
+  localparam int unsigned PROG_STATUS_REFUSED_BIT = 4;
+  localparam int unsigned PROG_STATUS_EMPTY_BIT = 5;
+  localparam int unsigned PROG_STATUS_DRY_RUN_BIT = 6;
+  localparam int unsigned PROG_STATUS_BLOCKED_BIT = 7;
+  localparam int unsigned PROG_STATUS_CAUSE_BIT = 8;
+  localparam int unsigned PROG_STATUS_LENGTH_LOST_BIT = 12;
+
+  typedef enum logic [3:0] {
+    CAUSE_NONE      = 4'd0,
+    CAUSE_HIGH_BIT  = 4'd1,
+    CAUSE_RETRIES   = 4'd2,
+    CAUSE_FULL      = 4'd3,
+    CAUSE_BLOCKED   = 4'd4,
+    CAUSE_NO_WALK   = 4'd5
+  } prog_cause_e;
+
+  typedef enum logic [3:0] {
+    PROG_IDLE         = 4'd0,
+    PROG_WAIT_FIRST   = 4'd1,
+    PROG_MARKER       = 4'd2,
+    PROG_TOKENS       = 4'd3,
+    PROG_MASK         = 4'd4,
+    PROG_CRC_MASK     = 4'd5,
+    PROG_CRC_READ     = 4'd6,
+    PROG_CRC          = 4'd7,
+    PROG_LENGTH       = 4'd8,
+    PROG_COMMIT       = 4'd9,
+    PROG_DRAIN        = 4'd10,
+    PROG_ABORT_LENGTH = 4'd11,
+    PROG_FINISH       = 4'd12
+  } prog_state_e;
+
+  prog_state_e                    state_q;
+  logic                           writing_q;
+  logic                           dry_run_q;
+  logic                           own_free_q;
+  logic        [ WORD_ADDR_W-1:0] next_free_q;
+  logic                           blocked_q;
+  logic        [ WORD_ADDR_W-1:0] start_q;
+  logic        [ WORD_ADDR_W-1:0] token_addr_q;
+  logic        [ WORD_ADDR_W-1:0] length_q;
+  logic        [ WORD_ADDR_W-1:0] abort_length_q;
+  logic        [MASK_INDEX_W-1:0] mask_index_q;
+  logic        [ FUSE_ADDR_W-1:0] read_addr_q;
+  logic        [ WORD_ADDR_W-1:0] read_left_q;
+  logic        [ WORD_ADDR_W-1:0] arrive_left_q;
+  logic        [ LATENCY_MAX-1:0] read_pipe_q;
+  logic        [            31:0] crc_q;
+  logic                           ended_q;
+
+  logic                           status_done_q;
+  logic                           status_committed_q;
+  logic                           status_aborted_q;
+  logic                           status_refused_q;
+  logic                           status_empty_q;
+  logic                           status_length_lost_q;
+  prog_cause_e                    cause_q;
+  logic        [ WORD_ADDR_W-1:0] session_words_q;
+  logic        [            15:0] token_bits_q;
+  logic        [            31:0] retries_q;
+  logic        [            31:0] encode_bytes_q;
+  logic        [            31:0] encode_cycles_q;
+  logic        [TILE_INDEX_W:0]   session_tiles_q;
+
+  logic                           answered_q;
+  logic                           answer_error_q;
+  logic        [            31:0] answer_data_q;
+
+  logic        [ WORD_ADDR_W-1:0] free_word;
+  logic                           free_blocked;
+  logic                           control_write;
+  logic                           start_request;
+  logic                           start_dry;
+  logic                           start_allowed;
+  logic                           word_start;
+  logic        [ FUSE_ADDR_W-1:0] word_addr;
+  logic        [            31:0] word_bits;
+  logic        [            31:0] word_expected;
+  logic                           word_done;
+  logic                           word_high_bit;
+  logic                           word_exhausted;
+  logic                           word_repulse;
+  logic                           word_read_en;
+  logic        [ FUSE_ADDR_W-1:0] word_read_addr;
+  logic                           word_failed;
+  logic        [            31:0] mask_word;
+  logic        [32*FUSE_MASK_WORDS-1:0] mask_padded;
+  logic        [            31:0] header_word;
+  logic                           crc_read;
+  logic                           crc_arrive;
+  logic        [            31:0] read_data;
+  logic                           read_error;
+
+  // CRC-32 of one word, bits 7:0 first, each byte least significant bit first
+  function automatic logic [31:0] crc_step(input logic [31:0] crc, input logic [31:0] word);
+    logic [31:0] value;
+    value = crc;
+    for (int index = 0; index < 32; index++) begin
+      value = (value[0] ^ word[index]) ? ((value >> 1) ^ FUSE_CRC_POLY) : (value >> 1);
+    end
+    return value;
+  endfunction
+
+  // Where the next session goes
+  assign free_word = own_free_q ? next_free_q : reader_prog_next_free;
+  assign free_blocked = own_free_q ? blocked_q : reader_prog_blocked;
+
+  // Register requests
+  assign control_write = regs_prog_req.valid && !answered_q && regs_prog_req.write &&
+                         (regs_prog_req.addr == REG_PROG_CONTROL);
+  assign start_request = control_write && regs_prog_req.wdata[PROG_CONTROL_START_BIT] &&
+                         (state_q == PROG_IDLE) && !comp_prog_busy;
+  assign start_dry = regs_prog_req.wdata[PROG_CONTROL_DRY_RUN_BIT];
+  assign start_allowed = start_dry || (reader_prog_valid && !free_blocked &&
+                                       (free_word + MIN_LENGTH <= ARRAY_END));
+
+  always_comb begin
+    read_error = 1'b0;
+    read_data = '0;
+    case (regs_prog_req.addr)
+      REG_PROG_CONTROL: begin
+        read_data[PROG_CONTROL_START_BIT] = prog_busy;
+        read_data[PROG_CONTROL_DRY_RUN_BIT] = dry_run_q;
+      end
+      REG_PROG_STATUS: begin
+        read_data[PROG_STATUS_BUSY_BIT] = prog_busy;
+        read_data[PROG_STATUS_DONE_BIT] = status_done_q;
+        read_data[PROG_STATUS_COMMITTED_BIT] = status_committed_q;
+        read_data[PROG_STATUS_ABORTED_BIT] = status_aborted_q;
+        read_data[PROG_STATUS_REFUSED_BIT] = status_refused_q;
+        read_data[PROG_STATUS_EMPTY_BIT] = status_empty_q;
+        read_data[PROG_STATUS_DRY_RUN_BIT] = dry_run_q;
+        read_data[PROG_STATUS_BLOCKED_BIT] = reader_prog_valid && free_blocked;
+        read_data[PROG_STATUS_CAUSE_BIT+:4] = cause_q;
+        read_data[PROG_STATUS_LENGTH_LOST_BIT] = status_length_lost_q;
+      end
+      REG_PROG_SESSION_WORDS: read_data = 32'(session_words_q);
+      REG_PROG_TOKEN_BITS: read_data = 32'(token_bits_q);
+      REG_PROG_RETRIES: read_data = retries_q;
+      REG_PROG_NEXT_FREE: read_data = reader_prog_valid ? 32'(free_word) : '0;
+      REG_PROG_ENCODE_BYTES: read_data = encode_bytes_q;
+      REG_PROG_ENCODE_CYCLES: read_data = encode_cycles_q;
+      REG_PROG_SESSION_TILES: read_data = 32'(session_tiles_q);
+      default: read_error = 1'b1;
+    endcase
+    if (regs_prog_req.write && (regs_prog_req.addr != REG_PROG_CONTROL)) begin
+      read_error = 1'b1;
+    end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answered_q <= 1'b0;
+      answer_error_q <= 1'b0;
+      answer_data_q <= '0;
+    end else begin
+      answered_q <= regs_prog_req.valid && !answered_q;
+      if (regs_prog_req.valid && !answered_q) begin
+        answer_error_q <= read_error;
+        answer_data_q <= regs_prog_req.write ? '0 : read_data;
+      end
+    end
+  end
+
   assign prog_regs_rsp.ready = answered_q;
-  assign prog_regs_rsp.error = answered_q;
-  assign prog_regs_rsp.rdata = '0;
-  assign prog_comp_start = 1'b0;
-  assign prog_comp_word_ready = 1'b0;
-  assign prog_comp_end_ready = 1'b0;
-  assign prog_fuse_read_en = 1'b0;
-  assign prog_fuse_read_addr = '0;
-  assign fuse_prog_pulse = 1'b0;
-  assign fuse_prog_addr = '0;
-  assign prog_busy = 1'b0;
+  assign prog_regs_rsp.error = answered_q && answer_error_q;
+  assign prog_regs_rsp.rdata = answer_data_q;
+
+  // Word to program in each state
+  assign header_word = MARKER_WORD | (32'(length_q) << 1);
+  assign mask_padded = (32 * FUSE_MASK_WORDS)'(comp_prog_mask);
+  assign mask_word = mask_padded[32*mask_index_q+:32];
+
+  always_comb begin
+    word_addr = FUSE_ADDR_W'(start_q);
+    word_bits = '0;
+    word_expected = '0;
+    case (state_q)
+      PROG_MARKER: begin
+        word_bits = MARKER_WORD;
+        word_expected = MARKER_WORD;
+      end
+      PROG_TOKENS: begin
+        word_addr = FUSE_ADDR_W'(token_addr_q);
+        word_bits = comp_prog_word;
+        word_expected = comp_prog_word;
+      end
+      PROG_MASK: begin
+        word_addr = FUSE_ADDR_W'(start_q + WORD_ADDR_W'(1) + WORD_ADDR_W'(mask_index_q));
+        word_bits = mask_word;
+        word_expected = mask_word;
+      end
+      PROG_CRC: begin
+        word_addr = FUSE_ADDR_W'(token_addr_q);
+        word_bits = ~crc_q;
+        word_expected = ~crc_q;
+      end
+      PROG_LENGTH: begin
+        word_bits = 32'(length_q) << 1;
+        word_expected = header_word;
+      end
+      PROG_COMMIT: begin
+        word_bits = 32'd1;
+        word_expected = header_word | 32'd1;
+      end
+      PROG_ABORT_LENGTH: begin
+        word_bits = 32'(abort_length_q) << 1;
+        word_expected = MARKER_WORD | (32'(abort_length_q) << 1);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign word_failed = word_done && (word_high_bit || word_exhausted);
+
+  // A token word is written once taken; other words start as their state begins
+  always_comb begin
+    case (state_q)
+      PROG_TOKENS: prog_comp_word_ready = dry_run_q ||
+                                          (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1)));
+      PROG_DRAIN: prog_comp_word_ready = 1'b1;
+      default: prog_comp_word_ready = 1'b0;
+    endcase
+  end
+  assign prog_comp_end_ready = ((state_q == PROG_TOKENS) || (state_q == PROG_WAIT_FIRST) ||
+                                (state_q == PROG_DRAIN)) && !writing_q && !comp_prog_word_valid;
+  always_comb begin
+    case (state_q)
+      PROG_MARKER, PROG_MASK, PROG_CRC, PROG_LENGTH, PROG_COMMIT, PROG_ABORT_LENGTH:
+      word_start = !writing_q;
+      PROG_TOKENS: word_start = !dry_run_q && comp_prog_word_valid && prog_comp_word_ready;
+      default: word_start = 1'b0;
+    endcase
+  end
+
+  fz_fuse_word u_word (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_pulse_width    (regs_ctrl_cfg.fuse_pulse_width),
+      .cfg_read_latency   (regs_ctrl_cfg.fuse_read_latency),
+      .cfg_retry_limit    (regs_ctrl_cfg.fuse_retry_limit),
+      .prog_word_start    (word_start),
+      .prog_word_addr     (word_addr),
+      .prog_word_bits     (word_bits),
+      .prog_word_expected (word_expected),
+      .word_prog_done     (word_done),
+      .word_prog_high_bit (word_high_bit),
+      .word_prog_exhausted(word_exhausted),
+      .word_prog_repulse  (word_repulse),
+      .word_fuse_read_en  (word_read_en),
+      .word_fuse_read_addr(word_read_addr),
+      .fuse_read_data     (fuse_read_data),
+      .fuse_prog_pulse    (fuse_prog_pulse),
+      .fuse_prog_addr     (fuse_prog_addr)
+  );
+
+  // Read the token words back for the CRC, one per cycle
+  assign crc_read = (state_q == PROG_CRC_READ) && (read_left_q != '0);
+  assign crc_arrive = read_pipe_q[(regs_ctrl_cfg.fuse_read_latency == '0) ? 4'd0 :
+                                  regs_ctrl_cfg.fuse_read_latency - 4'd1];
+  assign prog_fuse_read_en = word_read_en || crc_read;
+  assign prog_fuse_read_addr = crc_read ? read_addr_q : word_read_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_pipe_q <= '0;
+    end else begin
+      read_pipe_q <= {read_pipe_q[LATENCY_MAX-2:0], crc_read};
+    end
+  end
+
+  // Session sequence
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PROG_IDLE;
+      writing_q <= 1'b0;
+      dry_run_q <= 1'b0;
+      own_free_q <= 1'b0;
+      next_free_q <= '0;
+      blocked_q <= 1'b0;
+      start_q <= '0;
+      token_addr_q <= '0;
+      length_q <= '0;
+      abort_length_q <= '0;
+      mask_index_q <= '0;
+      read_addr_q <= '0;
+      read_left_q <= '0;
+      arrive_left_q <= '0;
+      crc_q <= '0;
+      ended_q <= 1'b0;
+      status_done_q <= 1'b0;
+      status_committed_q <= 1'b0;
+      status_aborted_q <= 1'b0;
+      status_refused_q <= 1'b0;
+      status_empty_q <= 1'b0;
+      status_length_lost_q <= 1'b0;
+      cause_q <= CAUSE_NONE;
+      session_words_q <= '0;
+      token_bits_q <= '0;
+      retries_q <= '0;
+      encode_bytes_q <= '0;
+      encode_cycles_q <= '0;
+      session_tiles_q <= '0;
+    end else begin
+      if (word_start) begin
+        writing_q <= 1'b1;
+      end else if (word_done) begin
+        writing_q <= 1'b0;
+      end
+      if (word_repulse) begin
+        retries_q <= retries_q + 1'b1;
+      end
+      if (comp_prog_end_valid && prog_comp_end_ready) begin
+        ended_q <= 1'b1;
+        token_bits_q <= comp_prog_token_bits;
+        encode_bytes_q <= comp_prog_bytes;
+        encode_cycles_q <= comp_prog_cycles;
+      end
+
+      case (state_q)
+        PROG_IDLE: begin
+          if (start_request) begin
+            status_done_q <= 1'b0;
+            status_committed_q <= 1'b0;
+            status_aborted_q <= 1'b0;
+            status_refused_q <= 1'b0;
+            status_empty_q <= 1'b0;
+            status_length_lost_q <= 1'b0;
+            cause_q <= CAUSE_NONE;
+            dry_run_q <= start_dry;
+            retries_q <= '0;
+            session_tiles_q <= '0;
+            ended_q <= 1'b0;
+            start_q <= free_word;
+            token_addr_q <= free_word + MASK_WORDS + WORD_ADDR_W'(1);
+            if (!start_dry && !reader_prog_valid) begin
+              status_refused_q <= 1'b1;
+              status_done_q <= 1'b1;
+              cause_q <= CAUSE_NO_WALK;
+            end else if (!start_dry && free_blocked) begin
+              status_refused_q <= 1'b1;
+              status_done_q <= 1'b1;
+              cause_q <= CAUSE_BLOCKED;
+            end else if (!start_dry && (free_word + MIN_LENGTH > ARRAY_END)) begin
+              status_refused_q <= 1'b1;
+              status_done_q <= 1'b1;
+              cause_q <= CAUSE_FULL;
+            end else begin
+              state_q <= PROG_WAIT_FIRST;
+              if (!own_free_q && reader_prog_valid) begin
+                own_free_q <= 1'b1;
+                next_free_q <= reader_prog_next_free;
+                blocked_q <= reader_prog_blocked;
+              end
+            end
+          end
+        end
+
+        PROG_WAIT_FIRST: begin
+          if (comp_prog_word_valid) begin
+            state_q <= dry_run_q ? PROG_TOKENS : PROG_MARKER;
+          end else if (comp_prog_end_valid && prog_comp_end_ready) begin
+            status_empty_q <= 1'b1;
+            status_done_q <= 1'b1;
+            session_words_q <= '0;
+            state_q <= PROG_IDLE;
+          end
+        end
+
+        PROG_MARKER: begin
+          if (word_failed) begin
+            cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+            abort_length_q <= MIN_LENGTH;
+            state_q <= PROG_DRAIN;
+          end else if (word_done) begin
+            state_q <= PROG_TOKENS;
+          end
+        end
+
+        PROG_TOKENS: begin
+          if (!writing_q && !dry_run_q && comp_prog_word_valid &&
+              (token_addr_q >= ARRAY_END - WORD_ADDR_W'(1))) begin
+            cause_q <= CAUSE_FULL;
+            abort_length_q <= ARRAY_END - start_q;
+            state_q <= PROG_DRAIN;
+          end else if (dry_run_q && comp_prog_word_valid) begin
+            token_addr_q <= token_addr_q + 1'b1;
+          end else if (word_failed) begin
+            cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+            abort_length_q <= token_addr_q + WORD_ADDR_W'(1) - start_q;
+            state_q <= PROG_DRAIN;
+          end else if (word_done) begin
+            token_addr_q <= token_addr_q + 1'b1;
+          end else if (comp_prog_end_valid && prog_comp_end_ready) begin
+            length_q <= token_addr_q + WORD_ADDR_W'(1) - start_q;
+            mask_index_q <= '0;
+            crc_q <= '1;
+            state_q <= dry_run_q ? PROG_CRC_MASK : PROG_MASK;
+          end
+        end
+
+        PROG_MASK: begin
+          if (word_failed) begin
+            cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+            abort_length_q <= length_q;
+            state_q <= PROG_ABORT_LENGTH;
+          end else if (word_done) begin
+            if (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1)) begin
+              mask_index_q <= '0;
+              state_q <= PROG_CRC_MASK;
+            end else begin
+              mask_index_q <= mask_index_q + 1'b1;
+            end
+          end
+        end
+
+        PROG_CRC_MASK: begin
+          crc_q <= crc_step(crc_q, mask_word);
+          session_tiles_q <= session_tiles_q + (TILE_INDEX_W + 1)'($countones(mask_word));
+          if (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1)) begin
+            read_addr_q <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
+            read_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
+            arrive_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
+            if (dry_run_q) begin
+              session_words_q <= length_q;
+              status_done_q <= 1'b1;
+              state_q <= PROG_IDLE;
+            end else begin
+              state_q <= PROG_CRC_READ;
+            end
+          end else begin
+            mask_index_q <= mask_index_q + 1'b1;
+          end
+        end
+
+        PROG_CRC_READ: begin
+          if (crc_read) begin
+            read_addr_q <= read_addr_q + 1'b1;
+            read_left_q <= read_left_q - 1'b1;
+          end
+          if (crc_arrive) begin
+            crc_q <= crc_step(crc_q, fuse_read_data);
+            arrive_left_q <= arrive_left_q - 1'b1;
+          end
+          if (arrive_left_q == '0) begin
+            state_q <= PROG_CRC;
+          end
+        end
+
+        PROG_CRC: begin
+          if (word_failed) begin
+            cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+            abort_length_q <= length_q;
+            state_q <= PROG_ABORT_LENGTH;
+          end else if (word_done) begin
+            state_q <= PROG_LENGTH;
+          end
+        end
+
+        PROG_LENGTH: begin
+          if (word_failed) begin
+            cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+            status_length_lost_q <= 1'b1;
+            blocked_q <= 1'b1;
+            status_aborted_q <= 1'b1;
+            next_free_q <= start_q + length_q;
+            session_words_q <= length_q;
+            state_q <= PROG_FINISH;
+          end else if (word_done) begin
+            state_q <= PROG_COMMIT;
+          end
+        end
+
+        PROG_COMMIT: begin
+          if (word_done) begin
+            if (word_failed) begin
+              cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
+              status_aborted_q <= 1'b1;
+            end else begin
+              status_committed_q <= 1'b1;
+            end
+            next_free_q <= start_q + length_q;
+            session_words_q <= length_q;
+            state_q <= PROG_FINISH;
+          end
+        end
+
+        PROG_DRAIN: begin
+          if (!writing_q && (ended_q || (comp_prog_end_valid && prog_comp_end_ready))) begin
+            state_q <= PROG_ABORT_LENGTH;
+          end
+        end
+
+        PROG_ABORT_LENGTH: begin
+          if (word_done) begin
+            if (word_failed) begin
+              status_length_lost_q <= 1'b1;
+              blocked_q <= 1'b1;
+            end
+            status_aborted_q <= 1'b1;
+            next_free_q <= start_q + abort_length_q;
+            session_words_q <= abort_length_q;
+            state_q <= PROG_FINISH;
+          end
+        end
+
+        default: begin
+          status_done_q <= 1'b1;
+          state_q <= PROG_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign prog_comp_start = start_request && start_allowed;
+  assign prog_busy = (state_q != PROG_IDLE);
 
 endmodule

@@ -27,3 +27,10 @@ lint_off -rule PROCASSINIT -file "*_checker.sv" -match "*started_q*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_governor.sv" -match "*regs_ctrl_cfg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_stream_ingress.sv" -match "*cmd_open_word0*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_stream_ingress.sv" -match "*done_header*"
+
+// The programmer takes the fuse fields of the configuration struct, and the
+// signature fetch reads only the header fields that place a response's words.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_fuse_prog.sv" -match "*regs_ctrl_cfg*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*sink_fetch_flit*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*response_header*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*response_field*"

@@ -120,7 +120,6 @@ module fz_lz_encoder
   logic         [      DIST_W-1:0] here_distance_q;
   logic         [      DIST_W-1:0] here_distance_previous_q;
   logic         [      DIST_W-1:0] later_distance_q;
-  logic         [      DIST_W-1:0] later_distance_previous_q;
   logic         [      DIST_W-1:0] here_distance_d;
   logic         [      DIST_W-1:0] later_distance_d;
 
@@ -425,12 +424,10 @@ module fz_lz_encoder
       here_distance_q <= '0;
       here_distance_previous_q <= '0;
       later_distance_q <= '0;
-      later_distance_previous_q <= '0;
     end else if (step) begin
       here_distance_q <= here_distance_d;
       here_distance_previous_q <= here_distance_q;
       later_distance_q <= later_distance_d;
-      later_distance_previous_q <= later_distance_q;
     end
   end
 

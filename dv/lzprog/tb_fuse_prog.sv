@@ -1,0 +1,582 @@
+// Compressor and fuse programmer testbench
+
+module tb_fuse_prog;
+  import fz_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned CASE_WORDS = 16384;
+  localparam int unsigned MASK_WORDS = FUSE_MASK_WORDS;
+  localparam int unsigned MAX_SESSION = 256;
+
+  // Status fields as the register table gives them
+  localparam int unsigned STATUS_BUSY = 0;
+  localparam int unsigned STATUS_DONE = 1;
+  localparam int unsigned STATUS_COMMITTED = 2;
+  localparam int unsigned STATUS_ABORTED = 3;
+  localparam int unsigned STATUS_REFUSED = 4;
+  localparam int unsigned STATUS_EMPTY = 5;
+  localparam int unsigned STATUS_BLOCKED = 7;
+  localparam int unsigned CAUSE_HIGH_BIT = 1;
+  localparam int unsigned CAUSE_RETRIES = 2;
+  localparam int unsigned CAUSE_FULL = 3;
+  localparam int unsigned CAUSE_BLOCKED = 4;
+
+  logic                       clk;
+  logic                       rst_n;
+  fz_ctrl_cfg_t               cfg;
+  fz_reg_req_t                req;
+  fz_reg_rsp_t                rsp;
+  logic                       walk_valid;
+  logic [FUSE_ADDR_W:0]       walk_next_free;
+  logic                       walk_blocked;
+  logic                       comp_start;
+  logic                       comp_busy;
+  logic                       word_valid;
+  logic                       word_ready;
+  logic [31:0]                word;
+  logic                       end_valid;
+  logic                       end_ready;
+  logic [NUM_TILES-1:0]       mask;
+  logic [15:0]                token_bits;
+  logic [31:0]                bytes;
+  logic [31:0]                cycles;
+  logic                       inject_valid;
+  logic                       inject_ready;
+  logic [FLIT_W-1:0]          inject_data;
+  logic                       inject_head;
+  logic                       inject_tail;
+  fz_flit_t                   sink_flit;
+  logic                       read_en;
+  logic [FUSE_ADDR_W-1:0]     read_addr;
+  logic [31:0]                read_data;
+  logic                       prog_pulse;
+  logic [FUSE_BIT_ADDR_W-1:0] prog_addr;
+  logic                       busy;
+
+  fz_compressor u_compressor (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .prog_comp_start     (comp_start),
+      .comp_prog_busy      (comp_busy),
+      .comp_inject_valid   (inject_valid),
+      .inject_comp_ready   (inject_ready),
+      .comp_inject_data    (inject_data),
+      .comp_inject_head    (inject_head),
+      .comp_inject_tail    (inject_tail),
+      .sink_comp_flit      (sink_flit),
+      .comp_prog_word_valid(word_valid),
+      .prog_comp_word_ready(word_ready),
+      .comp_prog_word      (word),
+      .comp_prog_end_valid (end_valid),
+      .prog_comp_end_ready (end_ready),
+      .comp_prog_mask      (mask),
+      .comp_prog_token_bits(token_bits),
+      .comp_prog_bytes     (bytes),
+      .comp_prog_cycles    (cycles)
+  );
+
+  fz_fuse_prog u_prog (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_ctrl_cfg        (cfg),
+      .regs_prog_req        (req),
+      .prog_regs_rsp        (rsp),
+      .reader_prog_valid    (walk_valid),
+      .reader_prog_next_free(walk_next_free),
+      .reader_prog_blocked  (walk_blocked),
+      .prog_comp_start      (comp_start),
+      .comp_prog_busy       (comp_busy),
+      .comp_prog_word_valid (word_valid),
+      .prog_comp_word_ready (word_ready),
+      .comp_prog_word       (word),
+      .comp_prog_end_valid  (end_valid),
+      .prog_comp_end_ready  (end_ready),
+      .comp_prog_mask       (mask),
+      .comp_prog_token_bits (token_bits),
+      .comp_prog_bytes      (bytes),
+      .comp_prog_cycles     (cycles),
+      .prog_fuse_read_en    (read_en),
+      .prog_fuse_read_addr  (read_addr),
+      .fuse_read_data       (read_data),
+      .fuse_prog_pulse      (prog_pulse),
+      .fuse_prog_addr       (prog_addr),
+      .prog_busy            (busy)
+  );
+
+  fz_fuse_model u_fuse (
+      .clk            (clk),
+      .fuse_read_en   (read_en),
+      .fuse_read_addr (read_addr),
+      .fuse_read_data (read_data),
+      .fuse_prog_pulse(prog_pulse),
+      .fuse_prog_addr (prog_addr)
+  );
+
+  typedef struct {
+    int unsigned tile;
+    int unsigned addr;
+    int unsigned count;
+    int unsigned tag;
+    int unsigned due;
+  } read_t;
+
+  logic [31:0] case_words[CASE_WORDS];
+  logic [31:0] fields[NUM_TILES][REPAIR_FIELD_WORDS];
+  logic [31:0] expected[$];
+  read_t       reads[$];
+  int unsigned cycle;
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned seed;
+  int unsigned session_offset[8];
+  int unsigned session_count;
+  int unsigned reads_seen;
+  int unsigned walk_skipped;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("check failed: %s", what);
+    end
+  endtask
+
+  // Tile signatures: take each read request and answer it later, tiles in any order
+  always @(negedge clk) begin
+    inject_ready = rst_n && ($urandom_range(3) != 0);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && inject_valid && inject_ready) begin
+      fz_header_t     header;
+      fz_ucast_addr_t address;
+      fz_reg_field_t  field;
+      read_t          read;
+      header = fz_header_t'(inject_data);
+      address = fz_ucast_addr_t'(header.addressing);
+      field = fz_reg_field_t'(address.field);
+      check(inject_head && inject_tail, "read request is a single flit");
+      check(header.pkt_class == CLASS_UC_READ, "read request class");
+      check(header.length == 3'd0, "read request has no payload");
+      check((header.stream & TAG_INTERNAL) != '0, "read request carries the internal tag");
+      check((field.addr >= NODE_REG_SIGNATURE_BASE) &&
+            (32'(field.addr) + 32'(field.count) < 32'(NODE_REG_SIGNATURE_BASE) + REPAIR_FIELD_WORDS),
+            "read request inside the repair field");
+      read.tile = tile_index(address.tx, address.ty);
+      read.addr = field.addr;
+      read.count = field.count + 1;
+      read.tag = header.stream;
+      read.due = cycle + $urandom_range(2, 60);
+      reads.push_back(read);
+      reads_seen++;
+    end
+  end
+
+  initial begin
+    sink_flit = '0;
+    forever begin
+      @(negedge clk);
+      sink_flit = '0;
+      if (!rst_n) begin
+        reads.delete();
+      end else if (reads.size() != 0) begin
+        int pick;
+        pick = $urandom_range(reads.size() - 1);
+        if (reads[pick].due <= cycle) begin
+          read_t          read;
+          fz_header_t     header;
+          fz_ucast_addr_t source;
+          read = reads[pick];
+          reads.delete(pick);
+          source.tx = COORD_W'(read.tile % TILE_GRID_DIM);
+          source.ty = COORD_W'(read.tile / TILE_GRID_DIM);
+          source.field = {RESP_READ_DATA, 8'(read.addr)};
+          header.pkt_class = CLASS_RESPONSE;
+          header.length = 3'(read.count);
+          header.addressing = source;
+          header.stream = STREAM_W'(read.tag);
+          for (int flit = 0; flit <= read.count; flit++) begin
+            sink_flit.valid = 1'b1;
+            sink_flit.vc = VC_RESP;
+            sink_flit.head = (flit == 0);
+            sink_flit.tail = (flit == read.count);
+            sink_flit.data = (flit == 0) ? header :
+                             fields[read.tile][read.addr-NODE_REG_SIGNATURE_BASE+flit-1];
+            @(negedge clk);
+            if (!rst_n) break;
+          end
+          sink_flit = '0;
+        end
+      end
+    end
+  end
+
+  // Register access through the window port
+  task automatic reg_access(input bit write, input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit error);
+    @(negedge clk);
+    req.valid = 1'b1;
+    req.write = write;
+    req.addr = addr;
+    req.wdata = wdata;
+    do @(posedge clk); while (!rsp.ready);
+    rdata = rsp.rdata;
+    error = rsp.error;
+    @(negedge clk);
+    req = '0;
+  endtask
+
+  task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [31:0] rdata);
+    bit error;
+    reg_access(1'b0, addr, '0, rdata, error);
+    check(!error, $sformatf("read of %h answered without error", addr));
+  endtask
+
+  task automatic reg_write(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    bit          error;
+    reg_access(1'b1, addr, wdata, rdata, error);
+    check(!error, $sformatf("write of %h answered without error", addr));
+  endtask
+
+  // Boot walk from the session rules, standing in for the fuse reader
+  task automatic walk();
+    int unsigned address;
+    logic [31:0] header;
+    walk_blocked = 1'b0;
+    walk_skipped = 0;
+    address = 0;
+    while (address < FUSE_WORDS) begin
+      header = u_fuse.peek(address);
+      if (header == '0) break;
+      if ((header[31:24] != FUSE_MARKER) || (header[11:1] == '0) || (header[11:1] < MASK_WORDS + 2) ||
+          (address + header[11:1] > FUSE_WORDS)) begin
+        walk_blocked = 1'b1;
+        break;
+      end
+      if (!header[0]) walk_skipped++;
+      address += header[11:1];
+    end
+    walk_next_free = (FUSE_ADDR_W + 1)'(address);
+    walk_valid = 1'b1;
+  endtask
+
+  // Core reset, then the walk
+  task automatic core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    walk_valid = 1'b0;
+    req = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    walk();
+  endtask
+
+  // Fields of one case session
+  task automatic load_session(input int index);
+    int offset;
+    int tiles;
+    int words;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      for (int word = 0; word < REPAIR_FIELD_WORDS; word++) fields[tile][word] = '0;
+    end
+    offset = session_offset[index];
+    tiles = case_words[offset];
+    offset++;
+    for (int tile = 0; tile < tiles; tile++) begin
+      for (int word = 0; word < REPAIR_FIELD_WORDS; word++) begin
+        fields[case_words[offset]][word] = case_words[offset+1+word];
+      end
+      offset += 1 + REPAIR_FIELD_WORDS;
+    end
+    words = case_words[offset];
+    expected.delete();
+    for (int word = 0; word < words; word++) expected.push_back(case_words[offset+1+word]);
+  endtask
+
+  // Start a session and wait until the programmer is idle
+  task automatic run_session(input bit dry_run, output logic [31:0] status);
+    logic [31:0] value;
+    reg_write(REG_PROG_CONTROL, {30'd0, dry_run, 1'b1});
+    do begin
+      repeat (20) @(negedge clk);
+      reg_read(REG_PROG_STATUS, status);
+    end while (status[STATUS_BUSY]);
+    check(status[STATUS_DONE], "done after the session");
+    reg_read(REG_PROG_CONTROL, value);
+    check(value[1] == dry_run, "control reads back the dry-run choice");
+  endtask
+
+  // The array holds the expected session at start
+  task automatic check_session_words(input int unsigned start, input string what);
+    for (int word = 0; word < expected.size(); word++) begin
+      check(u_fuse.peek(start + word) == expected[word],
+            $sformatf("%s word %0d: %h expected %h", what, word, u_fuse.peek(start + word), expected[word]));
+    end
+  endtask
+
+  task automatic check_counters(input int unsigned tiles, input string what);
+    logic [31:0] value;
+    reg_read(REG_PROG_SESSION_WORDS, value);
+    check(value == expected.size(), $sformatf("%s session words %0d expected %0d", what, value, expected.size()));
+    reg_read(REG_PROG_SESSION_TILES, value);
+    check(value == tiles, $sformatf("%s session tiles %0d expected %0d", what, value, tiles));
+    reg_read(REG_PROG_ENCODE_BYTES, value);
+    check(value == tiles * REPAIR_FIELD_BYTES, $sformatf("%s encoded bytes %0d", what, value));
+    reg_read(REG_PROG_TOKEN_BITS, value);
+    check((value + 31) / 32 == expected.size() - MASK_WORDS - 2, $sformatf("%s token bits %0d", what, value));
+    reg_read(REG_PROG_ENCODE_CYCLES, value);
+    check(value >= tiles * REPAIR_FIELD_BYTES, $sformatf("%s encode cycles %0d", what, value));
+  endtask
+
+  function automatic int unsigned session_tiles(input int index);
+    return case_words[session_offset[index]];
+  endfunction
+
+  // Cases
+  task automatic case_two_sessions();
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned first_length;
+    $display("case: first session on a blank array");
+    load_session(0);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "first session committed");
+    check_session_words(0, "first session");
+    check_counters(session_tiles(0), "first session");
+    first_length = expected.size();
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == first_length, "next free word after the first session");
+
+    $display("case: second session after a core reset");
+    core_reset();
+    check(walk_next_free == first_length, "walk finds the end of the first session");
+    load_session(1);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "second session committed");
+    check_session_words(first_length, "second session");
+    check_counters(session_tiles(1), "second session");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == first_length + expected.size(), "next free word after the second session");
+  endtask
+
+  task automatic case_empty_and_dry();
+    logic [31:0] status;
+    logic [31:0] free_before;
+    logic [31:0] free_after;
+    $display("case: empty session and dry run");
+    reg_read(REG_PROG_NEXT_FREE, free_before);
+    load_session(2);
+    run_session(1'b0, status);
+    check(status[STATUS_EMPTY] && !status[STATUS_COMMITTED], "empty session reported");
+    check(u_fuse.peek(free_before) == '0, "empty session writes nothing");
+    load_session(0);
+    run_session(1'b1, status);
+    check(!status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "dry run neither commits nor aborts");
+    check(u_fuse.peek(free_before) == '0, "dry run writes nothing");
+    check_counters(session_tiles(0), "dry run");
+    reg_read(REG_PROG_NEXT_FREE, free_after);
+    check(free_after == free_before, "dry run leaves the next free word");
+  endtask
+
+  task automatic case_weak_bits();
+    logic [31:0] status;
+    logic [31:0] start;
+    logic [31:0] retries;
+    $display("case: weak bits fixed by retries");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(3);
+    u_fuse.seed_weak_bits(seed, 24, start, start + expected.size() - 1);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "session with weak bits committed");
+    check_session_words(start, "weak-bit session");
+    reg_read(REG_PROG_RETRIES, retries);
+    check(retries != 0, $sformatf("weak bits needed retries (%0d)", retries));
+    $display("weak-bit session: %0d repeated pulses", retries);
+  endtask
+
+  // A stuck bit exhausts the retries; the next session must still be reachable
+  task automatic case_stuck_then_good();
+    logic [31:0] status;
+    logic [31:0] start;
+    logic [31:0] header;
+    logic [31:0] length;
+    int unsigned bit_index;
+    $display("case: stuck bit aborts after the start marker, then a good session");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(3);
+    bit_index = 0;
+    while (!expected[MASK_WORDS+1][bit_index]) bit_index++;
+    u_fuse.add_stuck_zero((start + MASK_WORDS + 1) * 32 + bit_index);
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && !status[STATUS_COMMITTED], "stuck bit aborts the session");
+    check(status[11:8] == CAUSE_RETRIES, $sformatf("abort cause %0d is exhausted retries", status[11:8]));
+    header = u_fuse.peek(start);
+    reg_read(REG_PROG_SESSION_WORDS, length);
+    check(header == ({FUSE_MARKER, 24'd0} | (length << 1)), $sformatf("aborted header %h has its length", header));
+    check(length == MASK_WORDS + 2, $sformatf("aborted length %0d covers the failed word", length));
+    load_session(0);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "session after the aborted one committed");
+    check_session_words(start + length, "session after the aborted one");
+    core_reset();
+    check(!walk_blocked && (walk_skipped == 1), "walk skips the aborted session and goes on");
+    check(walk_next_free == start + length + expected.size(), "walk reaches past the good session");
+  endtask
+
+  task automatic case_high_bit();
+    logic [31:0] status;
+    logic [31:0] start;
+    int unsigned bit_index;
+    $display("case: a bit already at one aborts");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(3);
+    bit_index = 0;
+    while (expected[MASK_WORDS+1][bit_index]) bit_index++;
+    u_fuse.add_one((start + MASK_WORDS + 1) * 32 + bit_index);
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && (status[11:8] == CAUSE_HIGH_BIT), "bit at one aborts with its cause");
+    check(u_fuse.peek(start)[0] == 1'b0, "aborted session is not committed");
+  endtask
+
+  task automatic case_full();
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned start;
+    $display("case: array full");
+    core_reset();
+    start = FUSE_WORDS - MASK_WORDS - 4;
+    walk_next_free = (FUSE_ADDR_W + 1)'(start);
+    load_session(0);
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && (status[11:8] == CAUSE_FULL), "session past the array end aborts");
+    check(u_fuse.peek(start) == ({FUSE_MARKER, 24'd0} | ((FUSE_WORDS - start) << 1)),
+          "aborted session's length reaches the array end");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == FUSE_WORDS, "next free word is the array end");
+    run_session(1'b0, status);
+    check(status[STATUS_REFUSED] && (status[11:8] == CAUSE_FULL), "no room refuses the next session");
+  endtask
+
+  // Core reset in mid-programming leaves a marker without a length
+  task automatic case_reset_mid_session();
+    logic [31:0] status;
+    logic [31:0] start;
+    logic [31:0] value;
+    bit          error;
+    $display("case: core reset in mid-programming");
+    core_reset();
+    start = walk_next_free;
+    load_session(0);
+    reg_write(REG_PROG_CONTROL, 32'd1);
+    wait (u_fuse.peek(start + MASK_WORDS + 2) != '0);
+    @(negedge clk);
+    rst_n = 1'b0;
+    walk_valid = 1'b0;
+    @(posedge clk);
+    check(!inject_valid && !word_valid && !prog_pulse && !read_en, "no request, word or fuse access in reset");
+    repeat (3) @(negedge clk);
+    check((u_fuse.peek(start)[31:24] == FUSE_MARKER) && (u_fuse.peek(start)[11:0] == '0),
+          "cut-off session has its marker and no length or commit");
+    rst_n = 1'b1;
+
+    // Register access in the first cycle after reset
+    reg_access(1'b0, REG_PROG_STATUS, '0, value, error);
+    check(!error && (value == '0), "status after reset is clear");
+    walk();
+    check(walk_blocked, "walk flags the cut-off session");
+    run_session(1'b0, status);
+    check(status[STATUS_REFUSED] && (status[11:8] == CAUSE_BLOCKED) && status[STATUS_BLOCKED],
+          "programming after a cut-off session is refused");
+    check(u_fuse.peek(start)[11:0] == '0, "refused session writes nothing");
+  endtask
+
+  task automatic case_register_errors();
+    logic [31:0] value;
+    bit          error;
+    $display("case: register window errors");
+    reg_access(1'b0, REG_PROG_CONTROL + 16'h0024, '0, value, error);
+    check(error, "unmapped address answers with an error");
+    reg_access(1'b1, REG_PROG_STATUS, 32'd1, value, error);
+    check(error, "write to a read-only register answers with an error");
+    reg_access(1'b0, REG_PROG_CONTROL + 16'h00fc, '0, value, error);
+    check(error, "last address of the window answers with an error");
+  endtask
+
+  initial begin
+    string path;
+    int    offset;
+    int unsigned latency;
+    int unsigned width;
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    req = '0;
+    walk_valid = 1'b0;
+    walk_next_free = '0;
+    walk_blocked = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("sessions=%s", path)) begin
+      $display("RESULT: FAIL no +sessions file");
+      $fatal(1, "no case file");
+    end
+    $readmemh(path, case_words);
+    if ($isunknown(case_words[0]) || (case_words[0] < 4)) begin
+      $display("RESULT: FAIL session file has too few sessions");
+      $fatal(1, "bad case file");
+    end
+    session_count = case_words[0];
+    offset = 1;
+    for (int index = 0; index < session_count; index++) begin
+      session_offset[index] = offset;
+      offset += 1 + case_words[offset] * (1 + REPAIR_FIELD_WORDS);
+      offset += 1 + case_words[offset];
+    end
+
+    latency = 1 + seed % 4;
+    width = 1 + (seed * 3) % 7;
+    cfg = '0;
+    cfg.fuse_read_latency = 4'(latency);
+    cfg.fuse_pulse_width = 16'(width);
+    cfg.fuse_retry_limit = 4'd3;
+    u_fuse.set_timing(latency, width);
+    $display("fuse timing: read latency %0d, pulse width %0d", latency, width);
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    walk();
+
+    case_register_errors();
+    case_two_sessions();
+    case_empty_and_dry();
+    case_weak_bits();
+    case_stuck_then_good();
+    case_high_bit();
+    case_full();
+    case_reset_mid_session();
+
+    check(u_fuse.errors == 0, $sformatf("fuse model saw %0d bad pulses or reads", u_fuse.errors));
+    $display("%0d read requests answered, %0d good pulses, %0d pulses on weak or stuck bits", reads_seen,
+             u_fuse.pulses_good, u_fuse.pulses_weak);
+    if (errors == 0 && checks > 0) begin
+      $display("RESULT: PASS %0d checks", checks);
+    end else begin
+      $display("RESULT: FAIL %0d of %0d checks failed", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
