@@ -689,3 +689,5 @@ the merge RAM is never cleared word by word at boot.
 .. include:: node.rst
 
 .. include:: registers.rst
+
+.. include:: repair_path.rst

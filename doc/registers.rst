@@ -155,11 +155,63 @@ zero and ignore writes.
      - RC
      - 0x0
      - 31:0 response packets dropped because egress was full
-   * - 0x0400 to 0x07ff
+   * - 0x0400
+     - ``PROG_CONTROL``
+     - RW
+     - 0x0
+     - 0 ``start`` (reads busy), 1 ``dry_run``
+   * - 0x0404
+     - ``PROG_STATUS``
+     - RO
+     - 0x0
+     - 0 ``busy``, 1 ``done``, 2 ``committed``, 3 ``aborted``, 4
+       ``refused``, 5 ``empty``, 6 ``dry_run``, 7 ``blocked``, 11:8
+       ``cause``, 12 ``length_lost``
+   * - 0x0408
+     - ``PROG_SESSION_WORDS``
+     - RO
+     - 0x0
+     - 10:0 words of the last session
+   * - 0x040c
+     - ``PROG_TOKEN_BITS``
+     - RO
+     - 0x0
+     - 15:0 token bits of the last session
+   * - 0x0410
+     - ``PROG_RETRIES``
+     - RO
+     - 0x0
+     - 31:0 bits pulsed again in the last session
+   * - 0x0414
+     - ``PROG_NEXT_FREE``
+     - RO
+     - 0x0
+     - 10:0 first word of the next session
+   * - 0x0418
+     - ``PROG_ENCODE_BYTES``
+     - RO
+     - 0x0
+     - 31:0 bytes encoded in the last session
+   * - 0x041c
+     - ``PROG_ENCODE_CYCLES``
+     - RO
+     - 0x0
+     - 31:0 encoder cycles of the last session
+   * - 0x0420
+     - ``PROG_SESSION_TILES``
+     - RO
+     - 0x0
+     - 8:0 tiles in the last session
+   * - 0x0424 to 0x04ff
+     - repair window
+     - none
+     - none
+     - answers with an error
+   * - 0x0500 to 0x07ff
      - repair window
      - unit
      - unit
-     - compressor and fuse programmer
+     - fuse reader and session merge
    * - 0x0800 to 0x0bff
      - tile window
      - unit

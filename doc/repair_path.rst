@@ -86,13 +86,161 @@ ahead. Otherwise the current match is sent. The reference model in
 ``dv/model/lz.py`` follows these rules and the encoder must match it bit for
 bit.
 
+Compressor
+----------
+
+When a session starts, the compressor reads the repair field of every tile in
+tile order. Each tile is read by three unicast register reads of node
+registers 0x60 to 0x66, 0x67 to 0x6d and 0x6e to 0x73 (word w of the field is
+register 0x60 + w). A read carries the stream tag ``TAG_INTERNAL`` plus the
+number (0 to 2) of the buffer slot that will hold the tile, so the response
+sink hands the read data to the compressor and never to egress. Requests run
+at most two tiles ahead of the tile being encoded, and the three slots hold
+those tiles. Responses of different tiles may arrive in any order. A word is
+placed by the slot in its tag, the tile in its header and the address in aux,
+and a response whose tile does not match its slot is dropped. Reads are
+injected only after repair-done.
+
+A tile whose field is all zero is left out of the mask and sends no bytes. The
+bytes of the other tiles go to the encoder at one byte per cycle. The last
+byte of a tile is held back until the next tile in the mask starts or every
+tile has been read, so the final byte of the session can be marked.
+
+The encoder compares each incoming byte with the 256 bytes of its window in
+one pipeline stage and registers the 256 results. The next stage keeps two
+match-alive flags per distance, for a match starting at the token start and
+one starting a byte later, and applies the parse rule above one byte per
+cycle. The lowest alive distance is found by a two-stage priority encoder that
+runs beside the parse, and each token waits two cycles for its distance. At the
+end of a session the encoder takes up to six flush cycles. Tokens are packed
+into 32-bit words in stream order.
+
 Programming a session
 ---------------------
 
 The programmer writes the start marker first, then the token words as the
 encoder produces them, then the tile mask, the CRC word and the length, and
 the commit bit last. A session in which every repair field is zero is not
-programmed. Every word is read back after it is programmed.
+programmed. The mask words are reserved behind the header while the tokens are
+written. The CRC is computed over the mask words and the token words read back
+from the array. The first session after a core reset starts at the first free
+word that the boot walk found, and each later one right after the session
+before it.
+
+Every word is verified by reading it back. Only the bits still to be set are
+pulsed, one bit per pulse, lowest bit first. A bit that reads 0 but should be 1
+is pulsed again, and the word is read again, up to ``FUSE_RETRY_LIMIT`` times
+per word. The session is aborted without commit in these cases:
+
+* a bit reads 1 that should be 0 (cause 1),
+* a bit still reads 0 after the last retry (cause 2),
+* a token word would land on the last word of the array, which the CRC needs
+  (cause 3).
+
+An aborted session still gets its length, so later walks skip it. The length
+covers the header, the mask words and every token word up to the one that
+failed, and at least the header, mask and one more word. A session cut off by
+the array end gets the rest of the array. A failure while the length itself is
+written leaves a session that the walk cannot skip, and the programmer then
+refuses further sessions until the next core reset.
+
+A start is refused, and nothing is written, when the boot walk has not
+finished (cause 5), when it found a session with a marker and no length
+(cause 4), or when fewer words are free than a header, the mask and one token
+word need (cause 3). A dry run encodes the session and counts its words
+without touching the fuse, in every one of these cases.
+
+A core reset during programming stops the session where it is. The session
+keeps its marker and whatever else was written, and has no commit bit. If its
+length was not yet written, the next walk stops there and flags it, and
+programming is refused.
+
+Fuse macro timing
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Timing
+   * - ``fuse_read_en``, ``fuse_read_addr``
+     - one read per cycle, data on ``fuse_read_data`` exactly L cycles after
+       the cycle of ``fuse_read_en``, with L from ``FUSE_READ_LATENCY`` (1 to
+       15, 0 taken as 1) or ``FUSE_BOOT_READ_LATENCY`` (2) during the boot walk
+   * - ``fuse_prog_pulse``, ``fuse_prog_addr``
+     - ``fuse_prog_pulse`` high for exactly ``FUSE_PULSE_WIDTH`` cycles (0
+       taken as 1) with ``fuse_prog_addr`` steady, bit address word * 32 +
+       bit, and low for at least one cycle between pulses
+
+The programmer never reads while a pulse is high, and the fuse ports are idle
+while no session runs.
+
+Programmer registers
+--------------------
+
+The registers sit at the start of the repair window. Every other address from
+0x0400 to 0x04ff answers with an error, and so does a write to any register
+but ``PROG_CONTROL``. All of them reset to 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+   * - 0x0400
+     - ``PROG_CONTROL``
+     - RW
+     - write: 0 ``start``, 1 ``dry_run``. read: 0 busy, 1 ``dry_run`` of the
+       last start. A start while busy is ignored.
+   * - 0x0404
+     - ``PROG_STATUS``
+     - RO
+     - 0 ``busy``, 1 ``done``, 2 ``committed``, 3 ``aborted``, 4 ``refused``,
+       5 ``empty``, 6 ``dry_run``, 7 ``blocked``, 11:8 ``cause``, 12
+       ``length_lost``
+   * - 0x0408
+     - ``PROG_SESSION_WORDS``
+     - RO
+     - 10:0 words of the last session, as written in its header (would-be
+       length for a dry run)
+   * - 0x040c
+     - ``PROG_TOKEN_BITS``
+     - RO
+     - 15:0 token bits of the last session, held at 0xffff when larger
+   * - 0x0410
+     - ``PROG_RETRIES``
+     - RO
+     - 31:0 bits pulsed again in the last session
+   * - 0x0414
+     - ``PROG_NEXT_FREE``
+     - RO
+     - 10:0 word where the next session starts, 0 until the boot walk ends
+   * - 0x0418
+     - ``PROG_ENCODE_BYTES``
+     - RO
+     - 31:0 bytes encoded in the last session
+   * - 0x041c
+     - ``PROG_ENCODE_CYCLES``
+     - RO
+     - 31:0 cycles in which the encoder had a byte offered or was finishing
+   * - 0x0420
+     - ``PROG_SESSION_TILES``
+     - RO
+     - 8:0 tiles in the last session's mask
+
+``done`` is set when a start has been answered, by a commit, an abort, a
+refusal, an empty session or the end of a dry run, and cleared by the next
+start. ``blocked`` shows that appending is refused now. ``cause`` is 0 for a
+committed, empty or dry-run session and otherwise holds the cause numbers given
+above. ``length_lost`` is set when the length of a session could not be
+written. ``PROG_ENCODE_BYTES`` divided by ``PROG_ENCODE_CYCLES`` gives the
+encoder's bytes per cycle. The encoder waits for the programmer when token
+words arrive faster than they are programmed, so only a dry run measures the
+encoder alone.
 
 Booting
 -------

@@ -25,3 +25,6 @@ rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv
 rtl/fz_resp_sink_checker.sv
 rtl/fz_repair_dist_checker.sv
+rtl/fz_lz_encoder_checker.sv
+rtl/fz_compressor_checker.sv
+rtl/fz_fuse_prog_checker.sv

@@ -60,7 +60,7 @@ module fz_fuse_prog
   localparam int unsigned PROG_STATUS_EMPTY_BIT = 5;
   localparam int unsigned PROG_STATUS_DRY_RUN_BIT = 6;
   localparam int unsigned PROG_STATUS_BLOCKED_BIT = 7;
-  localparam int unsigned PROG_STATUS_CAUSE_BIT = 8;
+  localparam int unsigned PROG_STATUS_CAUSE_SHIFT = 8;
   localparam int unsigned PROG_STATUS_LENGTH_LOST_BIT = 12;
 
   typedef enum logic [3:0] {
@@ -189,7 +189,7 @@ module fz_fuse_prog
         read_data[PROG_STATUS_EMPTY_BIT] = status_empty_q;
         read_data[PROG_STATUS_DRY_RUN_BIT] = dry_run_q;
         read_data[PROG_STATUS_BLOCKED_BIT] = reader_prog_valid && free_blocked;
-        read_data[PROG_STATUS_CAUSE_BIT+:4] = cause_q;
+        read_data[PROG_STATUS_CAUSE_SHIFT+:4] = cause_q;
         read_data[PROG_STATUS_LENGTH_LOST_BIT] = status_length_lost_q;
       end
       REG_PROG_SESSION_WORDS: read_data = 32'(session_words_q);

@@ -58,6 +58,23 @@ def repair_fields(rng, tiles, fraction):
     return fields
 
 
+def repaired_memories(rng, tiles, count, taken):
+    """{tile: field} with exactly count memories repaired, none of them in taken."""
+    memories = [m for m in range(tiles * fuse.MEMS_PER_TILE) if m not in taken]
+    chosen = rng.sample(memories, count)
+    taken.update(chosen)
+    fields = {}
+    for memory in chosen:
+        tile, slot = divmod(memory, fuse.MEMS_PER_TILE)
+        rows = rng.sample(range(4096), rng.choice([0, 1, 1, 2]))
+        columns = rng.sample(range(1, 128), rng.choice([0, 0, 1, 2]))
+        if not rows and not columns:
+            rows = [rng.randrange(4096)]
+        record = fuse.make_record(rows, columns)
+        fields[tile] = fields.get(tile, 0) | (record << (fuse.RECORD_BITS * slot))
+    return fields
+
+
 def lazy_streams(rng, window, wanted):
     """Short streams over small alphabets in which the lazy rule fires."""
     streams = []
@@ -142,6 +159,12 @@ def write_session_cases(path, build, seed):
     sessions.append(repair_fields(rng, tiles, 0.02 if build == "small" else 0.003))
     sessions.append({})
     sessions.append({rng.randrange(tiles): repair_field(rng, 2)})
+    memories = tiles * fuse.MEMS_PER_TILE
+    taken = set()
+    sessions.append(repaired_memories(rng, tiles, round(memories * 0.03), taken))
+    taken = set()
+    sessions.append(repaired_memories(rng, tiles, round(memories * 0.02), taken))
+    sessions.append(repaired_memories(rng, tiles, round(memories * 0.01), taken))
     lines = [f"// Programmer sessions, {build} build, written by {GENERATOR} from the fuse reference model",
              "// sessions; per session: tile count, per tile (index, 20 field words), "
              "session word count, session words"]
@@ -157,7 +180,8 @@ def write_session_cases(path, build, seed):
     lines += [f"{word:08x}" for word in words]
     path.write_text("\n".join(lines) + "\n")
     print(f"{path.relative_to(ROOT)}: {len(sessions)} sessions, "
-          f"{[len(fuse.session_words(s, tiles)) for s in sessions]} words")
+          f"{[len(fuse.session_words(s, tiles)) for s in sessions]} words, "
+          f"{[len(s) for s in sessions]} tiles")
 
 
 def main():

@@ -1,5 +1,9 @@
 // Compressor and fuse programmer testbench
 
+// Testbench code mixes int and packed fields on purpose, so widths are not linted here.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
 module tb_fuse_prog;
   import fz_pkg::*;
 
@@ -504,6 +508,48 @@ module tb_fuse_prog;
     check(u_fuse.peek(start)[11:0] == '0, "refused session writes nothing");
   endtask
 
+  // Image size of the repair boot target, one session and then two
+  task automatic case_image_size();
+    logic [31:0] status;
+    logic [31:0] words;
+    logic [31:0] bytes_done;
+    logic [31:0] cycles_done;
+    int unsigned two_session_words;
+    $display("case: image size, 3%% of the memories in one session, then 2%% and 1%% in two");
+    u_fuse.clear();
+    core_reset();
+    load_session(4);
+    run_session(1'b1, status);
+    reg_read(REG_PROG_ENCODE_BYTES, bytes_done);
+    reg_read(REG_PROG_ENCODE_CYCLES, cycles_done);
+    $display("dry run: %0d bytes in %0d encoder cycles, %0.3f bytes per cycle", bytes_done, cycles_done,
+             real'(bytes_done) / real'(cycles_done));
+    check(cycles_done <= bytes_done + 8, "dry run encodes one byte per cycle");
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "3% session committed");
+    check_session_words(0, "3% session");
+    reg_read(REG_PROG_SESSION_WORDS, words);
+    $display("image size, one session: %0d bits in %0d tiles", words * 32, session_tiles(4));
+    check(words * 32 <= 16384, "one-session image within 16,384 bits");
+
+    u_fuse.clear();
+    core_reset();
+    load_session(5);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "2% session committed");
+    check_session_words(0, "2% session");
+    two_session_words = expected.size();
+    load_session(6);
+    run_session(1'b0, status);
+    check(status[STATUS_COMMITTED], "1% session committed");
+    check_session_words(two_session_words, "1% session");
+    two_session_words += expected.size();
+    $display("image size, two sessions: %0d bits", two_session_words * 32);
+    check(two_session_words * 32 <= 16384, "two-session image within 16,384 bits");
+    u_fuse.clear();
+    core_reset();
+  endtask
+
   task automatic case_register_errors();
     logic [31:0] value;
     bit          error;
@@ -534,7 +580,7 @@ module tb_fuse_prog;
       $fatal(1, "no case file");
     end
     $readmemh(path, case_words);
-    if ($isunknown(case_words[0]) || (case_words[0] < 4)) begin
+    if ($isunknown(case_words[0]) || (case_words[0] < 7)) begin
       $display("RESULT: FAIL session file has too few sessions");
       $fatal(1, "bad case file");
     end
@@ -560,6 +606,7 @@ module tb_fuse_prog;
     walk();
 
     case_register_errors();
+    case_image_size();
     case_two_sessions();
     case_empty_and_dry();
     case_weak_bits();
@@ -580,3 +627,6 @@ module tb_fuse_prog;
   end
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */

@@ -1,5 +1,9 @@
 // LZ encoder testbench
 
+// Testbench code mixes int and packed fields on purpose, so widths are not linted here.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
 module tb_lz_encoder;
   import fz_pkg::*;
 
@@ -294,3 +298,6 @@ module tb_lz_encoder;
   end
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
