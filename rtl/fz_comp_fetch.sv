@@ -30,6 +30,7 @@ module fz_comp_fetch
 
   localparam int unsigned SLOTS = 3;
   localparam int unsigned SLOT_W = 2;
+  localparam int unsigned SLOT_ENTRIES = 1 << SLOT_W;
   localparam int unsigned WORD_W = $clog2(REPAIR_FIELD_WORDS);
   localparam int unsigned COUNT_W = $clog2(REPAIR_FIELD_WORDS + 1);
   localparam int unsigned BYTE_W = $clog2(REPAIR_FIELD_BYTES);
@@ -47,10 +48,12 @@ module fz_comp_fetch
   logic        [      TILE_W-1:0]             head_tile_q;
   logic        [      SLOT_W-1:0]             head_slot_q;
   logic        [      BYTE_W-1:0]             byte_index_q;
-  logic        [            31:0]             slot_words_q  [SLOTS][REPAIR_FIELD_WORDS];
-  logic        [     COUNT_W-1:0]             slot_count_q  [SLOTS];
-  logic        [       SLOTS-1:0]             slot_nonzero_q;
-  logic        [TILE_INDEX_W-1:0]             slot_tile_q   [SLOTS];
+  // Slot arrays have a spare entry that is never written, so every pointer value
+  // reads a defined entry.
+  logic        [            31:0]             slot_words_q  [SLOT_ENTRIES][1<<WORD_W];
+  logic        [     COUNT_W-1:0]             slot_count_q  [SLOT_ENTRIES];
+  logic        [SLOT_ENTRIES-1:0]             slot_nonzero_q;
+  logic        [TILE_INDEX_W-1:0]             slot_tile_q   [SLOT_ENTRIES];
   logic        [      SLOT_W-1:0]             capture_slot_q;
   logic        [      WORD_W-1:0]             capture_word_q;
   logic                                       capture_on_q;
@@ -134,6 +137,7 @@ module fz_comp_fetch
                           (tile_index(response_source.tx, response_source.ty) ==
                            slot_tile_q[response_slot]);
   assign word_write = sink_fetch_flit.valid && !sink_fetch_flit.head && capture_on_q &&
+                      (capture_slot_q != SLOT_W'(SLOTS)) &&
                       (capture_word_q <= WORD_W'(REPAIR_FIELD_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,13 +170,13 @@ module fz_comp_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOT_ENTRIES; slot++) begin
         slot_count_q[slot] <= '0;
         slot_tile_q[slot] <= '0;
       end
       slot_nonzero_q <= '0;
     end else begin
-      for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int slot = 0; slot < SLOT_ENTRIES; slot++) begin
         if (comp_fetch_start ||
             ((head_skip || (source_take && (byte_index_q == LAST_BYTE))) && (head_slot_q == SLOT_W'(slot)))) begin
           slot_count_q[slot] <= '0;
