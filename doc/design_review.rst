@@ -37,8 +37,10 @@ First review
      - high
      - A session carries a tile mask and only the tiles it changes. The
        distributor fills absent tiles from the merge RAM or with zeros.
-     - Not yet covered: the compressor and fuse path are not built. The
-       distributor's zero fill for a blank array is covered by
+     - The image size is covered at unit level by ``fuse_prog_large``: the 3%
+       case programs 7,648 bits in one session and 8,256 bits as 2% and 1%
+       sessions. Boot time is not yet covered because the fuse reader is not
+       built. The distributor's zero fill for a blank array is covered by
        ``top_boot_small`` and ``top_boot_large``.
    * - R3
      - The budget is lowered from 100 to 60 with weight 100 admitted. The
@@ -89,13 +91,19 @@ First review
      - high
      - An aborted session still gets its length. A marker without a length is
        flagged and blocks further appends.
-     - Not yet covered: the fuse path is not built.
+     - ``fuse_prog_large`` and ``fuse_prog_small``: a stuck bit exhausts the
+       retries after the start marker, the session gets its length, a good
+       session follows and a boot walk written from the specification skips
+       the first and reaches past the second. A reset in mid-programming
+       leaves a marker without a length, and the next start is refused. The
+       boot through the fuse reader is not yet covered.
    * - R8
      - The tester reads a signature before programming, the read clears it and
        the session commits without the repairs.
      - high
      - Signature reads do not clear. The next MBIST clears.
-     - Not yet covered: the signature is not built.
+     - Not yet covered: the signature registers are not built. The compressor
+       only reads them.
    * - R9
      - A blank fuse array, or a stream opened in the first cycle after reset,
        finds the tile table's type column empty, so the stream is admitted

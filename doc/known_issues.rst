@@ -73,10 +73,17 @@ Features not built yet
      - Not built. An MBIST setup marker runs as a stream without records and
        ends with a done response of zero counts. The SRAM test port is idle and
        the signature registers read 0.
-   * - Repair compressor, fuse programmer, fuse reader and decompressor
-     - Not built. The fuse ports are idle and the repair distributor loads
-       every tile with zeros, which is the specified boot from a blank array.
-       The register window at 0x0400 answers every access with ``pslverr``.
+   * - Fuse reader and decompressor
+     - Not built. The fuse read port is idle during boot and the repair
+       distributor loads every tile with zeros, which is the specified boot
+       from a blank array. The reader's register window from 0x0500 answers
+       every access with ``pslverr``.
+   * - Repair compressor and fuse programmer at the top level
+     - Built and tested at unit level only (``lz_encoder``,
+       ``fuse_prog_large``, ``fuse_prog_small``). No top-level test programs
+       a session through the mesh, measures the encoder there, or boots from
+       a programmed image, and the mutant table has no rows for these units
+       yet.
    * - Pause, resume, two-phase budget decrease and aging
      - Not built. Lowering ``BUDGET`` below the charged total stops admission
        until streams finish. Pause and resume markers are consumed by the
@@ -107,9 +114,12 @@ Targets
    * - Power: 90% average utilization with 64 queued groups
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
-     - Not measured for the 3% case, because the fuse path is not built. A
-       blank-array boot of the large build reached repair-done at cycle 6,691
-       in ``top_boot_large``.
+     - Image measured at unit level by ``fuse_prog_large`` in ``make test``
+       from the programmed array: 7,648 bits for the 3% case (123 memories in
+       99 tiles) in one session, 8,256 bits as 2% and 1% sessions. Boot time
+       is not measured for the 3% case, because the fuse reader is not built.
+       A blank-array boot of the large build reached repair-done at cycle
+       6,691 in ``top_boot_large``.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.
@@ -162,6 +172,25 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Repair compressor
+     - A tile that never answers its signature reads, or answers with another
+       tile's coordinates, holds the session busy until a core reset. There is
+       no read timeout.
+   * - Repair compressor
+     - ``PROG_TOKEN_BITS`` stops at 0xffff because the compressor's summary
+       port is 16 bits wide. Such a session does not fit the array anyway.
+   * - Fuse programmer
+     - Token words are programmed as the encoder produces them, so the
+       encoder waits for every word's pulses and ``PROG_ENCODE_CYCLES`` of a
+       programmed session includes those waits. Only a dry run measures the
+       encoder alone.
+   * - Fuse programmer
+     - When the length of a session cannot be programmed (a weak or stuck bit
+       in header bits 11:1), the session is cut off like one lost to a power
+       failure. ``length_lost`` is set and appends are refused.
+   * - Fuse programmer
+     - ``FUSE_RETRY_LIMIT`` counts verify rounds per word, not pulses per
+       bit.
    * - Stream control
      - Pacing is open loop. A node held by a full fail queue or by capture
        errors falls behind the controller's estimate, and its next packet then

@@ -66,6 +66,25 @@ Unit tests
    * - ``tile_model``
      - The testbench tile model's arithmetic against plain operators, its
        clock controller and its repair chain.
+   * - ``lz_encoder``
+     - The encoder at a 256-byte and at an 8-byte window, fed from
+       ``dv/tests/cases/lz_encoder*.hex`` (written by
+       ``dv/lzprog/gen_lz_cases.py`` from the LZ reference model): random
+       streams, long runs, period-2 and period-3 patterns, matches at the
+       window distance, runs around the 34-byte limit, streams where the lazy
+       rule fires, and repair fields. Every token is compared bit for bit. Back
+       to back, every byte must be taken in its cycle, then again with input
+       gaps and token stalls, and after a reset in mid-session.
+   * - ``fuse_prog_large``, ``fuse_prog_small``
+     - Compressor and programmer with the fuse macro model and a mesh stand-in
+       that answers signature reads out of order. Sessions from
+       ``dv/tests/cases/fuse_sessions_*.hex`` are compared word for word with
+       the reference model's session words: the 3% image size in one and in
+       two sessions, two sessions across a core reset, an empty session, a
+       dry run, weak bits fixed by retries, a stuck bit and a bit already at
+       one that abort, an aborted session followed by a good one, the array
+       end, a core reset in mid-programming and the refused start after it,
+       and register errors.
 
 Top-level tests
 ---------------
