@@ -41,47 +41,47 @@ module fz_comp_fetch
   localparam logic [BYTE_W-1:0] LAST_BYTE = BYTE_W'(REPAIR_FIELD_BYTES - 1);
   localparam logic [TILE_W-1:0] TILE_END = TILE_W'(NUM_TILES);
 
-  logic                                       active_q;
-  logic        [      TILE_W-1:0]             request_tile_q;
-  logic        [             1:0]             request_part_q;
-  logic        [      SLOT_W-1:0]             request_slot_q;
-  logic        [      TILE_W-1:0]             head_tile_q;
-  logic        [      SLOT_W-1:0]             head_slot_q;
-  logic        [      BYTE_W-1:0]             byte_index_q;
+  logic                              active_q;
+  logic           [      TILE_W-1:0] request_tile_q;
+  logic           [             1:0] request_part_q;
+  logic           [      SLOT_W-1:0] request_slot_q;
+  logic           [      TILE_W-1:0] head_tile_q;
+  logic           [      SLOT_W-1:0] head_slot_q;
+  logic           [      BYTE_W-1:0] byte_index_q;
   // Slot arrays have a spare entry that is never written, so every pointer value
   // reads a defined entry.
-  logic        [            31:0]             slot_words_q  [SLOT_ENTRIES][1<<WORD_W];
-  logic        [     COUNT_W-1:0]             slot_count_q  [SLOT_ENTRIES];
-  logic        [SLOT_ENTRIES-1:0]             slot_nonzero_q;
-  logic        [TILE_INDEX_W-1:0]             slot_tile_q   [SLOT_ENTRIES];
-  logic        [      SLOT_W-1:0]             capture_slot_q;
-  logic        [      WORD_W-1:0]             capture_word_q;
-  logic                                       capture_on_q;
-  logic        [   NUM_TILES-1:0]             mask_q;
-  logic                                       hold_valid_q;
-  logic        [             7:0]             hold_byte_q;
+  logic           [            31:0] slot_words_q    [SLOT_ENTRIES] [1<<WORD_W];
+  logic           [     COUNT_W-1:0] slot_count_q    [SLOT_ENTRIES];
+  logic           [SLOT_ENTRIES-1:0] slot_nonzero_q;
+  logic           [TILE_INDEX_W-1:0] slot_tile_q     [SLOT_ENTRIES];
+  logic           [      SLOT_W-1:0] capture_slot_q;
+  logic           [      WORD_W-1:0] capture_word_q;
+  logic                              capture_on_q;
+  logic           [   NUM_TILES-1:0] mask_q;
+  logic                              hold_valid_q;
+  logic           [             7:0] hold_byte_q;
 
-  logic                                       request_room;
-  logic                                       request_sent;
-  logic        [TILE_INDEX_W-1:0]             request_tile;
-  fz_header_t                                 request_header;
-  fz_ucast_addr_t                             request_address;
-  fz_reg_field_t                              request_field;
-  fz_header_t                                 response_header;
-  fz_ucast_addr_t                             response_source;
-  fz_resp_field_t                             response_field;
-  logic        [      SLOT_W-1:0]             response_slot;
-  logic        [             7:0]             response_offset;
-  logic                                       response_match;
-  logic                                       word_write;
-  logic                                       head_ready;
-  logic                                       head_skip;
-  logic                                       source_valid;
-  logic                                       source_take;
-  logic        [             7:0]             source_byte;
-  logic        [            31:0]             source_word;
-  logic                                       fetch_finished;
-  logic                                       hold_take;
+  logic                              request_room;
+  logic                              request_sent;
+  logic           [TILE_INDEX_W-1:0] request_tile;
+  fz_header_t                        request_header;
+  fz_ucast_addr_t                    request_address;
+  fz_reg_field_t                     request_field;
+  fz_header_t                        response_header;
+  fz_ucast_addr_t                    response_source;
+  fz_resp_field_t                    response_field;
+  logic           [      SLOT_W-1:0] response_slot;
+  logic           [             7:0] response_offset;
+  logic                              response_match;
+  logic                              word_write;
+  logic                              head_ready;
+  logic                              head_skip;
+  logic                              source_valid;
+  logic                              source_take;
+  logic           [             7:0] source_byte;
+  logic           [            31:0] source_word;
+  logic                              fetch_finished;
+  logic                              hold_take;
 
   // Request the three parts of a tile, at most two tiles ahead of the one sent
   assign request_tile = request_tile_q[TILE_INDEX_W-1:0];
@@ -134,20 +134,21 @@ module fz_comp_fetch
   assign response_offset = response_field.aux - NODE_REG_SIGNATURE_BASE;
   assign response_match = active_q && (response_slot != SLOT_W'(SLOTS)) &&
                           (response_offset < 8'(REPAIR_FIELD_WORDS)) &&
-                          (tile_index(response_source.tx, response_source.ty) ==
-                           slot_tile_q[response_slot]);
+                          (tile_index(
+      response_source.tx, response_source.ty
+  ) == slot_tile_q[response_slot]);
   assign word_write = sink_fetch_flit.valid && !sink_fetch_flit.head && capture_on_q &&
                       (capture_slot_q != SLOT_W'(SLOTS)) &&
                       (capture_word_q <= WORD_W'(REPAIR_FIELD_WORDS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      capture_on_q <= 1'b0;
+      capture_on_q   <= 1'b0;
       capture_slot_q <= '0;
       capture_word_q <= '0;
     end else if (sink_fetch_flit.valid) begin
       if (sink_fetch_flit.head) begin
-        capture_on_q <= response_match;
+        capture_on_q   <= response_match;
         capture_slot_q <= response_slot;
         capture_word_q <= WORD_W'(response_offset);
       end else begin
@@ -172,17 +173,17 @@ module fz_comp_fetch
     if (!rst_n) begin
       for (int slot = 0; slot < SLOT_ENTRIES; slot++) begin
         slot_count_q[slot] <= '0;
-        slot_tile_q[slot] <= '0;
+        slot_tile_q[slot]  <= '0;
       end
       slot_nonzero_q <= '0;
     end else begin
       for (int slot = 0; slot < SLOT_ENTRIES; slot++) begin
         if (comp_fetch_start ||
             ((head_skip || (source_take && (byte_index_q == LAST_BYTE))) && (head_slot_q == SLOT_W'(slot)))) begin
-          slot_count_q[slot] <= '0;
+          slot_count_q[slot]   <= '0;
           slot_nonzero_q[slot] <= 1'b0;
         end else if (word_write && (capture_slot_q == SLOT_W'(slot))) begin
-          slot_count_q[slot] <= slot_count_q[slot] + 1'b1;
+          slot_count_q[slot]   <= slot_count_q[slot] + 1'b1;
           slot_nonzero_q[slot] <= slot_nonzero_q[slot] || (sink_fetch_flit.data != '0);
         end
         if (request_sent && (request_part_q == 2'd0) && (request_slot_q == SLOT_W'(slot))) begin
@@ -208,8 +209,8 @@ module fz_comp_fetch
       byte_index_q <= '0;
       mask_q <= '0;
     end else if (head_skip || (source_take && (byte_index_q == LAST_BYTE))) begin
-      head_tile_q <= head_tile_q + 1'b1;
-      head_slot_q <= (head_slot_q == SLOT_W'(SLOTS - 1)) ? '0 : head_slot_q + 1'b1;
+      head_tile_q  <= head_tile_q + 1'b1;
+      head_slot_q  <= (head_slot_q == SLOT_W'(SLOTS - 1)) ? '0 : head_slot_q + 1'b1;
       byte_index_q <= '0;
       if (!head_skip) begin
         mask_q[head_tile_q[TILE_INDEX_W-1:0]] <= 1'b1;
@@ -229,12 +230,12 @@ module fz_comp_fetch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid_q <= 1'b0;
-      hold_byte_q <= '0;
+      hold_byte_q  <= '0;
     end else if (comp_fetch_start) begin
       hold_valid_q <= 1'b0;
     end else if (source_take) begin
       hold_valid_q <= 1'b1;
-      hold_byte_q <= source_byte;
+      hold_byte_q  <= source_byte;
     end else if (hold_take) begin
       hold_valid_q <= 1'b0;
     end

@@ -36,45 +36,45 @@ module fz_compressor
   localparam int unsigned FILL_W = 6;
 
   typedef enum logic [1:0] {
-    COMP_IDLE   = 2'd0,
-    COMP_RUN    = 2'd1,
-    COMP_FLUSH  = 2'd2,
-    COMP_END    = 2'd3
+    COMP_IDLE  = 2'd0,
+    COMP_RUN   = 2'd1,
+    COMP_FLUSH = 2'd2,
+    COMP_END   = 2'd3
   } comp_state_e;
 
-  comp_state_e                 state_q;
-  logic                        fetch_done_q;
-  logic                        tokens_done_q;
-  logic                        encoding_q;
-  logic        [   PACK_W-1:0] pack_q;
-  logic        [   FILL_W-1:0] fill_q;
-  logic        [         15:0] token_bits_q;
-  logic        [         31:0] bytes_q;
-  logic        [         31:0] cycles_q;
+  comp_state_e              state_q;
+  logic                     fetch_done_q;
+  logic                     tokens_done_q;
+  logic                     encoding_q;
+  logic        [PACK_W-1:0] pack_q;
+  logic        [FILL_W-1:0] fill_q;
+  logic        [      15:0] token_bits_q;
+  logic        [      31:0] bytes_q;
+  logic        [      31:0] cycles_q;
 
-  logic                        fetch_comp_done;
-  logic                        fetch_enc_valid;
-  logic                        enc_fetch_ready;
-  logic        [          7:0] fetch_enc_byte;
-  logic                        fetch_enc_last;
-  logic                        enc_pack_valid;
-  logic                        pack_enc_ready;
-  logic                        enc_pack_match;
-  logic        [          7:0] enc_pack_literal;
-  logic        [          4:0] enc_pack_length;
-  logic        [          7:0] enc_pack_distance;
-  logic                        enc_pack_last;
-  logic                        token_take;
-  logic        [         13:0] token_value;
-  logic        [   FILL_W-1:0] token_size;
-  logic        [   PACK_W-1:0] pack_merged;
-  logic        [   FILL_W-1:0] fill_merged;
-  logic                        word_push;
-  logic        [         31:0] word_data;
-  logic                        word_ready;
-  logic                        word_pending;
-  logic                        flush_push;
-  logic                        byte_take;
+  logic                     fetch_comp_done;
+  logic                     fetch_enc_valid;
+  logic                     enc_fetch_ready;
+  logic        [       7:0] fetch_enc_byte;
+  logic                     fetch_enc_last;
+  logic                     enc_pack_valid;
+  logic                     pack_enc_ready;
+  logic                     enc_pack_match;
+  logic        [       7:0] enc_pack_literal;
+  logic        [       4:0] enc_pack_length;
+  logic        [       7:0] enc_pack_distance;
+  logic                     enc_pack_last;
+  logic                     token_take;
+  logic        [      13:0] token_value;
+  logic        [FILL_W-1:0] token_size;
+  logic        [PACK_W-1:0] pack_merged;
+  logic        [FILL_W-1:0] fill_merged;
+  logic                     word_push;
+  logic        [      31:0] word_data;
+  logic                     word_ready;
+  logic                     word_pending;
+  logic                     flush_push;
+  logic                     byte_take;
 
   // Fetch the repair fields and hand out their bytes
   fz_comp_fetch u_fetch (
@@ -119,10 +119,10 @@ module fz_compressor
   always_comb begin
     if (enc_pack_match) begin
       token_value = {enc_pack_distance, enc_pack_length, 1'b1};
-      token_size = FILL_W'(LZ_MATCH_BITS);
+      token_size  = FILL_W'(LZ_MATCH_BITS);
     end else begin
       token_value = {5'd0, enc_pack_literal, 1'b0};
-      token_size = FILL_W'(LZ_LITERAL_BITS);
+      token_size  = FILL_W'(LZ_LITERAL_BITS);
     end
   end
 

@@ -64,12 +64,12 @@ module fz_fuse_prog
   localparam int unsigned PROG_STATUS_LENGTH_LOST_BIT = 12;
 
   typedef enum logic [3:0] {
-    CAUSE_NONE      = 4'd0,
-    CAUSE_HIGH_BIT  = 4'd1,
-    CAUSE_RETRIES   = 4'd2,
-    CAUSE_FULL      = 4'd3,
-    CAUSE_BLOCKED   = 4'd4,
-    CAUSE_NO_WALK   = 4'd5
+    CAUSE_NONE     = 4'd0,
+    CAUSE_HIGH_BIT = 4'd1,
+    CAUSE_RETRIES  = 4'd2,
+    CAUSE_FULL     = 4'd3,
+    CAUSE_BLOCKED  = 4'd4,
+    CAUSE_NO_WALK  = 4'd5
   } prog_cause_e;
 
   typedef enum logic [3:0] {
@@ -88,66 +88,66 @@ module fz_fuse_prog
     PROG_FINISH       = 4'd12
   } prog_state_e;
 
-  prog_state_e                    state_q;
-  logic                           writing_q;
-  logic                           dry_run_q;
-  logic                           own_free_q;
-  logic        [ WORD_ADDR_W-1:0] next_free_q;
-  logic                           blocked_q;
-  logic        [ WORD_ADDR_W-1:0] start_q;
-  logic        [ WORD_ADDR_W-1:0] token_addr_q;
-  logic        [ WORD_ADDR_W-1:0] length_q;
-  logic        [ WORD_ADDR_W-1:0] abort_length_q;
-  logic        [MASK_INDEX_W-1:0] mask_index_q;
-  logic        [ FUSE_ADDR_W-1:0] read_addr_q;
-  logic        [ WORD_ADDR_W-1:0] read_left_q;
-  logic        [ WORD_ADDR_W-1:0] arrive_left_q;
-  logic        [ LATENCY_MAX-1:0] read_pipe_q;
-  logic        [            31:0] crc_q;
-  logic                           ended_q;
+  prog_state_e                          state_q;
+  logic                                 writing_q;
+  logic                                 dry_run_q;
+  logic                                 own_free_q;
+  logic        [       WORD_ADDR_W-1:0] next_free_q;
+  logic                                 blocked_q;
+  logic        [       WORD_ADDR_W-1:0] start_q;
+  logic        [       WORD_ADDR_W-1:0] token_addr_q;
+  logic        [       WORD_ADDR_W-1:0] length_q;
+  logic        [       WORD_ADDR_W-1:0] abort_length_q;
+  logic        [      MASK_INDEX_W-1:0] mask_index_q;
+  logic        [       FUSE_ADDR_W-1:0] read_addr_q;
+  logic        [       WORD_ADDR_W-1:0] read_left_q;
+  logic        [       WORD_ADDR_W-1:0] arrive_left_q;
+  logic        [       LATENCY_MAX-1:0] read_pipe_q;
+  logic        [                  31:0] crc_q;
+  logic                                 ended_q;
 
-  logic                           status_done_q;
-  logic                           status_committed_q;
-  logic                           status_aborted_q;
-  logic                           status_refused_q;
-  logic                           status_empty_q;
-  logic                           status_length_lost_q;
-  prog_cause_e                    cause_q;
-  logic        [ WORD_ADDR_W-1:0] session_words_q;
-  logic        [            15:0] token_bits_q;
-  logic        [            31:0] retries_q;
-  logic        [            31:0] encode_bytes_q;
-  logic        [            31:0] encode_cycles_q;
-  logic        [TILE_INDEX_W:0]   session_tiles_q;
+  logic                                 status_done_q;
+  logic                                 status_committed_q;
+  logic                                 status_aborted_q;
+  logic                                 status_refused_q;
+  logic                                 status_empty_q;
+  logic                                 status_length_lost_q;
+  prog_cause_e                          cause_q;
+  logic        [       WORD_ADDR_W-1:0] session_words_q;
+  logic        [                  15:0] token_bits_q;
+  logic        [                  31:0] retries_q;
+  logic        [                  31:0] encode_bytes_q;
+  logic        [                  31:0] encode_cycles_q;
+  logic        [        TILE_INDEX_W:0] session_tiles_q;
 
-  logic                           answered_q;
-  logic                           answer_error_q;
-  logic        [            31:0] answer_data_q;
+  logic                                 answered_q;
+  logic                                 answer_error_q;
+  logic        [                  31:0] answer_data_q;
 
-  logic        [ WORD_ADDR_W-1:0] free_word;
-  logic                           free_blocked;
-  logic                           control_write;
-  logic                           start_request;
-  logic                           start_dry;
-  logic                           start_allowed;
-  logic                           word_start;
-  logic        [ FUSE_ADDR_W-1:0] word_addr;
-  logic        [            31:0] word_bits;
-  logic        [            31:0] word_expected;
-  logic                           word_done;
-  logic                           word_high_bit;
-  logic                           word_exhausted;
-  logic                           word_repulse;
-  logic                           word_read_en;
-  logic        [ FUSE_ADDR_W-1:0] word_read_addr;
-  logic                           word_failed;
-  logic        [            31:0] mask_word;
+  logic        [       WORD_ADDR_W-1:0] free_word;
+  logic                                 free_blocked;
+  logic                                 control_write;
+  logic                                 start_request;
+  logic                                 start_dry;
+  logic                                 start_allowed;
+  logic                                 word_start;
+  logic        [       FUSE_ADDR_W-1:0] word_addr;
+  logic        [                  31:0] word_bits;
+  logic        [                  31:0] word_expected;
+  logic                                 word_done;
+  logic                                 word_high_bit;
+  logic                                 word_exhausted;
+  logic                                 word_repulse;
+  logic                                 word_read_en;
+  logic        [       FUSE_ADDR_W-1:0] word_read_addr;
+  logic                                 word_failed;
+  logic        [                  31:0] mask_word;
   logic        [32*FUSE_MASK_WORDS-1:0] mask_padded;
-  logic        [            31:0] header_word;
-  logic                           crc_read;
-  logic                           crc_arrive;
-  logic        [            31:0] read_data;
-  logic                           read_error;
+  logic        [                  31:0] header_word;
+  logic                                 crc_read;
+  logic                                 crc_arrive;
+  logic        [                  31:0] read_data;
+  logic                                 read_error;
 
   // CRC-32 of one word, bits 7:0 first, each byte least significant bit first
   function automatic logic [31:0] crc_step(input logic [31:0] crc, input logic [31:0] word);
@@ -174,10 +174,10 @@ module fz_fuse_prog
 
   always_comb begin
     read_error = 1'b0;
-    read_data = '0;
+    read_data  = '0;
     case (regs_prog_req.addr)
       REG_PROG_CONTROL: begin
-        read_data[PROG_CONTROL_START_BIT] = prog_busy;
+        read_data[PROG_CONTROL_START_BIT]   = prog_busy;
         read_data[PROG_CONTROL_DRY_RUN_BIT] = dry_run_q;
       end
       REG_PROG_STATUS: begin
@@ -215,7 +215,7 @@ module fz_fuse_prog
       answered_q <= regs_prog_req.valid && !answered_q;
       if (regs_prog_req.valid && !answered_q) begin
         answer_error_q <= read_error;
-        answer_data_q <= regs_prog_req.write ? '0 : read_data;
+        answer_data_q  <= regs_prog_req.write ? '0 : read_data;
       end
     end
   end
@@ -275,7 +275,8 @@ module fz_fuse_prog
   // A token word is written once taken; other words start as their state begins
   always_comb begin
     case (state_q)
-      PROG_TOKENS: prog_comp_word_ready = dry_run_q ||
+      PROG_TOKENS:
+      prog_comp_word_ready = dry_run_q ||
                                           (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1)));
       PROG_DRAIN: prog_comp_word_ready = 1'b1;
       default: prog_comp_word_ready = 1'b0;
@@ -407,9 +408,9 @@ module fz_fuse_prog
             end else begin
               state_q <= PROG_WAIT_FIRST;
               if (!own_free_q && reader_prog_valid) begin
-                own_free_q <= 1'b1;
+                own_free_q  <= 1'b1;
                 next_free_q <= reader_prog_next_free;
-                blocked_q <= reader_prog_blocked;
+                blocked_q   <= reader_prog_blocked;
               end
             end
           end
@@ -477,8 +478,8 @@ module fz_fuse_prog
           crc_q <= crc_step(crc_q, mask_word);
           session_tiles_q <= session_tiles_q + (TILE_INDEX_W + 1)'($countones(mask_word));
           if (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1)) begin
-            read_addr_q <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
-            read_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
+            read_addr_q   <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
+            read_left_q   <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
             arrive_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
             if (dry_run_q) begin
               session_words_q <= length_q;

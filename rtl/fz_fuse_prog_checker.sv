@@ -5,15 +5,15 @@
 module fz_fuse_prog_checker
   import fz_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input fz_ctrl_cfg_t               regs_ctrl_cfg,
-    input fz_reg_req_t                regs_prog_req,
-    input fz_reg_rsp_t                prog_regs_rsp,
-    input logic                       prog_fuse_read_en,
-    input logic                       fuse_prog_pulse,
-    input logic [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr,
-    input logic                       prog_busy
+    input logic                               clk,
+    input logic                               rst_n,
+    input fz_ctrl_cfg_t                       regs_ctrl_cfg,
+    input fz_reg_req_t                        regs_prog_req,
+    input fz_reg_rsp_t                        prog_regs_rsp,
+    input logic                               prog_fuse_read_en,
+    input logic                               fuse_prog_pulse,
+    input logic         [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr,
+    input logic                               prog_busy
 );
 
   logic [15:0] high_cycles_q;
@@ -32,26 +32,37 @@ module fz_fuse_prog_checker
   end
 
   // A pulse lasts exactly the set width on a steady address, then goes low
-  a_pulse_short: assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(fuse_prog_pulse) |-> (high_cycles_q == width));
-  a_pulse_long: assert property (@(posedge clk) disable iff (!rst_n)
-    fuse_prog_pulse |-> (high_cycles_q < width));
-  a_pulse_address: assert property (@(posedge clk) disable iff (!rst_n)
-    fuse_prog_pulse && $past(fuse_prog_pulse) |-> $stable(fuse_prog_addr));
-  a_pulse_in_range: assert property (@(posedge clk) disable iff (!rst_n)
+  a_pulse_short :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      fuse_prog_pulse
+  ) |-> (high_cycles_q == width));
+  a_pulse_long :
+  assert property (@(posedge clk) disable iff (!rst_n) fuse_prog_pulse |-> (high_cycles_q < width));
+  a_pulse_address :
+  assert property (@(posedge clk) disable iff (!rst_n) fuse_prog_pulse && $past(
+      fuse_prog_pulse
+  ) |-> $stable(
+      fuse_prog_addr
+  ));
+  a_pulse_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fuse_prog_pulse |-> (32'(fuse_prog_addr) < FUSE_WORDS * 32));
 
   // The fuse is touched only during a session, and never read while a bit is blown
-  a_idle_quiet: assert property (@(posedge clk) disable iff (!rst_n)
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !prog_busy |-> !fuse_prog_pulse && !prog_fuse_read_en);
-  a_no_read_in_pulse: assert property (@(posedge clk) disable iff (!rst_n)
-    fuse_prog_pulse |-> !prog_fuse_read_en);
+  a_no_read_in_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fuse_prog_pulse |-> !prog_fuse_read_en);
 
   // Every register request is answered once, for one cycle
-  a_answer_one_cycle: assert property (@(posedge clk) disable iff (!rst_n)
+  a_answer_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
     prog_regs_rsp.ready |=> !prog_regs_rsp.ready);
-  a_answer_requested: assert property (@(posedge clk) disable iff (!rst_n)
-    prog_regs_rsp.ready |-> $past(regs_prog_req.valid));
+  a_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) prog_regs_rsp.ready |-> $past(
+      regs_prog_req.valid
+  ));
 
 endmodule
 

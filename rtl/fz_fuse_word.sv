@@ -57,7 +57,7 @@ module fz_fuse_word
   logic        [            3:0] read_latency;
 
   // A zero setting is taken as one cycle
-  assign pulse_width = (cfg_pulse_width == '0) ? 16'd1 : cfg_pulse_width;
+  assign pulse_width  = (cfg_pulse_width == '0) ? 16'd1 : cfg_pulse_width;
   assign read_latency = (cfg_read_latency == '0) ? 4'd1 : cfg_read_latency;
 
   // Lowest bit still to pulse
@@ -121,7 +121,7 @@ module fz_fuse_word
         WORD_WAIT: begin
           if (wait_left_q == '0) begin
             state_q <= WORD_CHECK;
-            read_q <= fuse_read_data;
+            read_q  <= fuse_read_data;
           end else begin
             wait_left_q <= wait_left_q - 1'b1;
           end

@@ -3,10 +3,10 @@
 module fz_lz_encoder
   import fz_pkg::*;
 #(
-    parameter  int unsigned WINDOW = LZ_WINDOW,
-    localparam int unsigned DIST_W = (WINDOW > 1) ? $clog2(WINDOW) : 1,
-    localparam int unsigned GROUP  = (WINDOW > 16) ? 16 : WINDOW,
-    localparam int unsigned GROUPS = WINDOW / GROUP,
+    parameter  int unsigned WINDOW  = LZ_WINDOW,
+    localparam int unsigned DIST_W  = (WINDOW > 1) ? $clog2(WINDOW) : 1,
+    localparam int unsigned GROUP   = (WINDOW > 16) ? 16 : WINDOW,
+    localparam int unsigned GROUPS  = WINDOW / GROUP,
     localparam int unsigned INDEX_W = (GROUP > 1) ? $clog2(GROUP) : 1
 ) (
     // Bytes of one session go in with in_valid and in_ready, in_last marking the
@@ -68,64 +68,64 @@ module fz_lz_encoder
     logic       last;
   } token_word_t;
 
-  input_state_e                    input_state_q;
-  logic         [             7:0] window_q           [WINDOW];
-  logic         [      WINDOW-1:0] window_valid_q;
-  logic         [      WINDOW-1:0] compare_equal;
-  logic                            step;
-  logic                            take_byte;
-  logic                            session_over;
-  logic                            fifo_in_ready;
+  input_state_e                 input_state_q;
+  logic         [          7:0] window_q                 [WINDOW];
+  logic         [   WINDOW-1:0] window_valid_q;
+  logic         [   WINDOW-1:0] compare_equal;
+  logic                         step;
+  logic                         take_byte;
+  logic                         session_over;
+  logic                         fifo_in_ready;
 
-  logic         [      WINDOW-1:0] parse_equal_q;
-  logic                            parse_valid_q;
-  logic                            parse_real_q;
-  logic                            parse_last_q;
+  logic         [   WINDOW-1:0] parse_equal_q;
+  logic                         parse_valid_q;
+  logic                         parse_real_q;
+  logic                         parse_last_q;
 
-  parse_state_e                    parse_state_q;
-  parse_state_e                    parse_state_d;
-  logic         [             1:0] offset_q;
-  logic         [             1:0] offset_d;
-  logic         [      WINDOW-1:0] here_q;
-  logic         [      WINDOW-1:0] here_d;
-  logic         [       LEN_W-1:0] here_length_q;
-  logic         [       LEN_W-1:0] here_length_d;
-  logic         [      WINDOW-1:0] later_q;
-  logic         [      WINDOW-1:0] later_d;
-  logic         [       LEN_W-1:0] later_length_q;
-  logic         [       LEN_W-1:0] later_length_d;
-  logic         [       LEN_W-1:0] held_length_q;
-  logic         [       LEN_W-1:0] held_length_d;
-  logic         [             7:0] token_byte_q;
-  logic         [   PENDING_W-1:0] pending_q;
-  logic         [   PENDING_W-1:0] pending_d;
-  logic         [   PENDING_W-1:0] consumed;
+  parse_state_e                 parse_state_q;
+  parse_state_e                 parse_state_d;
+  logic         [          1:0] offset_q;
+  logic         [          1:0] offset_d;
+  logic         [   WINDOW-1:0] here_q;
+  logic         [   WINDOW-1:0] here_d;
+  logic         [    LEN_W-1:0] here_length_q;
+  logic         [    LEN_W-1:0] here_length_d;
+  logic         [   WINDOW-1:0] later_q;
+  logic         [   WINDOW-1:0] later_d;
+  logic         [    LEN_W-1:0] later_length_q;
+  logic         [    LEN_W-1:0] later_length_d;
+  logic         [    LEN_W-1:0] held_length_q;
+  logic         [    LEN_W-1:0] held_length_d;
+  logic         [          7:0] token_byte_q;
+  logic         [PENDING_W-1:0] pending_q;
+  logic         [PENDING_W-1:0] pending_d;
+  logic         [PENDING_W-1:0] consumed;
 
-  logic         [      WINDOW-1:0] here_next;
-  logic         [      WINDOW-1:0] later_next;
-  logic                            equal_any;
-  logic                            here_any;
-  logic                            later_any;
-  logic         [       LEN_W-1:0] later_length_next;
-  logic                            ending;
-  logic         [             7:0] offset_byte;
-  token_event_t                    event_d;
-  token_event_t                    event_first_q;
-  token_event_t                    event_second_q;
+  logic         [   WINDOW-1:0] here_next;
+  logic         [   WINDOW-1:0] later_next;
+  logic                         equal_any;
+  logic                         here_any;
+  logic                         later_any;
+  logic         [    LEN_W-1:0] later_length_next;
+  logic                         ending;
+  logic         [          7:0] offset_byte;
+  token_event_t                 event_d;
+  token_event_t                 event_first_q;
+  token_event_t                 event_second_q;
 
-  logic         [      GROUPS-1:0] here_group_any_q;
-  logic         [     INDEX_W-1:0] here_group_index_q [GROUPS];
-  logic         [      GROUPS-1:0] later_group_any_q;
-  logic         [     INDEX_W-1:0] later_group_index_q[GROUPS];
-  logic         [      DIST_W-1:0] here_distance_q;
-  logic         [      DIST_W-1:0] here_distance_previous_q;
-  logic         [      DIST_W-1:0] later_distance_q;
-  logic         [      DIST_W-1:0] here_distance_d;
-  logic         [      DIST_W-1:0] later_distance_d;
+  logic         [   GROUPS-1:0] here_group_any_q;
+  logic         [  INDEX_W-1:0] here_group_index_q       [GROUPS];
+  logic         [   GROUPS-1:0] later_group_any_q;
+  logic         [  INDEX_W-1:0] later_group_index_q      [GROUPS];
+  logic         [   DIST_W-1:0] here_distance_q;
+  logic         [   DIST_W-1:0] here_distance_previous_q;
+  logic         [   DIST_W-1:0] later_distance_q;
+  logic         [   DIST_W-1:0] here_distance_d;
+  logic         [   DIST_W-1:0] later_distance_d;
 
-  token_word_t                     fifo_in;
-  token_word_t                     fifo_out;
-  logic         [      DIST_W-1:0] event_distance;
+  token_word_t                  fifo_in;
+  token_word_t                  fifo_out;
+  logic         [   DIST_W-1:0] event_distance;
 
   // Step the whole pipeline together, only with room for a token at its end
   assign take_byte = (input_state_q == INPUT_RUN) && in_valid && fifo_in_ready;
@@ -178,18 +178,18 @@ module fz_lz_encoder
     if (!rst_n) begin
       parse_equal_q <= '0;
       parse_valid_q <= 1'b0;
-      parse_real_q <= 1'b0;
-      parse_last_q <= 1'b0;
+      parse_real_q  <= 1'b0;
+      parse_last_q  <= 1'b0;
     end else if (session_over) begin
       parse_equal_q <= '0;
       parse_valid_q <= 1'b0;
-      parse_real_q <= 1'b0;
-      parse_last_q <= 1'b0;
+      parse_real_q  <= 1'b0;
+      parse_last_q  <= 1'b0;
     end else if (step) begin
       parse_equal_q <= compare_equal;
       parse_valid_q <= 1'b1;
-      parse_real_q <= take_byte;
-      parse_last_q <= take_byte && in_last;
+      parse_real_q  <= take_byte;
+      parse_last_q  <= take_byte && in_last;
     end
   end
 
@@ -342,7 +342,7 @@ module fz_lz_encoder
     pending_d = pending_q + PENDING_W'(parse_real_q) - consumed;
     if ((parse_state_q != PARSE_DONE) && ending && (pending_d == '0) &&
         (parse_state_d == PARSE_SEARCH)) begin
-      event_d.last = 1'b1;
+      event_d.last  = 1'b1;
       parse_state_d = PARSE_DONE;
     end
   end
@@ -386,10 +386,10 @@ module fz_lz_encoder
   // Lowest alive distance of each group, then of the window, one stage each
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      here_group_any_q <= '0;
+      here_group_any_q  <= '0;
       later_group_any_q <= '0;
       for (int group = 0; group < GROUPS; group++) begin
-        here_group_index_q[group] <= '0;
+        here_group_index_q[group]  <= '0;
         later_group_index_q[group] <= '0;
       end
     end else if (step) begin
@@ -407,7 +407,7 @@ module fz_lz_encoder
   end
 
   always_comb begin
-    here_distance_d = '0;
+    here_distance_d  = '0;
     later_distance_d = '0;
     for (int group = GROUPS - 1; group >= 0; group--) begin
       if (here_group_any_q[group]) begin
@@ -434,10 +434,10 @@ module fz_lz_encoder
   // Delay token events to meet the distance of their match
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_first_q <= '0;
+      event_first_q  <= '0;
       event_second_q <= '0;
     end else if (step) begin
-      event_first_q <= (parse_valid_q && (parse_state_q != PARSE_DONE)) ? event_d : '0;
+      event_first_q  <= (parse_valid_q && (parse_state_q != PARSE_DONE)) ? event_d : '0;
       event_second_q <= event_first_q;
     end
   end
