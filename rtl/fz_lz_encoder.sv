@@ -13,7 +13,8 @@ module fz_lz_encoder
     // final byte. Tokens come out in stream order with token_valid and token_ready:
     // token_match 0 is a literal of token_literal, 1 a match with token_length
     // (length minus 3) and token_distance (distance minus 1). token_last marks the
-    // final token of the session. The next session may start once it has left.
+    // final token of the session. in_ready stays low from the final byte until that
+    // token is queued. WINDOW is a power of two from 2 to 256.
     input logic clk,
     input logic rst_n,
 
