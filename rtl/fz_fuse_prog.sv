@@ -104,6 +104,8 @@ module fz_fuse_prog
   logic        [       WORD_ADDR_W-1:0] arrive_left_q;
   logic        [       LATENCY_MAX-1:0] read_pipe_q;
   logic        [                  31:0] crc_q;
+  logic                                 crc_arrive_q;
+  logic        [                  31:0] crc_data_q;
   logic                                 ended_q;
 
   logic                                 status_done_q;
@@ -321,11 +323,18 @@ module fz_fuse_prog
   assign prog_fuse_read_en = word_read_en || crc_read;
   assign prog_fuse_read_addr = crc_read ? read_addr_q : word_read_addr;
 
+  // Register the read data before the CRC, which starts at a macro output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_pipe_q <= '0;
+      read_pipe_q  <= '0;
+      crc_arrive_q <= 1'b0;
+      crc_data_q   <= '0;
     end else begin
-      read_pipe_q <= {read_pipe_q[LATENCY_MAX-2:0], crc_read};
+      read_pipe_q  <= {read_pipe_q[LATENCY_MAX-2:0], crc_read};
+      crc_arrive_q <= crc_arrive;
+      if (crc_arrive) begin
+        crc_data_q <= fuse_read_data;
+      end
     end
   end
 
@@ -498,8 +507,8 @@ module fz_fuse_prog
             read_addr_q <= read_addr_q + 1'b1;
             read_left_q <= read_left_q - 1'b1;
           end
-          if (crc_arrive) begin
-            crc_q <= crc_step(crc_q, fuse_read_data);
+          if (crc_arrive_q) begin
+            crc_q <= crc_step(crc_q, crc_data_q);
             arrive_left_q <= arrive_left_q - 1'b1;
           end
           if (arrive_left_q == '0) begin
