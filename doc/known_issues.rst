@@ -132,6 +132,16 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
+       ``make synth`` of ``fz_ctrl`` with the compressor and programmer, at
+       commit 03e95f1: 181,350 cells. The synthesis tool's own layout estimate
+       reports the clock met with 6 ps to spare, while the report's fan-out
+       wire estimate gives -173 ps, again on the governor's ``scan_age_q``
+       subtract and its ``charged_q`` sum. Static timing without wire load
+       gives +141.7 ps setup at the slow corner, +808.5 ps at the fast one,
+       and +21.1 ps and +14.9 ps hold. No path of the encoder is among the ten
+       worst, so its compare and priority encode were not split further. The
+       programmer's CRC step from ``fuse_read_data`` (+173 ps without wire
+       load) has been registered since.
 
 Checks that do not pass yet
 ---------------------------
@@ -142,6 +152,11 @@ Checks that do not pass yet
 
    * - Check
      - State
+   * - ``lint_verilator_large``
+     - The last run of ``make lint`` on this branch was killed by the host
+       (signal 9) while the machine was out of memory. The run before the
+       bound checkers were added passed with no warning. The other seven lint
+       checks passed.
    * - ``make formal``
      - Outside CI. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
