@@ -486,7 +486,9 @@ module tb_fuse_prog;
     start = walk_next_free;
     load_session(0);
     reg_write(REG_PROG_CONTROL, 32'd1);
-    wait (u_fuse.peek(start + MASK_WORDS + 2) != '0);
+    while (u_fuse.peek(start + MASK_WORDS + 2) == '0) begin
+      @(negedge clk);
+    end
     @(negedge clk);
     rst_n = 1'b0;
     walk_valid = 1'b0;
