@@ -112,8 +112,8 @@ match-alive flags per distance, for a match starting at the token start and
 one starting a byte later, and applies the parse rule above one byte per
 cycle. The lowest alive distance is found by a two-stage priority encoder that
 runs beside the parse, and each token waits two cycles for its distance. At the
-end of a session the encoder takes up to six flush cycles. Tokens are packed
-into 32-bit words in stream order.
+end of a session the encoder needs about six cycles to flush its last tokens.
+Tokens are packed into 32-bit words in stream order.
 
 Programming a session
 ---------------------

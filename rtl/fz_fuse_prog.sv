@@ -274,7 +274,7 @@ module fz_fuse_prog
 
   assign word_failed = word_done && (word_high_bit || word_exhausted);
 
-  // A token word is written once taken; other words start as their state begins
+  // Start each word, a token word as it is taken
   always_comb begin
     case (state_q)
       PROG_TOKENS:

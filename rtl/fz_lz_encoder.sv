@@ -304,7 +304,7 @@ module fz_lz_encoder
           later_length_d = later_length_next;
           parse_state_d = PARSE_LATER;
         end else begin
-          // The held match wins; the token begun behind it goes on from here
+          // Send the held match and go on with the token begun behind it
           event_d.valid = 1'b1;
           event_d.match = 1'b1;
           event_d.length = held_length_q;
