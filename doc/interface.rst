@@ -709,3 +709,5 @@ the merge RAM is never cleared word by word at boot.
 .. include:: registers.rst
 
 .. include:: tap.rst
+
+.. include:: repair_path.rst

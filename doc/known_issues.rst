@@ -74,10 +74,9 @@ Features not built yet
      - The engine, redundancy analysis, signature and chain read-back are built
        and tested at unit level (``mbist``), and the node passes the markers
        of an MBIST stream to it.
-   * - Repair compressor, fuse programmer, fuse reader and decompressor
-     - Not built. The fuse ports are idle and the repair distributor loads
-       every tile with zeros, which is the specified boot from a blank array.
-       The register window at 0x0400 answers every access with ``pslverr``.
+   * - Repair compressor and fuse programmer at the top level
+     - Built and tested at unit level (``lz_encoder``, ``fuse_prog_large``,
+       ``fuse_prog_small``).
    * - Pause, resume, two-phase budget decrease and aging
      - The nodes pause at pause markers, answer them and resume, as the test
        node chapter describes, and the governor and stream control run the
@@ -112,9 +111,12 @@ Targets
    * - Power: 90% average utilization with 64 queued groups
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
-     - Not measured for the 3% case, because the fuse path is not built. A
-       blank-array boot of the large build reached repair-done at cycle 6,691
-       in ``top_boot_large``.
+     - Image measured at unit level by ``fuse_prog_large`` in ``make test``
+       from the programmed array: 7,648 bits for the 3% case (123 memories in
+       99 tiles) in one session, 8,256 bits as 2% and 1% sessions. Boot time
+       is not measured for the 3% case, because the fuse reader is not built.
+       A blank-array boot of the large build reached repair-done at cycle
+       6,691 in ``top_boot_large``.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.
@@ -127,6 +129,16 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
+       ``make synth`` of ``fz_ctrl`` with the compressor and programmer, at
+       commit 03e95f1: 181,350 cells. The synthesis tool's own layout estimate
+       reports the clock met with 6 ps to spare, while the report's fan-out
+       wire estimate gives -173 ps, again on the governor's ``scan_age_q``
+       subtract and its ``charged_q`` sum. Static timing without wire load
+       gives +141.7 ps setup at the slow corner, +808.5 ps at the fast one,
+       and +21.1 ps and +14.9 ps hold. No path of the encoder is among the ten
+       worst, so its compare and priority encode were not split further. The
+       programmer's CRC step from ``fuse_read_data`` (+173 ps without wire
+       load) has been registered since.
 
 MBIST weaknesses
 ----------------
@@ -164,6 +176,11 @@ Checks that do not pass yet
 
    * - Check
      - State
+   * - ``lint_verilator_large``
+     - The last run of ``make lint`` on this branch was killed by the host
+       (signal 9) while the machine was out of memory. The run before the
+       bound checkers were added passed with no warning. The other seven lint
+       checks passed.
    * - ``make formal``
      - Outside CI. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
@@ -197,6 +214,25 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Repair compressor
+     - A tile that never answers its signature reads, or answers with another
+       tile's coordinates, holds the session busy until a core reset. There is
+       no read timeout.
+   * - Repair compressor
+     - ``PROG_TOKEN_BITS`` stops at 0xffff because the compressor's summary
+       port is 16 bits wide. Such a session does not fit the array anyway.
+   * - Fuse programmer
+     - Token words are programmed as the encoder produces them, so the
+       encoder waits for every word's pulses and ``PROG_ENCODE_CYCLES`` of a
+       programmed session includes those waits. Only a dry run measures the
+       encoder alone.
+   * - Fuse programmer
+     - When the length of a session cannot be programmed (a weak or stuck bit
+       in header bits 11:1), the session is cut off like one lost to a power
+       failure. ``length_lost`` is set and appends are refused.
+   * - Fuse programmer
+     - ``FUSE_RETRY_LIMIT`` counts verify rounds per word, not pulses per
+       bit.
    * - Stream control
      - Pacing is open loop. A node held by a full fail queue or by capture
        errors falls behind the controller's estimate, and its next packet then

@@ -15,7 +15,10 @@ rtl/fz_governor_age.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
+rtl/fz_lz_encoder.sv
+rtl/fz_comp_fetch.sv
 rtl/fz_compressor.sv
+rtl/fz_fuse_word.sv
 rtl/fz_fuse_prog.sv
 rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
@@ -23,3 +26,6 @@ rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv
 rtl/fz_resp_sink_checker.sv
 rtl/fz_repair_dist_checker.sv
+rtl/fz_lz_encoder_checker.sv
+rtl/fz_compressor_checker.sv
+rtl/fz_fuse_prog_checker.sv
