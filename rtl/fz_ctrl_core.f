@@ -16,6 +16,10 @@ rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
 rtl/fz_compressor.sv
 rtl/fz_fuse_prog.sv
+rtl/fz_lz_decoder.sv
+rtl/fz_fuse_walk.sv
+rtl/fz_fuse_merge.sv
+rtl/fz_fuse_regs.sv
 rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
 rtl/fz_stream_ctrl_checker.sv
