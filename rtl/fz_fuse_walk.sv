@@ -96,7 +96,7 @@ module fz_fuse_walk
   logic [ADDRESS_W-1:0] next_address;
   logic read_back;
   logic issue;
-  logic [FUSE_LENGTH_W-1:0] issue_offset;
+  logic [ADDRESS_W-1:0] issue_offset;
   logic body_word_last;
   logic [31:0] crc_next;
   logic session_good;
@@ -150,22 +150,22 @@ module fz_fuse_walk
       end
       CHECK_BODY: begin
         issue = (issued_q < length_q);
-        issue_offset = issued_q;
+        issue_offset = ADDRESS_W'(issued_q);
       end
       LOAD_MASK: begin
         issue = (issued_q <= MASK_WORDS);
-        issue_offset = issued_q;
+        issue_offset = ADDRESS_W'(issued_q);
       end
       LOAD_TOKENS: begin
         issue = token_issue;
-        issue_offset = issued_q;
+        issue_offset = ADDRESS_W'(issued_q);
       end
       default: issue = 1'b0;
     endcase
   end
 
   assign walk_fuse_read_en = issue;
-  assign walk_fuse_read_addr = FUSE_ADDR_W'(address_q + ADDRESS_W'(issue_offset));
+  assign walk_fuse_read_addr = FUSE_ADDR_W'(address_q + issue_offset);
 
   // CRC of the mask and token words
   function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] data);
