@@ -78,6 +78,7 @@ module fz_fuse_walk
   logic last_q;
   logic done_seen_q;
   logic busy_q;
+  logic active_q;
   logic checked_q;
   logic truncated_q;
   logic [COUNT_W-1:0] committed_q;
@@ -123,6 +124,15 @@ module fz_fuse_walk
   assign next_address = address_q + ADDRESS_W'(length_q);
   assign token_end = length_q - FUSE_LENGTH_W'(2);
 
+  // The first read waits for the first edge after reset, so the port is quiet in reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
   // Reads in flight, one bit per cycle of latency
   assign read_back = pending_q[LATENCY_W-1];
 
@@ -145,7 +155,10 @@ module fz_fuse_walk
     issue = 1'b0;
     issue_offset = '0;
     case (state_q)
-      CHECK_HEADER_READ, LOAD_HEADER_READ: begin
+      CHECK_HEADER_READ: begin
+        issue = active_q && (address_q < ADDRESS_W'(FUSE_WORDS));
+      end
+      LOAD_HEADER_READ: begin
         issue = (address_q < ADDRESS_W'(FUSE_WORDS));
       end
       CHECK_BODY: begin
@@ -208,7 +221,9 @@ module fz_fuse_walk
       end
       case (state_q)
         CHECK_HEADER_READ: begin
-          if (address_q >= ADDRESS_W'(FUSE_WORDS)) begin
+          if (!active_q) begin
+            state_q <= CHECK_HEADER_READ;
+          end else if (address_q >= ADDRESS_W'(FUSE_WORDS)) begin
             end_address_q <= address_q;
             checked_q <= 1'b1;
             address_q <= '0;
