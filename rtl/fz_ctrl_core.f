@@ -26,3 +26,7 @@ rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv
 rtl/fz_resp_sink_checker.sv
 rtl/fz_repair_dist_checker.sv
+rtl/fz_lz_decoder_checker.sv
+rtl/fz_fuse_walk_checker.sv
+rtl/fz_fuse_merge_checker.sv
+rtl/fz_fuse_reader_checker.sv
