@@ -37,9 +37,12 @@ First review
      - high
      - A session carries a tile mask and only the tiles it changes. The
        distributor fills absent tiles from the merge RAM or with zeros.
-     - Not yet covered: the compressor and fuse path are not built. The
-       distributor's zero fill for a blank array is covered by
-       ``top_boot_small`` and ``top_boot_large``.
+     - ``fuse_reader_two_small`` and ``fuse_reader_two_large`` (the second
+       session carries only the tiles it changes, absent tiles come from the
+       merge RAM or are zero), ``fuse_reader_budget_two_large`` (image size
+       and reset release to repair-done for 2% then 1%, from images the
+       reference model writes). Images programmed by the compressor at the top
+       level are not covered yet.
    * - R3
      - The budget is lowered from 100 to 60 with weight 100 admitted. The
        paused stream keeps shifting while the plan has already counted it out,
@@ -89,7 +92,11 @@ First review
      - high
      - An aborted session still gets its length. A marker without a length is
        flagged and blocks further appends.
-     - Not yet covered: the fuse path is not built.
+     - ``fuse_reader_aborted_small`` and ``fuse_reader_aborted_large`` (an
+       uncommitted session with its length is skipped and the later session
+       loads), ``fuse_reader_cutoff_small`` and ``fuse_reader_cutoff_large``
+       (a marker without a length ends the walk, sets ``boot_truncated`` and
+       blocks appends). The weak-bit programming half is the programmer's.
    * - R8
      - The tester reads a signature before programming, the read clears it and
        the session commits without the repairs.
@@ -105,7 +112,9 @@ First review
        admission waits for repair-done after every core reset.
      - ``governor_small`` and ``governor_large`` (a stream opened in the first
        cycle after reset waits for repair-done), ``top_boot_small``,
-       ``top_boot_large`` and ``top_reset_small``.
+       ``top_boot_large`` and ``top_reset_small``, ``fuse_reader_blank_small``
+       and ``fuse_reader_blank_large`` (every tile loaded with zeros from a
+       blank array).
    * - R10
      - A memory repaired earlier with both spare rows gets one new fail.
        Redundancy analysis picks a third row and the boot merge flags the
@@ -175,8 +184,10 @@ Second review
      - high
      - The boot walk reads every committed session whole and checks its CRC
        before decoding. A bad session is excluded and flagged.
-     - Not yet covered: the fuse reader is not built. The rule is in the
-       specification.
+     - ``fuse_reader_bad_crc_small`` and ``fuse_reader_bad_crc_large`` (a
+       flipped token flag bit in the last session, no repair flit before every
+       CRC is checked, the first session still loads),
+       ``fuse_reader_bad_first_small`` and ``fuse_reader_bad_first_large``.
    * - S5
      - Capture offsets count from each node's own window, so a node delayed by
        fail-queue holds or by mesh distance captures in the same cycle as a
@@ -192,5 +203,6 @@ Second review
      - medium
      - One valid bit per tile replaces the clear. A tile reads zero until a
        session writes all its records.
-     - Not yet covered: the merge RAM is not built. The rule is in the
-       specification.
+     - ``fuse_reader_budget_two_large`` (two-session 3% boot in 8,774 cycles),
+       and every ``fuse_reader`` test, which starts the merge RAM from random
+       contents under ``make test``.

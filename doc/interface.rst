@@ -684,8 +684,13 @@ core reset. A tile's records read as zero while its bit is clear, and the
 first session that contains the tile writes all sixteen of its records, so
 the merge RAM is never cleared word by word at boot.
 
+The session format, the boot walk, the merge and the fuse reader's registers
+are given in the repair path chapter below.
+
 .. include:: stream_control.rst
 
 .. include:: node.rst
+
+.. include:: repair_path.rst
 
 .. include:: registers.rst

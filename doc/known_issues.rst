@@ -73,10 +73,10 @@ Features not built yet
      - Not built. An MBIST setup marker runs as a stream without records and
        ends with a done response of zero counts. The SRAM test port is idle and
        the signature registers read 0.
-   * - Repair compressor, fuse programmer, fuse reader and decompressor
-     - Not built. The fuse ports are idle and the repair distributor loads
-       every tile with zeros, which is the specified boot from a blank array.
-       The register window at 0x0400 answers every access with ``pslverr``.
+   * - Repair compressor and fuse programmer
+     - Not built in this branch. The fuse reader, decoder and merge are built
+       and read images written by the reference model. No image programmed by
+       the compressor has been booted at the top level yet.
    * - Pause, resume, two-phase budget decrease and aging
      - Not built. Lowering ``BUDGET`` below the charged total stops admission
        until streams finish. Pause and resume markers are consumed by the
@@ -107,9 +107,12 @@ Targets
    * - Power: 90% average utilization with 64 queued groups
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
-     - Not measured for the 3% case, because the fuse path is not built. A
-       blank-array boot of the large build reached repair-done at cycle 6,691
-       in ``top_boot_large``.
+     - Measured at the reader level, from images the reference model encodes:
+       one session 8,384 bits and 6,958 cycles
+       (``fuse_reader_budget_one_large``), two sessions 9,216 bits and 8,774
+       cycles (``fuse_reader_budget_two_large``). The repair-loaded responses
+       are modelled 760 cycles after each tile's last packet. Not yet measured
+       at the top level from images the compressor programs.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.
@@ -122,6 +125,39 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - State
+   * - Streams that pass the CRC but are malformed
+     - The decoder reads a byte before the session start as zero, cuts a
+       match at the session's byte count and reads missing token bits as
+       zero, without a flag. The encoder never writes such a stream, so only
+       a CRC collision reaches this.
+   * - Tile mask bits above the last tile
+     - The small build's mask word has 16 unused bits. The reader ignores
+       them, while the reference model would decode 80 bytes for each. The
+       encoder never sets them.
+   * - Decoder rate on literals
+     - The decoder takes one token a cycle, so a literal gives one byte. A
+       tile with many literals decodes slower than the distributor sends it.
+       In the 3% case the 32-word FIFO and the zero-filled tiles between
+       repaired ones keep the distributor fed, and the measured boot shows
+       it. An image where every tile is repaired heavily would be paced by
+       the decoder.
+   * - Middle sessions
+     - A session that is neither the first to hold a tile nor the last is
+       merged at two cycles a record, because the merge RAM has one port.
+   * - Merge RAM macros
+     - The large build's 4,096 x 40 RAM maps to four 2,048 x 39 macros, two
+       banks of two slices, and uses 40 of every 78 bits. The small build's
+       256 x 40 RAM uses two 256 x 32 macros.
 
 Checks that do not pass yet
 ---------------------------

@@ -39,7 +39,8 @@ zero and ignore writes.
      - ``STATUS``
      - RO
      - see fields
-     - 0 ``repair_done``, 1 ``budget_pending``, 2 ``admission_held``, 3 ``stream_flagged``, 4 ``stream_error``
+     - 0 ``repair_done``, 1 ``budget_pending``, 2 ``admission_held``, 3 ``stream_flagged``, 4 ``stream_error``,
+       5 ``boot_bad_session``, 6 ``boot_truncated``, 7 ``merge_flagged``
    * - 0x000c
      - ``IRQ_STATUS``
      - W1C
@@ -155,11 +156,16 @@ zero and ignore writes.
      - RC
      - 0x0
      - 31:0 response packets dropped because egress was full
-   * - 0x0400 to 0x07ff
+   * - 0x0400 to 0x04ff
      - repair window
      - unit
      - unit
      - compressor and fuse programmer
+   * - 0x0500 to 0x07ff
+     - repair window
+     - unit
+     - unit
+     - fuse reader, listed below
    * - 0x0800 to 0x0bff
      - tile window
      - unit
@@ -175,6 +181,59 @@ zero and ignore writes.
 the governor and repair path as they are in the cycle of the read. The budget
 target resets to 0xffff, so every stream fits and you can run streams from
 reset without software. Write the budget before you rely on the power limit.
+
+Fuse reader registers
+---------------------
+
+The fuse reader answers 0x0500 to 0x07ff. Every register is RO and reset by a
+core reset. A write, or an address not listed here, is answered with an
+error. The counts and the next free word are final once
+``BOOT_STATUS.walk_checked`` is set, and the merge flags once
+``BOOT_STATUS.loaded`` is set. The boot walk and merge rules are in the repair
+path chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 8 54
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0500
+     - ``BOOT_STATUS``
+     - RO
+     - 0x0
+     - 0 ``walk_checked`` (every header walked and every committed session's
+       CRC checked), 1 ``fuse_released`` (the reader has given back the fuse
+       read port), 2 ``loaded`` (every merged field has been passed to the
+       distributor), 3 ``bad_session``, 4 ``truncated``, 5 ``merge_flagged``
+   * - 0x0504
+     - ``BOOT_SESSIONS``
+     - RO
+     - 0x0
+     - 7:0 committed sessions, 15:8 sessions loaded (CRC good), 23:16
+       sessions with a bad CRC, 31:24 uncommitted sessions skipped
+   * - 0x0508
+     - ``BOOT_NEXT_FREE``
+     - RO
+     - 0x0
+     - 10:0 (8:0 in the small build) the word after the last session walked,
+       where the next session is appended, 31 appends blocked by a session
+       without a length
+   * - 0x050c
+     - ``BOOT_READ_WORDS``
+     - RO
+     - 0x0
+     - 15:0 words read to check CRCs (every committed session, header and
+       CRC word included), 31:16 fuse words read by the reader in both passes
+   * - 0x0600 + 4k
+     - ``MERGE_FLAGS``
+     - RO
+     - 0x0
+     - 15:0 flagged memories of tile 2k, 31:16 of tile 2k + 1, bit m for
+       memory m, k from 0 to 127 (0 to 7 in the small build)
 
 Access rules
 ------------

@@ -99,9 +99,9 @@ Booting
 
 At reset release the reader walks the headers from word 0. A blank header
 ends the walk. An uncommitted session with a length is skipped. A header with
-a wrong marker, with no length, or with a length that runs past the array
-ends the walk and sets ``STATUS.boot_truncated``, and no later session is
-appended. Each committed session is read whole and its CRC checked before any
+a wrong marker, with no length, with a length shorter than the tile mask plus
+two words, or with a length that runs past the array ends the walk and sets
+``STATUS.boot_truncated``, and no later session is appended. Each committed session is read whole and its CRC checked before any
 of it is decoded. A session whose CRC fails is left out and
 ``STATUS.boot_bad_session`` is set.
 
@@ -110,3 +110,145 @@ all sessions are joined, and so are the column repairs. Where the union holds
 more than two rows or more than two columns, the first two in session order
 are kept and the memory is flagged in ``MERGE_FLAGS``. Every tile is then
 loaded: with its merged field, or with zeros when no session holds it.
+
+Fuse reader
+-----------
+
+The reader owns the fuse read port from reset release until it has read the
+last word it needs (``reader_busy``). It reads at the boot-time latency of two
+cycles, one word a cycle, and makes two passes over the array.
+
+The first pass walks the headers and reads every committed session whole,
+computing the CRC of its mask and token words 32 bits a cycle. It keeps one
+good bit per committed session and counts the sessions. No session is decoded
+and no tile is loaded before this pass ends, so a bad last session never
+reaches a tile.
+
+The second pass walks the headers again and visits only the good sessions.
+For each one it reads the tile mask and then feeds the token words to the
+decoder through a small FIFO, reading ahead only as far as the FIFO has room.
+Once a session's token words are used up it supplies zero words until the
+session's bytes are all decoded, and it drops the words the decoder did not
+need. The fuse port is given back when the token words of the last good
+session have been read, and the programmer then gets the walk result
+(``reader_prog_valid``, the next free word and whether appends are blocked).
+
+Decoder
+~~~~~~~
+
+The decoder (``fz_lz_decoder``) takes one token a cycle from a 64-bit token
+buffer. A literal gives one byte in its cycle. A match gives four bytes a
+cycle, and its last cycle gives the remaining one to four. The history is the
+last ``WINDOW`` bytes (256 in both builds) in four byte-wide banks of flops,
+byte ``p`` in bank ``p mod 4``. The four source bytes of a cycle sit in four
+different banks, so each bank is read once. For a distance of 1, 2 or 3 the
+source bytes of the later lanes are being written in the same cycle, so lane
+``i`` takes source byte ``i mod d`` instead, which repeats the pattern within
+the word.
+
+The decoder copes with a stream that a good CRC still lets through as
+follows, and does not flag it. A source byte before the session start reads
+as zero, a match is cut at the session's byte count, and token bits past the
+session's token words read as zero. Every such stream is one that the encoder
+never writes.
+
+Merge
+~~~~~
+
+Decoded bytes are packed into 40-bit records, sixteen per tile. Every record
+passes the merge, whose old record is the merge RAM's entry when the tile's
+valid flop is set and zero otherwise. Merging with a zero record packs the
+new record's rows and columns to the front and drops a repeated entry, as the
+reference model does.
+
+Every session but the last is written into the merge RAM. The first session
+that holds a tile sets the tile's valid flop and writes all sixteen records
+without reading the RAM, one record a cycle. A later session that holds the
+tile again reads each old record and writes the merged one, two cycles a
+record. Sessions are merged one after the other, each one's last write
+before the next one's first read.
+
+The last good session is decoded, merged on the fly and streamed to the
+distributor. Its tiles and the tiles whose valid flop is set are sent in
+increasing order, 20 words each, through a 32-word FIFO. A tile of the last
+session whose valid flop is set has its old records read from the RAM as its
+new ones arrive, and a tile that only the RAM holds is read from the RAM. The
+distributor loads every tile that is not sent with zeros. A single-session
+image never touches the RAM, and the RAM is never cleared.
+
+A memory whose union holds more than two rows or two columns keeps the first
+two of each in session order and is flagged. Its flag stays set until the
+next core reset and is read in ``MERGE_FLAGS``.
+
+Boot time
+~~~~~~~~~
+
+The reader-level test measures reset release to repair-done with the
+reader, the distributor, a fuse array model at the boot-time latency and a
+repair-loaded response 760 cycles after each tile's last repair packet, which
+stands for the mesh latency both ways and the 640-bit chain shift. The
+injection port takes one flit every cycle in these runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case, large build
+     - Image
+     - Reset release to repair-done
+     - Measured by
+   * - 123 of 4,096 memories repaired, one session
+     - 8,384 bits
+     - 6,958 cycles
+     - ``make test`` (``fuse_reader_budget_one_large``)
+   * - 82 then 41 memories repaired, two sessions
+     - 9,216 bits
+     - 8,774 cycles
+     - ``make test`` (``fuse_reader_budget_two_large``)
+
+The limits are 16,384 bits and 12,000 cycles. In the two-session case the
+first session is decoded into the merge RAM before the first repair flit
+leaves, at cycle 2,126.
+
+Reader registers
+~~~~~~~~~~~~~~~~
+
+The reader answers the addresses 0x0500 to 0x07ff of the repair window. Every
+register is read-only and reads its value in the cycle of the read. A write,
+an unaligned address or an address that is not listed below is answered with
+an error. Counts and the next free word are final once ``walk_checked`` is
+set, and ``MERGE_FLAGS`` is final once ``loaded`` is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Address
+     - Name
+     - Fields
+   * - 0x0500
+     - ``BOOT_STATUS``
+     - 0 ``walk_checked`` (every header walked and every committed session's
+       CRC checked), 1 ``fuse_released`` (the reader has given back the fuse
+       read port), 2 ``loaded`` (every merged field has been passed to the
+       distributor), 3 ``bad_session``, 4 ``truncated``, 5 ``merge_flagged``
+   * - 0x0504
+     - ``BOOT_SESSIONS``
+     - 7:0 committed sessions, 15:8 sessions loaded (CRC good), 23:16
+       sessions with a bad CRC, 31:24 uncommitted sessions skipped
+   * - 0x0508
+     - ``BOOT_NEXT_FREE``
+     - 10:0 (8:0 in the small build) the word after the last session walked,
+       where the next session is appended, 31 appends blocked by a session
+       without a length
+   * - 0x050c
+     - ``BOOT_READ_WORDS``
+     - 15:0 words read to check CRCs (every committed session, header and
+       CRC word included), 31:16 fuse words read by the reader in both passes
+   * - 0x0600 + 4k
+     - ``MERGE_FLAGS``
+     - 15:0 flagged memories of tile 2k, 31:16 of tile 2k + 1, bit m for
+       memory m. k runs from 0 to 127 in the large build and 0 to 7 in the
+       small build.
+
+Bits 3, 4 and 5 of ``BOOT_STATUS`` are also ``STATUS.boot_bad_session``,
+``STATUS.boot_truncated`` and ``STATUS.merge_flagged``.
