@@ -66,6 +66,30 @@ Unit tests
    * - ``tile_model``
      - The testbench tile model's arithmetic against plain operators, its
        clock controller and its repair chain.
+   * - ``lz_decoder``
+     - Token streams from ``dv/boot/gen_boot_cases.py`` decoded against the
+       LZ reference model: distances 1, 2 and 3 inside a four-byte copy at
+       every byte alignment, matches across the history's bank boundaries and
+       its wrap, distance 256, 34-byte matches, literals only, encoded repair
+       fields and an 8-byte window. Each stream runs at full rate, where its
+       cycle count is checked against one cycle a literal and one per four
+       bytes of a match, and again with stalls on both sides. Reset in
+       mid-stream and a word offered in the first cycle after reset.
+   * - ``fuse_reader_*``
+     - The reader and distributor from fuse images of the reference model, in
+       both builds: blank array (R9), one, two (R2) and three sessions, an
+       aborted session skipped (R7), a session cut off after its marker, a
+       flipped token flag in the last (S4) or the first session, later
+       sessions exceeding spares on repaired memories, the 3% boot in one and
+       two sessions (S6) with its cycle count, and a core reset in mid-boot
+       followed by a register read in the first cycle after it. Every tile's
+       repair words, the walk result, the status flags and every register
+       are checked against the model, the merge RAM starts from random
+       contents, and no repair flit may leave before every CRC is checked.
+   * - ``lz_roundtrip``
+     - The RTL encoder and decoder at an 8-byte window on 3,000 random and
+       periodic 12-byte messages, with the round trip property of ``make
+       formal`` as a bound checker.
 
 Top-level tests
 ---------------
@@ -125,14 +149,13 @@ specification or the design review.
    * - Harvested tile inside a multicast rectangle
      - The node consumes the packets, sends its done response and never
        shifts or logs.
-   * - Fuse session with a corrupted token stream (S4)
-     - The session is excluded and flagged before any tile is loaded.
-   * - Two-session boot at 3% repaired (R2, S6)
-     - Image at most 16,384 bits, repair-done within 12,000 cycles.
+   * - Two-session boot at 3% repaired (R2, S6), at the top level from
+       images the compressor programs
+     - Image at most 16,384 bits, repair-done within 12,000 cycles, every
+       repair chain equal to the reference model's merge. The reader-level
+       measurement is ``fuse_reader_budget_two_large``.
    * - Later session exceeding spares on a repaired memory (R10)
      - The memory is flagged only when no cover exists with the free spares.
-   * - Back-references of distance 1 to 3 in a four-byte copy
-     - The decoder replicates the pattern within the word.
    * - Stuck-at faults on the tile netlist
      - Fail logs name the patterns and cells that the fault simulator
        predicts for at least 95% of 200 faults.
