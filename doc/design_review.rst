@@ -203,6 +203,6 @@ Second review
      - medium
      - One valid bit per tile replaces the clear. A tile reads zero until a
        session writes all its records.
-     - ``fuse_reader_budget_two_large`` (two-session 3% boot in 8,774 cycles),
+     - ``fuse_reader_budget_two_large`` (two-session 3% boot in 8,784 cycles),
        and every ``fuse_reader`` test, which starts the merge RAM from random
        contents under ``make test``.

@@ -108,8 +108,8 @@ Targets
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Measured at the reader level, from images the reference model encodes:
-       one session 8,384 bits and 6,958 cycles
-       (``fuse_reader_budget_one_large``), two sessions 9,216 bits and 8,774
+       one session 8,384 bits and 6,962 cycles
+       (``fuse_reader_budget_one_large``), two sessions 9,216 bits and 8,784
        cycles (``fuse_reader_budget_two_large``). The repair-loaded responses
        are modelled 760 cycles after each tile's last packet. Not yet measured
        at the top level from images the compressor programs.

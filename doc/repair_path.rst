@@ -198,16 +198,16 @@ injection port takes one flit every cycle in these runs.
      - Measured by
    * - 123 of 4,096 memories repaired, one session
      - 8,384 bits
-     - 6,958 cycles
+     - 6,962 cycles
      - ``make test`` (``fuse_reader_budget_one_large``)
    * - 82 then 41 memories repaired, two sessions
      - 9,216 bits
-     - 8,774 cycles
+     - 8,784 cycles
      - ``make test`` (``fuse_reader_budget_two_large``)
 
 The limits are 16,384 bits and 12,000 cycles. In the two-session case the
 first session is decoded into the merge RAM before the first repair flit
-leaves, at cycle 2,126.
+leaves, at cycle 2,136.
 
 Reader registers
 ~~~~~~~~~~~~~~~~

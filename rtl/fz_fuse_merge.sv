@@ -43,7 +43,7 @@ module fz_fuse_merge
   localparam int unsigned RECORD_INDEX_W = $clog2(MEMS_PER_TILE);
   localparam int unsigned RAM_ADDR_W = $clog2(MERGE_RECORDS);
   localparam int unsigned TILE_COUNT_W = $clog2(NUM_TILES + 1);
-  localparam int unsigned ACC_BYTES = 9;
+  localparam int unsigned ACC_BYTES = 12;
   localparam int unsigned ACC_COUNT_W = 4;
   localparam int unsigned GEAR_BYTES = 9;
   localparam int unsigned WORD_INDEX_W = $clog2(REPAIR_FIELD_WORDS);
@@ -155,7 +155,9 @@ module fz_fuse_merge
 
   assign record_valid = (acc_count_q >= ACC_COUNT_W'(5));
   assign acc_after_pop = acc_count_q - (record_pop ? ACC_COUNT_W'(5) : '0);
-  assign merge_decoder_ready = (acc_after_pop <= ACC_COUNT_W'(ACC_BYTES - 4));
+  // Ready from the count alone, to keep the merge stage out of the decoder's ready path.
+  // Records leave faster than bytes arrive, so the count stays at or under eight.
+  assign merge_decoder_ready = (acc_count_q <= ACC_COUNT_W'(ACC_BYTES - 4));
   assign decoder_take = decoder_merge_valid && merge_decoder_ready;
   assign acc_shifted = record_pop ? (acc_q >> RECORD_W) : acc_q;
 
