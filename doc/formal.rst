@@ -121,6 +121,31 @@ only for flits injected in the first few cycles after reset.
 These properties have no concurrent twin in a simulation checker yet, because
 the watched packet is chosen by the solver.
 
+LZ round trip
+-------------
+
+``fz_lz_roundtrip.sby`` feeds a free 12-byte message, held constant from reset
+release, into ``fz_lz_encoder`` at an 8-byte window, packs its tokens into the
+fuse bit stream and decodes that stream with ``fz_lz_decoder`` at the same
+window. Two one-expression assertions are checked:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - round trip
+     - once the decoder has given 12 bytes and is idle, they equal the message
+   * - bound
+     - 40 cycles after reset release the decoder has given all 12 bytes
+
+The check is bounded at 44 steps, which covers the 40-cycle bound after the
+reset cycle, so every message is decoded in full within the depth. The
+harness ``fz_lz_roundtrip_formal`` holds the message and the packing. Its
+bound checker ``fz_lz_roundtrip_checker`` states both properties as concurrent
+assertions, which the ``lz_roundtrip`` test runs on 3,000 random and periodic
+messages per seed. The longest round trip seen there is 36 cycles.
+
 Results
 -------
 
