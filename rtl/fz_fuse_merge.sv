@@ -27,8 +27,8 @@ module fz_fuse_merge
     input  logic                    decoder_merge_busy,
 
     // Flagged memories of one tile, at most one update every 16 cycles
-    output logic                      merge_flags_valid,
-    output logic [  TILE_INDEX_W-1:0] merge_flags_tile,
+    output logic                     merge_flags_valid,
+    output logic [ TILE_INDEX_W-1:0] merge_flags_tile,
     output logic [MEMS_PER_TILE-1:0] merge_flags_mask,
 
     // Merged fields to the distributor
@@ -133,14 +133,14 @@ module fz_fuse_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_tile_q <= '0;
-      next_any_q <= 1'b0;
+      next_any_q  <= 1'b0;
     end else begin
       next_tile_q <= '0;
-      next_any_q <= 1'b0;
+      next_any_q  <= 1'b0;
       for (int t = NUM_TILES - 1; t >= 0; t--) begin
         if (pending_q[t]) begin
           next_tile_q <= TILE_INDEX_W'(t);
-          next_any_q <= 1'b1;
+          next_any_q  <= 1'b1;
         end
       end
     end
@@ -195,20 +195,26 @@ module fz_fuse_merge
     // Pack each list to the front
     old_row[0] = old_record.row0_valid ? old_record.row0 : old_record.row1;
     old_row[1] = old_record.row1;
-    old_row_valid = {old_record.row0_valid && old_record.row1_valid,
-                     old_record.row0_valid || old_record.row1_valid};
+    old_row_valid = {
+      old_record.row0_valid && old_record.row1_valid, old_record.row0_valid || old_record.row1_valid
+    };
     new_row[0] = new_record.row0_valid ? new_record.row0 : new_record.row1;
     new_row[1] = new_record.row1;
-    new_row_valid = {new_record.row0_valid && new_record.row1_valid,
-                     new_record.row0_valid || new_record.row1_valid};
+    new_row_valid = {
+      new_record.row0_valid && new_record.row1_valid, new_record.row0_valid || new_record.row1_valid
+    };
     old_column[0] = (old_record.column0 != '0) ? old_record.column0 : old_record.column1;
     old_column[1] = old_record.column1;
-    old_column_valid = {(old_record.column0 != '0) && (old_record.column1 != '0),
-                        (old_record.column0 != '0) || (old_record.column1 != '0)};
+    old_column_valid = {
+      (old_record.column0 != '0) && (old_record.column1 != '0),
+      (old_record.column0 != '0) || (old_record.column1 != '0)
+    };
     new_column[0] = (new_record.column0 != '0) ? new_record.column0 : new_record.column1;
     new_column[1] = new_record.column1;
-    new_column_valid = {(new_record.column0 != '0) && (new_record.column1 != '0),
-                        (new_record.column0 != '0) || (new_record.column1 != '0)};
+    new_column_valid = {
+      (new_record.column0 != '0) && (new_record.column1 != '0),
+      (new_record.column0 != '0) || (new_record.column1 != '0)
+    };
 
     // Keep a new entry that is not already in the list
     new_row_kept[0] = new_row_valid[0] && !(old_row_valid[0] && (new_row[0] == old_row[0]))
@@ -315,15 +321,15 @@ module fz_fuse_merge
   end
 
   assign merge_flags_valid = m_complete && flags_needed;
-  assign merge_flags_tile = m_tile_q;
-  assign merge_flags_mask = tile_flags;
+  assign merge_flags_tile  = m_tile_q;
+  assign merge_flags_mask  = tile_flags;
 
   // Merge RAM, one access a cycle; the write of the merge stage goes first
   logic ram_enable;
   logic [RAM_ADDR_W-1:0] ram_addr;
 
   assign ram_enable = m_write || (issue && issue_read);
-  assign ram_addr = m_write ? {m_tile_q, m_index_q} : {tile_q, record_q};
+  assign ram_addr   = m_write ? {m_tile_q, m_index_q} : {tile_q, record_q};
 
   fz_ram_sp #(
       .WIDTH(RECORD_W),
@@ -352,9 +358,9 @@ module fz_fuse_merge
       case (state_q)
         SEQ_IDLE: begin
           if (walk_merge_start) begin
-            stream_q <= walk_merge_last;
+            stream_q  <= walk_merge_last;
             pending_q <= walk_merge_last ? (mask_q | tile_valid_q) : mask_q;
-            state_q <= SEQ_FIND;
+            state_q   <= SEQ_FIND;
           end
         end
         SEQ_FIND: begin
@@ -370,7 +376,7 @@ module fz_fuse_merge
               tile_valid_q[next_tile_q] <= 1'b1;
             end
             record_q <= '0;
-            state_q <= SEQ_RECORDS;
+            state_q  <= SEQ_RECORDS;
           end else begin
             state_q <= SEQ_DRAIN;
           end

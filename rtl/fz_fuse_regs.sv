@@ -78,12 +78,12 @@ module fz_fuse_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       update_valid_q <= 1'b0;
-      update_tile_q <= '0;
-      update_mask_q <= '0;
+      update_tile_q  <= '0;
+      update_mask_q  <= '0;
     end else if (merge_flags_valid) begin
       update_valid_q <= 1'b1;
-      update_tile_q <= merge_flags_tile;
-      update_mask_q <= merge_flags_mask;
+      update_tile_q  <= merge_flags_tile;
+      update_mask_q  <= merge_flags_mask;
     end else if (update_write) begin
       update_valid_q <= 1'b0;
     end
@@ -146,7 +146,7 @@ module fz_fuse_regs
 
   always_comb begin
     request_known = 1'b1;
-    local_rdata = '0;
+    local_rdata   = '0;
     case (regs_reader_req.addr)
       REG_BOOT_STATUS: begin
         local_rdata[STATUS_CHECKED_BIT] = walk_checked;

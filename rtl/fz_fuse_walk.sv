@@ -177,7 +177,7 @@ module fz_fuse_walk
     endcase
   end
 
-  assign walk_fuse_read_en = issue;
+  assign walk_fuse_read_en   = issue;
   assign walk_fuse_read_addr = FUSE_ADDR_W'(address_q + issue_offset);
 
   // CRC of the mask and token words
@@ -249,7 +249,7 @@ module fz_fuse_walk
             end else if (!header.commit) begin
               skipped_q <= skipped_q + 1'b1;
               address_q <= header_end;
-              state_q <= CHECK_HEADER_READ;
+              state_q   <= CHECK_HEADER_READ;
             end else begin
               crc_words_q <= crc_words_q + 16'(header.length);
               state_q <= CHECK_BODY;
@@ -263,7 +263,7 @@ module fz_fuse_walk
             if (body_word_last) begin
               good_q[ordinal_q] <= session_good;
               if (session_good) begin
-                last_good_q <= ordinal_q;
+                last_good_q  <= ordinal_q;
                 good_count_q <= good_count_q + 1'b1;
               end else begin
                 bad_q <= bad_q + 1'b1;
@@ -280,12 +280,12 @@ module fz_fuse_walk
         end
         LOAD_HEADER_WAIT: begin
           if (read_back) begin
-            length_q <= header.length;
-            issued_q <= FUSE_LENGTH_W'(1);
+            length_q   <= header.length;
+            issued_q   <= FUSE_LENGTH_W'(1);
             returned_q <= FUSE_LENGTH_W'(1);
             if (!header.commit) begin
               address_q <= header_end;
-              state_q <= LOAD_HEADER_READ;
+              state_q   <= LOAD_HEADER_READ;
             end else begin
               ordinal_q <= ordinal_q + 1'b1;
               last_q <= (ordinal_q == last_good_q);
@@ -293,7 +293,7 @@ module fz_fuse_walk
                 state_q <= LOAD_MASK;
               end else begin
                 address_q <= header_end;
-                state_q <= LOAD_HEADER_READ;
+                state_q   <= LOAD_HEADER_READ;
               end
             end
           end
@@ -322,7 +322,7 @@ module fz_fuse_walk
         LOAD_DRAIN: begin
           if (!fifo_out_valid) begin
             address_q <= next_address;
-            state_q <= last_q ? WALK_DONE : LOAD_HEADER_READ;
+            state_q   <= last_q ? WALK_DONE : LOAD_HEADER_READ;
           end
         end
         default: begin

@@ -162,10 +162,10 @@ module fz_lz_decoder
       logic [INDEX_W-1:0] address;
       offset = 2'(bank) - source_base[1:0];
       address = source_base + INDEX_W'(offset);
-      bank_byte[bank] = history_q[bank][ENTRY_W'(address >> 2)];
+      bank_byte[bank] = history_q[bank][ENTRY_W'(address>>2)];
     end
     for (int j = 0; j < BANKS; j++) begin
-      source_byte[j] = bank_byte[2'(source_base[1:0] + 2'(j))];
+      source_byte[j] = bank_byte[2'(source_base[1:0]+2'(j))];
       source_before_start[j] = ({1'b0, position_q} + (BYTE_COUNT_W + 1)'(j))
           < (BYTE_COUNT_W + 1)'(emit_distance);
     end
@@ -215,7 +215,7 @@ module fz_lz_decoder
         logic [INDEX_W-1:0] address;
         address = position_q[INDEX_W-1:0] + INDEX_W'(i);
         if (3'(i) < emit_count) begin
-          history_q[address[1:0]][ENTRY_W'(address >> 2)] <= emit_byte[i];
+          history_q[address[1:0]][ENTRY_W'(address>>2)] <= emit_byte[i];
         end
       end
     end
@@ -226,7 +226,7 @@ module fz_lz_decoder
     if (!rst_n) begin
       out_valid_q <= 1'b0;
       out_count_q <= '0;
-      out_data_q <= '0;
+      out_data_q  <= '0;
     end else if (emit) begin
       out_valid_q <= 1'b1;
       out_count_q <= emit_count;
