@@ -45,6 +45,7 @@ module fz_fuse_walk
   localparam int unsigned ADDRESS_W = FUSE_ADDR_W + 1;
   localparam int unsigned SESSION_LIMIT = FUSE_WORDS / (FUSE_MASK_WORDS + 2);
   localparam int unsigned ORDINAL_W = $clog2(SESSION_LIMIT + 1);
+  localparam int unsigned ORDINAL_SLOTS = 1 << ORDINAL_W;
   localparam int unsigned TOKEN_DEPTH = READ_LATENCY + 2;
   localparam int unsigned TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
   localparam int unsigned LATENCY_W = (READ_LATENCY > 1) ? READ_LATENCY : 1;
@@ -74,7 +75,7 @@ module fz_fuse_walk
   logic [31:0] crc_q;
   logic [ORDINAL_W-1:0] ordinal_q;
   logic [ORDINAL_W-1:0] last_good_q;
-  logic [SESSION_LIMIT-1:0] good_q;
+  logic [ORDINAL_SLOTS-1:0] good_q;
   logic last_q;
   logic done_seen_q;
   logic busy_q;
