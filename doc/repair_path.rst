@@ -44,6 +44,8 @@ before it. Blank words read as 0.
      - commit
 
 The tile mask has bit t set when tile t's repair field is in the session. The
+mask bits above the build's last tile (bits 16 to 31 in the small build) must
+be 0, and the reader ignores them. The
 byte stream of a session is the repair fields of the tiles in the mask in tile
 order, 80 bytes each, byte k of a field being field bits ``8k + 7`` to ``8k``.
 The CRC word is the CRC-32 with the reflected polynomial 0xedb88320, initial
@@ -161,7 +163,7 @@ valid flop is set and zero otherwise. Merging with a zero record packs the
 new record's rows and columns to the front and drops a repeated entry, as the
 reference model does.
 
-Every session but the last is written into the merge RAM. The first session
+Every good session but the last good one is written into the merge RAM. The first session
 that holds a tile sets the tile's valid flop and writes all sixteen records
 without reading the RAM, one record a cycle. A later session that holds the
 tile again reads each old record and writes the merged one, two cycles a
