@@ -218,8 +218,8 @@ module tb_fuse_reader
     logic [31:0] rdata;
     logic error;
     register_access(1'b0, addr, rdata, error);
-    check(!error && rdata == expected, $sformatf("%s (%04h) reads %h error %b, expected %h", name,
-                                                 addr, rdata, error, expected));
+    check(!error && rdata == expected, $sformatf(
+          "%s (%04h) reads %h error %b, expected %h", name, addr, rdata, error, expected));
   endtask
 
   task automatic refused_access(input logic write, input logic [APB_ADDR_W-1:0] addr);
@@ -231,7 +231,7 @@ module tb_fuse_reader
 
   task automatic clear_collection();
     for (int t = 0; t < NUM_TILES; t++) begin
-      seen_words[t] = 0;
+      seen_words[t]   = 0;
       seen_packets[t] = 0;
       for (int w = 0; w < REPAIR_FIELD_WORDS; w++) seen_field[t][w] = 'x;
     end
@@ -304,16 +304,16 @@ module tb_fuse_reader
         end
       end
     end
-    check(wrong_tiles == 0, $sformatf("%s: %0d tiles loaded with a field that differs from the model",
-                                      label, wrong_tiles));
+    check(wrong_tiles == 0, $sformatf(
+          "%s: %0d tiles loaded with a field that differs from the model", label, wrong_tiles));
 
     // Walk results at the ports and in the registers
     check(reader_prog_valid && !reader_busy, $sformatf("%s: walk result not offered", label));
-    check(reader_prog_next_free == (FUSE_ADDR_W + 1)'(expected_next_free),
-          $sformatf("%s: next free word %0d, expected %0d", label, reader_prog_next_free,
-                    expected_next_free));
-    check(reader_prog_blocked == expected_truncated[0], $sformatf("%s: blocked %b", label,
-                                                                  reader_prog_blocked));
+    check(reader_prog_next_free == (FUSE_ADDR_W + 1)'(expected_next_free), $sformatf(
+          "%s: next free word %0d, expected %0d", label, reader_prog_next_free, expected_next_free
+          ));
+    check(reader_prog_blocked == expected_truncated[0], $sformatf(
+          "%s: blocked %b", label, reader_prog_blocked));
     check(reader_truncated == expected_truncated[0], $sformatf("%s: truncated flag", label));
     check(reader_bad_session == (expected_bad != 0), $sformatf("%s: bad session flag", label));
     check(reader_merge_flagged == any_flags(), $sformatf("%s: merge flag", label));
@@ -323,27 +323,36 @@ module tb_fuse_reader
     status[4] = expected_truncated[0];
     status[5] = any_flags();
     read_register(REG_BOOT_STATUS, status, "BOOT_STATUS");
-    read_register(REG_BOOT_SESSIONS, {8'(expected_skipped), 8'(expected_bad), 8'(expected_good),
-                                      8'(expected_committed)}, "BOOT_SESSIONS");
+    read_register(REG_BOOT_SESSIONS, {
+                  8'(expected_skipped), 8'(expected_bad), 8'(expected_good), 8'(expected_committed)
+                  }, "BOOT_SESSIONS");
     read_register(REG_BOOT_NEXT_FREE, (32'(expected_truncated) << 31) | expected_next_free,
                   "BOOT_NEXT_FREE");
     begin
       logic [31:0] rdata;
       logic error;
       register_access(1'b0, REG_BOOT_READ_WORDS, rdata, error);
-      check(!error && rdata[15:0] == 16'(expected_crc_words),
-            $sformatf("%s: %0d words read for the CRC check, expected %0d", label, rdata[15:0],
-                      expected_crc_words));
+      check(!error && rdata[15:0] == 16'(expected_crc_words), $sformatf(
+            "%s: %0d words read for the CRC check, expected %0d",
+            label,
+            rdata[15:0],
+            expected_crc_words
+            ));
       pass_one = expected_crc_words + expected_skipped + ((expected_next_free < FUSE_WORDS) ? 1 : 0);
       check(rdata[31:16] >= 16'(pass_one) && rdata[31:16] <= 16'(2 * pass_one + 2 * expected_good),
-            $sformatf("%s: %0d fuse reads in all, outside %0d to %0d", label, rdata[31:16],
-                      pass_one, 2 * pass_one + 2 * expected_good));
+            $sformatf(
+            "%s: %0d fuse reads in all, outside %0d to %0d",
+            label,
+            rdata[31:16],
+            pass_one,
+            2 * pass_one + 2 * expected_good
+            ));
       $display("%s: %0d words read for the CRC check, %0d fuse reads in all", label, rdata[15:0],
                rdata[31:16]);
     end
     for (int p = 0; p < PAIRS; p++) begin
-      read_register(REG_MERGE_FLAGS + APB_ADDR_W'(4 * p), expected_flags[p],
-                    $sformatf("MERGE_FLAGS %0d", p));
+      read_register(REG_MERGE_FLAGS + APB_ADDR_W'(4 * p), expected_flags[p], $sformatf(
+                    "MERGE_FLAGS %0d", p));
     end
   endtask
 

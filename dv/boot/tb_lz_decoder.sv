@@ -72,9 +72,10 @@ module tb_lz_decoder;
   endtask
 
   // Run one stream through one decoder; returns the cycles from start to the last byte
-  task automatic run_case(input int unsigned w, input int unsigned base, input int unsigned byte_count,
-                          input int unsigned word_count, input int unsigned stall_percent,
-                          input string name, output int unsigned cycles);
+  task automatic run_case(input int unsigned w, input int unsigned base,
+                          input int unsigned byte_count, input int unsigned word_count,
+                          input int unsigned stall_percent, input string name,
+                          output int unsigned cycles);
     int unsigned next_word;
     int unsigned next_byte;
     int unsigned first_cycle;
@@ -100,22 +101,23 @@ module tb_lz_decoder;
       word_data = (next_word < word_count) ? case_words[base+next_word] : '0;
       out_ready[w] = ($urandom_range(99) >= stall_percent);
       #1;
-      word_taken = word_valid[w] && word_ready[w];
-      out_taken = out_valid[w] && out_ready[w];
+      word_taken  = word_valid[w] && word_ready[w];
+      out_taken   = out_valid[w] && out_ready[w];
       taken_count = out_count[w];
-      taken_data = out_data[w];
+      taken_data  = out_data[w];
       @(posedge clk);
       if (word_taken) next_word++;
       if (out_taken) begin
         for (int i = 0; i < int'(taken_count); i++) begin
           logic [31:0] expected_word;
-          logic [7:0] expected;
+          logic [ 7:0] expected;
           expected_word = case_words[expected_base+(next_byte/4)];
           expected = expected_word[8*(next_byte%4)+:8];
           if (next_byte < byte_count) begin
-            check(taken_data[8*i+:8] == expected,
-                  $sformatf("%s: byte %0d is %02h, expected %02h", name, next_byte,
-                            taken_data[8*i+:8], expected));
+            check(
+                taken_data[8*i+:8] == expected, $sformatf(
+                "%s: byte %0d is %02h, expected %02h", name, next_byte, taken_data[8*i+:8], expected
+                ));
           end
           next_byte++;
         end
@@ -128,10 +130,10 @@ module tb_lz_decoder;
       end
     end
     cycles = cycle - first_cycle;
-    check(next_byte == byte_count, $sformatf("%s: %0d bytes out, expected %0d", name, next_byte,
-                                             byte_count));
+    check(next_byte == byte_count, $sformatf(
+          "%s: %0d bytes out, expected %0d", name, next_byte, byte_count));
     word_valid[w] = 1'b0;
-    out_ready[w] = 1'b1;
+    out_ready[w]  = 1'b1;
     @(negedge clk);
     check(!busy[w], $sformatf("%s: decoder busy after the last byte", name));
   endtask
@@ -157,7 +159,7 @@ module tb_lz_decoder;
       $fatal(1, "case file");
     end
 
-    cycle = 0;
+    cycle  = 0;
     checks = 0;
     errors = 0;
     for (int w = 0; w < WINDOWS; w++) begin
@@ -202,13 +204,12 @@ module tb_lz_decoder;
 
       // Full rate first, then with stalls on both sides
       run_case(w, base + 4, byte_count, word_count, 0, name, cycles);
-      check(cycles <= execute_cycles + START_LATENCY,
-            $sformatf("%s: %0d cycles, at most %0d expected", name, cycles,
-                      execute_cycles + START_LATENCY));
+      check(cycles <= execute_cycles + START_LATENCY, $sformatf(
+            "%s: %0d cycles, at most %0d expected", name, cycles, execute_cycles + START_LATENCY));
       total_bytes += byte_count;
       total_cycles += cycles;
       if (byte_count * copy_cycles > copy_bytes * cycles) begin
-        copy_bytes = byte_count;
+        copy_bytes  = byte_count;
         copy_cycles = cycles;
       end
       run_case(w, base + 4, byte_count, word_count, 30, {name, " with stalls"}, cycles);

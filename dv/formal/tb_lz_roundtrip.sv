@@ -48,13 +48,13 @@ module tb_lz_roundtrip;
     process::self().srandom(seed);
     $display("tb_lz_roundtrip: seed %0d, %0d messages of %0d bytes, window 8", seed, RUNS, BYTES);
     finished = 0;
-    longest = 0;
+    longest  = 0;
     for (int run = 0; run < RUNS; run++) begin
       int unsigned cycles;
-      rst_n = 1'b0;
+      rst_n   = 1'b0;
       message = draw_message($urandom_range(6));
       repeat (2) @(negedge clk);
-      rst_n = 1'b1;
+      rst_n  = 1'b1;
       cycles = 0;
       while (!u_harness.done_q && cycles < BOUND + 2) begin
         @(negedge clk);
