@@ -126,39 +126,6 @@ Targets
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
 
-Weaknesses
-----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Item
-     - State
-   * - Streams that pass the CRC but are malformed
-     - The decoder reads a byte before the session start as zero, cuts a
-       match at the session's byte count and reads missing token bits as
-       zero, without a flag. The encoder never writes such a stream, so only
-       a CRC collision reaches this.
-   * - Tile mask bits above the last tile
-     - The small build's mask word has 16 unused bits. The reader ignores
-       them, while the reference model would decode 80 bytes for each. The
-       encoder never sets them.
-   * - Decoder rate on literals
-     - The decoder takes one token a cycle, so a literal gives one byte. A
-       tile with many literals decodes slower than the distributor sends it.
-       In the 3% case the 32-word FIFO and the zero-filled tiles between
-       repaired ones keep the distributor fed, and the measured boot shows
-       it. An image where every tile is repaired heavily would be paced by
-       the decoder.
-   * - Middle sessions
-     - A session that is neither the first to hold a tile nor the last is
-       merged at two cycles a record, because the merge RAM has one port.
-   * - Merge RAM macros
-     - The large build's 4,096 x 40 RAM maps to four 2,048 x 39 macros, two
-       banks of two slices, and uses 40 of every 78 bits. The small build's
-       256 x 40 RAM uses two 256 x 32 macros.
-
 Checks that do not pass yet
 ---------------------------
 
@@ -188,6 +155,13 @@ Checks that do not pass yet
        ``make model`` applies.
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
+   * - ``lz_roundtrip``
+     - Fails in this tree because the LZ encoder (``fz_lz_encoder``) is not
+       in it yet, and is listed in ``dv/known_failures.txt``. Run against the
+       encoder it passed on seeds 1 and 2, 3,000 messages each.
+   * - ``fz_lz_roundtrip`` proof
+     - Outside CI. Not yet decided at its 44-step depth, see the formal
+       proofs chapter.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -273,3 +247,27 @@ Weaknesses found by reasoning
      - Assertions about outputs during reset are checked from the second clock
        edge of a reset, because a simulation that starts with the reset
        already low gives the flops no reset event before the first edge.
+   * - Fuse reader
+     - A stream that passes the CRC but is malformed is decoded without a
+       flag. A byte before the session start reads as zero, a match is cut at
+       the session's byte count and missing token bits read as zero. The
+       encoder never writes such a stream, so only a CRC collision reaches
+       this.
+   * - Fuse reader
+     - The decoder takes one token a cycle, so a literal gives one byte. A
+       tile with many literals decodes slower than the distributor sends it.
+       In the 3% case the 32-word FIFO and the zero-filled tiles between
+       repaired ones keep the distributor fed, as the measured boot shows. An
+       image where every tile is repaired heavily would be paced by the
+       decoder.
+   * - Fuse reader
+     - A session that is neither the first to hold a tile nor the last is
+       merged at two cycles a record, because the merge RAM has one port.
+   * - Fuse reader
+     - The large build's 4,096 x 40 merge RAM maps to four 2,048 x 39 macros,
+       two banks of two slices, and uses 40 of every 78 bits. The small
+       build's 256 x 40 RAM uses two 256 x 32 macros.
+   * - Fuse reader
+     - The reader ignores tile mask bits above the build's last tile, while
+       the reference model would decode 80 bytes for each. The encoder never
+       sets them.
