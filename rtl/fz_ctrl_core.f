@@ -20,6 +20,10 @@ rtl/fz_comp_fetch.sv
 rtl/fz_compressor.sv
 rtl/fz_fuse_word.sv
 rtl/fz_fuse_prog.sv
+rtl/fz_lz_decoder.sv
+rtl/fz_fuse_walk.sv
+rtl/fz_fuse_merge.sv
+rtl/fz_fuse_regs.sv
 rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
 rtl/fz_stream_ctrl_checker.sv
@@ -29,3 +33,7 @@ rtl/fz_repair_dist_checker.sv
 rtl/fz_lz_encoder_checker.sv
 rtl/fz_compressor_checker.sv
 rtl/fz_fuse_prog_checker.sv
+rtl/fz_lz_decoder_checker.sv
+rtl/fz_fuse_walk_checker.sv
+rtl/fz_fuse_merge_checker.sv
+rtl/fz_fuse_reader_checker.sv
