@@ -10,10 +10,7 @@ module fz_tile_model
 ) (
     input  logic         clk,
     input  logic         rst_n,
-    // The SRAM test port fields of ctl are not modeled yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input  fz_tile_ctl_t ctl,
-    /* verilator lint_on UNUSEDSIGNAL */
     output fz_tile_sts_t sts
 );
 
@@ -21,6 +18,7 @@ module fz_tile_model
   logic                                capture_ack;
   logic        [      TILE_CHAINS-1:0] scan_out;
   logic                                repair_so;
+  logic        [       MEM_DATA_W-1:0] mem_rdata;
 
   // Repair chain state and capture counts for the testbench
   logic        [REPAIR_CHAIN_BITS-1:0] repair_applied;
@@ -64,6 +62,18 @@ module fz_tile_model
       .update_count (repair_update_count)
   );
 
+  fz_tile_sram u_sram (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .mem_select (ctl.mem_select),
+      .mem_addr   (ctl.mem_addr),
+      .mem_wdata  (ctl.mem_wdata),
+      .mem_read   (ctl.mem_read),
+      .mem_write  (ctl.mem_write),
+      .repair_bits(repair_applied),
+      .mem_rdata  (mem_rdata)
+  );
+
   // Count capture pulses taken and ignored by the core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,12 +88,12 @@ module fz_tile_model
     end
   end
 
-  // Drive the tile status; the SRAM test port reads zero until a memory model exists
+  // Drive the tile status
   always_comb begin
     sts = '0;
     sts.scan_out = scan_out;
     sts.capture_ack = capture_ack;
-    sts.mem_rdata = '0;
+    sts.mem_rdata = mem_rdata;
     sts.repair_so = repair_so;
     sts.tile_type = TILE_TYPE;
   end
