@@ -35,6 +35,16 @@ OP_APB_READ_SAVE = 0x2A
 OP_CHECK_DROPS = 0x2B
 OP_APB_READ_DIFF = 0x2C
 OP_REPORT_LOST = 0x2D
+OP_SRAM_CONFIG = 0x30
+OP_SRAM_FAULT = 0x31
+OP_EXP_READBACK = 0x32
+OP_BOOT_MEASURE = 0x33
+OP_FUSE_LOAD = 0x34
+OP_FUSE_WEAK = 0x35
+OP_FUSE_STUCK = 0x36
+OP_FUSE_COMPARE = 0x37
+OP_FUSE_REPORT = 0x38
+OP_FUSE_CLEAR = 0x39
 
 # Packet step flags
 PKT_WAIT_CREDIT = 1 << 0
@@ -163,6 +173,37 @@ class CaseWriter:
 
     def report_lost(self, slots_addr, lost_addr, limit_ppm):
         self.step(OP_REPORT_LOST, [slots_addr, lost_addr, limit_ppm])
+
+    def sram_config(self, tile, memory, geometry):
+        self.step(OP_SRAM_CONFIG, [tile, memory, geometry.width, geometry.column_bits,
+                                   geometry.rows])
+
+    def sram_fault(self, tile, memory, fault):
+        self.step(OP_SRAM_FAULT, [tile, memory] + fault.words())
+
+    def expect_readback(self, tile, shifts):
+        self.step(OP_EXP_READBACK, [tile, shifts])
+
+    def boot_measure(self, reset_cycles, limit, timeout):
+        self.step(OP_BOOT_MEASURE, [reset_cycles, limit, timeout])
+
+    def fuse_load(self, first, words):
+        self.step(OP_FUSE_LOAD, [first] + list(words))
+
+    def fuse_weak(self, bits):
+        self.step(OP_FUSE_WEAK, bits)
+
+    def fuse_stuck(self, bits):
+        self.step(OP_FUSE_STUCK, bits)
+
+    def fuse_clear(self):
+        self.step(OP_FUSE_CLEAR)
+
+    def fuse_compare(self, first, words):
+        self.step(OP_FUSE_COMPARE, [first, len(words)] + list(words))
+
+    def fuse_report(self, limit_bits):
+        self.step(OP_FUSE_REPORT, [limit_bits])
 
     def text(self):
         self.step(OP_END)

@@ -9,6 +9,7 @@ import casefile as cf
 import network as nw
 import packets as pk
 import registers as rg
+import repair_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
@@ -497,6 +498,10 @@ BUILD_LIST = {
     "shared_hub": ["large"],
     "shared_hub_variant": ["large"],
 }
+
+
+CASES.update(repair_cases.CASES)
+BUILD_LIST.update(repair_cases.BUILD_LIST)
 
 
 def generate_all():

@@ -99,6 +99,8 @@ module fz_top_tb;
     .tile_sts       (tile_sts)
   );
 
+  assign ctl.irq = irq;
+
   // Blank fuse array
   assign fuse_read_data = '0;
 
@@ -107,6 +109,8 @@ module fz_top_tb;
     logic scan_enable_q;
     logic capture_req_q;
     logic repair_update_q;
+    logic readback_due_q;
+    int unsigned readback_shifts;
 
     fz_tile_model u_tile (
       .clk  (clk),
@@ -114,6 +118,19 @@ module fz_top_tb;
       .ctl  (tile_ctl[tile]),
       .sts  (model_sts[tile])
     );
+
+    // Apply the case file's SRAM commands
+    always @(posedge clk) begin
+      while (fz_model_bus::sram[tile].size() != 0) begin
+        fz_model_command_t command;
+        command = fz_model_bus::sram[tile].pop_front();
+        if (command.op == SRAM_CONFIGURE)
+          u_tile.u_sram.configure(command.memory, command.first, command.second, command.third);
+        else
+          u_tile.u_sram.add_fault(command.memory, command.first, command.second, command.third,
+                                  command.fourth, command.fifth[0]);
+      end
+    end
 
     always_comb begin
       tile_sts[tile] = model_sts[tile];
@@ -129,7 +146,7 @@ module fz_top_tb;
         if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
           tile_board.on_capture_request(tile);
         if (tile_ctl[tile].repair_shift === 1'b1)
-          tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si);
+          tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si, tile_sts[tile].repair_so);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
 
         // Compare the applied repair field one cycle after the update
@@ -141,6 +158,18 @@ module fz_top_tb;
           fz_log::check(same, $sformatf("tile %0d: applied repair field differs from the model",
                                         tile));
         end
+      end
+      // A whole read-back leaves the chain as it was applied
+      if (readback_due_q && ctl.rst_n === 1'b1)
+        fz_log::check(u_tile.u_repair_chain.chain_q === u_tile.repair_applied,
+                      $sformatf("tile %0d: repair chain changed by its read-back", tile));
+      readback_due_q <= 1'b0;
+      if (ctl.rst_n !== 1'b1 || tile_ctl[tile].repair_update === 1'b1) begin
+        readback_shifts <= 0;
+      end else if (tile_ctl[tile].repair_shift === 1'b1 && tile_board != null
+                   && !tile_board.tiles[tile].repair_expected) begin
+        readback_shifts <= readback_shifts + 1;
+        readback_due_q <= ((readback_shifts + 1) % REPAIR_FIELD_BITS) == 0;
       end
       repair_update_q <= tile_ctl[tile].repair_update;
       scan_enable_q <= tile_ctl[tile].scan_enable;

@@ -30,5 +30,6 @@ interface fz_tb_ctl_if
   input logic clk
 );
   logic       rst_n;
+  logic       irq;
   logic [3:0] tile_type[NUM_TILES];
 endinterface

@@ -38,6 +38,16 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_CHECK_DROPS = 'h2B;
   localparam int unsigned OP_APB_READ_DIFF = 'h2C;
   localparam int unsigned OP_REPORT_LOST = 'h2D;
+  localparam int unsigned OP_SRAM_CONFIG = 'h30;
+  localparam int unsigned OP_SRAM_FAULT = 'h31;
+  localparam int unsigned OP_EXP_READBACK = 'h32;
+  localparam int unsigned OP_BOOT_MEASURE = 'h33;
+  localparam int unsigned OP_FUSE_LOAD = 'h34;
+  localparam int unsigned OP_FUSE_WEAK = 'h35;
+  localparam int unsigned OP_FUSE_STUCK = 'h36;
+  localparam int unsigned OP_FUSE_COMPARE = 'h37;
+  localparam int unsigned OP_FUSE_REPORT = 'h38;
+  localparam int unsigned OP_FUSE_CLEAR = 'h39;
 
   localparam int unsigned PKT_WAIT_CREDIT = 1;
   localparam int unsigned PKT_HELD = 2;
@@ -48,6 +58,13 @@ package fz_top_tb_pkg;
   localparam int unsigned PKT_QUEUE = 64;
   localparam int unsigned EGRESS_MAY_DROP = 1;
   localparam int unsigned RESET_APB_FIRST = 1;
+  localparam int unsigned SRAM_CONFIGURE = 0;
+  localparam int unsigned SRAM_ADD_FAULT = 1;
+  localparam int unsigned FUSE_SET_WORD = 0;
+  localparam int unsigned FUSE_SET_WEAK = 1;
+  localparam int unsigned FUSE_SET_STUCK = 2;
+  localparam int unsigned FUSE_BLANK = 3;
+  localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
 
   // Check counting and messages
@@ -66,6 +83,35 @@ package fz_top_tb_pkg;
 
     static function void note(string what);
       $display("[cycle %0d] %s", cycle, what);
+    endfunction
+  endclass
+
+  // Commands to the tile SRAM models and the fuse macro model, applied by the testbench
+  // module at the next clock edge
+  typedef struct {
+    int unsigned op;
+    int unsigned memory;
+    int unsigned first;
+    int unsigned second;
+    int unsigned third;
+    int unsigned fourth;
+    int unsigned fifth;
+  } fz_model_command_t;
+
+  class fz_model_bus;
+    static fz_model_command_t sram[NUM_TILES][$];
+    static fz_model_command_t fuse[$];
+    static logic [31:0] fuse_image[FUSE_WORDS];
+    static bit fuse_present = 0;
+    static bit fuse_dump_request = 0;
+
+    static function void sram_command(int unsigned tile, fz_model_command_t command);
+      sram[tile].push_back(command);
+    endfunction
+
+    static function bit sram_idle();
+      foreach (sram[i]) if (sram[i].size() != 0) return 0;
+      return 1;
     endfunction
   endclass
 
@@ -505,6 +551,8 @@ package fz_top_tb_pkg;
     bit           repair_bits[$];
     int unsigned  repair_position;
     int unsigned  repair_loads;
+    int unsigned  readback_expected;
+    int unsigned  readback_shifts;
     int unsigned  strobe_errors;
   endclass
 
@@ -535,6 +583,8 @@ package fz_top_tb_pkg;
         tiles[i].repair_bits.delete();
         tiles[i].repair_position = 0;
         tiles[i].repair_loads = 0;
+        tiles[i].readback_expected = 0;
+        tiles[i].readback_shifts = 0;
       end
       capture_order.delete();
     endfunction
@@ -617,11 +667,20 @@ package fz_top_tb_pkg;
       state.window_open = 0;
     endfunction
 
-    function void on_repair_shift(int unsigned tile, logic bit_in);
+    function void on_repair_shift(int unsigned tile, logic bit_in, logic bit_out);
       fz_tile_state state;
       state = tiles[tile];
       if (!state.repair_expected) begin
-        fz_log::check(0, $sformatf("tile %0d: repair shift with no repair expected", tile));
+        // A read-back shifts the chain round through its serial output
+        if (state.readback_shifts < state.readback_expected) begin
+          fz_log::check(bit_in === bit_out,
+                        $sformatf("tile %0d: read-back shift %0d puts %b into the chain, its output is %b",
+                                  tile, state.readback_shifts, bit_in, bit_out));
+          state.readback_shifts++;
+        end else begin
+          fz_log::check(0, $sformatf("tile %0d: repair shift with no repair or read-back expected",
+                                     tile));
+        end
         return;
       end
       if (state.repair_position < state.repair_bits.size())
@@ -647,6 +706,7 @@ package fz_top_tb_pkg;
         if (tiles[i].sequence_ids.size() != 0) return 0;
         if (tiles[i].captures < tiles[i].expected_captures) return 0;
         if (tiles[i].repair_expected && tiles[i].repair_loads == 0) return 0;
+        if (tiles[i].readback_shifts < tiles[i].readback_expected) return 0;
       end
       return 1;
     endfunction
@@ -674,6 +734,11 @@ package fz_top_tb_pkg;
           fz_log::check(state.repair_loads == 1,
                         $sformatf("tile %0d: repair chain loaded %0d times", i,
                                   state.repair_loads));
+        fz_log::check(state.readback_shifts == state.readback_expected,
+                      $sformatf("tile %0d: %0d read-back shifts of the repair chain, expected %0d",
+                                i, state.readback_shifts, state.readback_expected));
+        state.readback_expected = 0;
+        state.readback_shifts = 0;
         state.expected_captures = 0;
         state.captures = 0;
         state.first_capture = -1;
@@ -795,6 +860,118 @@ package fz_top_tb_pkg;
                       $sformatf("first access after reset: %04h = %08h, expected %08h", addr,
                                 rdata, expected));
       end
+    endtask
+
+    // Reset the core and count the cycles from the reset pin's release to repair-done,
+    // seen as the repair-done interrupt one cycle after it
+    task boot_measure(int unsigned reset_cycles, int unsigned limit, int unsigned timeout);
+      longint unsigned start;
+      longint unsigned cycles;
+      bit              slverr;
+      int unsigned     waited;
+      fz_log::note($sformatf("core reset for %0d cycles, repair boot measured", reset_cycles));
+      ctl.rst_n <= 1'b0;
+      wait_cycles(reset_cycles);
+      ctl.rst_n <= 1'b1;
+      @(posedge ctl.clk);
+      start = fz_log::cycle;
+      wait_cycles(1);
+      apb.write(REG_CONTROL, 32'h1, slverr);
+      fz_log::check(!slverr, "interrupt enable write after reset answered with pslverr");
+      waited = 0;
+      while (ctl.irq !== 1'b1 && waited < timeout) begin
+        @(posedge ctl.clk);
+        waited++;
+      end
+      cycles = fz_log::cycle - start;
+      fz_log::check(ctl.irq === 1'b1, $sformatf("no repair-done interrupt within %0d cycles",
+                                                timeout));
+      if (ctl.irq === 1'b1) begin
+        $display("repair boot: %0d cycles from reset release to repair-done (limit %0d)", cycles,
+                 limit);
+        fz_log::check(cycles <= limit, $sformatf("repair boot took %0d cycles, limit %0d",
+                                                 cycles, limit));
+      end
+      apb.write(REG_IRQ_STATUS, IRQ_REPAIR_DONE, slverr);
+      apb.write(REG_CONTROL, 32'h0, slverr);
+    endtask
+
+    function bit fuse_ready();
+      fz_log::check(fz_model_bus::fuse_present, "no fuse macro model on the fuse ports");
+      return fz_model_bus::fuse_present;
+    endfunction
+
+    // Load words, weak or stuck bits into the fuse macro model, or blank it
+    task fuse_setup(int unsigned op, int unsigned count);
+      if (!fuse_ready()) return;
+      if (op == OP_FUSE_CLEAR) begin
+        fz_model_command_t command;
+        command.op = FUSE_BLANK;
+        fz_model_bus::fuse.push_back(command);
+      end else if (op == OP_FUSE_LOAD) begin
+        for (int i = 1; i < count; i++) begin
+          fz_model_command_t command;
+          command.op = FUSE_SET_WORD;
+          command.first = arg(0) + i - 1;
+          command.second = arg(i);
+          fz_model_bus::fuse.push_back(command);
+        end
+      end else begin
+        for (int i = 0; i < count; i++) begin
+          fz_model_command_t command;
+          command.op = (op == OP_FUSE_WEAK) ? FUSE_SET_WEAK : FUSE_SET_STUCK;
+          command.first = arg(i);
+          fz_model_bus::fuse.push_back(command);
+        end
+      end
+      while (fz_model_bus::fuse.size() != 0) @(posedge ctl.clk);
+    endtask
+
+    task fuse_dump();
+      fz_model_bus::fuse_dump_request = 1;
+      while (fz_model_bus::fuse_dump_request) @(posedge ctl.clk);
+    endtask
+
+    // Compare the programmed array with the model's image, word by word
+    task fuse_compare(int unsigned count);
+      int unsigned differing;
+      if (!fuse_ready()) return;
+      fuse_dump();
+      differing = 0;
+      for (int i = 2; i < count; i++) begin
+        int unsigned address;
+        address = arg(0) + i - 2;
+        if (fz_model_bus::fuse_image[address] !== arg(i)) begin
+          differing++;
+          if (differing <= 8)
+            fz_log::note($sformatf("fuse word %0d is %08h, expected %08h", address,
+                                   fz_model_bus::fuse_image[address], arg(i)));
+        end
+      end
+      fz_log::check(differing == 0 && count - 2 == arg(1),
+                    $sformatf("%0d of %0d fuse words differ from the model's image", differing,
+                              arg(1)));
+      fz_log::note($sformatf("fuse words %0d to %0d compared", arg(0), arg(0) + arg(1) - 1));
+    endtask
+
+    // Walk the session headers of the programmed array and report its size
+    task fuse_report(int unsigned limit_bits);
+      int unsigned address;
+      int unsigned sessions;
+      if (!fuse_ready()) return;
+      fuse_dump();
+      address = 0;
+      sessions = 0;
+      while (address < FUSE_WORDS && fz_model_bus::fuse_image[address][31:24] == FUSE_MARKER
+             && fz_model_bus::fuse_image[address][FUSE_LENGTH_W:1] != 0) begin
+        address += fz_model_bus::fuse_image[address][FUSE_LENGTH_W:1];
+        sessions++;
+      end
+      $display("fuse image: %0d bits in %0d sessions (limit %0d)", address * 32, sessions,
+               limit_bits);
+      fz_log::check(sessions != 0 && address * 32 <= limit_bits,
+                    $sformatf("fuse image of %0d bits in %0d sessions, limit %0d", address * 32,
+                              sessions, limit_bits));
     endtask
 
     task run();
@@ -966,6 +1143,27 @@ package fz_top_tb_pkg;
                           $sformatf("lost strobe target of %0d ppm missed by the node counters",
                                     arg(2)));
           end
+          OP_SRAM_CONFIG, OP_SRAM_FAULT: begin
+            fz_model_command_t command;
+            command.op = (op == OP_SRAM_CONFIG) ? SRAM_CONFIGURE : SRAM_ADD_FAULT;
+            command.memory = arg(1);
+            command.first = arg(2);
+            command.second = arg(3);
+            command.third = arg(4);
+            command.fourth = (count > 5) ? arg(5) : 0;
+            command.fifth = (count > 6) ? arg(6) : 0;
+            for (int t = 0; t < NUM_TILES; t++)
+              if (arg(0) == ALL_TILES || arg(0) == t) fz_model_bus::sram_command(t, command);
+            while (!fz_model_bus::sram_idle()) @(posedge ctl.clk);
+          end
+          OP_EXP_READBACK: begin
+            for (int t = 0; t < NUM_TILES; t++)
+              if (arg(0) == ALL_TILES || arg(0) == t) tiles.tiles[t].readback_expected += arg(1);
+          end
+          OP_BOOT_MEASURE: boot_measure(arg(0), arg(1), arg(2));
+          OP_FUSE_LOAD, OP_FUSE_WEAK, OP_FUSE_STUCK, OP_FUSE_CLEAR: fuse_setup(op, count);
+          OP_FUSE_COMPARE: fuse_compare(count);
+          OP_FUSE_REPORT: fuse_report(arg(0));
           default: begin
             fz_log::check(0, $sformatf("unknown case step %02h", op));
             return;
