@@ -232,10 +232,219 @@ def mbist_case(build):
     return case
 
 
+def random_record(rng, rows=4096, width=72):
+    """A new repair of one memory: a row, a column, both, or two rows."""
+    choice = int(rng.integers(0, 4))
+    row_list = sorted(int(r) for r in rng.choice(rows, size=2, replace=False))
+    column = int(rng.integers(0, width))
+    if choice == 0:
+        return mbist.make_record([row_list[0]], [])
+    if choice == 1:
+        return mbist.make_record([], [column])
+    if choice == 2:
+        return mbist.make_record([row_list[0]], [column])
+    return mbist.make_record(row_list, [])
+
+
+def random_fields(rng, tiles, count, exclude=()):
+    """Repair fields with count memories repaired at random, none of them in exclude."""
+    candidates = [slot for slot in range(tiles * mbist.MEMORIES) if slot not in set(exclude)]
+    chosen = sorted(int(slot) for slot in rng.choice(candidates, size=count, replace=False))
+    fields = {}
+    for slot in chosen:
+        tile, memory = divmod(slot, mbist.MEMORIES)
+        fields[tile] = fields.get(tile, 0) | random_record(rng) << (mbist.RECORD_BITS * memory)
+    return fields, chosen
+
+
+def session_image(build, sessions):
+    """Append the words of each session in turn; returns the image and each session's start."""
+    image = []
+    starts = []
+    for words in sessions:
+        starts.append(len(image))
+        image += words
+    assert len(image) <= build.fuse_words
+    return image + [0] * (build.fuse_words - len(image)), starts
+
+
+def boot_one_case(build):
+    case = RepairScenario(f"boot_one_{build.name}", build, mixed_tiles(build),
+                          "repair boot from a one-session image written by the model", 1101,
+                          400000)
+    fields, _ = random_fields(case.rng, build.tiles, max(4, build.tiles * 16 * 3 // 100))
+    words = fuse.session_words(fields, build.tiles)
+    image, _ = session_image(build, [words])
+    case.load_image(image)
+    merged, flags, walk = case.boot_image()
+    assert merged == {tile: value for tile, value in fields.items() if value} and not flags
+    case.finish_boot()
+    return case
+
+
+def boot_two_case(build, name="boot_two", flip_last=False):
+    description = ("two-session boot, the second with only the tiles it changes" if not flip_last
+                   else "two-session boot whose last session has a flipped token flag")
+    case = RepairScenario(f"{name}_{build.name}", build, mixed_tiles(build), description,
+                          1202 + int(flip_last), 400000)
+    count = max(4, build.tiles * 16 * 2 // 100)
+    first, taken = random_fields(case.rng, build.tiles, count)
+    second, _ = random_fields(case.rng, build.tiles, max(2, count // 2), exclude=taken)
+
+    # Give one repaired memory a further row, so the union has three rows and is flagged
+    tile, memory = divmod(taken[0], mbist.MEMORIES)
+    shift = mbist.RECORD_BITS * memory
+    first[tile] &= ~(((1 << mbist.RECORD_BITS) - 1) << shift)
+    first[tile] |= mbist.make_record([100, 2000], [5]) << shift
+    second[tile] = second.get(tile, 0) | mbist.make_record([4093], [5, 9]) << shift
+
+    sessions = [fuse.session_words(first, build.tiles), fuse.session_words(second, build.tiles)]
+    assert bin(sessions[1][1]).count("1") <= len(second)
+    if flip_last:
+        # Flip the flag bit of the first token of the last session; its CRC stays as it was
+        mask_words = fuse.mask_words(build.tiles)
+        sessions[1][1 + mask_words] ^= 1
+    image, _ = session_image(build, sessions)
+    case.load_image(image)
+    merged, flags, walk = case.boot_image()
+    if flip_last:
+        assert walk["bad"] == 1 and merged == {t: v for t, v in first.items() if v}
+    else:
+        assert walk["bad"] == 0 and flags.get(tile, 0) >> memory & 1
+    case.finish_boot()
+    return case
+
+
+def boot_crc_case(build):
+    return boot_two_case(build, name="boot_crc", flip_last=True)
+
+
+def boot_walk_case(build):
+    case = RepairScenario(f"boot_walk_{build.name}", build, mixed_tiles(build),
+                          "boot walk over an aborted session, then a good one, then a cut-off header",
+                          1303, 400000)
+    good, _ = random_fields(case.rng, build.tiles, 6)
+    words = fuse.session_words(good, build.tiles)
+
+    # An aborted session keeps its length and no commit; the walk skips it
+    aborted = list(fuse.session_words(random_fields(case.rng, build.tiles, 3)[0], build.tiles))
+    aborted[0] &= ~1
+    aborted[-1] ^= 0x5A5A
+    cut = [fuse.header(0, False)]
+    image, _ = session_image(build, [aborted, words, cut])
+    case.load_image(image)
+    merged, flags, walk = case.boot_image()
+    assert walk["skipped"] == 1 and walk["truncated"] and len(walk["sessions"]) == 1
+    case.finish_boot()
+    return case
+
+
+def boot_reset_case(build):
+    case = RepairScenario(f"boot_reset_{build.name}", build, mixed_tiles(build),
+                          "core reset in mid-boot and an OPEN in the first cycle after it",
+                          1404, 400000)
+    fields, _ = random_fields(case.rng, build.tiles, 8)
+    image, _ = session_image(build, [fuse.session_words(fields, build.tiles)])
+    case.load_image(image)
+    case.boot_image()
+    case.out.idle(300)
+    case.out.abandon()
+
+    # The second boot loads every tile again; a stream opened at once waits for it
+    rect = pk.Rect(0, 0, build.grid - 1, 0, pk.TYPE_ANY)
+    spec = case.make_stream(1, rect, patterns=2, divisor=4, window=96, fails=2)
+    case.boot_image()
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
+    for packet in spec.data_packets():
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(spec.close_packet())
+    case.finish_boot(check_table=False)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
+    return case
+
+
+def repaired_mbist_case(build):
+    case = RepairScenario(f"repaired_mbist_{build.name}", build, [0] * build.tiles,
+                          "MBIST on memories already repaired: a new fail takes a free spare or none is left",
+                          1505, 2000000)
+    geometry = mbist.Geometry(12, 1, 16)
+    tile_a = build.index(1, 0)
+    tile_b = build.index(2, 1)
+
+    # Earlier repairs: both rows of memory 3, both rows and both columns of memory 5 on tile a,
+    # one row of memory 0 on tile b
+    earlier = {tile_a: (mbist.make_record([6, 11], []) << (40 * 3))
+               | (mbist.make_record([2, 9], [0, 7]) << (40 * 5)),
+               tile_b: mbist.make_record([13], []) << 0}
+    image, _ = session_image(build, [fuse.session_words(earlier, build.tiles)])
+    case.load_image(image)
+    case.boot_image()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+
+    # The repaired rows and columns still hold their faults, which the spares hide
+    cell = mbist.CELL
+    layout_a = {
+        3: (geometry, [mbist.Fault(mbist.ROW, 6, value=1), mbist.Fault(mbist.ROW, 11, value=0),
+                       mbist.Fault(cell, 4, 1, 10, 1)]),
+        5: (geometry, [mbist.Fault(mbist.ROW, 2, value=1), mbist.Fault(mbist.COLUMN, 7, value=0),
+                       mbist.Fault(cell, 14, 0, 3, 1)]),
+        8: (geometry, [mbist.Fault(cell, 1, 0, 1, 1)]),
+    }
+    layout_b = {
+        0: (geometry, [mbist.Fault(mbist.ROW, 13, value=1), mbist.Fault(cell, 3, 0, 2, 1),
+                       mbist.Fault(cell, 5, 1, 4, 0), mbist.Fault(cell, 8, 0, 6, 1)]),
+    }
+    case.configure_memories(tile_a, layout_a)
+    case.configure_memories(tile_b, layout_b)
+    enables = {tile_a: (1 << 3) | (1 << 5) | (1 << 8), tile_b: 1}
+    case.set_enables(enables)
+    case.out.wait_drain(8000)
+    for index in (tile_a, tile_b):
+        rect = pk.Rect(*build.coords(index), *build.coords(index), pk.TYPE_ANY)
+        case.write_program(rect, mbist.march_c_minus(mbist.CHECKERBOARD), enables)
+    case.out.wait_drain(8000)
+    rect = pk.Rect(1, 0, 2, 1, pk.TYPE_ANY)
+    for index in case.chip.members(rect):
+        enables.setdefault(index, 0)
+    case.set_enables(enables)
+    runs = case.run_mbist(30, rect, mbist.march_c_minus(mbist.CHECKERBOARD))
+    for index in (tile_a, tile_b):
+        case.read_signature(index)
+    case.out.wait_drain(8000)
+
+    # Memory 3 takes a column, memory 5 has no spare left, and memory 0 of tile b covers
+    # three new fails with its last row and both columns
+    analyses = runs[tile_a].analyses
+    assert analyses[3].rows == [] and analyses[3].columns == [10]
+    assert analyses[5].unrepairable and analyses[8].columns == [1]
+    assert runs[tile_b].analyses[0].rows == [8] and runs[tile_b].analyses[0].columns == [2, 4]
+    return case
+
+
+def mixed_tiles(build):
+    return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
+
+
 CASES = {
     "mbist": mbist_case,
+    "boot_one": boot_one_case,
+    "boot_two": boot_two_case,
+    "boot_crc": boot_crc_case,
+    "boot_walk": boot_walk_case,
+    "boot_reset": boot_reset_case,
+    "repaired_mbist": repaired_mbist_case,
 }
 
 BUILD_LIST = {
     "mbist": ["small", "large"],
+    "boot_one": ["small", "large"],
+    "boot_two": ["small", "large"],
+    "boot_crc": ["small", "large"],
+    "boot_walk": ["small"],
+    "boot_reset": ["small"],
+    "repaired_mbist": ["small", "large"],
 }
