@@ -425,6 +425,35 @@ def repaired_mbist_case(build):
     return case
 
 
+def target_case(build, sessions_split, name):
+    """Repair boot target: 3% of the memories repaired at random, in one or two sessions."""
+    case = RepairScenario(f"{name}_{build.name}", build, mixed_tiles(build),
+                          "repair boot target with 3% of the memories repaired at random",
+                          1606 + len(sessions_split), 400000)
+    total = build.tiles * mbist.MEMORIES
+    taken = []
+    sessions = []
+    for percent in sessions_split:
+        fields, chosen = random_fields(case.rng, build.tiles, round(total * percent / 100), taken)
+        taken += chosen
+        sessions.append(fuse.session_words(fields, build.tiles))
+    image, _ = session_image(build, sessions)
+    case.load_image(image)
+    case.out.fuse_report(IMAGE_LIMIT_BITS)
+    merged, flags, walk = case.boot_image(measure_limit=BOOT_LIMIT)
+    assert not flags and len(walk["sessions"]) == len(sessions_split)
+    case.finish_boot()
+    return case
+
+
+def target_one_case(build):
+    return target_case(build, [3], "target_one")
+
+
+def target_two_case(build):
+    return target_case(build, [2, 1], "target_two")
+
+
 def mixed_tiles(build):
     return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
 
@@ -437,6 +466,8 @@ CASES = {
     "boot_walk": boot_walk_case,
     "boot_reset": boot_reset_case,
     "repaired_mbist": repaired_mbist_case,
+    "target_one": target_one_case,
+    "target_two": target_two_case,
 }
 
 BUILD_LIST = {
@@ -447,4 +478,6 @@ BUILD_LIST = {
     "boot_walk": ["small"],
     "boot_reset": ["small"],
     "repaired_mbist": ["small", "large"],
+    "target_one": ["large"],
+    "target_two": ["large"],
 }
