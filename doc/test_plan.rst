@@ -102,6 +102,35 @@ requests, repair chains and register values against it.
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
      - A slow and a fast stream whose tiles share hubs (S3).
+   * - ``top_mbist_small``, ``top_mbist_large``
+     - MBIST streams over eight tiles with mixed geometries and random stuck-at
+       cells, rows, columns and faults in unused spares, one stream per
+       background with every address order. Repair records, signatures read
+       by unicast reads (twice after the last run, R8) and done counts equal
+       the model, with must-repair rows and columns, a CAM overflow and a
+       memory with no cover. Every tile's chain is read back once per run and
+       keeps its contents.
+   * - ``top_repaired_mbist_small``, ``top_repaired_mbist_large``
+     - MBIST after a boot that loaded repairs: a memory with both rows taken
+       gets one new fail and takes a column (R10), a memory with every spare
+       taken is unrepairable, and a memory with one row taken covers three new
+       fails with its last row and both columns (the later session on a
+       repaired memory, seen from redundancy analysis).
+   * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``
+     - Boot from images written by the model in both builds: one session,
+       two sessions of which the second holds only the tiles it changes (R2,
+       S6) and merges a memory past its spares, and a last session with a
+       flipped token flag that the CRC leaves out (S4). Every tile's chain
+       equals the model's merge bit for bit.
+   * - ``top_boot_walk_small``, ``top_boot_reset_small``
+     - The boot walk over an uncommitted session with a length and a header
+       with none (R7), and a core reset in mid-boot followed by an OPEN in the
+       first cycle after it.
+   * - ``top_target_one_large``, ``top_target_two_large``
+     - The repair boot target with 3% of the 4,096 memories repaired at
+       random, in one session and in two (2% then 1%). The image size is
+       checked against 16,384 bits and the cycles from reset release to
+       repair-done against 12,000, and both are printed.
 
 Cases not built yet
 -------------------
@@ -125,12 +154,12 @@ specification or the design review.
    * - Harvested tile inside a multicast rectangle
      - The node consumes the packets, sends its done response and never
        shifts or logs.
-   * - Fuse session with a corrupted token stream (S4)
-     - The session is excluded and flagged before any tile is loaded.
-   * - Two-session boot at 3% repaired (R2, S6)
-     - Image at most 16,384 bits, repair-done within 12,000 cycles.
-   * - Later session exceeding spares on a repaired memory (R10)
-     - The memory is flagged only when no cover exists with the free spares.
+   * - Sessions programmed through the repair registers
+     - The programmed array equals the model's sessions bit for bit, with
+       two sessions and a core reset between, weak bits fixed by retries, a
+       stuck bit and a full array that abort, R7 with a real abort, R8 from
+       MBIST to boot, a core reset in mid-programming, and the repair boot
+       target from programmed images.
    * - Back-references of distance 1 to 3 in a four-byte copy
      - The decoder replicates the pattern within the word.
    * - Stuck-at faults on the tile netlist
