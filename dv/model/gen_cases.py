@@ -10,6 +10,7 @@ import network as nw
 import packets as pk
 import registers as rg
 import repair_cases
+import sram_case
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
@@ -510,6 +511,7 @@ def generate_all():
         for build_name in BUILD_LIST[name]:
             case = builder(nw.BUILDS[build_name])
             files[f"{name}_{build_name}.hex"] = case.text()
+    files.update(sram_case.generate())
     return files
 
 

@@ -122,7 +122,7 @@ module fz_tile_sram
     spare_row = spare_row_of(memory, row);
     mask = '0;
     value = '0;
-    foreach (faults[memory][i]) begin
+    for (int i = 0; i < faults[memory].size(); i++) begin
       fault_t fault;
       word_t  bits;
       fault = faults[memory][i];
