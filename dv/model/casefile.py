@@ -45,6 +45,7 @@ OP_FUSE_STUCK = 0x36
 OP_FUSE_COMPARE = 0x37
 OP_FUSE_REPORT = 0x38
 OP_FUSE_CLEAR = 0x39
+OP_FUSE_TIMING = 0x3A
 
 # Packet step flags
 PKT_WAIT_CREDIT = 1 << 0
@@ -198,6 +199,9 @@ class CaseWriter:
 
     def fuse_clear(self):
         self.step(OP_FUSE_CLEAR)
+
+    def fuse_timing(self, read_latency, pulse_width):
+        self.step(OP_FUSE_TIMING, [read_latency, pulse_width])
 
     def fuse_compare(self, first, words):
         self.step(OP_FUSE_COMPARE, [first, len(words)] + list(words))

@@ -101,8 +101,37 @@ module fz_top_tb;
 
   assign ctl.irq = irq;
 
-  // Blank fuse array
-  assign fuse_read_data = '0;
+  // Fuse macro
+  fz_fuse_model u_fuse (
+    .clk            (clk),
+    .fuse_read_en   (fuse_read_en),
+    .fuse_read_addr (fuse_read_addr),
+    .fuse_read_data (fuse_read_data),
+    .fuse_prog_pulse(fuse_prog_pulse),
+    .fuse_prog_addr (fuse_prog_addr)
+  );
+
+  // Apply the case file's fuse commands and copy the array out when asked
+  initial fz_model_bus::fuse_present = 1;
+
+  always @(posedge clk) begin
+    while (fz_model_bus::fuse.size() != 0) begin
+      fz_model_command_t command;
+      command = fz_model_bus::fuse.pop_front();
+      case (command.op)
+        FUSE_SET_WORD: u_fuse.poke(command.first, command.second);
+        FUSE_SET_WEAK: u_fuse.add_weak(command.first, command.second);
+        FUSE_SET_STUCK: u_fuse.add_stuck_zero(command.first);
+        FUSE_SET_TIMING: u_fuse.set_timing(command.first, command.second);
+        default: u_fuse.clear();
+      endcase
+    end
+    if (fz_model_bus::fuse_dump_request) begin
+      for (int word = 0; word < FUSE_WORDS; word++)
+        fz_model_bus::fuse_image[word] = u_fuse.peek(word);
+      fz_model_bus::fuse_dump_request = 0;
+    end
+  end
 
   // Tiles and their monitors
   for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile
@@ -220,7 +249,6 @@ module fz_top_tb;
       if (egress_stalled_q)
         fz_log::check(egress.tvalid === 1'b1 && {egress.tlast, egress.tdata} === egress_beat_q,
                       "egress beat changed or withdrawn before TREADY");
-      if (fuse_prog_pulse === 1'b1) fz_log::check(0, "fuse program pulse with no session to write");
       if (tdo_en === 1'b1) fz_log::check(0, "TDO enabled with the TAP in Test-Logic-Reset");
     end
     egress_stalled_q <= (ctl.rst_n === 1'b1) && egress.tvalid === 1'b1 && egress.tready !== 1'b1;
@@ -316,6 +344,7 @@ module fz_top_tb;
 
     $display("steps run: %0d, fail entries seen: %0d, egress stall cycles: %0d", runner.steps,
              egress_board.fail_entries, tester.stall_cycles);
+    fz_log::check(u_fuse.errors == 0, $sformatf("%0d fuse macro errors", u_fuse.errors));
     if (fz_log::errors == 0 && fz_log::checks != 0) begin
       $display("RESULT: PASS (%0d checks)", fz_log::checks);
       $finish;

@@ -48,6 +48,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_COMPARE = 'h37;
   localparam int unsigned OP_FUSE_REPORT = 'h38;
   localparam int unsigned OP_FUSE_CLEAR = 'h39;
+  localparam int unsigned OP_FUSE_TIMING = 'h3A;
 
   localparam int unsigned PKT_WAIT_CREDIT = 1;
   localparam int unsigned PKT_HELD = 2;
@@ -64,6 +65,7 @@ package fz_top_tb_pkg;
   localparam int unsigned FUSE_SET_WEAK = 1;
   localparam int unsigned FUSE_SET_STUCK = 2;
   localparam int unsigned FUSE_BLANK = 3;
+  localparam int unsigned FUSE_SET_TIMING = 4;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
 
@@ -908,6 +910,12 @@ package fz_top_tb_pkg;
         fz_model_command_t command;
         command.op = FUSE_BLANK;
         fz_model_bus::fuse.push_back(command);
+      end else if (op == OP_FUSE_TIMING) begin
+        fz_model_command_t command;
+        command.op = FUSE_SET_TIMING;
+        command.first = arg(0);
+        command.second = arg(1);
+        fz_model_bus::fuse.push_back(command);
       end else if (op == OP_FUSE_LOAD) begin
         for (int i = 1; i < count; i++) begin
           fz_model_command_t command;
@@ -921,6 +929,7 @@ package fz_top_tb_pkg;
           fz_model_command_t command;
           command.op = (op == OP_FUSE_WEAK) ? FUSE_SET_WEAK : FUSE_SET_STUCK;
           command.first = arg(i);
+          command.second = 1;
           fz_model_bus::fuse.push_back(command);
         end
       end
@@ -1161,7 +1170,8 @@ package fz_top_tb_pkg;
               if (arg(0) == ALL_TILES || arg(0) == t) tiles.tiles[t].readback_expected += arg(1);
           end
           OP_BOOT_MEASURE: boot_measure(arg(0), arg(1), arg(2));
-          OP_FUSE_LOAD, OP_FUSE_WEAK, OP_FUSE_STUCK, OP_FUSE_CLEAR: fuse_setup(op, count);
+          OP_FUSE_LOAD, OP_FUSE_WEAK, OP_FUSE_STUCK, OP_FUSE_CLEAR, OP_FUSE_TIMING:
+          fuse_setup(op, count);
           OP_FUSE_COMPARE: fuse_compare(count);
           OP_FUSE_REPORT: fuse_report(arg(0));
           default: begin
