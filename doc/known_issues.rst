@@ -70,22 +70,25 @@ Features not built yet
        ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
        and register file is idle.
    * - MBIST engine, redundancy analysis, signature and chain read-back
-     - Not built. An MBIST setup marker runs as a stream without records and
-       ends with a done response of zero counts. The SRAM test port is idle and
-       the signature registers read 0.
+     - Not built. The node starts the engine on an MBIST setup marker and
+       passes pause, resume and abort markers to it, but the engine in its
+       place ends every run one cycle after its start with zero counts. The
+       SRAM test port is idle and the signature registers read 0.
    * - Repair compressor, fuse programmer, fuse reader and decompressor
      - Not built. The fuse ports are idle and the repair distributor loads
        every tile with zeros, which is the specified boot from a blank array.
        The register window at 0x0400 answers every access with ``pslverr``.
    * - Pause, resume, two-phase budget decrease and aging
-     - Not built. Lowering ``BUDGET`` below the charged total stops admission
-       until streams finish. Pause and resume markers are consumed by the
-       nodes without effect, ``PAUSING_WEIGHT`` and the paused-cycle
-       statistic read 0.
+     - The nodes pause at pause markers, answer them and resume, as the test
+       node chapter describes. The controller side is not built: lowering
+       ``BUDGET`` below the charged total stops admission until streams
+       finish, no pause or resume marker is sent, and ``PAUSING_WEIGHT`` and
+       the paused-cycle statistic read 0.
    * - Harvested tiles
-     - The harvested bit is stored in the node and in the tile table and is
-       used in the stream weight, but a harvested node still shifts, captures
-       and logs.
+     - A harvested node consumes its packets, answers markers and sends done
+       responses with zero counts without touching its tile. The harvested
+       bit is used in the stream weight. No top-level test runs a harvested
+       tile yet.
 
 Targets
 -------
@@ -209,16 +212,31 @@ Weaknesses found by reasoning
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.
    * - Test node
-     - Two markers in a row inside a stream pass the single control slot one
-       after the other, so the data packets behind them wait. At divisor 3
-       this cost one lost strobe in ``node``.
+     - Two markers in a row inside a stream still pass the single control slot
+       one after the other, so the data packets behind them wait. A pause and
+       resume pair loses no strobe because those cycles belong to the pause,
+       but any other pair of markers inside a stream (an unknown kind, or a
+       resume outside a pause) can still cost strobes at small divisors.
    * - Test node
-     - With closely spaced capture windows, a late acknowledge from one window
-       can be taken for the next window's request.
+     - A setup marker closes an open capture handshake. An acknowledge that
+       arrives after the next stream's setup marker, while that stream's
+       first request is high, would be taken for it.
    * - Test node
-     - The capture period resets to 0, which keeps the window-relative offset
-       of earlier releases. Skewed tiles can capture together until software
-       writes ``CAPTURE_PERIOD``.
+     - ``CAPTURE_PERIOD`` resets to 1 (2 cycles), so a window must be one
+       cycle longer than the acknowledge path to capture in every pattern
+       from reset. The top-level shared-hub cases use 10-cycle windows and
+       the tile model answers in 9 cycles, so by the capture rule a window
+       captures only when the phase falls in its first cycle, and the others
+       count a capture error. Those cases do not read the capture error
+       counts.
+   * - Test node
+     - The done response of an aborted MBIST stream waits for the engine's
+       done pulse. An engine that never answers an abort holds its stream
+       until a node reset.
+   * - Test node
+     - The MBIST pause, resume and abort paths were run against engine
+       outputs forced by the node testbench, because the engine in place
+       never pauses. They have not run against the real engine.
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
