@@ -1,5 +1,9 @@
 // Fuse macro model
 
+// Testbench code mixes int and packed fields on purpose, so widths are not linted here.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+
 module fz_fuse_model
   import fz_pkg::*;
 #(
@@ -172,3 +176,6 @@ module fz_fuse_model
   end
 
 endmodule
+
+/* verilator lint_on WIDTHEXPAND */
+/* verilator lint_on WIDTHTRUNC */
