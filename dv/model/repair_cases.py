@@ -14,6 +14,8 @@ MEMORY_OVERHEAD = 64
 BOOT_LIMIT = 12000
 IMAGE_LIMIT_BITS = 16384
 SIGNATURE_READS = [(0, 7), (7, 7), (14, 7), (21, 1)]
+FUSE_READ_LATENCY = 2
+PULSE_WIDTH = 3
 
 
 class RepairScenario(Scenario):
@@ -24,6 +26,9 @@ class RepairScenario(Scenario):
         self.memories = {index: mbist.TileMemories() for index in range(build.tiles)}
         self.chains = {index: 0 for index in range(build.tiles)}
         self.image = [0] * build.fuse_words
+        self.next_free = 0
+        self.control_enable = {}
+        self.pulse_width = 0
 
     # Boot
 
@@ -42,11 +47,6 @@ class RepairScenario(Scenario):
             tile.reset()
         self.fail_limit = [0xFFFF] * self.build.tiles
         self.capture_offset = [0] * self.build.tiles
-
-    def boot_image(self, measure_limit=None):
-        merged, flags, walk = fuse.boot(self.image, self.build.tiles)
-        self.boot_fields(merged, measure_limit)
-        return merged, flags, walk
 
     def load_image(self, words, first=0):
         self.image[first:first + len(words)] = list(words)
@@ -119,6 +119,62 @@ class RepairScenario(Scenario):
     def read_signature(self, index):
         for offset, count in SIGNATURE_READS:
             self.read_node(index, mbist.REG_SIGNATURE + offset, count)
+
+    def add_fault(self, index, memory, fault):
+        model = self.memories[index].memories[memory]
+        model.faults.append(fault)
+        model.apply(model.record)
+        self.out.sram_fault(index, memory, fault)
+
+    # Programming
+
+    def fuse_timing(self, pulse_width):
+        self.out.fuse_timing(FUSE_READ_LATENCY, pulse_width)
+        self.out.apb_write(rg.FUSE_PULSE_WIDTH, pulse_width)
+        self.pulse_width = pulse_width
+
+    def signature_fields(self):
+        fields = {}
+        for index in range(self.build.tiles):
+            words = [self.chip.read_register(index, mbist.REG_SIGNATURE + w) for w in range(20)]
+            value = sum(word << (32 * w) for w, word in enumerate(words))
+            if value:
+                fields[index] = value
+        return fields
+
+    def start_program(self):
+        self.out.apb_write(rg.PROG_CONTROL, rg.PROG_START)
+
+    def wait_program(self, status, timeout=400000):
+        self.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, timeout)
+        self.out.apb_read(rg.PROG_STATUS, status, rg.PROG_STATUS_MASK)
+
+    def program_session(self, weak_bits=0):
+        """Compress and program the signatures; checks the array against the model's words."""
+        fields = self.signature_fields()
+        words = fuse.session_words(fields, self.build.tiles)
+        start = self.next_free
+        assert words and start + len(words) <= self.build.fuse_words
+        mask = fuse.session_bytes(fields)[0]
+        _, token_bits = fuse.lz.encode(fuse.session_bytes(fields)[1])
+        self.start_program()
+        self.wait_program(rg.PROG_DONE | rg.PROG_COMMITTED)
+        self.out.apb_read(rg.PROG_SESSION_WORDS, len(words))
+        self.out.apb_read(rg.PROG_TOKEN_BITS, min(token_bits, 0xFFFF))
+        self.out.apb_read(rg.PROG_SESSION_TILES, bin(mask).count("1"))
+        self.out.apb_read(rg.PROG_ENCODE_BYTES, fuse.FIELD_BYTES * bin(mask).count("1"))
+        self.out.apb_read(rg.PROG_NEXT_FREE, start + len(words))
+        self.out.apb_read(rg.PROG_RETRIES, weak_bits)
+        self.out.fuse_compare(start, words)
+        self.image[start:start + len(words)] = words
+        self.next_free = start + len(words)
+        return words, start
+
+    def boot_image(self, measure_limit=None):
+        merged, flags, walk = fuse.boot(self.image, self.build.tiles)
+        self.boot_fields(merged, measure_limit)
+        self.next_free = walk["next_free"]
+        return merged, flags, walk
 
 
 def mixed_layout(rng, memories, max_words=48):
@@ -454,6 +510,172 @@ def target_two_case(build):
     return target_case(build, [2, 1], "target_two")
 
 
+def repairable_layout(rng, rows=24):
+    """Memories with a few cell faults that one or two spares repair."""
+    layout = {}
+    for memory in sorted(int(m) for m in rng.choice(16, size=3, replace=False)):
+        geometry = mbist.Geometry(int(rng.integers(8, 40)), int(rng.integers(0, 3)), rows)
+        faults = []
+        for _ in range(int(rng.integers(1, 3))):
+            faults.append(mbist.Fault(mbist.CELL, int(rng.integers(0, rows)),
+                                      int(rng.integers(0, geometry.columns)),
+                                      int(rng.integers(0, geometry.width)),
+                                      int(rng.integers(0, 2))))
+        layout[memory] = (geometry, faults)
+    return layout
+
+
+def prepare_mbist(case, rect, seed_layouts=True):
+    """Blank boot, memories with faults on every tile of rect, and one MBIST run."""
+    case.boot_image()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    enables = {}
+    for index in case.chip.members(rect):
+        layout = repairable_layout(case.rng)
+        case.configure_memories(index, layout)
+        enables[index] = sum(1 << memory for memory in layout)
+    case.set_enables(enables)
+    program = mbist.march_c_minus(mbist.CHECKERBOARD)
+    case.write_program(rect, program, enables)
+    case.out.wait_drain(8000)
+    return program
+
+
+def signatures_twice(case, rect):
+    for _ in range(2):
+        for index in case.chip.members(rect):
+            case.read_signature(index)
+        case.out.wait_drain(8000)
+
+
+def program_case(build):
+    case = RepairScenario(f"program_{build.name}", build, [0] * build.tiles,
+                          "two sessions programmed through the repair registers with a core reset between",
+                          1707, 4000000)
+    rect = pk.Rect(0, 0, 1, 1, pk.TYPE_ANY)
+    program = prepare_mbist(case, rect)
+    case.run_mbist(41, rect, program)
+    signatures_twice(case, rect)
+
+    # First session, compared with the model's words, then booted
+    case.fuse_timing(PULSE_WIDTH)
+    case.program_session()
+    merged, _, _ = case.boot_image()
+    case.finish_boot(check_table=False)
+
+    # New faults after the boot: the second session holds only new repairs
+    case.budget(0xFFFF)
+    for index in case.chip.members(rect):
+        for memory, geometry in case.memories[index].geometries.items():
+            case.add_fault(index, memory, mbist.Fault(mbist.CELL, geometry.rows - 1, 0, 0, 1))
+    case.write_program(rect, program, case.control_enable)
+    case.out.wait_drain(8000)
+    case.run_mbist(42, rect, program)
+    signatures_twice(case, rect)
+    case.fuse_timing(PULSE_WIDTH)
+    case.program_session()
+    merged, flags, walk = case.boot_image()
+    assert len(walk["sessions"]) == 2
+    case.finish_boot(check_table=False)
+    return case
+
+
+def prog_faults_case(build):
+    case = RepairScenario(f"prog_faults_{build.name}", build, [0] * build.tiles,
+                          "weak bits fixed by retries, a stuck bit that aborts, a later good session and a full array",
+                          1808, 4000000)
+    rect = pk.Rect(0, 0, 1, 0, pk.TYPE_ANY)
+    program = prepare_mbist(case, rect)
+    case.run_mbist(43, rect, program)
+    signatures_twice(case, rect)
+    case.fuse_timing(PULSE_WIDTH)
+
+    # Weak bits among the ones of the session, each fixed by one more pulse
+    fields = case.signature_fields()
+    words = fuse.session_words(fields, build.tiles)
+    ones = [32 * word + bit for word in range(len(words)) for bit in range(32)
+            if words[word] >> bit & 1]
+    weak = [ones[int(position)] for position in
+            sorted(case.rng.choice(len(ones), size=6, replace=False))]
+    case.out.fuse_weak(weak)
+    case.program_session(weak_bits=len(weak))
+
+    # A stuck bit in the second token word of the next session aborts it after that word
+    start = case.next_free
+    mask_count = fuse.mask_words(build.tiles)
+    failing = 1 + mask_count + 1
+    bit = next(b for b in range(32) if words[failing] >> b & 1)
+    case.out.fuse_stuck([32 * (start + failing) + bit])
+    case.start_program()
+    case.wait_program(rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(rg.CAUSE_RETRIES))
+    aborted_length = failing + 1
+    case.out.apb_read(rg.PROG_SESSION_WORDS, aborted_length)
+    case.out.fuse_compare(start, [fuse.header(aborted_length, False)])
+    case.image[start] = fuse.header(aborted_length, False)
+    case.next_free = start + aborted_length
+
+    # The same repairs again land after the aborted session (R7)
+    case.program_session()
+    merged, _, walk = case.boot_image()
+    assert walk["skipped"] == 1 and len(walk["sessions"]) == 2
+    case.finish_boot(check_table=False)
+
+    # Fill the array but four words with a skipped session, so the next one is cut off
+    filler_start = case.next_free
+    filler = [fuse.header(build.fuse_words - 4 - filler_start, False)]
+    case.load_image(filler, filler_start)
+    case.boot_image()
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    for index in case.chip.members(rect):
+        memory, geometry = sorted(case.memories[index].geometries.items())[0]
+        case.add_fault(index, memory, mbist.Fault(mbist.CELL, 1, 0, 1, 1))
+        case.add_fault(index, memory, mbist.Fault(mbist.CELL, 2, 0, 2, 0))
+    case.write_program(rect, program, case.control_enable)
+    case.out.wait_drain(8000)
+    case.run_mbist(44, rect, program)
+    signatures_twice(case, rect)
+    case.fuse_timing(PULSE_WIDTH)
+    case.start_program()
+    case.wait_program(rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(rg.CAUSE_FULL))
+    case.out.apb_read(rg.PROG_SESSION_WORDS, 4)
+    case.out.apb_read(rg.PROG_NEXT_FREE, build.fuse_words)
+    case.start_program()
+    case.wait_program(rg.PROG_DONE | rg.PROG_REFUSED | rg.prog_cause(rg.CAUSE_FULL))
+    case.image[build.fuse_words - 4] = fuse.header(4, False)
+    merged, _, walk = case.boot_image()
+    assert walk["skipped"] == 3
+    case.finish_boot(check_table=False)
+    return case
+
+
+def prog_reset_case(build):
+    case = RepairScenario(f"prog_reset_{build.name}", build, [0] * build.tiles,
+                          "core reset in mid-programming, then a boot that stops at the cut-off session",
+                          1909, 4000000)
+    rect = pk.Rect(0, 0, 1, 0, pk.TYPE_ANY)
+    program = prepare_mbist(case, rect)
+    case.run_mbist(45, rect, program)
+    signatures_twice(case, rect)
+    case.fuse_timing(PULSE_WIDTH)
+    case.program_session()
+    start = case.next_free
+
+    # Program the same repairs again with long pulses and reset the core in mid-session
+    case.fuse_timing(40)
+    case.start_program()
+    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_BUSY, rg.PROG_BUSY, 4000)
+    case.out.idle(2000)
+    case.out.abandon()
+    case.image[start] = fuse.MARKER << 24
+    merged, _, walk = case.boot_image()
+    assert walk["truncated"] and len(walk["sessions"]) == 1
+    case.finish_boot(check_table=False)
+    case.out.apb_read(rg.PROG_STATUS, rg.PROG_BLOCKED, rg.PROG_BLOCKED)
+    return case
+
+
 def mixed_tiles(build):
     return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
 
@@ -468,6 +690,9 @@ CASES = {
     "repaired_mbist": repaired_mbist_case,
     "target_one": target_one_case,
     "target_two": target_two_case,
+    "program": program_case,
+    "prog_faults": prog_faults_case,
+    "prog_reset": prog_reset_case,
 }
 
 BUILD_LIST = {
@@ -480,4 +705,7 @@ BUILD_LIST = {
     "repaired_mbist": ["small", "large"],
     "target_one": ["large"],
     "target_two": ["large"],
+    "program": ["small", "large"],
+    "prog_faults": ["small"],
+    "prog_reset": ["small"],
 }
