@@ -15,8 +15,23 @@ Failing tests
 
    * - Test
      - Reason
-   * - none
-     - Every test of ``make test`` passed in the last full run.
+   * - ``top_mbist_small``, ``top_mbist_large``
+     - The MBIST engine, redundancy analysis and chain read-back are not
+       built in this release. No chain is read back, and the signatures and
+       done counts read 0 where the model expects repairs.
+   * - ``top_repaired_mbist_small``, ``top_repaired_mbist_large``
+     - The fuse reader and the MBIST engine are not built. The chains boot
+       with zeros and the signatures read 0.
+   * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``,
+       ``top_boot_walk_small``, ``top_boot_reset_small``
+     - The fuse reader, decoder and merge are not built. Every tile is loaded
+       with zeros instead of the repairs in the fuse image.
+   * - ``top_target_one_large``, ``top_target_two_large``
+     - The fuse reader is not built, so the boot figure is that of a zero
+       load and the repair chains differ from the model's merge.
+   * - ``top_program_*``, ``top_prog_faults_small``, ``top_prog_reset_small``
+     - The compressor and fuse programmer are not built, and the repair
+       window answers with ``pslverr``.
 
 Mutant survivors
 ----------------

@@ -126,6 +126,16 @@ requests, repair chains and register values against it.
      - The boot walk over an uncommitted session with a length and a header
        with none (R7), and a core reset in mid-boot followed by an OPEN in the
        first cycle after it.
+   * - ``top_program_small``, ``top_program_large``
+     - MBIST signatures read twice (R8), compressed and programmed through
+       the repair registers, the array compared word by word with the model's
+       session, a boot from it, and a second session of new repairs after a
+       core reset, booted and merged.
+   * - ``top_prog_faults_small``, ``top_prog_reset_small``
+     - Weak bits fixed by retries, a stuck bit that aborts a session, the
+       next session found behind it (R7), a session cut off by the array end
+       and a refused start, and a core reset in mid-programming with the boot
+       stopping at the session that has no length.
    * - ``top_target_one_large``, ``top_target_two_large``
      - The repair boot target with 3% of the 4,096 memories repaired at
        random, in one session and in two (2% then 1%). The image size is
@@ -154,12 +164,12 @@ specification or the design review.
    * - Harvested tile inside a multicast rectangle
      - The node consumes the packets, sends its done response and never
        shifts or logs.
-   * - Sessions programmed through the repair registers
-     - The programmed array equals the model's sessions bit for bit, with
-       two sessions and a core reset between, weak bits fixed by retries, a
-       stuck bit and a full array that abort, R7 with a real abort, R8 from
-       MBIST to boot, a core reset in mid-programming, and the repair boot
-       target from programmed images.
+   * - Repair boot target from programmed images
+     - The 3% case of the large build programmed by the compressor from
+       MBIST signatures, image size and boot cycles measured from that image.
+   * - Budget lowered during MBIST, MBIST pause and abort (R6, S1)
+     - The engine pauses at an operation boundary, the invariant holds and
+       the resumed run gives the same fail map.
    * - Back-references of distance 1 to 3 in a four-byte copy
      - The decoder replicates the pattern within the word.
    * - Stuck-at faults on the tile netlist
