@@ -127,7 +127,11 @@ Targets
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Not measured for the 3% case, because the fuse path is not built. A
        blank-array boot of the large build reached repair-done at cycle 6,691
-       in ``top_boot_large``.
+       in ``top_boot_large``. ``top_target_one_large`` and
+       ``top_target_two_large`` measure both figures once the reader is in,
+       from model-made images of 7,136 and 7,904 bits. The target from an
+       image that the compressor programmed from MBIST signatures is not
+       built.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.
@@ -266,6 +270,28 @@ Weaknesses found by reasoning
    * - Router
      - Flit order within a packet is checked by the scoreboard and the proof,
        not by a concurrent assertion.
+   * - Top-level testbench
+     - The tile port table of the interface specification gives
+       ``mem_rdata`` the cycle after ``mem_read``, while the MBIST chapter
+       samples it at the end of the second cycle after the read. The SRAM
+       model follows the MBIST chapter.
+   * - Top-level testbench
+     - The boot tests check every tile's repair chain against the model's
+       merge, but not ``STATUS.boot_bad_session``, ``STATUS.boot_truncated``,
+       ``MERGE_FLAGS`` or the reader's registers, whose fields are not yet in
+       the register chapter.
+   * - Top-level testbench
+     - The repair boot figure is counted from the reset pin's release to the
+       repair-done interrupt, one cycle longer than to ``STATUS.repair_done``.
+   * - Top-level testbench
+     - Under a heavily loaded machine the simulator reported an internal
+       fault ("a turn of policy did not end") in ``top_program_small``,
+       ``top_prog_faults_small`` and ``top_mbist_large`` and started the run
+       again in a plainer form, which doubles its time.
+   * - Top-level testbench
+     - The SRAM model keeps its contents and faults through a core reset and
+       the MBIST cases never read a word before writing it, so the memory
+       contents after power-up are not exercised.
    * - Bound checkers
      - Assertions about outputs during reset are checked from the second clock
        edge of a reset, because a simulation that starts with the reset

@@ -138,9 +138,10 @@ requests, repair chains and register values against it.
        stopping at the session that has no length.
    * - ``top_target_one_large``, ``top_target_two_large``
      - The repair boot target with 3% of the 4,096 memories repaired at
-       random, in one session and in two (2% then 1%). The image size is
-       checked against 16,384 bits and the cycles from reset release to
-       repair-done against 12,000, and both are printed.
+       random, in one session and in two (2% then 1%), from images the model
+       writes into the fuse model. The image size is checked against 16,384
+       bits and the cycles from reset release to repair-done against 12,000,
+       and both are printed.
 
 Cases not built yet
 -------------------
