@@ -284,10 +284,10 @@ Weaknesses found by reasoning
      - The repair boot figure is counted from the reset pin's release to the
        repair-done interrupt, one cycle longer than to ``STATUS.repair_done``.
    * - Top-level testbench
-     - Under a heavily loaded machine the simulator reported an internal
-       fault ("a turn of policy did not end") in ``top_program_small``,
-       ``top_prog_faults_small`` and ``top_mbist_large`` and started the run
-       again in a plainer form, which doubles its time.
+     - The simulator reported an internal fault of its own in
+       ``top_program_small``, ``top_prog_faults_small`` and
+       ``top_mbist_large`` and started the run again in a plainer form, which
+       doubles its time. The cause was not found.
    * - Top-level testbench
      - The SRAM model keeps its contents and faults through a core reset and
        the MBIST cases never read a word before writing it, so the memory
