@@ -145,9 +145,9 @@ class RepairScenario(Scenario):
     def start_program(self):
         self.out.apb_write(rg.PROG_CONTROL, rg.PROG_START)
 
-    def wait_program(self, status, timeout=400000):
+    def wait_program(self, status, timeout=400000, mask=rg.PROG_STATUS_MASK):
         self.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, timeout)
-        self.out.apb_read(rg.PROG_STATUS, status, rg.PROG_STATUS_MASK)
+        self.out.apb_read(rg.PROG_STATUS, status, mask)
 
     def program_session(self, weak_bits=0):
         """Compress and program the signatures; checks the array against the model's words."""
@@ -572,6 +572,7 @@ def program_case(build):
     case.write_program(rect, program, case.control_enable)
     case.out.wait_drain(8000)
     case.run_mbist(42, rect, program)
+    assert case.signature_fields()
     signatures_twice(case, rect)
     case.fuse_timing(PULSE_WIDTH)
     case.program_session()
@@ -637,12 +638,19 @@ def prog_faults_case(build):
     case.run_mbist(44, rect, program)
     signatures_twice(case, rect)
     case.fuse_timing(PULSE_WIDTH)
+    assert case.signature_fields()
+    assert len(fuse.session_words(case.signature_fields(), build.tiles)) > 5
+
+    # Whether a full array shows as blocked is not specified, so that bit is not checked
+    unblocked = rg.PROG_STATUS_MASK & ~rg.PROG_BLOCKED
     case.start_program()
-    case.wait_program(rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(rg.CAUSE_FULL))
+    case.wait_program(rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(rg.CAUSE_FULL),
+                      mask=unblocked)
     case.out.apb_read(rg.PROG_SESSION_WORDS, 4)
     case.out.apb_read(rg.PROG_NEXT_FREE, build.fuse_words)
     case.start_program()
-    case.wait_program(rg.PROG_DONE | rg.PROG_REFUSED | rg.prog_cause(rg.CAUSE_FULL))
+    case.wait_program(rg.PROG_DONE | rg.PROG_REFUSED | rg.prog_cause(rg.CAUSE_FULL),
+                      mask=unblocked)
     case.image[build.fuse_words - 4] = fuse.header(4, False)
     merged, _, walk = case.boot_image()
     assert walk["skipped"] == 3
