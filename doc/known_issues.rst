@@ -81,9 +81,10 @@ Features not built yet
    * - Feature
      - State
    * - TAP
-     - BYPASS, IDCODE, register access and packet injection are not built.
-       ``tdo`` and ``tdo_en`` are held low and the TAP side of the port bridge
-       and register file is idle.
+     - Built and checked by its unit test ``tap``. The top-level tests of the
+       TAP (IDCODE and BYPASS at the pins, TAP against APB on one register,
+       an injected stream against the same stream through AXI4-Stream) are
+       not written yet.
    * - MBIST engine, redundancy analysis, signature and chain read-back
      - Not built. The node starts the engine on an MBIST setup marker and
        passes pause, resume and abort markers to it, but the engine in its
@@ -95,10 +96,10 @@ Features not built yet
        The register window at 0x0400 answers every access with ``pslverr``.
    * - Pause, resume, two-phase budget decrease and aging
      - The nodes pause at pause markers, answer them and resume, as the test
-       node chapter describes. The controller side is not built: lowering
-       ``BUDGET`` below the charged total stops admission until streams
-       finish, no pause or resume marker is sent, and ``PAUSING_WEIGHT`` and
-       the paused-cycle statistic read 0.
+       node chapter describes, and the governor and stream control run the
+       two-phase decrease, pause, resume and aging. Both sides are tested at
+       unit level (``node``, ``governor_small``, ``governor_large``,
+       ``stream_ctrl``).
    * - Harvested tiles
      - A harvested node consumes its packets, answers markers and sends done
        responses with zero counts without touching its tile. The harvested
@@ -120,8 +121,10 @@ Targets
    * - Shift continuity, four tile types at 86% of link payload, under 3% lost
      - Not measured. The test is not built.
    * - Power: admitted weight at or under the budget every cycle
-     - Asserted every cycle in the governor's checker during every test. The
-       proof in ``make formal`` is undecided (see below).
+     - Asserted every cycle in the governor's checker during every test as
+       admitted plus pausing at or under the live budget, and checked against
+       the testbench model every cycle in the governor tests. The proof in
+       ``make formal`` is undecided (see below).
    * - Power: 90% average utilization with 64 queued groups
      - Not measured.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
@@ -171,7 +174,10 @@ Checks that do not pass yet
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
-       ``make model`` applies.
+       ``make model`` applies. The stream protocol model found no error in
+       443,856 states in 21 s. Its liveness properties were not shown to fail
+       by a planted fault, and it leaves out time, MBIST on two nodes and
+       events (see its chapter).
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
 
@@ -205,28 +211,52 @@ Weaknesses found by reasoning
        arrives. The write is meant for a tile table that names a tile the
        stream never reached.
    * - Stream control
-     - Several rejected OPENs of one stream that wait for egress together
-       produce a single rejected event.
-   * - Stream control
-     - The ADMITTED event can leave on egress before the setup marker has left
-       on the link.
+     - At most 15 rejected events of one stream wait for egress. An OPEN
+       rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only, as the
+       specification states.
    * - Governor
-     - The harvested bit is read when a stream's weight is computed, not
-       again later.
+     - A resume waits until the stream's paused event has left egress, so a
+       tester that holds egress ``TREADY`` low keeps paused streams paused,
+       and with them every queued stream.
    * - Governor
      - The weight queue refuses a push in the first cycle after reset. An OPEN
-       cannot reach the governor that early through the port bridge, but
-       nothing checks it.
+       cannot reach the governor that early through stream control, and the
+       governor's checker now asserts that the queue takes every OPEN.
+   * - Governor
+     - The choice of the next stream to pause uses the totals of the previous
+       cycle. A stream released in the cycle of a choice is not seen, so one
+       stream more than needed can be paused. It is resumed once the decrease
+       is over.
+   * - Governor
+     - A stream in error holds its weight until its tiles answer the abort, so
+       a decrease that needs that weight has no bound other than the
+       completion timeout and the abort answers.
+   * - Governor
+     - The age order is a 64 x 64 flop matrix and each stream has a 32-bit
+       paused-cycle counter, about 6,100 flops for the decrease, resume and
+       statistics together.
+   * - Governor
+     - ``fz_governor.sv`` is about 750 lines, of which about 200 are
+       declarations, at the limit of the file-size rule.
    * - Port bridge
-     - When the AXI4-Stream and TAP paths report the same error cause in one
-       cycle, the TAP event is counted a cycle late, and a second TAP event of
-       that cause in the next cycle is lost.
+     - Register packets wait for egress room in a 16-word queue. When reads
+       that wait fill it, the next register packet waits at ingress and holds
+       the stream data behind it on the same port.
    * - Port bridge
-     - A read whose response never returns keeps its egress reservation until
-       reset.
-   * - Port bridge
-     - A read that waits for egress room holds every ingress packet behind
-       it, stream data included.
+     - The read timeout gives back the room of every outstanding read at once,
+       also of reads that are only slow. Their data then needs free egress
+       room and is dropped without a count when there is none. That drop is
+       checked by an assertion, and no test reaches it.
+   * - TAP
+     - A start while an access is busy is ignored without a trace in the
+       captured status.
+   * - TAP
+     - The TAP sees the end of a core reset four to five ``tck`` cycles late,
+       so an access started in that window ends with the error bit.
+   * - TAP
+     - The unit test cannot reach the case where a request crosses into the
+       core while a ``trst_n`` is still being synchronized there. A mutant
+       that removes that guard passed the test.
    * - Port bridge and response sink
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.
