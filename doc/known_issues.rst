@@ -29,6 +29,9 @@ Failing tests
    * - ``top_target_one_large``, ``top_target_two_large``
      - The fuse reader is not built, so the boot figure is that of a zero
        load and the repair chains differ from the model's merge.
+   * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
+     - The MBIST engine, compressor, programmer and fuse reader are not
+       built, so nothing is programmed and the chains boot with zeros.
    * - ``top_program_*``, ``top_prog_faults_small``, ``top_prog_reset_small``
      - The compressor and fuse programmer are not built, and the repair
        window answers with ``pslverr``.
@@ -132,9 +135,11 @@ Targets
        blank-array boot of the large build reached repair-done at cycle 6,691
        in ``top_boot_large``. ``top_target_one_large`` and
        ``top_target_two_large`` measure both figures once the reader is in,
-       from model-made images of 7,136 and 7,904 bits. The target from an
-       image that the compressor programmed from MBIST signatures is not
-       built.
+       from model-made images of 7,136 and 7,904 bits.
+       ``top_target_prog_one_large`` and ``top_target_prog_two_large`` do the
+       same from images the compressor programs from MBIST signatures (the
+       model's one-session image is 7,040 bits). None of them has been run
+       against the reader.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.

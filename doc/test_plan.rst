@@ -150,6 +150,10 @@ requests, repair chains and register values against it.
        writes into the fuse model. The image size is checked against 16,384
        bits and the cycles from reset release to repair-done against 12,000,
        and both are printed.
+   * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
+     - The same target from images that the compressor programmed from MBIST
+       signatures of 4,096 x 72 memories, each session compared with the
+       model's words before the image size and boot cycles are measured.
 
 Cases not built yet
 -------------------
@@ -173,9 +177,6 @@ specification or the design review.
    * - Harvested tile inside a multicast rectangle
      - The node consumes the packets, sends its done response and never
        shifts or logs.
-   * - Repair boot target from programmed images
-     - The 3% case of the large build programmed by the compressor from
-       MBIST signatures, image size and boot cycles measured from that image.
    * - Budget lowered during MBIST, MBIST pause and abort (R6, S1)
      - The engine pauses at an operation boundary, the invariant holds and
        the resumed run gives the same fail map.

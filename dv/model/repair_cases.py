@@ -684,6 +684,73 @@ def prog_reset_case(build):
     return case
 
 
+def target_faults(rng, rows=4096, width=72):
+    """Faults that make the MBIST model repair one memory with a row, a column, both or two rows."""
+    choice = int(rng.integers(0, 4))
+    row_list = sorted(int(r) for r in rng.choice(rows, size=2, replace=False))
+    cell = mbist.Fault(mbist.CELL, row_list[1], 0, int(rng.integers(0, width)),
+                       int(rng.integers(0, 2)))
+    if choice == 0:
+        return [mbist.Fault(mbist.ROW, row_list[0], value=1)]
+    if choice == 1:
+        return [cell]
+    if choice == 2:
+        return [mbist.Fault(mbist.ROW, row_list[0], value=0), cell]
+    return [mbist.Fault(mbist.ROW, row, value=int(rng.integers(0, 2))) for row in row_list]
+
+
+def target_program_case(build, sessions_split, name):
+    """Repair boot target from images the compressor programmed from MBIST signatures."""
+    case = RepairScenario(f"{name}_{build.name}", build, mixed_tiles(build),
+                          "repair boot target from programmed images, 3% of the memories repaired",
+                          2010 + len(sessions_split), 8000000)
+    geometry = mbist.Geometry(72, 0, 4096)
+    program = mbist.Program((mbist.element("w0"), mbist.element("r0,w1"), mbist.element("r1")))
+    everything = case.everything()
+    total = build.tiles * mbist.MEMORIES
+    taken = []
+    case.boot_image()
+    case.finish_boot()
+    for percent in sessions_split:
+        count = round(total * percent / 100)
+        candidates = [slot for slot in range(total) if slot not in set(taken)]
+        chosen = sorted(int(slot) for slot in case.rng.choice(candidates, size=count, replace=False))
+        taken += chosen
+        case.budget(0xFFFF)
+        layouts = {}
+        for slot in chosen:
+            tile, memory = divmod(slot, mbist.MEMORIES)
+            layouts.setdefault(tile, {})[memory] = (geometry, target_faults(case.rng))
+        enables = {index: 0 for index in range(build.tiles)}
+        for tile, layout in layouts.items():
+            case.configure_memories(tile, layout)
+            enables[tile] = sum(1 << memory for memory in layout)
+        case.set_enables(enables)
+        case.write_program(everything, program, enables)
+        case.out.wait_drain(20000)
+        runs = case.run_mbist(50, everything, program)
+        assert sum(bin(run.failing).count("1") for run in runs.values()) == count
+        assert not any(run.unrepairable for run in runs.values())
+        case.fuse_timing(PULSE_WIDTH)
+        case.program_session()
+        if percent != sessions_split[-1]:
+            case.boot_image()
+            case.finish_boot(check_table=False)
+    case.out.fuse_report(IMAGE_LIMIT_BITS)
+    merged, flags, walk = case.boot_image(measure_limit=BOOT_LIMIT)
+    assert not flags and len(walk["sessions"]) == len(sessions_split)
+    case.finish_boot()
+    return case
+
+
+def target_program_one_case(build):
+    return target_program_case(build, [3], "target_prog_one")
+
+
+def target_program_two_case(build):
+    return target_program_case(build, [2, 1], "target_prog_two")
+
+
 def mixed_tiles(build):
     return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
 
@@ -701,6 +768,8 @@ CASES = {
     "program": program_case,
     "prog_faults": prog_faults_case,
     "prog_reset": prog_reset_case,
+    "target_prog_one": target_program_one_case,
+    "target_prog_two": target_program_two_case,
 }
 
 BUILD_LIST = {
@@ -716,4 +785,6 @@ BUILD_LIST = {
     "program": ["small", "large"],
     "prog_faults": ["small"],
     "prog_reset": ["small"],
+    "target_prog_one": ["large"],
+    "target_prog_two": ["large"],
 }
