@@ -9,15 +9,15 @@
 module fz_tile_sram
   import fz_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic [      MEM_SELECT_W-1:0] mem_select,
-    input  logic [        MEM_ADDR_W-1:0] mem_addr,
-    input  logic [        MEM_DATA_W-1:0] mem_wdata,
-    input  logic                          mem_read,
-    input  logic                          mem_write,
-    input  logic [REPAIR_FIELD_BITS-1:0]  repair_bits,
-    output logic [        MEM_DATA_W-1:0] mem_rdata
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [     MEM_SELECT_W-1:0] mem_select,
+    input  logic [       MEM_ADDR_W-1:0] mem_addr,
+    input  logic [       MEM_DATA_W-1:0] mem_wdata,
+    input  logic                         mem_read,
+    input  logic                         mem_write,
+    input  logic [REPAIR_FIELD_BITS-1:0] repair_bits,
+    output logic [       MEM_DATA_W-1:0] mem_rdata
 );
 
   localparam int unsigned MEMORIES = 1 << MEM_SELECT_W;
@@ -39,19 +39,19 @@ module fz_tile_sram
 
   typedef logic [MEM_DATA_W-1:0] word_t;
 
-  int unsigned widths      [MEMORIES];
-  int unsigned column_bits [MEMORIES];
-  int unsigned rows        [MEMORIES];
-  fault_t      faults      [MEMORIES][$];
-  word_t       contents    [int unsigned];
+  int unsigned     widths         [MEMORIES];
+  int unsigned     column_bits    [MEMORIES];
+  int unsigned     rows           [MEMORIES];
+  fault_t          faults         [MEMORIES]     [$];
+  word_t           contents       [int unsigned];
 
   // Port activity for the testbench
   longint unsigned reads;
   longint unsigned writes;
   int unsigned     stray_accesses;
 
-  word_t read_stage_q;
-  word_t rdata_q;
+  word_t           read_stage_q;
+  word_t           rdata_q;
 
   // Configure one memory and forget its contents and faults
   task automatic configure(input int unsigned memory, input int unsigned width,
@@ -69,11 +69,11 @@ module fz_tile_sram
                            input int unsigned first, input int unsigned second,
                            input int unsigned third, input bit value);
     fault_t fault;
-    fault.kind = kind;
-    fault.first = first;
+    fault.kind   = kind;
+    fault.first  = first;
     fault.second = second;
-    fault.third = third;
-    fault.value = value;
+    fault.third  = third;
+    fault.value  = value;
     faults[memory].push_back(fault);
   endtask
 
@@ -126,7 +126,7 @@ module fz_tile_sram
       fault_t fault;
       word_t  bits;
       fault = faults[memory][i];
-      bits = '0;
+      bits  = '0;
       case (fault.kind)
         FAULT_SPARE_COLUMN:
         if (fault.second == row && fault.third == column && fault.first < 2)
@@ -159,8 +159,8 @@ module fz_tile_sram
     int unsigned key;
     key = memory * (1 << MEM_ADDR_W) + address;
     stored = contents.exists(key) ? contents[key] : '0;
-    stuck_bits(memory, address >> column_bits[memory],
-               address & ((1 << column_bits[memory]) - 1), mask, value);
+    stuck_bits(memory, address >> column_bits[memory], address & ((1 << column_bits[memory]) - 1),
+               mask, value);
     return (stored & ~mask) | value;
   endfunction
 
@@ -200,8 +200,11 @@ module fz_tile_sram
                  mem_addr);
         end else begin
           if ((mem_wdata & ~width_mask(mem_select)) != '0)
-            $error("tile SRAM: memory %0d written with bits above its width of %0d", mem_select,
-                   widths[mem_select]);
+            $error(
+                "tile SRAM: memory %0d written with bits above its width of %0d",
+                mem_select,
+                widths[mem_select]
+            );
         end
       end else if (mem_read) begin
         reads <= reads + 1;
@@ -209,7 +212,7 @@ module fz_tile_sram
           read_stage_q <= read_word(mem_select, mem_addr);
         end else begin
           stray_accesses <= stray_accesses + 1;
-          read_stage_q <= '0;
+          read_stage_q   <= '0;
           $error("tile SRAM: read of memory %0d address %0d outside its geometry", mem_select,
                  mem_addr);
         end
