@@ -15,8 +15,26 @@ Failing tests
 
    * - Test
      - Reason
-   * - none
-     - Every test of ``make test`` passed in the last full run.
+   * - ``top_mbist_small``, ``top_mbist_large``
+     - The MBIST engine, redundancy analysis and chain read-back are not
+       built in this release. No chain is read back, and the signatures and
+       done counts read 0 where the model expects repairs.
+   * - ``top_repaired_mbist_small``, ``top_repaired_mbist_large``
+     - The fuse reader and the MBIST engine are not built. The chains boot
+       with zeros and the signatures read 0.
+   * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``,
+       ``top_boot_walk_small``, ``top_boot_reset_small``
+     - The fuse reader, decoder and merge are not built. Every tile is loaded
+       with zeros instead of the repairs in the fuse image.
+   * - ``top_target_one_large``, ``top_target_two_large``
+     - The fuse reader is not built, so the boot figure is that of a zero
+       load and the repair chains differ from the model's merge.
+   * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
+     - The MBIST engine, compressor, programmer and fuse reader are not
+       built, so nothing is programmed and the chains boot with zeros.
+   * - ``top_program_*``, ``top_prog_faults_small``, ``top_prog_reset_small``
+     - The compressor and fuse programmer are not built, and the repair
+       window answers with ``pslverr``.
 
 Mutant survivors
 ----------------
@@ -123,6 +141,13 @@ Targets
        cycles (``fuse_reader_budget_two_large``). The repair-loaded responses
        are modelled 760 cycles after each tile's last packet. Not yet measured
        at the top level from images the compressor programs.
+       ``top_target_one_large`` and
+       ``top_target_two_large`` measure both figures once the reader is in,
+       from model-made images of 7,136 and 7,904 bits.
+       ``top_target_prog_one_large`` and ``top_target_prog_two_large`` do the
+       same from images the compressor programs from MBIST signatures (the
+       model's one-session image is 7,040 bits). None of them has been run
+       against the reader.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured. The tile netlist and the fault simulation are not set
        up.
@@ -356,6 +381,28 @@ Weaknesses found by reasoning
    * - Router
      - Flit order within a packet is checked by the scoreboard and the proof,
        not by a concurrent assertion.
+   * - Top-level testbench
+     - The tile port table of the interface specification gives
+       ``mem_rdata`` the cycle after ``mem_read``, while the MBIST chapter
+       samples it at the end of the second cycle after the read. The SRAM
+       model follows the MBIST chapter.
+   * - Top-level testbench
+     - The boot tests check every tile's repair chain against the model's
+       merge, but not ``STATUS.boot_bad_session``, ``STATUS.boot_truncated``,
+       ``MERGE_FLAGS`` or the reader's registers, whose fields are not yet in
+       the register chapter.
+   * - Top-level testbench
+     - The repair boot figure is counted from the reset pin's release to the
+       repair-done interrupt, one cycle longer than to ``STATUS.repair_done``.
+   * - Top-level testbench
+     - The simulator reported an internal fault of its own in
+       ``top_program_small``, ``top_prog_faults_small`` and
+       ``top_mbist_large`` and started the run again in a plainer form, which
+       doubles its time. The cause was not found.
+   * - Top-level testbench
+     - The SRAM model keeps its contents and faults through a core reset and
+       the MBIST cases never read a word before writing it, so the memory
+       contents after power-up are not exercised.
    * - Bound checkers
      - Assertions about outputs during reset are checked from the second clock
        edge of a reset, because a simulation that starts with the reset

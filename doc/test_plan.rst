@@ -153,6 +153,50 @@ requests, repair chains and register values against it.
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
      - A slow and a fast stream whose tiles share hubs (S3).
+   * - ``top_mbist_small``, ``top_mbist_large``
+     - MBIST streams over eight tiles with mixed geometries and random stuck-at
+       cells, rows, columns and faults in unused spares, one stream per
+       background with every address order. Repair records, signatures read
+       by unicast reads (twice after the last run, R8) and done counts equal
+       the model, with must-repair rows and columns, a CAM overflow and a
+       memory with no cover. Every tile's chain is read back once per run and
+       keeps its contents.
+   * - ``top_repaired_mbist_small``, ``top_repaired_mbist_large``
+     - MBIST after a boot that loaded repairs: a memory with both rows taken
+       gets one new fail and takes a column (R10), a memory with every spare
+       taken is unrepairable, and a memory with one row taken covers three new
+       fails with its last row and both columns (the later session on a
+       repaired memory, seen from redundancy analysis).
+   * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``
+     - Boot from images written by the model in both builds: one session,
+       two sessions of which the second holds only the tiles it changes (R2,
+       S6) and merges a memory past its spares, and a last session with a
+       flipped token flag that the CRC leaves out (S4). Every tile's chain
+       equals the model's merge bit for bit.
+   * - ``top_boot_walk_small``, ``top_boot_reset_small``
+     - The boot walk over an uncommitted session with a length and a header
+       with none (R7), and a core reset in mid-boot followed by an OPEN in the
+       first cycle after it.
+   * - ``top_program_small``, ``top_program_large``
+     - MBIST signatures read twice (R8), compressed and programmed through
+       the repair registers, the array compared word by word with the model's
+       session, a boot from it, and a second session of new repairs after a
+       core reset, booted and merged.
+   * - ``top_prog_faults_small``, ``top_prog_reset_small``
+     - Weak bits fixed by retries, a stuck bit that aborts a session, the
+       next session found behind it (R7), a session cut off by the array end
+       and a refused start, and a core reset in mid-programming with the boot
+       stopping at the session that has no length.
+   * - ``top_target_one_large``, ``top_target_two_large``
+     - The repair boot target with 3% of the 4,096 memories repaired at
+       random, in one session and in two (2% then 1%), from images the model
+       writes into the fuse model. The image size is checked against 16,384
+       bits and the cycles from reset release to repair-done against 12,000,
+       and both are printed.
+   * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
+     - The same target from images that the compressor programmed from MBIST
+       signatures of 4,096 x 72 memories, each session compared with the
+       model's words before the image size and boot cycles are measured.
 
 Cases not built yet
 -------------------
@@ -183,6 +227,11 @@ specification or the design review.
        measurement is ``fuse_reader_budget_two_large``.
    * - Later session exceeding spares on a repaired memory (R10)
      - The memory is flagged only when no cover exists with the free spares.
+   * - Budget lowered during MBIST, MBIST pause and abort (R6, S1)
+     - The engine pauses at an operation boundary, the invariant holds and
+       the resumed run gives the same fail map.
+   * - Back-references of distance 1 to 3 in a four-byte copy
+     - The decoder replicates the pattern within the word.
    * - Stuck-at faults on the tile netlist
      - Fail logs name the patterns and cells that the fault simulator
        predicts for at least 95% of 200 faults.

@@ -9,6 +9,8 @@ import casefile as cf
 import network as nw
 import packets as pk
 import registers as rg
+import repair_cases
+import sram_case
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
@@ -499,12 +501,17 @@ BUILD_LIST = {
 }
 
 
+CASES.update(repair_cases.CASES)
+BUILD_LIST.update(repair_cases.BUILD_LIST)
+
+
 def generate_all():
     files = {}
     for name, builder in CASES.items():
         for build_name in BUILD_LIST[name]:
             case = builder(nw.BUILDS[build_name])
             files[f"{name}_{build_name}.hex"] = case.text()
+    files.update(sram_case.generate())
     return files
 
 

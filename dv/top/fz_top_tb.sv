@@ -99,8 +99,39 @@ module fz_top_tb;
     .tile_sts       (tile_sts)
   );
 
-  // Blank fuse array
-  assign fuse_read_data = '0;
+  assign ctl.irq = irq;
+
+  // Fuse macro
+  fz_fuse_model u_fuse (
+    .clk            (clk),
+    .fuse_read_en   (fuse_read_en),
+    .fuse_read_addr (fuse_read_addr),
+    .fuse_read_data (fuse_read_data),
+    .fuse_prog_pulse(fuse_prog_pulse),
+    .fuse_prog_addr (fuse_prog_addr)
+  );
+
+  // Apply the case file's fuse commands and copy the array out when asked
+  initial fz_model_bus::fuse_present = 1;
+
+  always @(posedge clk) begin
+    while (fz_model_bus::fuse.size() != 0) begin
+      fz_model_command_t command;
+      command = fz_model_bus::fuse.pop_front();
+      case (command.op)
+        FUSE_SET_WORD: u_fuse.poke(command.first, command.second);
+        FUSE_SET_WEAK: u_fuse.add_weak(command.first, command.second);
+        FUSE_SET_STUCK: u_fuse.add_stuck_zero(command.first);
+        FUSE_SET_TIMING: u_fuse.set_timing(command.first, command.second);
+        default: u_fuse.clear();
+      endcase
+    end
+    if (fz_model_bus::fuse_dump_request) begin
+      for (int word = 0; word < FUSE_WORDS; word++)
+        fz_model_bus::fuse_image[word] = u_fuse.peek(word);
+      fz_model_bus::fuse_dump_request = 0;
+    end
+  end
 
   // Cycles since the core reset left the nodes, the count of their capture phase
   int unsigned node_cycle;
@@ -111,6 +142,8 @@ module fz_top_tb;
     logic scan_enable_q;
     logic capture_req_q;
     logic repair_update_q;
+    logic readback_due_q;
+    int unsigned readback_shifts;
 
     fz_tile_model u_tile (
       .clk  (clk),
@@ -118,6 +151,19 @@ module fz_top_tb;
       .ctl  (tile_ctl[tile]),
       .sts  (model_sts[tile])
     );
+
+    // Apply the case file's SRAM commands
+    always @(posedge clk) begin
+      while (fz_model_bus::sram[tile].size() != 0) begin
+        fz_model_command_t command;
+        command = fz_model_bus::sram[tile].pop_front();
+        if (command.op == SRAM_CONFIGURE)
+          u_tile.u_sram.configure(command.memory, command.first, command.second, command.third);
+        else
+          u_tile.u_sram.add_fault(command.memory, command.first, command.second, command.third,
+                                  command.fourth, command.fifth[0]);
+      end
+    end
 
     always_comb begin
       tile_sts[tile] = model_sts[tile];
@@ -133,7 +179,7 @@ module fz_top_tb;
         if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
           tile_board.on_capture_request(tile, node_cycle);
         if (tile_ctl[tile].repair_shift === 1'b1)
-          tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si);
+          tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si, tile_sts[tile].repair_so);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
 
         // Compare the applied repair field one cycle after the update
@@ -145,6 +191,18 @@ module fz_top_tb;
           fz_log::check(same, $sformatf("tile %0d: applied repair field differs from the model",
                                         tile));
         end
+      end
+      // A whole read-back leaves the chain as it was applied
+      if (readback_due_q && ctl.rst_n === 1'b1)
+        fz_log::check(u_tile.u_repair_chain.chain_q === u_tile.repair_applied,
+                      $sformatf("tile %0d: repair chain changed by its read-back", tile));
+      readback_due_q <= 1'b0;
+      if (ctl.rst_n !== 1'b1 || tile_ctl[tile].repair_update === 1'b1) begin
+        readback_shifts <= 0;
+      end else if (tile_ctl[tile].repair_shift === 1'b1 && tile_board != null
+                   && !tile_board.tiles[tile].repair_expected) begin
+        readback_shifts <= readback_shifts + 1;
+        readback_due_q <= ((readback_shifts + 1) % REPAIR_FIELD_BITS) == 0;
       end
       repair_update_q <= tile_ctl[tile].repair_update;
       scan_enable_q <= tile_ctl[tile].scan_enable;
@@ -195,7 +253,6 @@ module fz_top_tb;
       if (egress_stalled_q)
         fz_log::check(egress.tvalid === 1'b1 && {egress.tlast, egress.tdata} === egress_beat_q,
                       "egress beat changed or withdrawn before TREADY");
-      if (fuse_prog_pulse === 1'b1) fz_log::check(0, "fuse program pulse with no session to write");
       if (tdo_en === 1'b1) fz_log::check(0, "TDO enabled with the TAP in Test-Logic-Reset");
     end
     egress_stalled_q <= (ctl.rst_n === 1'b1) && egress.tvalid === 1'b1 && egress.tready !== 1'b1;
@@ -291,6 +348,7 @@ module fz_top_tb;
 
     $display("steps run: %0d, fail entries seen: %0d, egress stall cycles: %0d", runner.steps,
              egress_board.fail_entries, tester.stall_cycles);
+    fz_log::check(u_fuse.errors == 0, $sformatf("%0d fuse macro errors", u_fuse.errors));
     if (fz_log::errors == 0 && fz_log::checks != 0) begin
       $display("RESULT: PASS (%0d checks)", fz_log::checks);
       $finish;
