@@ -3,7 +3,7 @@ mode bmc
 depth 44
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_fifo.sv fz_lz_encoder.sv fz_lz_decoder.sv fz_lz_roundtrip_formal.sv --top fz_lz_roundtrip_formal
