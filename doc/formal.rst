@@ -184,18 +184,18 @@ undecided and is reported as ``UNKNOWN``.
    * - ``fz_lz_roundtrip``
      - 8-byte window, 12-byte messages
      - bounded, 44 steps
-     - UNKNOWN: steps 0 to 27 passed with yices, step 28 was still undecided
-       after 30 minutes. The run used the encoder of the compressor's tree,
+     - UNKNOWN: steps 0 to 29 passed with yices, step 30 was still undecided
+       when the run was stopped after 50 minutes. The run used the encoder of the compressor's tree,
        which this tree does not hold yet. A run with bitwuzla had reached
        step 30 after 40 minutes when it was stopped by the machine.
-     - over 45 min
+     - over 50 min
 
 Known gaps
 ----------
 
 * The governor induction has not closed, so the budget invariant is shown
   only for the first 7 steps after reset.
-* The LZ round trip is checked for the first 27 steps only, which is shorter
+* The LZ round trip is checked for the first 29 steps only, which is shorter
   than the longest round trip seen in simulation (36 cycles), so the proof
   does not cover every message yet.
 * The mesh properties have no concurrent twin in a simulation checker,
