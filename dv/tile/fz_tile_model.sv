@@ -43,7 +43,12 @@ module fz_tile_model
       .capture_ack  (capture_ack)
   );
 
+  // FZ_TILE_NETLIST puts the synthesized gate netlist of the core in its place
+`ifdef FZ_TILE_NETLIST
+  fz_tile_core_gates u_core (
+`else
   fz_tile_core u_core (
+`endif
       .clk          (clk),
       .rst_n        (rst_n),
       .scan_in      (ctl.scan_in),
