@@ -2,6 +2,7 @@
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/diag.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -80,9 +81,12 @@ elab:
 $(ELAB_CHECKS): elab_%:
 	$(call run_check,elab.txt,$@,$(subst {files},$(LIST_$*),$(subst {top},$(TOP_$*),$(ELAB_CMD))))
 
-# Unit and top-level tests through the test runner
+# Unit and top-level tests through the test runner. The diagnosis subset needs its case
+# first, and a failure to write it shows as that test failing.
 test:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/test.txt
+	-@if python3 dv/run_tests.py --list $(TEST_FLAGS) | grep '^diag_subset:' > /dev/null; then \
+	  $(MAKE) --no-print-directory diag-subset; fi
 	@python3 dv/run_tests.py -j $(JOBS) $(TEST_FLAGS) | tee $(CHECK_DIR)/test.log; \
 	status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/test.log | tail -n 1); \
@@ -114,6 +118,31 @@ $(MODEL_CHECKS): model_%:
 	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$* $(MODEL_DIR)/$*.c -lpthread && \
 	  { timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$*; status=$$?; \
 	    [ $$status -ne 124 ] || echo "model cut off after $(MODEL_TIMEOUT) s"; [ $$status -eq 0 ]; })
+
+# Fault simulator of the diagnosis runs, at its pinned version
+KYUPY_VERSION := 0.0.5
+
+.PHONY: diag diag-subset diag-faults diag-kyupy
+
+diag-kyupy:
+	@python3 -m pip install -q --root-user-action=ignore kyupy==$(KYUPY_VERSION) < /dev/null \
+	  || { echo "diag: kyupy $(KYUPY_VERSION) could not be installed"; exit 1; }
+
+# Stuck-at diagnosis of the 200 listed faults on the netlist tile, outside CI
+diag: diag-netlist diag-kyupy
+	@python3 dv/diag/run_diag.py --netlist $(DIAG_NETLIST) -j $(JOBS)
+
+# Case of the diagnosis subset that the diag_subset test runs
+diag-subset: $(DIAG_DIR)/subset/diag_subset.hex
+
+$(DIAG_DIR)/subset/diag_subset.hex: $(DIAG_NETLIST) $(wildcard dv/diag/*.py) $(wildcard dv/model/*.py) \
+  dv/tests/cases/diag_faults.txt
+	@$(MAKE) --no-print-directory diag-kyupy
+	python3 dv/diag/run_diag.py --netlist $(DIAG_NETLIST) --subset
+
+# Draw the fault list again, which rewrites the committed list
+diag-faults: diag-netlist diag-kyupy
+	python3 dv/diag/gen_faults.py --netlist $(DIAG_NETLIST)
 
 # SymbiYosys proofs at small sizes, outside CI
 formal:
