@@ -11,8 +11,8 @@ module fz_diag_egress_log (
     input logic        tlast
 );
 
-  localparam int unsigned CLASS_RESPONSE = 6;
-  localparam int unsigned RESP_FAIL = 0;
+  localparam logic [2:0] CLASS_RESPONSE = 3'd6;
+  localparam logic [3:0] RESP_FAIL = 4'd0;
 
   logic [31:0] words[$];
   int unsigned entries;

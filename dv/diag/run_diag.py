@@ -29,12 +29,14 @@ BUILD = ROOT / "build" / "diag"
 NETLIST = BUILD / "fz_tile_core_gates.v"
 SUBSET = list(range(0, gen_faults.FAULT_COUNT, 20))
 TARGET = 0.95
-RUN_TIMEOUT = 600
+BATCH = 25
+RUN_TIMEOUT = 3600
 TOP = "fz_top_tb"
 
 SOURCES = [ROOT / "dv" / "diag" / "fz_diag_gates.v", ROOT / "dv" / "diag" / "fz_diag_egress_log.sv"]
 TOP_LIST = ROOT / "dv" / "top" / "top_small.f"
 
+MARKER_LINE = re.compile(r"^diag: stream (\d+) runs with fault (\d+) forced$")
 FAIL_LINE = re.compile(r"^diag fail: stream (\d+) tile (\d+) (\d+) pattern (\d+) cycle (\d+) "
                        r"channels ([0-9a-f]+)$")
 
@@ -168,23 +170,43 @@ def simulate(folder, case_name, netlist, seed):
     return result.returncode, ""
 
 
-def read_log(folder):
-    """Fail entries per stream, the first error lines and whether the run passed."""
+def read_log(folder, sections):
+    """Fail entries and error lines of every section, and a note where the run ended early."""
     path = folder / "sim.log"
     text = path.read_text(errors="replace") if path.exists() else ""
-    entries = {}
-    errors = []
+    entries = [[] for _ in range(sections)]
+    errors = [[] for _ in range(sections)]
+    started = [False] * sections
+    current = 0
+    finished = False
     for line in text.splitlines():
+        marker = MARKER_LINE.match(line)
         match = FAIL_LINE.match(line)
-        if match:
-            stream, tx, ty, pattern, cycle, channels = match.groups()
-            if (int(tx), int(ty)) != (dc.TILE_X, dc.TILE_Y):
-                errors.append(f"fail entry from tile {tx} {ty}")
-            entries.setdefault(int(stream), []).append((int(pattern), int(cycle), int(channels, 16)))
+        if marker:
+            current = int(marker.group(1)) - 1
+            started[current] = True
+        elif match:
+            stream, tx, ty, pattern, cycle, channels = (int(value, 16) if index == 5 else int(value)
+                                                        for index, value in enumerate(match.groups()))
+            if (tx, ty) != (dc.TILE_X, dc.TILE_Y) or not 1 <= stream <= sections:
+                errors[current].append(f"fail entry of tile {tx} {ty} stream {stream}")
+            else:
+                entries[stream - 1].append((pattern, cycle, channels))
         elif line.startswith("ERROR") and "fail entry" not in line:
-            errors.append(line)
-    passed = any(line.startswith("RESULT: PASS") for line in text.splitlines())
-    return entries, errors, passed
+            errors[current].append(line)
+        elif line.startswith("RESULT: FAIL (watchdog"):
+            errors[current].append(line)
+        elif line.startswith("steps run:"):
+            finished = True
+    notes = []
+    for section in range(sections):
+        if not started[section]:
+            notes.append("the run ended before this stream")
+        elif not finished and section == current:
+            notes.append("the run ended during this stream")
+        else:
+            notes.append("")
+    return entries, errors, notes
 
 
 def cell_text(entries):
@@ -193,31 +215,25 @@ def cell_text(entries):
         (f" and {len(cells) - 12} more" if len(cells) > 12 else "")
 
 
-def judge(fault_number, fault, expected, seen, errors, passed, status, detail):
-    """Compare one fault's log with the prediction and return (match, report lines)."""
+def judge(label, expected, seen, errors, note):
+    """Compare one stream's log with the prediction and return (match, report lines)."""
     missing = [entry for entry in expected if entry not in seen]
     extra = [entry for entry in seen if entry not in expected]
     order = not missing and not extra and seen != expected
-    lines = []
-    match = not missing and not extra and not order and passed and status == 0 and not errors
-    label = f"fault {fault_number} ({fault.describe()})"
+    match = not missing and not extra and not order and not errors and not note
     if match:
-        lines.append(f"MATCH {label}: {len(expected)} fail entries")
-    else:
-        lines.append(f"MISS  {label}: {len(expected)} predicted, {len(seen)} logged")
-        if missing:
-            lines.append(f"      predicted, not logged: {cell_text(missing)}")
-        if extra:
-            lines.append(f"      logged, not predicted: {cell_text(extra)}")
-        if order:
-            lines.append("      same entries in another order")
-        if detail:
-            lines.append(f"      run: {detail}")
-        elif status != 0 or not passed:
-            lines.append(f"      run: exit {status}, {'RESULT: PASS' if passed else 'no RESULT: PASS'}")
-        for error in errors[:3]:
-            lines.append(f"      {error}")
-    return match, lines
+        return True, [f"MATCH {label}: {len(expected)} fail entries"]
+    lines = [f"MISS  {label}: {len(expected)} fail entries predicted, {len(seen)} logged"]
+    if missing:
+        lines.append(f"      predicted, not logged: {cell_text(missing)}")
+    if extra:
+        lines.append(f"      logged, not predicted: {cell_text(extra)}")
+    if order:
+        lines.append("      same entries in another order")
+    if note:
+        lines.append(f"      {note}")
+    lines += [f"      {error}" for error in errors[:3]]
+    return False, lines
 
 
 def prepare_subset(core, faults, netlist):
@@ -243,56 +259,56 @@ def run_all(core, faults, netlist, jobs):
     detected = sum(1 for samples in faulty if fail_map.failing_cells(good, samples))
     print(f"diag: kyupy predicts fails for {detected} of {len(faults)} faults", flush=True)
 
-    # One run for the fault-free netlist and one for each fault
-    jobs_list = []
-    control = runs / "good"
-    write_case(control, "case", "fault-free netlist tile", core, [], loads, good, [good])
-    jobs_list.append(("good", control, None, []))
-    for number, fault in enumerate(faults):
-        folder = runs / f"fault_{number:03d}"
-        expected = write_case(folder, "case", f"fault {number}: {fault.describe()}", core, [fault],
-                              loads, good, [faulty[number]])
-        jobs_list.append((number, folder, fault, expected[0]))
+    # One run for the fault-free netlist, then the faults in batches of one stream each
+    batches = [("good", [None], [good], runs / "good")]
+    for first in range(0, len(faults), BATCH):
+        numbers = list(range(first, min(first + BATCH, len(faults))))
+        batches.append((numbers, [faults[number] for number in numbers],
+                        [faulty[number] for number in numbers], runs / f"faults_{first:03d}"))
+    work = []
+    for numbers, batch, samples, folder in batches:
+        forced = [fault for fault in batch if fault is not None]
+        description = "fault-free netlist tile" if numbers == "good" else \
+            f"faults {numbers[0]} to {numbers[-1]} of the diagnosis list"
+        expected = write_case(folder, "case", description, core, forced, loads, good, samples)
+        work.append((numbers, batch, folder, expected))
 
-    print(f"diag: {len(jobs_list)} runs, {jobs} jobs", flush=True)
+    print(f"diag: {len(work)} runs, {jobs} jobs", flush=True)
+    control = []
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(simulate, folder, "case", netlist, 1): (number, folder, fault, expected)
-                   for number, folder, fault, expected in jobs_list}
+        futures = {pool.submit(simulate, folder, "case", netlist, 1): (numbers, batch, folder, expected)
+                   for numbers, batch, folder, expected in work}
         for future in concurrent.futures.as_completed(futures):
-            number, folder, fault, expected = futures[future]
+            numbers, batch, folder, expected = futures[future]
             status, detail = future.result()
-            entries, errors, passed = read_log(folder)
-            seen = entries.get(1, [])
-            if fault is None:
-                ok = status == 0 and passed and not seen and not errors
-                results[number] = (ok, [f"{'MATCH' if ok else 'MISS '} fault-free netlist: "
-                                        f"{len(seen)} fail entries logged"])
-            else:
-                results[number] = judge(number, fault, list(expected), seen, errors, passed, status,
-                                        detail)
-            print(results[number][1][0], flush=True)
+            entries, errors, notes = read_log(folder, len(batch))
+            if detail:
+                notes = [note or detail for note in notes]
+            if numbers == "good":
+                control = judge("fault-free netlist", expected[0], entries[0], errors[0], notes[0])
+                print(control[1][0], flush=True)
+                continue
+            for section, number in enumerate(numbers):
+                results[number] = judge(f"fault {number} ({batch[section].describe()})",
+                                        list(expected[section]), entries[section], errors[section],
+                                        notes[section])
+                print(results[number][1][0], flush=True)
 
     # Report in fault order
-    report = []
-    control_ok, control_lines = results.pop("good")
-    report += control_lines
-    matched = 0
-    misses = []
-    for number in range(len(faults)):
-        match, lines = results[number]
-        matched += int(match)
-        if not match:
-            misses += lines
+    report = list(control[1])
+    matched = sum(1 for number in range(len(faults)) if results[number][0])
     fraction = matched / len(faults)
     report.append(f"{detected} of {len(faults)} faults fail at least one pattern in kyupy")
     report.append(f"{matched} of {len(faults)} faults logged exactly as predicted "
                   f"({100 * fraction:.1f}%), target {100 * TARGET:.0f}%")
     report.append(f"misses: {len(faults) - matched}")
-    report += misses
+    for number in range(len(faults)):
+        if not results[number][0]:
+            report += results[number][1]
     (BUILD / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    ok = control_ok and fraction >= TARGET
+    ok = control[0] and fraction >= TARGET
     print(f"RESULT: {'PASS' if ok else 'FAIL'} ({matched} of {len(faults)} exact)")
     return 0 if ok else 1
 
