@@ -251,9 +251,9 @@ def prepare_subset(core, faults, netlist):
     print(f"diag: wrote {folder.relative_to(ROOT)}")
 
 
-def run_all(core, faults, netlist, jobs):
+def run_all(core, faults, netlist, jobs, collect=False):
     runs = BUILD / "runs"
-    if runs.exists():
+    if runs.exists() and not collect:
         shutil.rmtree(runs)
     loads, good, faulty = predict(core, faults, netlist)
     detected = sum(1 for samples in faulty if fail_map.failing_cells(good, samples))
@@ -270,14 +270,18 @@ def run_all(core, faults, netlist, jobs):
         forced = [fault for fault in batch if fault is not None]
         description = "fault-free netlist tile" if numbers == "good" else \
             f"faults {numbers[0]} to {numbers[-1]} of the diagnosis list"
-        expected = write_case(folder, "case", description, core, forced, loads, good, samples)
+        if collect:
+            expected = dc.diagnosis_case("case", description, loads, good, samples)[1]
+        else:
+            expected = write_case(folder, "case", description, core, forced, loads, good, samples)
         work.append((numbers, batch, folder, expected))
 
     print(f"diag: {len(work)} runs, {jobs} jobs", flush=True)
     control = []
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(simulate, folder, "case", netlist, 1): (numbers, batch, folder, expected)
+        run = (lambda *args: (0, "")) if collect else simulate
+        futures = {pool.submit(run, folder, "case", netlist, 1): (numbers, batch, folder, expected)
                    for numbers, batch, folder, expected in work}
         for future in concurrent.futures.as_completed(futures):
             numbers, batch, folder, expected = futures[future]
@@ -295,15 +299,23 @@ def run_all(core, faults, netlist, jobs):
                                         notes[section])
                 print(results[number][1][0], flush=True)
 
-    # Report in fault order
+    # Report in fault order, leaving out the streams of an unfinished run when collecting
     report = list(control[1])
-    matched = sum(1 for number in range(len(faults)) if results[number][0])
+    if collect:
+        done = [number for number in range(len(faults)) if "the run ended" not in
+                " ".join(results[number][1])]
+    else:
+        done = list(range(len(faults)))
+    matched = sum(1 for number in done if results[number][0])
     fraction = matched / len(faults)
     report.append(f"{detected} of {len(faults)} faults fail at least one pattern in kyupy")
-    report.append(f"{matched} of {len(faults)} faults logged exactly as predicted "
-                  f"({100 * fraction:.1f}%), target {100 * TARGET:.0f}%")
-    report.append(f"misses: {len(faults) - matched}")
-    for number in range(len(faults)):
+    if len(done) != len(faults):
+        report.append(f"{len(faults) - len(done)} faults not run to the end of their stream yet")
+    report.append(f"{matched} of {len(done)} faults logged exactly as predicted "
+                  f"({100 * matched / max(1, len(done)):.1f}%), target {100 * TARGET:.0f}% of "
+                  f"{len(faults)}")
+    report.append(f"misses: {len(done) - matched}")
+    for number in done:
         if not results[number][0]:
             report += results[number][1]
     (BUILD / "report.txt").write_text("\n".join(report) + "\n")
@@ -319,6 +331,8 @@ def main():
     parser.add_argument("--subset", action="store_true",
                         help="only write the case of the CI subset for its test manifest")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--collect", action="store_true",
+                        help="report from the logs of the runs so far without simulating")
     args = parser.parse_args()
     if not args.netlist.is_file():
         print(f"diag: no netlist at {args.netlist}; run make diag-netlist")
@@ -335,7 +349,7 @@ def main():
         prepare_subset(core, faults, args.netlist)
         return 0
     try:
-        return run_all(core, faults, args.netlist, args.jobs)
+        return run_all(core, faults, args.netlist, args.jobs, args.collect)
     except ManifestError as error:
         print(f"diag: {error}")
         return 1
