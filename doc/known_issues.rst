@@ -111,8 +111,11 @@ Targets
        blank-array boot of the large build reached repair-done at cycle 6,691
        in ``top_boot_large``.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
-     - Not measured. The tile netlist and the fault simulation are not set
-       up.
+     - Not measured in full. ``diag_subset`` in ``make test`` logged all 10 of
+       its faults exactly as predicted. ``make diag`` was started on all 200
+       on a heavily loaded machine, where one stream took about 8 minutes of
+       simulation, and had not finished. kyupy predicts fails for 192 of the
+       200 faults, and the fault-free netlist logged no fail entry.
    * - Core clock 533 MHz
      - ``make synth`` at commit 700a86a: ``fz_cluster_tile`` meets 1.876 ns
        by 1 ps and ``fz_ctrl`` misses it by 5 ps, both by the synthesis
@@ -152,6 +155,11 @@ Checks that do not pass yet
        ``make model`` applies.
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
+   * - ``diag_subset`` under Verilator
+     - Not run. Its manifest says ``verilator: no``. A Verilator build of the
+       small build with the gate netlist in all 16 tiles had not finished
+       elaborating after 27 minutes on a heavily loaded machine and was
+       stopped.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -237,3 +245,30 @@ Weaknesses found by reasoning
      - Assertions about outputs during reset are checked from the second clock
        edge of a reset, because a simulation that starts with the reset
        already low gives the flops no reset event before the first edge.
+   * - Diagnosis runs
+     - kyupy's schedule gives the faulty core one idle cycle between strobes
+       and on each side of the capture, while the tile sees three idle cycles
+       between strobes at divisor 4 and about 90 in the window. A fault that
+       changes the cells again in every idle cycle, such as one that makes
+       the chains shift at every clock, is predicted wrongly and counts as a
+       miss.
+   * - Diagnosis runs
+     - Under ``FZ_TILE_NETLIST`` every tile of the build runs the netlist, not
+       only tile (2, 1), because the tile model does not know its position.
+       Only tile (2, 1) has a stream and a fault.
+   * - Diagnosis runs
+     - The faults sit on the generic gates of the last synthesis stage before
+       mapping, not on the ASAP7 netlist of ``make synth``, because kyupy has
+       no cell table for ASAP7. Faults inside mapped cells and on the clock
+       net are not in the list.
+   * - Diagnosis runs
+     - A fault is forced from the start of its stream to the next reset, so a
+       fault that would act during reset is not modeled.
+   * - Diagnosis runs
+     - kyupy runs without Numba, in plain Python. The fault simulation of the
+       ``diag_subset`` case runs before ``make test`` and took 729 s on a
+       heavily loaded machine, whatever the number of faults, because its
+       cost is per simulated cycle.
+   * - Diagnosis runs
+     - The report gives an error found during a boot to the stream before
+       it, because the runner splits the log at the start of each stream.

@@ -102,6 +102,23 @@ requests, repair chains and register values against it.
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
      - A slow and a fast stream whose tiles share hubs (S3).
+   * - ``diag_subset``
+     - Ten stuck-at faults of the diagnosis list (every twentieth) on the
+       netlist core of tile (2, 1), one boot and stream each, with fail logs
+       checked against kyupy's prediction.
+
+Diagnosis runs
+--------------
+
+``make diag`` runs outside CI. It synthesizes the tile model's core to a gate
+netlist, predicts the fail log of each of the 200 listed stuck-at faults with
+kyupy, and runs the small build with the fault-free netlist and with each
+fault, one boot and stream per fault. A fault counts as an exact match when the fail entries that leave
+egress are exactly the predicted ones, in order, and the run passes every
+other check of its case. The target is at least 95% of the 200. Every miss is
+listed with its fault and the cells in which the log and the prediction
+differ. ``doc/tile_model.rst`` describes the netlist, the fault list and the
+prediction.
 
 Cases not built yet
 -------------------
@@ -133,9 +150,6 @@ specification or the design review.
      - The memory is flagged only when no cover exists with the free spares.
    * - Back-references of distance 1 to 3 in a four-byte copy
      - The decoder replicates the pattern within the word.
-   * - Stuck-at faults on the tile netlist
-     - Fail logs name the patterns and cells that the fault simulator
-       predicts for at least 95% of 200 faults.
 
 Cover points
 ------------

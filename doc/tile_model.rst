@@ -485,6 +485,118 @@ this document, not from the model's own struct. It checks:
   after reset.
 
 The core (``dv/tile/tile_core.f``, top ``fz_tile_core``) has been checked by
-hand with the synthesis lint for latches, loops and undriven nets, and
-synthesized once with Yosys. No gate netlist is kept, and no fault simulation
-has been run against the core yet.
+hand with the synthesis lint for latches, loops and undriven nets.
+
+Gate netlist and diagnosis
+--------------------------
+
+The diagnosis runs put a stuck-at fault on the core of one tile in the small
+build and compare the fail log that leaves egress with the log that the fault
+simulator kyupy predicts.
+
+Netlist
+~~~~~~~
+
+``make diag-netlist`` synthesizes the core into
+``build/diag/fz_tile_core_gates.v``, module ``fz_tile_core_gates``. The
+netlist is a build product and is never committed. It is a flat netlist of
+Yosys's one-bit cells (``$_AND_``, ``$_NOT_``, ``$_XOR_``, ``$_BUF_`` and
+``$_DFF_PP0_``), which kyupy reads with a cell table of its own primitives
+(``dv/diag/gate_model.py``). ``tools/README.rst`` says which synthesis stage
+it is and why the mapped netlist is not used.
+
+With ``FZ_TILE_NETLIST`` defined, ``fz_tile_model`` instantiates
+``fz_tile_core_gates`` in place of ``fz_tile_core``, so every tile of the
+build runs the netlist. The simulation models of the cells are in
+``dv/diag/fz_diag_gates.v``. Each data input of a cell passes through a wire
+of its own (``a``, ``b``, ``d`` or ``r``), because forcing a port of a cell
+instance forces the whole net connected to it.
+
+Faults
+~~~~~~
+
+kyupy's fault sites are the lines of its circuit. The fault list of the
+netlist is every line that is a net (stem) or one cell input of a net
+(branch), both stuck-at values, except the clock, because kyupy's logic
+simulation clocks every register in every cycle and has no clock net. The
+netlist has 46,200 such faults. ``dv/diag/gen_faults.py`` drew 200 of them
+with a fixed seed into ``dv/tests/cases/diag_faults.txt``, which names each
+fault by its net, cell and pin. ``make diag-faults`` draws the list again.
+
+The testbench forces a stem on the net, a branch on the pin wire of its cell,
+and a stem on a core input port on every cell input that reads the port. The
+fault is forced when ``scan_enable`` first rises at the tile after the boot
+that precedes its stream, and is released at the next reset. Every cell then
+holds 0 from reset, which is also where kyupy starts, and a fault on the reset
+net cannot stop the reset that the testbench applies.
+
+Patterns and prediction
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream of every run goes to tile (2, 1) of the small build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Patterns
+     - 16 random loads of all 304 cells, drawn as the reference model draws
+       them (seed 1709)
+   * - Shift count, divisor, capture window
+     - 38, 4, 96 cycles
+   * - ``CAPTURE_OFFSET``, ``CAPTURE_TIMEOUT``
+     - 4, 48
+   * - ``FAIL_LIMIT``
+     - 608, the number of slots in the stream
+   * - Records
+     - scan-in from the load, expected from kyupy's good responses, mask
+       ``0xFF``
+   * - Egress
+     - always ready
+
+Every slot may fail without overflow, and egress drains faster than one node
+can log (one entry of three words per slot of four cycles), so a complete log
+is expected. A fail entry dropped at egress shows in the stream's egress
+drops, which the case checks as zero, and counts as a miss.
+
+kyupy simulates the good core and every faulty core in parallel, cycle by
+cycle, in the order the node drives the tile: one cycle with ``scan_enable``
+high and no strobe, then for every pattern 38 shifts each followed by one
+cycle with ``scan_enable`` high and no strobe, and a window of one idle
+cycle, one capture cycle and one idle cycle. The tile sees more idle cycles
+than that (three between strobes at divisor 4, and the rest of the window).
+An idle cycle holds every cell of the good core, and one idle cycle of a
+faulty core gives the same state as several for nearly every fault (a fault
+that clears a cell on hold clears it once). ``scan_out`` is sampled in the
+cycle of every shift, as the node samples it at the shifting edge. The good
+responses are checked against the reference model's tile before any case is
+written.
+
+The fail entries follow from the samples by the rule of `Predicting
+scan_out`_: cell (chain c, position k) unloaded in pattern q is compared in
+shift cycle k on channel c of pattern q, and holds the response captured at
+the end of pattern q - 1 (the reset contents for q = 0). Entries of one
+pattern and shift cycle are merged over the channels. ``dv/diag/fail_map.py``
+holds this rule, and the reference model's node computes the same log from
+the same samples as a cross-check.
+
+Runs and results
+~~~~~~~~~~~~~~~~
+
+``make diag`` runs one simulation of the whole small build for the
+fault-free netlist, and the 200 faults in eight simulations of 25, because
+building the simulation takes longer than one stream. For every fault a run
+boots the build, sets up the node, sends the stream (stream k + 1 for the
+k-th fault of the run) and checks the fail entries in order against kyupy's
+prediction, together with the stream's counters and egress drops. A
+printer bound into the testbench (``dv/diag/fz_diag_egress_log.sv``) prints
+every fail entry, and the runner lists for every miss the cells that were
+predicted and not logged and those logged and not predicted. A fault matches
+exactly when its run passes and its log equals the prediction. The report is
+``build/diag/report.txt``, and the target fails below 95%.
+
+``make test`` runs the subset ``diag_subset`` (faults 0, 20, ..., 180 of the
+list) in one simulation, one boot and stream per fault, and fails when any of
+them differs. ``make diag-subset`` writes its case first, which ``make test``
+does whenever that test is selected.
