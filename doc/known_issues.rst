@@ -111,11 +111,13 @@ Targets
        blank-array boot of the large build reached repair-done at cycle 6,691
        in ``top_boot_large``.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
-     - Not measured in full. ``diag_subset`` in ``make test`` logged all 10 of
-       its faults exactly as predicted. ``make diag`` was started on all 200
-       on a heavily loaded machine, where one stream took about 8 minutes of
-       simulation, and had not finished. kyupy predicts fails for 192 of the
-       200 faults, and the fault-free netlist logged no fail entry.
+     - Not measured in full. ``make diag`` was started on all 200 faults on a
+       heavily loaded machine, where one stream took up to 8 minutes of
+       simulation, and had run 72 of them to the end of their streams when
+       ``run_diag.py --collect`` read the logs. All 72 were logged exactly as
+       predicted, and the fault-free netlist logged no fail entry. kyupy
+       predicts fails for 192 of the 200. ``diag_subset`` in ``make test``
+       logged all 10 of its faults exactly as predicted.
    * - Core clock 533 MHz
      - ``make synth`` at commit 700a86a: ``fz_cluster_tile`` meets 1.876 ns
        by 1 ps and ``fz_ctrl`` misses it by 5 ps, both by the synthesis
