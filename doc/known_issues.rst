@@ -113,8 +113,8 @@ Targets
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
      - Not measured in full. ``make diag`` was started on all 200 faults on a
        heavily loaded machine, where one stream took up to 8 minutes of
-       simulation, and had run 72 of them to the end of their streams when
-       ``run_diag.py --collect`` read the logs. All 72 were logged exactly as
+       simulation, and had run 91 of them to the end of their streams when
+       ``run_diag.py --collect`` read the logs. All 91 were logged exactly as
        predicted, and the fault-free netlist logged no fail entry. kyupy
        predicts fails for 192 of the 200. ``diag_subset`` in ``make test``
        logged all 10 of its faults exactly as predicted.
