@@ -197,6 +197,23 @@ requests, repair chains and register values against it.
      - The same target from images that the compressor programmed from MBIST
        signatures of 4,096 x 72 memories, each session compared with the
        model's words before the image size and boot cycles are measured.
+   * - ``diag_subset``
+     - Ten stuck-at faults of the diagnosis list (every twentieth) on the
+       netlist core of tile (2, 1), one boot and stream each, with fail logs
+       checked against kyupy's prediction.
+
+Diagnosis runs
+--------------
+
+``make diag`` runs outside CI. It synthesizes the tile model's core to a gate
+netlist, predicts the fail log of each of the 200 listed stuck-at faults with
+kyupy, and runs the small build with the fault-free netlist and with each
+fault, one boot and stream per fault. A fault counts as an exact match when the fail entries that leave
+egress are exactly the predicted ones, in order, and the run passes every
+other check of its case. The target is at least 95% of the 200. Every miss is
+listed with its fault and the cells in which the log and the prediction
+differ. ``doc/tile_model.rst`` describes the netlist, the fault list and the
+prediction.
 
 Cases not built yet
 -------------------
@@ -232,9 +249,6 @@ specification or the design review.
        the resumed run gives the same fail map.
    * - Back-references of distance 1 to 3 in a four-byte copy
      - The decoder replicates the pattern within the word.
-   * - Stuck-at faults on the tile netlist
-     - Fail logs name the patterns and cells that the fault simulator
-       predicts for at least 95% of 200 faults.
 
 Cover points
 ------------
