@@ -133,15 +133,17 @@ Targets
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
        ``make synth`` of ``fz_ctrl`` with the compressor and programmer, at
-       commit 03e95f1: 181,350 cells. The synthesis tool's own layout estimate
-       reports the clock met with 6 ps to spare, while the report's fan-out
-       wire estimate gives -173 ps, again on the governor's ``scan_age_q``
-       subtract and its ``charged_q`` sum. Static timing without wire load
-       gives +141.7 ps setup at the slow corner, +808.5 ps at the fast one,
-       and +21.1 ps and +14.9 ps hold. No path of the encoder is among the ten
-       worst, so its compare and priority encode were not split further. The
-       programmer's CRC step from ``fuse_read_data`` (+173 ps without wire
-       load) has been registered since.
+       commit a34985f: 181,023 cells. The synthesis tool's own layout estimate
+       reports the clock met with 3 ps to spare, while the report's fan-out
+       wire estimate gives -152 ps on the stream credit counters
+       (``u_msg.credits_q``). Static timing without wire load gives +219.5 ps
+       setup at the slow corner (the governor's ``charged_q`` sum), +920.7 ps
+       at the fast one, and +21.1 ps and +14.9 ps hold. No path of the
+       compressor or programmer is among the ten worst of either list, so the
+       encoder's compare and priority encode were not split further. The run
+       before, at commit 03e95f1, gave -173 ps on the governor's
+       ``scan_age_q`` with the CRC step from ``fuse_read_data`` at +173 ps,
+       which has been registered since.
 
 Checks that do not pass yet
 ---------------------------
