@@ -155,10 +155,10 @@ Checks that do not pass yet
    * - Check
      - State
    * - ``lint_verilator_large``
-     - The last run of ``make lint`` on this branch was killed by the host
-       (signal 9) while the machine was out of memory. The run before the
-       bound checkers were added passed with no warning. The other seven lint
-       checks passed.
+     - In the last full ``make lint`` on this branch the check was killed by
+       the host (signal 9) while the machine was out of memory. The same
+       Verilator command, run alone on the final RTL, passed with no warning,
+       and the other seven lint checks passed.
    * - ``make formal``
      - Outside CI. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
