@@ -28,7 +28,6 @@ module fz_governor_weight
   output logic [STREAM_W-1:0]            weight_stream,
   output logic [TILE_COUNT_W-1:0]        weight_tiles,
   output logic [BUDGET_W-1:0]            weight_value,
-
   // Queue depth and readiness for the checker
   output logic [STREAM_W:0]              weight_queue_count,
   output logic                           weight_queue_ready
