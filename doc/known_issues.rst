@@ -137,8 +137,14 @@ Checks that do not pass yet
    * - ``make formal``
      - Outside CI. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
-       clock gates with a pass-through. The governor budget induction is undecided after 15
-       minutes, and the bounded check reached 7 steps. The 2 x 2 mesh delivery
+       clock gates with a pass-through. The governor properties now cover the two-phase
+       decrease (admitted plus pausing at or under the live budget, both
+       totals equal to the sums over the stream states). Their bounded check
+       (``fz_governor_budget_bmc``, depth 8) proved steps 0 to 3 and was
+       stopped after 25 minutes in step 4 on a machine loaded far beyond its
+       cores, so the invariant is shown for the first 4 cycles from reset
+       only. The induction (``fz_governor_budget``) was not run after the
+       change; it was undecided after 15 minutes before it. The 2 x 2 mesh delivery
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``

@@ -192,7 +192,7 @@ module tb_governor;
   always @(posedge clk) begin
     if (rst_n && admit_valid) begin
       int stream;
-      stream = admit_stream;
+      stream = int'(admit_stream);
       check(repair_done, "admission only after repair-done");
       check(!model_admitted[stream], "admitted once");
       check(model_charged + model_pausing + model_weight[stream] <= status.live_budget,
@@ -222,7 +222,7 @@ module tb_governor;
     end
     if (rst_n && pause_valid) begin
       int stream;
-      stream = pause_stream;
+      stream = int'(pause_stream);
       check(prev_pending, $sformatf("stream %0d paused only while a decrease is pending", stream));
       check(pausable(stream), $sformatf("stream %0d may pause", stream));
       check(model_charged > prev_target, $sformatf("stream %0d paused while the admitted total %0d is over %0d",
@@ -242,7 +242,7 @@ module tb_governor;
     end
     if (rst_n && paused_event_valid) begin
       int stream;
-      stream = paused_event_stream;
+      stream = int'(paused_event_stream);
       check(model_state[stream] == STREAM_PAUSING, $sformatf("stream %0d paused from pausing", stream));
       check(model_answers[stream] == 0, $sformatf("stream %0d paused once every tile answered", stream));
       model_state[stream] = STREAM_PAUSED;
@@ -251,7 +251,7 @@ module tb_governor;
     end
     if (rst_n && resume_valid) begin
       int stream;
-      stream = resume_stream;
+      stream = int'(resume_stream);
       check(model_state[stream] == STREAM_PAUSED, $sformatf("stream %0d resumed from paused", stream));
       check(!prev_pending, "no resume while a decrease is pending");
       check(model_charged + model_pausing + model_weight[stream] <= prev_live,
@@ -269,7 +269,7 @@ module tb_governor;
     end
     if (rst_n && release_valid) begin
       int stream;
-      stream = release_stream;
+      stream = int'(release_stream);
       check(model_admitted[stream], "release of an admitted stream");
       for (int tile = 0; tile < NUM_TILES; tile++) begin
         if (model_busy[tile] && (model_owner[tile] == stream)) model_busy[tile] = 1'b0;
@@ -290,7 +290,7 @@ module tb_governor;
     if (rst_n && done_event_valid) done_events[done_event_stream]++;
     if (rst_n && error_event_valid) begin
       int stream;
-      stream = error_event_stream;
+      stream = int'(error_event_stream);
       error_events[stream]++;
       // A pausing stream that times out is charged again until its nodes answer the abort
       if (model_state[stream] == STREAM_PAUSING) begin
@@ -318,9 +318,9 @@ module tb_governor;
         check(status.live_budget == 16'(prev_live), "live budget kept while the totals do not fit");
       end
     end
-    prev_live = status.live_budget;
+    prev_live = int'(status.live_budget);
     prev_pending = status.budget_pending;
-    prev_target = cfg.budget;
+    prev_target = int'(cfg.budget);
     prev_total = model_charged + model_pausing;
     prev_run = rst_n;
   end
@@ -495,7 +495,7 @@ module tb_governor;
     logic [31:0] value;
     logic        error;
     $display("phase 1: stream opened in the first cycle after reset, admission held until repair-done");
-    set_budget(16'hffff);
+    set_budget(32'hffff);
     @(negedge clk);
     rst_n = 1'b1;
     open(5, rect(0, 0, 1, 1, 15), 3);
@@ -533,7 +533,7 @@ module tb_governor;
       tile_access(1'b0, NUM_TILES, '0, value, error);
       check(error, "tile outside the build answers with an error");
     end
-    set_budget(16'd100);
+    set_budget(100);
     wait_cycles(4);
     // Disjoint streams that fit are admitted in the order they were opened
     admit_order.delete();
@@ -578,7 +578,7 @@ module tb_governor;
     check(!model_admitted[30], "stream above the live budget is not admitted");
     check(model_admitted[31], "younger stream admitted past it");
     complete(31);
-    set_budget(16'hffff);
+    set_budget(32'hffff);
     wait_admitted(30, 200);
     check(model_admitted[30], "raised budget admits the heavy stream");
     complete(30);
@@ -631,7 +631,7 @@ module tb_governor;
     int unsigned releases_before;
     int unsigned done_before;
     $display("phase 5: timeout with budget 100, weight 60 held against a stream of weight 80");
-    set_budget(16'd100);
+    set_budget(100);
     cfg.stream_timeout = 32'd200;
     wait_cycles(4);
     releases_before = release_count[5];
@@ -668,7 +668,7 @@ module tb_governor;
     int opened[$];
     int stream;
     $display("phase 4: random streams against the budget and tile rules");
-    set_budget(16'($urandom_range(20, 300)));
+    set_budget(int'($urandom_range(20, 300)));
     for (int round = 0; round < 40; round++) begin
       stream = -1;
       while (stream < 0) begin
@@ -702,7 +702,7 @@ module tb_governor;
         end
       end
       if (!any) begin
-        set_budget(16'hffff);
+        set_budget(32'hffff);
         wait_cycles(60);
         any = 1'b0;
         foreach (model_live[other]) any |= model_live[other];

@@ -264,7 +264,7 @@ module tb_resp_sink;
     $display("phase 2: egress full, fail entries and acknowledges dropped, reserved reads kept");
     for (int packet = 0; packet < 200; packet++) send_random($urandom_range(0, 2), 1'b1);
     $display("phase 3: egress room changing between packets");
-    for (int packet = 0; packet < 400; packet++) send_random($urandom_range(0, 8), $urandom_range(1));
+    for (int packet = 0; packet < 400; packet++) send_random($urandom_range(0, 8), 1'($urandom_range(1)));
 
     repeat (10) @(posedge clk);
     check(egress_expected.size() == 0, $sformatf("%0d egress words missing", egress_expected.size()));
