@@ -338,6 +338,42 @@ A resumed stream sends its resume marker before anything else, then its data
 from the first packet not yet sent, and its end marker when it is due. Its
 weight is the one computed at OPEN, whatever the harvested bits say now.
 
+What you see during a decrease
+------------------------------
+
+The table lists what you observe at the ports and registers when you lower
+``BUDGET`` below ``ADMITTED_WEIGHT`` and raise it again later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ports and registers
+   * - write of the lower target
+     - ``STATUS.budget_pending`` set from the next cycle, ``LIVE_BUDGET``
+       unchanged, no stream admitted
+   * - streams chosen
+     - ``ADMITTED_WEIGHT`` falls and ``PAUSING_WEIGHT`` rises by each chosen
+       stream's weight, youngest first, one stream per cycle; their state
+       words read 3
+   * - pause markers
+     - one per chosen stream on the multicast VC after its last data packet
+       (none for a scan stream whose end marker was already picked)
+   * - answers
+     - each chosen stream's state word reads 4 once its tiles have answered,
+       ``PAUSING_WEIGHT`` falls by its weight and a paused event leaves egress
+   * - target reached
+     - ``LIVE_BUDGET`` equals ``BUDGET``, ``budget_pending`` clears and the
+       budget-reached interrupt cause is set
+   * - raise
+     - ``LIVE_BUDGET`` follows at once; paused streams are resumed oldest
+       first, each with a resume marker on the link and then a resumed event,
+       their state words read 2 and ``ADMITTED_WEIGHT`` rises; queued streams
+       are admitted after them
+
+The paused-cycle word of a stream counts every cycle in which its state word
+reads 3 or 4.
+
 Bound on the decrease
 ---------------------
 
@@ -496,7 +532,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
      - cycles from admission to release, or to now while charged
    * - 4
      - paused cycles
-     - cycles spent in ``PAUSING`` or ``PAUSED`` since OPEN
+     - cycles in ``PAUSING`` or ``PAUSED`` since OPEN
    * - 5
      - shift slots
      - sum of done word 0
