@@ -384,21 +384,22 @@ from router (0,0) to a tile of those streams, N the number of their tiles, R
 the record bits, D the divisor, S the shift count and W the capture window of
 the slowest of them, it is at most
 
-``T = (4 + n) + 56 + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
+``T = (4 + n) + (40 + 2n) + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
 
 cycles. The terms are the choice of the pausing streams, the wait of the pause
 marker on the link (the eight-word injection queue, two queued descriptors
-and one packet of each other link source, 56 words at most), the mesh
-latency to the farthest tile, the records a node may still hold (pacing keeps
+of eight words, one packet of each other link source and the markers of the
+other chosen streams), the mesh latency to the farthest tile at 3 cycles per
+hop, the records a node may still hold (pacing keeps
 at most two packets, 448 bits, ahead of it), their capture windows, the way
 back, one cycle per paused response at the response sink, and the governor's
 own latency. An MBIST node stops at its next operation boundary instead of
 shifting. A scan stream whose end marker was out stays charged until done,
 which is bounded by the same drain term.
 
-For example, three compare streams (R = 24) at divisor 4 over the whole large
-build with a shift count of 100 and no capture window give
-T = 7 + 56 + 42 + 76 + 42 + 256 + 4 = 483 cycles.
+For example, three compare streams (R = 24) at divisor 4 that cover the 256
+tiles of the large build between them, with a shift count of 100 and no
+capture window, give T = 7 + 46 + 42 + 76 + 42 + 256 + 4 = 473 cycles.
 
 The governor's own terms were measured by ``make test`` (``governor_small``
 and ``governor_large``, phase 6): the first stream moved to pausing 2 cycles
