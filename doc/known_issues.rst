@@ -123,7 +123,15 @@ Targets
        by the cycle counter. Static timing of the netlists without wire load
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
-       hub pointer paths were shortened. No layout has been run.
+       hub pointer paths were shortened. No layout has been run. The age
+       subtract has since been split into 16-bit halves over two stages and
+       the compare into halves over two more, and the governor gained the
+       decrease, resume and aging logic. ``make synth`` of ``fz_ctrl`` was
+       run on that design and was killed by the operating system for lack
+       of memory after 27 minutes on a shared machine, so the controller has
+       no synthesis figure after these changes. The paths to watch are the
+       resume decision (age-order pick of the oldest paused stream, then the
+       totals) and the admission check, which now adds the pausing total.
 
 Checks that do not pass yet
 ---------------------------
