@@ -15,8 +15,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - none
-     - Every test of ``make test`` passed in the last full run.
+   * - none known
+     - ``governor_small``, ``governor_large``, ``stream_ctrl``, ``resp_sink``
+       and ``governor_props_small`` passed on every seed after the pause and
+       aging changes. Of the top-level tests, ``top_boot_small`` (seeds 1
+       and 2) and ``top_credit_hold_small`` (seed 1) passed. The others were
+       cut off by their 300 s and 900 s limits while still making progress on
+       a machine with a load average near 130 on 8 cores, so they are
+       neither passed nor known to fail after these changes.
 
 Mutant survivors
 ----------------
