@@ -166,7 +166,9 @@ Checks that do not pass yet
        (``top_boot_small`` and ``top_multicast_small`` were run on two seeds).
        The register file and stream control testbenches build under Verilator
        only with their warnings made non-fatal, for the reasons written in
-       their manifests. The large-build top tests and ``mesh_large`` were not
+       their manifests. ``governor_small`` and ``resp_sink`` build
+       under Verilator without waivers and passed on all five seeds there;
+       ``stream_ctrl`` passed on all five seeds with its waiver. The large-build top tests and ``mesh_large`` were not
        run under Verilator.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
