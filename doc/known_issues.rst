@@ -177,6 +177,12 @@ Targets
        before, at commit 03e95f1, gave -173 ps on the governor's
        ``scan_age_q`` with the CRC step from ``fuse_read_data`` at +173 ps,
        which has been registered since.
+       The governor's age subtract has since been split into 16-bit halves
+       over two stages and the compare into halves over two more, and the
+       governor gained the decrease, resume and aging logic. A ``make synth``
+       of ``fz_ctrl`` with those changes was killed by the operating system
+       for lack of memory after 27 minutes on a shared machine, so the
+       controller has no synthesis figure after them.
 
 MBIST weaknesses
 ----------------
@@ -222,8 +228,14 @@ Checks that do not pass yet
    * - ``make formal``
      - Outside CI. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
-       clock gates with a pass-through. The governor budget induction is undecided after 15
-       minutes, and the bounded check reached 7 steps. The 2 x 2 mesh delivery
+       clock gates with a pass-through. The governor properties now cover the two-phase
+       decrease (admitted plus pausing at or under the live budget, both
+       totals equal to the sums over the stream states). Their bounded check
+       (``fz_governor_budget_bmc``, depth 8) proved steps 0 to 3 and was
+       stopped after 25 minutes in step 4 on a machine loaded far beyond its
+       cores, so the invariant is shown for the first 4 cycles from reset
+       only. The induction (``fz_governor_budget``) was not run after the
+       change; it was undecided after 15 minutes before it. The 2 x 2 mesh delivery
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
@@ -231,7 +243,9 @@ Checks that do not pass yet
        (``top_boot_small`` and ``top_multicast_small`` were run on two seeds).
        The register file and stream control testbenches build under Verilator
        only with their warnings made non-fatal, for the reasons written in
-       their manifests. The large-build top tests and ``mesh_large`` were not
+       their manifests. ``governor_small`` and ``resp_sink`` build
+       under Verilator without waivers and passed on all five seeds there;
+       ``stream_ctrl`` passed on all five seeds with its waiver. The large-build top tests and ``mesh_large`` were not
        run under Verilator.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889

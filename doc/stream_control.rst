@@ -338,6 +338,42 @@ A resumed stream sends its resume marker before anything else, then its data
 from the first packet not yet sent, and its end marker when it is due. Its
 weight is the one computed at OPEN, whatever the harvested bits say now.
 
+What you see during a decrease
+------------------------------
+
+The table lists what you observe at the ports and registers when you lower
+``BUDGET`` below ``ADMITTED_WEIGHT`` and raise it again later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Ports and registers
+   * - write of the lower target
+     - ``STATUS.budget_pending`` set from the next cycle, ``LIVE_BUDGET``
+       unchanged, no stream admitted
+   * - streams chosen
+     - ``ADMITTED_WEIGHT`` falls and ``PAUSING_WEIGHT`` rises by each chosen
+       stream's weight, youngest first, one stream per cycle; their state
+       words read 3
+   * - pause markers
+     - one per chosen stream on the multicast VC after its last data packet
+       (none for a scan stream whose end marker was already picked)
+   * - answers
+     - each chosen stream's state word reads 4 once its tiles have answered,
+       ``PAUSING_WEIGHT`` falls by its weight and a paused event leaves egress
+   * - target reached
+     - ``LIVE_BUDGET`` equals ``BUDGET``, ``budget_pending`` clears and the
+       budget-reached interrupt cause is set
+   * - raise
+     - ``LIVE_BUDGET`` follows at once; paused streams are resumed oldest
+       first, each with a resume marker on the link and then a resumed event,
+       their state words read 2 and ``ADMITTED_WEIGHT`` rises; queued streams
+       are admitted after them
+
+The paused-cycle word of a stream counts every cycle in which its state word
+reads 3 or 4.
+
 Bound on the decrease
 ---------------------
 
@@ -348,21 +384,22 @@ from router (0,0) to a tile of those streams, N the number of their tiles, R
 the record bits, D the divisor, S the shift count and W the capture window of
 the slowest of them, it is at most
 
-``T = (4 + n) + 56 + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
+``T = (4 + n) + (40 + 2n) + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
 
 cycles. The terms are the choice of the pausing streams, the wait of the pause
 marker on the link (the eight-word injection queue, two queued descriptors
-and one packet of each other link source, 56 words at most), the mesh
-latency to the farthest tile, the records a node may still hold (pacing keeps
+of eight words, one packet of each other link source and the markers of the
+other chosen streams), the mesh latency to the farthest tile at 3 cycles per
+hop, the records a node may still hold (pacing keeps
 at most two packets, 448 bits, ahead of it), their capture windows, the way
 back, one cycle per paused response at the response sink, and the governor's
 own latency. An MBIST node stops at its next operation boundary instead of
 shifting. A scan stream whose end marker was out stays charged until done,
 which is bounded by the same drain term.
 
-For example, three compare streams (R = 24) at divisor 4 over the whole large
-build with a shift count of 100 and no capture window give
-T = 7 + 56 + 42 + 76 + 42 + 256 + 4 = 483 cycles.
+For example, three compare streams (R = 24) at divisor 4 that cover the 256
+tiles of the large build between them, with a shift count of 100 and no
+capture window, give T = 7 + 46 + 42 + 76 + 42 + 256 + 4 = 473 cycles.
 
 The governor's own terms were measured by ``make test`` (``governor_small``
 and ``governor_large``, phase 6): the first stream moved to pausing 2 cycles
@@ -496,7 +533,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
      - cycles from admission to release, or to now while charged
    * - 4
      - paused cycles
-     - cycles spent in ``PAUSING`` or ``PAUSED`` since OPEN
+     - cycles in ``PAUSING`` or ``PAUSED`` since OPEN
    * - 5
      - shift slots
      - sum of done word 0
