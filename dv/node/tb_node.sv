@@ -450,7 +450,8 @@ module tb_node;
 
   // Count MBIST hook pulses, each one cycle long, and tile port activity
   initial begin
-    logic [3:0] pulses_before = '0;
+    logic [3:0] pulses_before;
+    pulses_before = '0;
     mbist_starts = 0;
     mbist_pauses = 0;
     mbist_resumes = 0;
@@ -1633,7 +1634,7 @@ module tb_node;
     peer_response_queue.delete();
     model_counters = '{records.size(), 0, main_fails, main_fails - fail_entries, 0,
                        records.size() / cfg.shift_count};
-    model_status = {model_status[3], 1'b0, 1'b0, main_fails != 0};
+    model_status = {1'b0, model_status[3], 1'b0, 1'b0, main_fails != 0};
     reg_read_check(NODE_REG_SHIFT_SLOTS, 6, $sformatf("%s counters", name));
     $display("[%0d] stagger %s: %0d windows each, skews %p, %0d held cycles, %0d windows where window-relative offsets meet",
              cycle, name, main_starts.size(), skews, hold_cycles, old_rule_meets);
