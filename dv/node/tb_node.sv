@@ -463,6 +463,10 @@ module tb_node;
       model_regs[addr] = '0;
     end
     model_regs[NODE_REG_FAIL_LIMIT] = 32'h0000_ffff;
+    // March elements reset to one r0, as the MBIST chapter gives them
+    for (int element = 0; element < MARCH_ELEMENTS; element++) begin
+      model_regs[NODE_REG_MARCH_BASE+8'(element)] = 32'h0000_0004;
+    end
     foreach (model_counters[index]) begin
       model_counters[index] = '0;
     end
@@ -477,6 +481,12 @@ module tb_node;
       NODE_REG_CAPTURE_PERIOD: model_regs[addr] = {28'd0, data[3:0]};
       NODE_REG_SCRATCH: model_regs[addr] = data;
       default: begin
+        // March elements keep bits 16:0 with the operation count held to 1 to 6
+        if ((addr >= NODE_REG_MARCH_BASE) && (addr < NODE_REG_MARCH_BASE + 8'(MARCH_ELEMENTS))) begin
+          model_regs[addr] = {15'd0, data[16:0]};
+          if (data[4:2] == 3'd0) model_regs[addr][4:2] = 3'd1;
+          if (data[4:2] == 3'd7) model_regs[addr][4:2] = 3'd6;
+        end
       end
     endcase
   endfunction
