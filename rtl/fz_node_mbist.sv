@@ -50,14 +50,9 @@ module fz_node_mbist
   localparam int unsigned MEMORY_ADDR_W = $clog2(MEMS_PER_TILE);
 
   // Reset program: one r0 per element, one element, one row of one bit
-  localparam fz_march_element_t ELEMENT_RESET = '{op_count: 3'd1, default: '0};
-  localparam fz_mbist_control_t CONTROL_RESET = '{
-      mem_enable: '0,
-      reserved: '0,
-      background: BACKGROUND_SOLID,
-      element_count: 5'd1
-  };
-  localparam fz_mem_geometry_t GEOMETRY_RESET = '{width: 7'd1, rows: 13'd1, default: '0};
+  localparam fz_march_element_t ELEMENT_RESET = fz_march_element_t'(32'h0000_0004);
+  localparam fz_mbist_control_t CONTROL_RESET = fz_mbist_control_t'(32'h0000_0001);
+  localparam fz_mem_geometry_t GEOMETRY_RESET = fz_mem_geometry_t'(32'h0000_1001);
 
   fz_march_element_t [MARCH_ELEMENTS-1:0]                        element_q;
   fz_mbist_control_t                                             control_q;
