@@ -118,14 +118,16 @@ Targets
      - Not measured. The tile netlist and the fault simulation are not set
        up.
    * - Core clock 533 MHz
-     - ``make synth`` at commit 700a86a: ``fz_cluster_tile`` meets 1.876 ns
-       by 1 ps and ``fz_ctrl`` misses it by 5 ps, both by the synthesis
-       tool's own layout estimate. The controller's worst path is the
-       completion-timeout age subtract in the governor (``scan_age_q``), fed
-       by the cycle counter. Static timing of the netlists without wire load
-       gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
-       hold at both corners. This is the first synthesis after the pacing and
-       hub pointer paths were shortened. No layout has been run.
+     - ``make synth`` of the cluster tile at commit d69dfa4, the first with
+       the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
+       1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
+       (77,149 cells, 18,177 of them registers). The worst path runs from a
+       router input's unicast read pointer to a tile link credit, and no
+       MBIST or redundancy analysis path is among the worst paths, so none
+       was pipelined further. The cover logic is about 17% of the tile's
+       gates. ``fz_ctrl`` was not synthesized again and its last figure, at
+       commit 700a86a, misses 1.876 ns by 5 ps (the completion-timeout age
+       subtract in the governor). No layout has been run.
 
 MBIST weaknesses
 ----------------
@@ -164,7 +166,12 @@ Checks that do not pass yet
    * - Check
      - State
    * - ``make formal``
-     - Outside CI. The router proof passes at a bound of 8 cycles, which is
+     - Outside CI. The redundancy analysis proof (``fz_ra``, bounded depth
+       14) had not decided its last step when it was last run. Steps 0 to 12
+       passed, which covers every trace of up to four fails, and the solver
+       was still on step 13 after 30 minutes, so five fails are not yet
+       shown.
+       The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
        clock gates with a pass-through. The governor budget induction is undecided after 15
        minutes, and the bounded check reached 7 steps. The 2 x 2 mesh delivery
