@@ -258,5 +258,3 @@ the fail CAM and cover at 4 rows and 5 IOs for up to five fails with any free
 spares, as a bounded check of depth 14 from reset. That depth reaches the
 verdict for five fails on consecutive cycles, the tightest spacing the
 pipeline sees, and for fewer fails with gaps.
-
-
