@@ -647,43 +647,50 @@ module tb_mbist;
   end
 
   // Register access
+  // Inputs change 1 ns after the clock edge, away from the sampling edge
   task automatic reg_write(input logic [7:0] address, input logic [31:0] data);
-    regs_mbist_write <= 1'b1;
-    regs_mbist_addr  <= address;
-    regs_mbist_wdata <= data;
+    #1;
+    regs_mbist_write = 1'b1;
+    regs_mbist_addr  = address;
+    regs_mbist_wdata = data;
     @(posedge clk);
-    regs_mbist_write <= 1'b0;
+    #1 regs_mbist_write = 1'b0;
   endtask
 
   task automatic reg_read(input logic [7:0] address, output logic [31:0] data);
-    read_addr <= address;
+    #1;
+    read_addr = address;
     @(posedge clk);
     #1 data = read_data;
   endtask
 
   // Markers, one cycle each
   task automatic pulse_start();
-    start <= 1'b1;
+    #1;
+    start = 1'b1;
     @(posedge clk);
-    start <= 1'b0;
+    #1 start = 1'b0;
   endtask
 
   task automatic pulse_pause();
-    pause <= 1'b1;
+    #1;
+    pause = 1'b1;
     @(posedge clk);
-    pause <= 1'b0;
+    #1 pause = 1'b0;
   endtask
 
   task automatic pulse_resume();
-    resume <= 1'b1;
+    #1;
+    resume = 1'b1;
     @(posedge clk);
-    resume <= 1'b0;
+    #1 resume = 1'b0;
   endtask
 
   task automatic pulse_abort();
-    abort <= 1'b1;
+    #1;
+    abort = 1'b1;
     @(posedge clk);
-    abort <= 1'b0;
+    #1 abort = 1'b0;
   endtask
 
   // Write the program held in the testbench
@@ -1150,12 +1157,12 @@ module tb_mbist;
     model_run();
     pulse_start();
     repeat (START_TO_FIRST_OP + 40 + $urandom_range(200)) @(posedge clk);
-    rst_n <= 1'b0;
+    #1 rst_n = 1'b0;
     @(posedge clk);
     #1;
     check(!busy && !mem_read && !mem_write && !done && !paused && !readback,
           "outputs not idle in reset");
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     expected_ops.delete();
     expected_fails.delete();
     reg_write(NODE_REG_MBIST_CONTROL, 32'h0001_0021);
@@ -1193,7 +1200,7 @@ module tb_mbist;
       end
     end
     repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    #1 rst_n = 1'b1;
     @(posedge clk);
 
     // Every background over the directed faults, each with its own address orders
