@@ -125,7 +125,9 @@ Targets
        router input's unicast read pointer to a tile link credit, and no
        MBIST or redundancy analysis path is among the worst paths, so none
        was pipelined further. The cover logic is about 17% of the tile's
-       gates. ``fz_ctrl`` was not synthesized again and its last figure, at
+       gates. Static timing of the netlist without wire load gives +119 ps
+       setup and +21 ps hold at the slow corner, and +412 ps setup and +17 ps
+       hold at the fast corner. ``fz_ctrl`` was not synthesized again and its last figure, at
        commit 700a86a, misses 1.876 ns by 5 ps (the completion-timeout age
        subtract in the governor). No layout has been run.
 
