@@ -170,9 +170,9 @@ Checks that do not pass yet
    * - ``make formal``
      - Outside CI. The redundancy analysis proof (``fz_ra``, bounded depth
        14) had not decided its last step when it was last run. Steps 0 to 12
-       passed, which covers every trace of up to four fails, and the solver
-       was still on step 13 after 30 minutes, so five fails are not yet
-       shown.
+       passed, which covers every trace of up to four fails, and the run was cut
+       off after 40 minutes with the assertions of step 13 undecided, so five
+       fails are not yet shown.
        The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
        clock gates with a pass-through. The governor budget induction is undecided after 15
