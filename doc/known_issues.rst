@@ -183,6 +183,16 @@ Targets
        of ``fz_ctrl`` with those changes was killed by the operating system
        for lack of memory after 27 minutes on a shared machine, so the
        controller has no synthesis figure after them.
+       ``make synth`` of the cluster tile at commit d69dfa4, the first with
+       the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
+       1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
+       (77,149 cells, 18,177 of them registers). The worst path runs from a
+       router input's unicast read pointer to a tile link credit, and no
+       MBIST or redundancy analysis path is among the worst paths, so none
+       was pipelined further. The cover logic is about 17% of the tile's
+       gates. Static timing of the netlist without wire load gives +119 ps
+       setup and +21 ps hold at the slow corner, and +412 ps setup and +17 ps
+       hold at the fast corner. No layout has been run.
 
 MBIST weaknesses
 ----------------
@@ -226,7 +236,12 @@ Checks that do not pass yet
        Verilator command, run alone on the final RTL, passed with no warning,
        and the other seven lint checks passed.
    * - ``make formal``
-     - Outside CI. The router proof passes at a bound of 8 cycles, which is
+     - Outside CI. The redundancy analysis proof (``fz_ra``, bounded depth
+       14) had not decided its last step when it was last run. Steps 0 to 12
+       passed, which covers every trace of up to four fails, and the run was cut
+       off after 40 minutes with the assertions of step 13 undecided, so five
+       fails are not yet shown.
+       The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
        clock gates with a pass-through. The governor properties now cover the two-phase
        decrease (admitted plus pausing at or under the live budget, both
