@@ -19,10 +19,11 @@ FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 UNITS = [
     ("mbist", "rtl/fz_node_mbist*.sv rtl/fz_node_ra*.sv", "mbist"),
     ("tap", "rtl/fz_tap*.sv", "tap"),
-    ("compressor", "rtl/fz_compressor*.sv rtl/fz_lz_encoder*.sv", "lz_encoder"),
-    ("fuse_prog", "rtl/fz_fuse_prog*.sv", "fuse_prog"),
-    ("fuse_reader", "rtl/fz_fuse_reader*.sv rtl/fz_fuse_walk*.sv rtl/fz_lz_decoder*.sv "
-     "rtl/fz_repair_merge*.sv", "fuse_reader"),
+    ("compressor", "rtl/fz_compressor*.sv rtl/fz_comp_*.sv rtl/fz_lz_encoder*.sv",
+     "fuse_prog_small"),
+    ("fuse_prog", "rtl/fz_fuse_prog*.sv rtl/fz_fuse_word*.sv", "fuse_prog_small"),
+    ("fuse_reader", "rtl/fz_fuse_reader*.sv rtl/fz_fuse_walk*.sv rtl/fz_fuse_merge*.sv "
+     "rtl/fz_fuse_regs*.sv rtl/fz_lz_decoder*.sv", "fuse_reader_spares_small"),
     ("port_bridge", "rtl/fz_port_*.sv", "port_bridge_large"),
     ("regs", "rtl/fz_regs*.sv", "regs_large"),
     ("stream_ctrl", "rtl/fz_stream_*.sv", "stream_ctrl"),
@@ -37,6 +38,8 @@ UNITS = [
 # Files whose lines only a more specific test reaches
 FILE_TESTS = {
     "rtl/fz_router_mcast.sv": "router_mcast_rect_2x2",
+    "rtl/fz_lz_encoder.sv": "lz_encoder",
+    "rtl/fz_lz_decoder.sv": "lz_decoder",
 }
 
 # Operators: name, pattern of the old text, new text. The list is fixed; a line
