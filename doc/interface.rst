@@ -709,10 +709,10 @@ are given in the repair path chapter below.
 
 .. include:: node.rst
 
+.. include:: mbist.rst
+
 .. include:: repair_path.rst
 
 .. include:: registers.rst
 
 .. include:: tap.rst
-
-.. include:: repair_path.rst
