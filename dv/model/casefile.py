@@ -20,6 +20,8 @@ OP_EXP_ORDER = 0x09
 OP_EXP_CAPTURE_ORDER = 0x0A
 OP_CHECK_LOST = 0x0B
 OP_NOTE = 0x0C
+OP_EXP_TILE_MODE = 0x18
+OP_CHECK_UTILIZATION = 0x19
 
 OP_PACKET = 0x20
 OP_IDLE = 0x21
@@ -46,6 +48,7 @@ OP_FUSE_COMPARE = 0x37
 OP_FUSE_REPORT = 0x38
 OP_FUSE_CLEAR = 0x39
 OP_FUSE_TIMING = 0x3A
+OP_WATCH_BUDGET = 0x40
 
 # Packet step flags
 PKT_WAIT_CREDIT = 1 << 0
@@ -63,6 +66,12 @@ EGRESS_MAY_DROP = 1 << 0
 RESET_APB_FIRST = 1 << 0
 
 ALL_TILES = 0xFFFF
+ANY_STREAM = 0xFFFF
+
+# Tile monitor modes
+TILE_CHECKED = 0
+TILE_IDLE = 1
+TILE_UNCHECKED = 2
 
 
 class CaseWriter:
@@ -125,6 +134,13 @@ class CaseWriter:
     def expect_capture_order(self, tiles):
         self.step(OP_EXP_CAPTURE_ORDER, tiles)
 
+    def tile_mode(self, tile, mode):
+        self.step(OP_EXP_TILE_MODE, [tile, mode])
+
+    def check_utilization(self, cycle_start, acc_start, cycle_end, acc_end, budget, floor_permille):
+        self.step(OP_CHECK_UTILIZATION,
+                  [cycle_start, acc_start, cycle_end, acc_end, budget, floor_permille])
+
     def check_lost(self, sequence_id, limit_ppm):
         self.step(OP_CHECK_LOST, [sequence_id, limit_ppm])
 
@@ -153,6 +169,9 @@ class CaseWriter:
 
     def wait_event(self, stream, event, timeout):
         self.step(OP_WAIT_EVENT, [stream, event, timeout])
+
+    def watch_budget(self, stream, event, count, timeout):
+        self.step(OP_WATCH_BUDGET, [stream, event, count, timeout])
 
     def wait_drain(self, timeout):
         self.step(OP_WAIT_DRAIN, [timeout])

@@ -181,6 +181,9 @@ module fz_top_tb;
         if (tile_ctl[tile].repair_shift === 1'b1)
           tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si, tile_sts[tile].repair_so);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
+        tile_board.on_idle_cycle(tile, tile_ctl[tile].scan_enable, tile_ctl[tile].shift_strobe,
+                                 tile_ctl[tile].capture_req, tile_ctl[tile].mem_read,
+                                 tile_ctl[tile].mem_write);
 
         // Compare the applied repair field one cycle after the update
         if (repair_update_q === 1'b1 && tile_board.tiles[tile].repair_expected) begin

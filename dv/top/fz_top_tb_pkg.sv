@@ -27,6 +27,8 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_EXP_CAPTURE_ORDER = 'h0A;
   localparam int unsigned OP_CHECK_LOST = 'h0B;
   localparam int unsigned OP_NOTE = 'h0C;
+  localparam int unsigned OP_EXP_TILE_MODE = 'h18;
+  localparam int unsigned OP_CHECK_UTILIZATION = 'h19;
   localparam int unsigned OP_PACKET = 'h20;
   localparam int unsigned OP_IDLE = 'h21;
   localparam int unsigned OP_APB_WRITE = 'h22;
@@ -52,6 +54,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_REPORT = 'h38;
   localparam int unsigned OP_FUSE_CLEAR = 'h39;
   localparam int unsigned OP_FUSE_TIMING = 'h3A;
+  localparam int unsigned OP_WATCH_BUDGET = 'h40;
 
   localparam int unsigned PKT_WAIT_CREDIT = 1;
   localparam int unsigned PKT_HELD = 2;
@@ -71,6 +74,10 @@ package fz_top_tb_pkg;
   localparam int unsigned FUSE_SET_TIMING = 4;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
+  localparam int unsigned ANY_STREAM = 'hFFFF;
+  localparam int unsigned TILE_CHECKED = 0;
+  localparam int unsigned TILE_IDLE = 1;
+  localparam int unsigned TILE_UNCHECKED = 2;
 
   // Check counting and messages
   class fz_log;
@@ -559,6 +566,9 @@ package fz_top_tb_pkg;
     int unsigned  readback_expected;
     int unsigned  readback_shifts;
     int unsigned  strobe_errors;
+    int unsigned  mode;
+    longint unsigned idle_cycles;
+    longint unsigned unchecked_strobes;
   endclass
 
   // Tile-side scoreboard
@@ -590,6 +600,7 @@ package fz_top_tb_pkg;
         tiles[i].repair_loads = 0;
         tiles[i].readback_expected = 0;
         tiles[i].readback_shifts = 0;
+        tiles[i].mode = TILE_CHECKED;
       end
       capture_order.delete();
     endfunction
@@ -602,6 +613,10 @@ package fz_top_tb_pkg;
       state = tiles[tile];
       fz_log::check(scan_enable === 1'b1,
                     $sformatf("tile %0d: shift strobe with scan enable low", tile));
+      if (state.mode == TILE_UNCHECKED) begin
+        state.unchecked_strobes++;
+        return;
+      end
       if (state.sequence_ids.size() == 0) begin
         state.strobe_errors++;
         fz_log::check(0, $sformatf("tile %0d: shift strobe with no record expected", tile));
@@ -657,6 +672,7 @@ package fz_top_tb_pkg;
     function void on_capture_request(int unsigned tile, int unsigned node_cycle);
       fz_tile_state state;
       state = tiles[tile];
+      if (state.mode == TILE_UNCHECKED) return;
       state.captures++;
       if (state.first_capture < 0) begin
         state.first_capture = fz_log::cycle;
@@ -707,6 +723,32 @@ package fz_top_tb_pkg;
                               state.repair_position));
       state.repair_position = 0;
       state.repair_loads++;
+    endfunction
+
+    // A tile held idle shows no scan enable, strobe, capture request or SRAM access
+    function void on_idle_cycle(int unsigned tile, logic scan_enable, logic strobe, logic capture,
+                                logic mem_read, logic mem_write);
+      fz_tile_state state;
+      state = tiles[tile];
+      if (state.mode != TILE_IDLE) return;
+      state.idle_cycles++;
+      fz_log::check(scan_enable === 1'b0 && strobe === 1'b0 && capture === 1'b0
+                    && mem_read === 1'b0 && mem_write === 1'b0,
+                    $sformatf("tile %0d held idle: scan enable %b, strobe %b, capture %b, SRAM %b%b",
+                              tile, scan_enable, strobe, capture, mem_read, mem_write));
+    endfunction
+
+    function void set_mode(int unsigned tile, int unsigned mode);
+      fz_tile_state state;
+      state = tiles[tile];
+      if (state.mode == TILE_IDLE && mode != TILE_IDLE)
+        fz_log::note($sformatf("tile %0d held idle for %0d cycles", tile, state.idle_cycles));
+      if (state.mode == TILE_UNCHECKED && mode != TILE_UNCHECKED)
+        fz_log::note($sformatf("tile %0d gave %0d unchecked strobes", tile,
+                               state.unchecked_strobes));
+      state.mode = mode;
+      state.idle_cycles = 0;
+      state.unchecked_strobes = 0;
     endfunction
 
     function bit drained();
@@ -904,6 +946,73 @@ package fz_top_tb_pkg;
       apb.write(REG_CONTROL, 32'h0, slverr);
     endtask
 
+    // Poll the budget registers until enough streams have sent an event. Pausing weight is
+    // read before admitted weight and the live budget last, so that a stream moving between
+    // them is never counted twice.
+    task watch_budget(int unsigned stream, int unsigned code, int unsigned count,
+                      int unsigned timeout);
+      longint unsigned start;
+      int unsigned     samples;
+      int unsigned     largest;
+      start = fz_log::cycle;
+      samples = 0;
+      largest = 0;
+      while (events_seen(stream, code) < count && fz_log::cycle - start < timeout) begin
+        logic [31:0] pausing;
+        logic [31:0] admitted;
+        logic [31:0] live;
+        bit          pausing_error;
+        bit          admitted_error;
+        bit          live_error;
+        apb.read(REG_PAUSING_WEIGHT, pausing, pausing_error);
+        apb.read(REG_ADMITTED_WEIGHT, admitted, admitted_error);
+        apb.read(REG_LIVE_BUDGET, live, live_error);
+        samples++;
+        if (admitted[15:0] + pausing[15:0] > largest) largest = admitted[15:0] + pausing[15:0];
+        fz_log::check(!pausing_error && !admitted_error && !live_error
+                      && admitted[15:0] + pausing[15:0] <= live[15:0],
+                      $sformatf("budget poll: admitted %0d + pausing %0d over live budget %0d",
+                                admitted[15:0], pausing[15:0], live[15:0]));
+      end
+      fz_log::check(events_seen(stream, code) >= count,
+                    $sformatf("%0d of %0d events %0d seen in %0d cycles", events_seen(stream, code),
+                              count, code, timeout));
+      fz_log::note($sformatf("budget polls: %0d samples over %0d cycles, largest admitted + pausing %0d",
+                             samples, fz_log::cycle - start, largest));
+    endtask
+
+    function int unsigned events_seen(int unsigned stream, int unsigned code);
+      int unsigned seen;
+      seen = 0;
+      for (int s = 0; s < STREAMS; s++)
+        if ((stream == ANY_STREAM || stream == s) && egress.event_seen(s, code)) seen++;
+      return seen;
+    endfunction
+
+    // Average admitted weight over an interval from saved cycle and accumulator reads
+    function void check_utilization(int unsigned cycle_start, int unsigned acc_start,
+                                    int unsigned cycle_end, int unsigned acc_end,
+                                    int unsigned budget, int unsigned floor_permille);
+      longint unsigned cycles;
+      longint unsigned weight;
+      longint unsigned permille;
+      if (!(saved.exists(cycle_start) && saved.exists(acc_start) && saved.exists(cycle_end)
+            && saved.exists(acc_end))) begin
+        fz_log::check(0, "utilization check against values never saved");
+        return;
+      end
+      cycles = saved[cycle_end] - saved[cycle_start];
+      weight = saved[acc_end] - saved[acc_start];
+      permille = (cycles == 0 || budget == 0) ? 0 : weight * 1000 / (cycles * budget);
+      $display("power utilization: %0d.%0d%% of a budget of %0d over %0d cycles (floor %0d.%0d%%)",
+               permille / 10, permille % 10, budget, cycles, floor_permille / 10,
+               floor_permille % 10);
+      fz_log::check(cycles != 0 && permille >= floor_permille,
+                    $sformatf("average admitted weight %0d.%0d%% of the budget, floor %0d.%0d%%",
+                              permille / 10, permille % 10, floor_permille / 10,
+                              floor_permille % 10));
+    endfunction
+
     function bit fuse_ready();
       fz_log::check(fz_model_bus::fuse_present, "no fuse macro model on the fuse ports");
       return fz_model_bus::fuse_present;
@@ -1072,6 +1181,12 @@ package fz_top_tb_pkg;
             end
           end
           OP_NOTE: fz_log::note($sformatf("step %0d", arg(0)));
+          OP_EXP_TILE_MODE: begin
+            for (int t = 0; t < NUM_TILES; t++)
+              if (arg(0) == ALL_TILES || arg(0) == t) tiles.set_mode(t, arg(1));
+          end
+          OP_CHECK_UTILIZATION: check_utilization(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5));
+          OP_WATCH_BUDGET: watch_budget(arg(0), arg(1), arg(2), arg(3));
           OP_PACKET: run_packet(count);
           OP_IDLE: wait_cycles(arg(0));
           OP_APB_WRITE: begin
