@@ -5,6 +5,7 @@ import argparse
 import pathlib
 import sys
 
+import budget_cases
 import casefile as cf
 import network as nw
 import packets as pk
@@ -503,6 +504,8 @@ BUILD_LIST = {
 
 CASES.update(repair_cases.CASES)
 BUILD_LIST.update(repair_cases.BUILD_LIST)
+CASES.update(budget_cases.CASES)
+BUILD_LIST.update(budget_cases.BUILD_LIST)
 
 
 def generate_all():

@@ -1,0 +1,398 @@
+# Run-time budget, harvesting and continuity cases
+
+import casefile as cf
+import network as nw
+import packets as pk
+import registers as rg
+from scenario import Scenario
+
+WEIGHT_ACC_LO = 0x0030
+STATUS_BUDGET_PENDING = 1 << 1
+STATE_MASK = 0x7
+STATE_ADMITTED = 2
+STATE_PAUSING = 3
+STATE_PAUSED = 4
+STREAM_PAUSED_CYCLES = 4
+FULL_BUDGET = 0xFFFF
+GROUPS = 64
+CONTINUITY_LIMIT_PPM = 30000
+UTILIZATION_FLOOR_PERMILLE = 900
+
+
+def four_types(build):
+    # Four types in bands of columns, as the mixed-type cases use
+    return [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4 for index in range(build.tiles)]
+
+
+def rect_weight(case, spec):
+    return case.chip.stream_weight(spec)
+
+
+def expect_harvested_stream(case, spec, harvested):
+    """Expectations of a stream whose set holds harvested tiles, which see nothing."""
+    sequence = case.next_sequence
+    case.next_sequence += 1
+    case.out.expect_sequence(sequence, spec.scan_in(), spec.divisor, spec.shift_count,
+                             spec.capture_window)
+    results = {}
+    for index in case.chip.members(spec.rect):
+        if index in harvested:
+            case.out.tile_mode(index, cf.TILE_IDLE)
+            continue
+        case.out.expect_tile_scan(index, [sequence])
+        case.out.expect_capture(index, case.capture_offset[index], spec.windows)
+        results[index] = case.chip.run_stream(index, spec, case.fail_limit[index])
+    case.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_ADMITTED))
+    case.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_DONE))
+    case.out.expect_credits(spec.number, len(spec.data_packets()))
+    return sequence, results
+
+
+def check_counts(case, spec, results, active_tiles):
+    """Stream window after done, with the shift slots of the active tiles only."""
+    packets = spec.data_packets()
+    word = lambda index: rg.stream_word(spec.number, index)
+    case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                      0x01FF01FF)
+    case.out.apb_read(word(rg.STREAM_PACKETS), len(packets))
+    case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS), len(spec.records) * active_tiles)
+    case.out.apb_read(word(rg.STREAM_LOST), 0)
+    case.out.apb_read(word(rg.STREAM_FAILS), sum(result.failing_slots for result in results.values()))
+    case.out.apb_read(word(rg.STREAM_OVERFLOWS), sum(result.overflows for result in results.values()))
+    case.out.apb_read(word(rg.STREAM_EGRESS_DROPS), 0)
+    case.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), 0)
+    case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
+
+
+def queue_streams(case, specs):
+    # Open every stream, then send their packets interleaved as credits come back
+    for spec in specs:
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
+    lists = [spec.data_packets() for spec in specs]
+    for position in range(max(len(packets) for packets in lists)):
+        for packets in lists:
+            if position < len(packets):
+                case.out.packet(packets[position], cf.PKT_QUEUE)
+    for spec in specs:
+        case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
+
+
+def expect_pause_pair(case, number):
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_PAUSED))
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_RESUMED))
+    case.out.expect_order(number, pk.EVENT_ADMITTED, number, pk.EVENT_PAUSED)
+    case.out.expect_order(number, pk.EVENT_PAUSED, number, pk.EVENT_RESUMED)
+    case.out.expect_order(number, pk.EVENT_RESUMED, number, pk.EVENT_DONE)
+
+
+def check_paused(case, number, live, admitted):
+    case.out.apb_read(rg.stream_word(number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
+    case.out.apb_read(rg.LIVE_BUDGET, live, 0xFFFF)
+    case.out.apb_read(rg.ADMITTED_WEIGHT, admitted, 0xFFFF)
+    case.out.apb_read(rg.PAUSING_WEIGHT, 0, 0xFFFF)
+    case.out.apb_read(rg.STATUS, 0, STATUS_BUDGET_PENDING)
+
+
+def pause_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_pause_{build.name}", build, [0] * build.tiles,
+                    "budget lowered mid-pattern with three streams admitted, then raised",
+                    1901, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+
+    # Three disjoint sets, the youngest farthest from the port
+    half = grid // 2
+    oldest = case.make_stream(20, pk.Rect(0, 0, half - 1, 1, pk.TYPE_ANY), patterns=14,
+                              divisor=4, window=64, weight=2, fails=3)
+    middle = case.make_stream(21, pk.Rect(half, 2, grid - 1, 3, pk.TYPE_ANY), patterns=12,
+                              divisor=5, window=64, weight=3, fails=3)
+    youngest = case.make_stream(22, pk.Rect(0, grid - 2, grid - 1, grid - 1, pk.TYPE_ANY),
+                                patterns=10, divisor=6, window=64, weight=1, fails=3)
+    specs = [oldest, middle, youngest]
+    weights = [rect_weight(case, spec) for spec in specs]
+    sequences = {}
+    for spec in specs:
+        sequence, results = case.expect_stream(spec)
+        case.expect_fails(spec, results)
+        sequences[spec.number] = (sequence, results)
+    for spec in (middle, youngest):
+        expect_pause_pair(case, spec.number)
+    case.out.expect_order(middle.number, pk.EVENT_RESUMED, youngest.number, pk.EVENT_RESUMED)
+
+    # Lower the budget under all three while every stream is mid-pattern
+    queue_streams(case, specs)
+    case.out.idle(700)
+    case.budget(weights[0] + weights[1])
+    case.out.watch_budget(youngest.number, pk.EVENT_PAUSED, 1, 20000)
+    check_paused(case, youngest.number, weights[0] + weights[1], weights[0] + weights[1])
+    case.out.apb_read(rg.stream_word(middle.number, rg.STREAM_STATE), STATE_ADMITTED,
+                      STATE_MASK)
+
+    # A second decrease pauses the next youngest
+    case.budget(weights[0])
+    case.out.watch_budget(middle.number, pk.EVENT_PAUSED, 1, 20000)
+    check_paused(case, middle.number, weights[0], weights[0])
+    case.out.idle(400)
+    case.out.apb_read(rg.stream_word(youngest.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
+
+    # Raise the budget; the older paused stream resumes first
+    case.budget(FULL_BUDGET)
+    case.out.watch_budget(youngest.number, pk.EVENT_RESUMED, 1, 20000)
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in specs))
+    for spec in specs:
+        sequence, results = sequences[spec.number]
+        check_counts(case, spec, results, len(case.chip.members(spec.rect)))
+    case.out.check_lost(sequences[oldest.number][0], 10000)
+    return case
+
+
+def harvest_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_harvest_{build.name}", build, [0] * build.tiles,
+                    "a harvested tile inside a multicast rectangle", 1902, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    rect = pk.Rect(1, 1, min(grid - 1, 4), min(grid - 1, 3), pk.TYPE_ANY)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+
+    # Harvest one tile in the node and in the tile table
+    harvested = build.index(2, 2)
+    case.write_node(harvested, nw.NODE_CONTROL, [1], ack=True)
+    case.out.apb_write(rg.TILE_WINDOW + 4 * harvested, rg.TILE_HARVESTED)
+    case.out.wait_drain(4000)
+    case.out.apb_read(rg.TILE_WINDOW + 4 * harvested, rg.tile_entry(0, True), rg.TILE_ENTRY_MASK)
+
+    spec = case.make_stream(9, rect, patterns=4, divisor=4, window=64, weight=2, fails=6)
+    sequence, results = expect_harvested_stream(case, spec, {harvested})
+    case.expect_fails(spec, results)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.out.tile_mode(harvested, cf.TILE_CHECKED)
+    check_counts(case, spec, results, len(case.chip.members(rect)) - 1)
+
+    # The harvested node counted nothing
+    case.read_node(harvested, nw.NODE_SHIFT_SLOTS, 4)
+    case.read_node(harvested, nw.NODE_CAPTURE_ERRORS, 2)
+    case.out.wait_drain(4000)
+    return case
+
+
+def end_out_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_end_out_{build.name}", build, [0] * build.tiles,
+                    "a decrease after a scan stream's end marker left: no pause, charged until done",
+                    1903, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+    spec = case.make_stream(30, pk.Rect(0, 0, grid - 1, 1, pk.TYPE_ANY), patterns=8, divisor=8,
+                            window=64, weight=1, fails=2)
+    weight = rect_weight(case, spec)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    queue_streams(case, [spec])
+
+    # Wait for the end marker, then lower the budget below the stream
+    case.out.apb_poll(rg.stream_word(spec.number, rg.STREAM_STATE), rg.STATE_END_SENT,
+                      rg.STATE_END_SENT, 40000)
+    case.budget(weight - 1)
+    case.out.idle(8)
+    case.out.apb_read(rg.PAUSING_WEIGHT, 0, 0xFFFF)
+    case.out.apb_read(rg.ADMITTED_WEIGHT, weight, 0xFFFF)
+    case.out.apb_read(rg.LIVE_BUDGET, FULL_BUDGET, 0xFFFF)
+    case.out.apb_read(rg.STATUS, STATUS_BUDGET_PENDING, STATUS_BUDGET_PENDING)
+    case.out.watch_budget(spec.number, pk.EVENT_DONE, 1, case.stream_cycles(spec))
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.out.apb_read(rg.LIVE_BUDGET, weight - 1, 0xFFFF)
+    case.out.apb_read(rg.STATUS, 0, STATUS_BUDGET_PENDING)
+    check_counts(case, spec, results, len(case.chip.members(spec.rect)))
+    case.out.apb_read(rg.stream_word(spec.number, STREAM_PAUSED_CYCLES), 0)
+    return case
+
+
+def reset_pausing_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_reset_{build.name}", build, [0] * build.tiles,
+                    "a core reset while a stream is pausing, then an OPEN in the first cycle after it",
+                    1904, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+    lower = pk.Rect(0, 0, grid - 1, 1, pk.TYPE_ANY)
+    upper = pk.Rect(0, 2, grid - 1, grid - 1, pk.TYPE_ANY)
+    first = case.make_stream(1, lower, patterns=20, divisor=4, window=64, fails=0)
+    second = case.make_stream(2, upper, patterns=20, divisor=6, window=64, fails=0)
+    case.expect_stream(first)
+    case.expect_stream(second)
+    queue_streams(case, [first, second])
+    case.out.idle(400)
+    case.budget(rect_weight(case, first))
+    case.out.idle(4)
+    case.out.apb_read(rg.PAUSING_WEIGHT, rect_weight(case, second), 0xFFFF)
+    case.out.apb_read(rg.stream_word(second.number, rg.STREAM_STATE), STATE_PAUSING, STATE_MASK)
+    case.out.abandon()
+
+    # Reset with the pause marker on its way, and open on the paused tiles at once
+    spec = case.make_stream(2, upper, patterns=3, divisor=4, window=64, fails=2)
+    case.boot()
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
+    for packet in spec.data_packets():
+        case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.packet(spec.close_packet())
+    case.finish_boot(check_table=False)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
+    case.out.apb_read(rg.BUDGET, FULL_BUDGET)
+    case.out.apb_read(rg.LIVE_BUDGET, FULL_BUDGET, 0xFFFF)
+    case.out.apb_read(rg.PAUSING_WEIGHT, 0, 0xFFFF)
+    case.out.apb_read(rg.stream_word(first.number, rg.STREAM_STATE), 0, STATE_MASK)
+    return case
+
+
+def utilization_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_utilization_{build.name}", build, four_types(build),
+                    "64 queued groups of mixed weights and tile sets, average admitted weight",
+                    1905, 600000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    budget = 48
+    case.budget(budget)
+    case.out.wait_drain(4000)
+
+    # Random rectangles and weights, each group fitting the budget on its own
+    specs = []
+    for number in range(GROUPS):
+        while True:
+            width = int(case.rng.integers(1, 5))
+            height = int(case.rng.integers(1, 4))
+            tx0 = int(case.rng.integers(0, grid - width + 1))
+            ty0 = int(case.rng.integers(0, grid - height + 1))
+            tile_type = pk.TYPE_ANY if case.rng.random() < 0.75 else int(case.rng.integers(0, 4))
+            rect = pk.Rect(tx0, ty0, tx0 + width - 1, ty0 + height - 1, tile_type)
+            per_tile = int(case.rng.integers(1, 5))
+            tiles = len(case.chip.members(rect))
+            if tiles and per_tile * tiles <= budget:
+                break
+        spec = case.make_stream(number, rect, patterns=int(case.rng.integers(2, 5)),
+                                divisor=int(case.rng.integers(3, 9)), window=16, weight=per_tile,
+                                fmt=pk.FORMAT_LOAD_ONLY)
+        specs.append(spec)
+
+    # Tile order depends on admission, so the tiles count strobes and the stream window is checked
+    case.out.tile_mode(cf.ALL_TILES, cf.TILE_UNCHECKED)
+    for spec in specs:
+        case.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_ADMITTED))
+        case.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_DONE))
+        case.out.expect_credits(spec.number, len(spec.data_packets()))
+    queue_streams(case, specs)
+    case.out.watch_budget(cf.ANY_STREAM, pk.EVENT_ADMITTED, 1, 20000)
+    case.out.apb_read_save(rg.CYCLE_LO, 0)
+    case.out.apb_read_save(WEIGHT_ACC_LO, 1)
+    case.out.watch_budget(cf.ANY_STREAM, pk.EVENT_ADMITTED, len(specs), 400000)
+    case.out.apb_read_save(rg.CYCLE_LO, 2)
+    case.out.apb_read_save(WEIGHT_ACC_LO, 3)
+    case.out.check_utilization(0, 1, 2, 3, budget, UTILIZATION_FLOOR_PERMILLE)
+    case.out.wait_drain(100000)
+    case.out.tile_mode(cf.ALL_TILES, cf.TILE_CHECKED)
+    for spec in specs:
+        word = lambda index: rg.stream_word(spec.number, index)
+        case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE, STATE_MASK)
+        case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS),
+                          len(spec.records) * len(case.chip.members(spec.rect)))
+        case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
+    return case
+
+
+def continuity_case(build, name="continuity", heavy=False, window=0, patterns=8):
+    case = Scenario(f"{name}_{build.name}", build, four_types(build),
+                    "four tile types streaming at once at divisor 4, lost strobes measured",
+                    1906, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    everything = case.everything()
+    case.configure_nodes(everything, fail_limit=0xFFFF if heavy else 16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+    grid = build.grid
+    specs = []
+    for tile_type in range(4):
+        rect = pk.Rect(0, 0, grid - 1, grid - 1, tile_type)
+        fails = 60 if heavy and tile_type == 0 else 0
+        specs.append(case.make_stream(tile_type + 1, rect, patterns=patterns, divisor=4,
+                                      window=window, fails=fails))
+    sequences = []
+    for spec in specs:
+        sequence, results = case.expect_stream(spec)
+        case.expect_fails(spec, results, cf.EGRESS_MAY_DROP if heavy else 0)
+        sequences.append(sequence)
+    queue_streams(case, specs)
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in specs))
+    for sequence in sequences:
+        case.out.check_lost(sequence, CONTINUITY_LIMIT_PPM)
+    for spec in specs:
+        case.out.report_lost(rg.stream_word(spec.number, rg.STREAM_SHIFT_SLOTS),
+                             rg.stream_word(spec.number, rg.STREAM_LOST), CONTINUITY_LIMIT_PPM)
+    return case
+
+
+def continuity_heavy_case(build):
+    return continuity_case(build, "continuity_heavy", heavy=True)
+
+
+def continuity_capture_case(build):
+    return continuity_case(build, "continuity_capture", window=64)
+
+
+def long_lost_strobe_case(build):
+    case = Scenario(f"lost_strobe_long_{build.name}", build, [0] * build.tiles,
+                    "one group of every tile at divisor 4 over 40 patterns, lost strobes measured",
+                    1907, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    spec = case.make_stream(0, case.everything(), patterns=40, divisor=4, window=64, fails=0)
+    sequence, results = case.expect_stream(spec)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.out.check_lost(sequence, 10000)
+    case.out.report_lost(rg.stream_word(0, rg.STREAM_SHIFT_SLOTS), rg.stream_word(0, rg.STREAM_LOST),
+                         10000)
+    case.check_stream_stats(spec, results)
+    return case
+
+
+CASES = {
+    "budget_pause": pause_case,
+    "budget_harvest": harvest_case,
+    "budget_end_out": end_out_case,
+    "budget_reset": reset_pausing_case,
+    "budget_utilization": utilization_case,
+    "continuity": continuity_case,
+    "continuity_heavy": continuity_heavy_case,
+    "continuity_capture": continuity_capture_case,
+    "lost_strobe_long": long_lost_strobe_case,
+}
+
+BUILD_LIST = {
+    "budget_pause": ["large"],
+    "budget_harvest": ["small", "large"],
+    "budget_end_out": ["small"],
+    "budget_reset": ["small"],
+    "budget_utilization": ["large"],
+    "continuity": ["large"],
+    "continuity_heavy": ["large"],
+    "continuity_capture": ["large"],
+    "lost_strobe_long": ["large"],
+}
