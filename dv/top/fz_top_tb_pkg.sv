@@ -947,8 +947,9 @@ package fz_top_tb_pkg;
     endtask
 
     // Poll the budget registers until enough streams have sent an event. Pausing weight is
-    // read before admitted weight and the live budget last, so that a stream moving between
-    // them is never counted twice.
+    // read before admitted weight, so that a stream moving from admitted to pausing between
+    // the reads is never counted twice. The live budget is read before and after both, and
+    // the larger of the two is used, because it may fall or rise between the reads.
     task watch_budget(int unsigned stream, int unsigned code, int unsigned count,
                       int unsigned timeout);
       longint unsigned start;
@@ -960,19 +961,24 @@ package fz_top_tb_pkg;
       while (events_seen(stream, code) < count && fz_log::cycle - start < timeout) begin
         logic [31:0] pausing;
         logic [31:0] admitted;
-        logic [31:0] live;
+        logic [31:0] live_before;
+        logic [31:0] live_after;
+        int unsigned live;
         bit          pausing_error;
         bit          admitted_error;
-        bit          live_error;
+        bit          before_error;
+        bit          after_error;
+        apb.read(REG_LIVE_BUDGET, live_before, before_error);
         apb.read(REG_PAUSING_WEIGHT, pausing, pausing_error);
         apb.read(REG_ADMITTED_WEIGHT, admitted, admitted_error);
-        apb.read(REG_LIVE_BUDGET, live, live_error);
+        apb.read(REG_LIVE_BUDGET, live_after, after_error);
+        live = (live_before[15:0] > live_after[15:0]) ? live_before[15:0] : live_after[15:0];
         samples++;
         if (admitted[15:0] + pausing[15:0] > largest) largest = admitted[15:0] + pausing[15:0];
-        fz_log::check(!pausing_error && !admitted_error && !live_error
-                      && admitted[15:0] + pausing[15:0] <= live[15:0],
+        fz_log::check(!pausing_error && !admitted_error && !before_error && !after_error
+                      && admitted[15:0] + pausing[15:0] <= live,
                       $sformatf("budget poll: admitted %0d + pausing %0d over live budget %0d",
-                                admitted[15:0], pausing[15:0], live[15:0]));
+                                admitted[15:0], pausing[15:0], live));
       end
       fz_log::check(events_seen(stream, code) >= count,
                     $sformatf("%0d of %0d events %0d seen in %0d cycles", events_seen(stream, code),
@@ -1235,6 +1241,7 @@ package fz_top_tb_pkg;
             @(negedge ctl.clk);
             egress.finish(1);
             tiles.abandon();
+            tester.queued.delete();
             foreach (tester.credits[i]) tester.credits[i] = 0;
             fz_log::note("expectations abandoned");
           end
