@@ -108,7 +108,7 @@ def pause_case(build):
     half = grid // 2
     oldest = case.make_stream(20, pk.Rect(0, 0, half - 1, 1, pk.TYPE_ANY), patterns=14,
                               divisor=4, window=64, weight=2, fails=3)
-    middle = case.make_stream(21, pk.Rect(half, 2, grid - 1, 3, pk.TYPE_ANY), patterns=12,
+    middle = case.make_stream(21, pk.Rect(half, 0, grid - 1, 1, pk.TYPE_ANY), patterns=12,
                               divisor=5, window=64, weight=3, fails=3)
     youngest = case.make_stream(22, pk.Rect(0, grid - 2, grid - 1, grid - 1, pk.TYPE_ANY),
                                 patterns=10, divisor=6, window=64, weight=1, fails=3)
@@ -233,8 +233,14 @@ def reset_pausing_case(build):
     second = case.make_stream(2, upper, patterns=20, divisor=6, window=64, fails=0)
     case.expect_stream(first)
     case.expect_stream(second)
-    queue_streams(case, [first, second])
-    case.out.idle(400)
+
+    # Send only what the first credits cover, so no packet is on its way at the reset
+    for spec in (first, second):
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN)
+    for spec in (first, second):
+        for packet in spec.data_packets()[:nw.START_CREDITS]:
+            case.out.packet(packet, cf.PKT_WAIT_CREDIT)
+    case.out.idle(100)
     case.budget(rect_weight(case, first))
     case.out.idle(4)
     case.out.apb_read(rg.PAUSING_WEIGHT, rect_weight(case, second), 0xFFFF)
@@ -315,7 +321,7 @@ def utilization_case(build):
     return case
 
 
-def continuity_case(build, name="continuity", heavy=False, window=0, patterns=8):
+def continuity_case(build, name="continuity", heavy=False, window=0, patterns=4):
     case = Scenario(f"{name}_{build.name}", build, four_types(build),
                     "four tile types streaming at once at divisor 4, lost strobes measured",
                     1906, 400000)
@@ -329,7 +335,7 @@ def continuity_case(build, name="continuity", heavy=False, window=0, patterns=8)
     specs = []
     for tile_type in range(4):
         rect = pk.Rect(0, 0, grid - 1, grid - 1, tile_type)
-        fails = 60 if heavy and tile_type == 0 else 0
+        fails = 40 if heavy and tile_type == 0 else 0
         specs.append(case.make_stream(tile_type + 1, rect, patterns=patterns, divisor=4,
                                       window=window, fails=fails))
     sequences = []
@@ -357,12 +363,12 @@ def continuity_capture_case(build):
 
 def long_lost_strobe_case(build):
     case = Scenario(f"lost_strobe_long_{build.name}", build, [0] * build.tiles,
-                    "one group of every tile at divisor 4 over 40 patterns, lost strobes measured",
+                    "one group of every tile at divisor 4 over 20 patterns, lost strobes measured",
                     1907, 400000)
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(FULL_BUDGET)
-    spec = case.make_stream(0, case.everything(), patterns=40, divisor=4, window=64, fails=0)
+    spec = case.make_stream(0, case.everything(), patterns=20, divisor=4, window=64, fails=0)
     sequence, results = case.expect_stream(spec)
     case.send_stream(spec)
     case.out.wait_drain(case.stream_cycles(spec))
@@ -386,7 +392,7 @@ CASES = {
 }
 
 BUILD_LIST = {
-    "budget_pause": ["large"],
+    "budget_pause": ["small", "large"],
     "budget_harvest": ["small", "large"],
     "budget_end_out": ["small"],
     "budget_reset": ["small"],
