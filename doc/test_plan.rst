@@ -197,6 +197,39 @@ requests, repair chains and register values against it.
      - The same target from images that the compressor programmed from MBIST
        signatures of 4,096 x 72 memories, each session compared with the
        model's words before the image size and boot cycles are measured.
+   * - ``top_budget_pause_large``
+     - Three admitted streams and the budget lowered mid-pattern twice: the
+       youngest pauses, then the next youngest, and each resumes in age order
+       when the budget is raised. Scan data, fail entries and done counts
+       equal those of an unpaused run, the node counters count no lost
+       strobe, and admitted plus pausing weight is polled against the live
+       budget while the streams pause and resume (R3).
+   * - ``top_budget_harvest_small``, ``top_budget_harvest_large``
+     - A tile harvested in its node and in the tile table inside a multicast
+       rectangle shows no scan enable, strobe, capture request or SRAM
+       access, its node counts nothing and the stream's weight and shift
+       slots leave it out, while the other tiles match the model.
+   * - ``top_budget_end_out_small``
+     - A decrease after a scan stream's end marker has left: the stream is
+       not paused, stays charged with the decrease pending, and the live
+       budget takes the target after its done (R6, scan side).
+   * - ``top_budget_reset_small``
+     - A core reset while a stream is pausing, an OPEN on its tiles in the
+       first cycle after it, and the budget registers at their reset values.
+   * - ``top_budget_utilization_large``
+     - 64 queued groups of mixed weights and tile sets under a budget of 48.
+       The average admitted weight from the first admission to the last is
+       read from the weight accumulator and the cycle counter and checked
+       against 90%, and the budget polls check that it is never exceeded.
+   * - ``top_continuity_large``, ``top_continuity_heavy_large``,
+       ``top_continuity_capture_large``
+     - Four tile types streaming at once with 24-bit records at divisor 4,
+       alone, with one type failing on 60 slots so that fail queues fill, and
+       with capture windows. Lost strobes are measured at the tile ports and
+       by the node counters against 3%.
+   * - ``top_lost_strobe_long_large``
+     - The first continuity target over 40 patterns of all 256 tiles at
+       divisor 4, against 1%.
 
 Cases not built yet
 -------------------
@@ -210,16 +243,15 @@ specification or the design review.
 
    * - Case
      - Expected
-   * - Four tile types at quarter rate
-     - Under 3% of shift slots lose their strobe at 86% of link payload.
-   * - Budget lowered mid-pattern (R3, R6)
-     - The invariant holds every cycle, the stream pauses and resumes, and the
-       live budget reaches the target within the specified bound.
-   * - Pause with a finished or harvested tile (S1)
+   * - The whole decrease bound at the top level
+     - The live budget reaches a lower target within the bound of the stream
+       control chapter.
+   * - Pause with a finished or harvested tile (S1), at the top level
      - The stream becomes paused on the answers of the running tiles.
-   * - Harvested tile inside a multicast rectangle
-     - The node consumes the packets, sends its done response and never
-       shifts or logs.
+   * - Aged stream needing a tile of a younger paused stream (R5), at the
+       top level
+     - The paused stream resumes first, and the aged stream is flagged and
+       does not block.
    * - Two-session boot at 3% repaired (R2, S6), at the top level from
        images the compressor programs
      - Image at most 16,384 bits, repair-done within 12,000 cycles, every
