@@ -8,6 +8,9 @@ from scenario import Scenario
 
 WEIGHT_ACC_LO = 0x0030
 STATUS_BUDGET_PENDING = 1 << 1
+STATUS_STREAM_FLAGGED = 1 << 3
+STATE_FLAGGED = 1 << 9
+AGE_LIMIT = 0x0020
 STATE_MASK = 0x7
 STATE_ADMITTED = 2
 STATE_PAUSING = 3
@@ -266,6 +269,61 @@ def reset_pausing_case(build):
     return case
 
 
+def aged_paused_case(build):
+    case = Scenario(f"budget_aged_{build.name}", build, [0] * build.tiles,
+                    "an aged stream needing tiles of a younger paused stream",
+                    1908, 400000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.out.apb_write(AGE_LIMIT, 1)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+
+    # The aged stream overlaps the oldest stream and the younger one that will pause
+    oldest = case.make_stream(40, pk.Rect(0, 0, 3, 0, pk.TYPE_ANY), patterns=2, divisor=4,
+                              window=64, fails=2)
+    aged = case.make_stream(41, pk.Rect(0, 0, 1, 2, pk.TYPE_ANY), patterns=2, divisor=4,
+                            window=64, fails=2)
+    paused = case.make_stream(42, pk.Rect(0, 2, 3, 2, pk.TYPE_ANY), patterns=10, divisor=8,
+                              window=64, weight=3, fails=2)
+    younger = case.make_stream(43, pk.Rect(0, 3, 3, 3, pk.TYPE_ANY), patterns=2, divisor=4,
+                               window=64, fails=2)
+    aged_weight = rect_weight(case, aged)
+    assert rect_weight(case, younger) <= aged_weight < rect_weight(case, paused)
+    sequences = {}
+    for spec in (oldest, paused, aged, younger):
+        sequence, results = case.expect_stream(spec)
+        case.expect_fails(spec, results)
+        sequences[spec.number] = (sequence, results)
+    expect_pause_pair(case, paused.number)
+    case.out.expect_order(oldest.number, pk.EVENT_DONE, aged.number, pk.EVENT_ADMITTED)
+    case.out.expect_order(paused.number, pk.EVENT_PAUSED, younger.number, pk.EVENT_ADMITTED)
+    case.out.expect_order(younger.number, pk.EVENT_DONE, paused.number, pk.EVENT_RESUMED)
+    case.out.expect_order(paused.number, pk.EVENT_DONE, aged.number, pk.EVENT_ADMITTED)
+    queue_streams(case, [oldest, aged, paused])
+    case.out.watch_budget(oldest.number, pk.EVENT_DONE, 1, 20000)
+
+    # Pause the younger stream; the aged one is flagged and lets a younger stream in
+    case.budget(aged_weight)
+    case.out.watch_budget(paused.number, pk.EVENT_PAUSED, 1, 20000)
+    case.out.apb_read(rg.STATUS, STATUS_STREAM_FLAGGED, STATUS_STREAM_FLAGGED)
+    case.out.apb_read(rg.stream_word(aged.number, rg.STREAM_STATE), STATE_FLAGGED | 1,
+                      STATE_FLAGGED | STATE_MASK)
+    queue_streams(case, [younger])
+    case.out.watch_budget(younger.number, pk.EVENT_DONE, 1, 20000)
+
+    # Raise the budget; the paused stream resumes before the aged one is admitted
+    case.budget(FULL_BUDGET)
+    case.out.watch_budget(aged.number, pk.EVENT_DONE, 1, 40000)
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in (oldest, aged, paused, younger)))
+    for spec in (oldest, paused, aged, younger):
+        sequence, results = sequences[spec.number]
+        check_counts(case, spec, results, len(case.chip.members(spec.rect)))
+    case.out.apb_read(rg.STATUS, 0, STATUS_STREAM_FLAGGED)
+    return case
+
+
 def utilization_case(build):
     grid = build.grid
     case = Scenario(f"budget_utilization_{build.name}", build, four_types(build),
@@ -315,8 +373,8 @@ def utilization_case(build):
     for spec in specs:
         word = lambda index: rg.stream_word(spec.number, index)
         case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE, STATE_MASK)
-        case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS),
-                          len(spec.records) * len(case.chip.members(spec.rect)))
+        case.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
+                               len(spec.records) * len(case.chip.members(spec.rect)))
         case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
     return case
 
@@ -384,6 +442,7 @@ CASES = {
     "budget_harvest": harvest_case,
     "budget_end_out": end_out_case,
     "budget_reset": reset_pausing_case,
+    "budget_aged": aged_paused_case,
     "budget_utilization": utilization_case,
     "continuity": continuity_case,
     "continuity_heavy": continuity_heavy_case,
@@ -396,6 +455,7 @@ BUILD_LIST = {
     "budget_harvest": ["small", "large"],
     "budget_end_out": ["small"],
     "budget_reset": ["small"],
+    "budget_aged": ["small"],
     "budget_utilization": ["large"],
     "continuity": ["large"],
     "continuity_heavy": ["large"],

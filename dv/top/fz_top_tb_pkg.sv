@@ -738,17 +738,16 @@ package fz_top_tb_pkg;
                               tile, scan_enable, strobe, capture, mem_read, mem_write));
     endfunction
 
-    function void set_mode(int unsigned tile, int unsigned mode);
-      fz_tile_state state;
+    // Change a tile's mode; returns the cycles held idle or the strobes counted before it
+    function longint unsigned set_mode(int unsigned tile, int unsigned mode);
+      fz_tile_state    state;
+      longint unsigned count;
       state = tiles[tile];
-      if (state.mode == TILE_IDLE && mode != TILE_IDLE)
-        fz_log::note($sformatf("tile %0d held idle for %0d cycles", tile, state.idle_cycles));
-      if (state.mode == TILE_UNCHECKED && mode != TILE_UNCHECKED)
-        fz_log::note($sformatf("tile %0d gave %0d unchecked strobes", tile,
-                               state.unchecked_strobes));
+      count = (state.mode == TILE_IDLE) ? state.idle_cycles : state.unchecked_strobes;
       state.mode = mode;
       state.idle_cycles = 0;
       state.unchecked_strobes = 0;
+      return count;
     endfunction
 
     function bit drained();
@@ -1188,8 +1187,12 @@ package fz_top_tb_pkg;
           end
           OP_NOTE: fz_log::note($sformatf("step %0d", arg(0)));
           OP_EXP_TILE_MODE: begin
+            longint unsigned total;
+            total = 0;
             for (int t = 0; t < NUM_TILES; t++)
-              if (arg(0) == ALL_TILES || arg(0) == t) tiles.set_mode(t, arg(1));
+              if (arg(0) == ALL_TILES || arg(0) == t) total += tiles.set_mode(t, arg(1));
+            fz_log::note($sformatf("tile monitor mode %0d, %0d idle cycles or strobes before it",
+                                   arg(1), total));
           end
           OP_CHECK_UTILIZATION: check_utilization(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5));
           OP_WATCH_BUDGET: watch_budget(arg(0), arg(1), arg(2), arg(3));
