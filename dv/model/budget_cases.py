@@ -1,9 +1,12 @@
 # Run-time budget, harvesting and continuity cases
 
 import casefile as cf
+import mbist
 import network as nw
 import packets as pk
+import redundancy as ra
 import registers as rg
+import repair_cases as rc
 from scenario import Scenario
 
 WEIGHT_ACC_LO = 0x0030
@@ -324,6 +327,86 @@ def aged_paused_case(build):
     return case
 
 
+def mbist_pause_case(build, paused=True):
+    name = "budget_mbist_pause" if paused else "budget_mbist_unpaused"
+    text = ("an MBIST stream paused with a finished and a harvested tile, then resumed" if paused
+            else "the same MBIST stream as the pause case, run without a pause")
+    case = rc.RepairScenario(f"{name}_{build.name}", build, [0] * build.tiles, text, 1909, 600000)
+    case.boot_fields({})
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    rect = pk.Rect(0, 0, 3, 0, pk.TYPE_ANY)
+    members = case.chip.members(rect)
+    finished, harvested, running = members[0], members[1], members[2:]
+
+    # One small memory on the tile that finishes early, larger faulty ones on the others
+    enables = {}
+    for index in members:
+        if index in running:
+            geometry = mbist.Geometry(16, 2, 96)
+            faults = [mbist.Fault(mbist.CELL, int(case.rng.integers(0, 96)),
+                                  int(case.rng.integers(0, 4)), int(case.rng.integers(0, 16)),
+                                  int(case.rng.integers(0, 2))) for _ in range(2)]
+        else:
+            geometry = mbist.Geometry(8, 0, 4)
+            faults = []
+        case.configure_memories(index, {0: (geometry, faults)})
+        enables[index] = 1
+    case.set_enables(enables)
+    program = mbist.march_c_minus(mbist.CHECKERBOARD)
+    case.write_program(rect, program, enables)
+    case.write_node(harvested, nw.NODE_CONTROL, [1], ack=True)
+    case.out.apb_write(rg.TILE_WINDOW + 4 * harvested, rg.TILE_HARVESTED)
+    case.out.wait_drain(8000)
+
+    # Model runs of the tiles that test, the harvested one held idle
+    number = 50
+    runs = {}
+    for index in members:
+        if index == harvested:
+            case.out.tile_mode(index, cf.TILE_IDLE)
+            continue
+        run = ra.run_tile(case.memories[index], program, enables[index], case.chains[index])
+        runs[index] = run
+        for offset, word in enumerate(run.signature_words()):
+            case.chip.registers[index][mbist.REG_SIGNATURE + offset] = word
+        case.out.expect_readback(index, rc.READBACK_SHIFTS)
+    weight = len(runs)
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_ADMITTED))
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_DONE))
+    if paused:
+        expect_pause_pair(case, number)
+
+    # Lower the budget once the small memory is done and the others are mid-march
+    case.out.packet(pk.open_command(number, rect, mode=pk.MODE_MBIST, weight=1, capture_window=0,
+                                    shift_count=0), cf.PKT_OPEN)
+    case.out.packet(pk.close_command(number, rect))
+    case.out.idle(1500)
+    if paused:
+        case.budget(weight - 1)
+        case.out.watch_budget(number, pk.EVENT_PAUSED, 1, 20000)
+        check_paused(case, number, weight - 1, 0)
+        case.out.idle(300)
+        case.budget(FULL_BUDGET)
+        case.out.watch_budget(number, pk.EVENT_RESUMED, 1, 20000)
+    case.out.wait_drain(40000)
+    case.out.tile_mode(harvested, cf.TILE_CHECKED)
+
+    # Done counts and signatures as in an unpaused run, zeros from the harvested tile
+    done = [sum(run.done_words()[word] for run in runs.values()) for word in range(5)]
+    word = lambda index: rg.stream_word(number, index)
+    case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                      0x01FF01FF)
+    case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS), done[0])
+    case.out.apb_read(word(rg.STREAM_FAILS), done[2])
+    case.out.apb_read(word(rg.STREAM_OVERFLOWS), done[3])
+    case.out.apb_read(word(rg.STREAM_WEIGHT), weight)
+    for index in members:
+        case.read_signature(index)
+    case.out.wait_drain(8000)
+    return case
+
+
 def utilization_case(build):
     grid = build.grid
     case = Scenario(f"budget_utilization_{build.name}", build, four_types(build),
@@ -443,6 +526,8 @@ CASES = {
     "budget_end_out": end_out_case,
     "budget_reset": reset_pausing_case,
     "budget_aged": aged_paused_case,
+    "budget_mbist_pause": mbist_pause_case,
+    "budget_mbist_unpaused": lambda build: mbist_pause_case(build, paused=False),
     "budget_utilization": utilization_case,
     "continuity": continuity_case,
     "continuity_heavy": continuity_heavy_case,
@@ -456,6 +541,8 @@ BUILD_LIST = {
     "budget_end_out": ["small"],
     "budget_reset": ["small"],
     "budget_aged": ["small"],
+    "budget_mbist_pause": ["small"],
+    "budget_mbist_unpaused": ["small"],
     "budget_utilization": ["large"],
     "continuity": ["large"],
     "continuity_heavy": ["large"],
