@@ -62,8 +62,12 @@ First review
        admitted plus pausing fit, the governor's share of the bound
        measured). The invariant is an assertion in the governor's checker in
        every test, and a property in ``make formal`` (see the known issues
-       for its state). The top-level decrease mid-pattern and the measurement
-       of the whole bound are left to the top-level tests.
+       for its state). At the top level, ``top_budget_pause_large`` and
+       ``top_budget_pause_small`` lower the budget mid-pattern under three
+       admitted streams, pause the youngest and then the next, and resume
+       them in age order with scan data, fail entries and done counts as in
+       an unpaused run and no lost strobe. The whole bound is not measured
+       at the top level yet.
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
@@ -88,7 +92,11 @@ First review
        the budget, the paused stream resumes before it, and it then blocks a
        younger stream until it fits). The stream protocol model finds this
        deadlock when the rule is taken out. The timeout rule is covered by
-       phases 3 and 9.
+       phases 3 and 9. At the top level, ``top_budget_aged_small`` replays
+       it with an aging limit of 1: the aged stream is flagged while the
+       younger stream is paused, a still younger stream is admitted past it,
+       and the paused stream resumes and finishes before the aged stream is
+       admitted.
    * - R6
      - The budget is lowered during an MBIST stream or during the last packets
        of a scan stream. The pause answer comes at once while the engine keeps
@@ -104,8 +112,12 @@ First review
        a scan stream with its end marker out stays charged and is not
        paused; phase 8: an MBIST stream paused after its end marker and
        resumed) and ``stream_ctrl`` (phase 10: no pause marker after a scan
-       end marker, pause and resume markers of an MBIST stream). The
-       top-level case is not built yet.
+       end marker, pause and resume markers of an MBIST stream). At the top
+       level, ``top_budget_end_out_small`` lowers the budget after a scan
+       stream's end marker has left (no pause, charged and the decrease
+       pending until done), and ``top_budget_mbist_pause_small`` pauses and
+       resumes an MBIST stream and compares the signatures and done counts
+       with an unpaused run (see the known issues for its result).
        Engine side: ``mbist`` (a pause at a random operation, the paused
        answer, an idle port while paused and the same fail map after the
        resume).
@@ -200,8 +212,10 @@ Second review
        an MBIST stream with one tile that sent done before the pause, one that
        sends done after it, a harvested tile and a running tile becomes paused
        exactly when the last of them has answered). Engine side: ``mbist``
-       (a finished engine ignores a pause and a resume marker). The directed
-       top-level test is not built yet.
+       (a finished engine ignores a pause and a resume marker). At the top
+       level, ``top_budget_mbist_pause_small`` pauses an MBIST stream with
+       one tile finished, one harvested and two running (see the known
+       issues for its result).
    * - S2
      - An MBIST stream outlives its completion timeout. Its tokens and tiles
        are released while the engines still run, and late done responses are
