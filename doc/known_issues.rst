@@ -35,6 +35,18 @@ Failing tests
    * - ``top_program_*``, ``top_prog_faults_small``, ``top_prog_reset_small``
      - The compressor and fuse programmer are not built, and the repair
        window answers with ``pslverr``.
+   * - ``top_budget_utilization_large``
+     - 64 queued groups of mixed weights and tile sets under a budget of 48
+       reach an average admitted weight of 88.5% of the budget from the first
+       admission to the last (seed 1), under the 90% target.
+   * - ``top_budget_mbist_pause_small``, ``top_budget_mbist_unpaused_small``
+     - Two tiles run March C- on one 384-word memory with two stuck cells
+       each. The model expects both memories to fail, but the stream counts
+       one failing memory and the signature of tile (2,0) reads 0. The paused
+       and the unpaused run give the same words, so the pause, the finished
+       tile and the harvested tile change nothing. The pause checks of the
+       test (paused and resumed events, registers while paused, an idle
+       harvested tile) pass.
 
 Mutant survivors
 ----------------
@@ -120,14 +132,23 @@ Targets
      - Measured by ``top_lost_strobe_large`` in ``make test``: 0 of 116,736
        shift slots lost on one short stream (12 patterns, seed 1).
    * - Shift continuity, four tile types at 86% of link payload, under 3% lost
-     - Not measured. The test is not built.
+     - Measured by ``top_continuity_large`` in ``make test`` (four types of
+       64 tiles, 4 patterns each, seed 1): at most 128 of 9,856 shift slots
+       lost (1.30%) on one type, 0.65% on a second and none on the others,
+       the same by the tile ports and by the node counters. The variants
+       with heavy fails and with capture windows are listed below.
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
        the testbench model every cycle in the governor tests. The proof in
        ``make formal`` is undecided (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Not measured.
+     - Missed. ``top_budget_utilization_large`` in ``make test`` measured
+       88.5% of a budget of 48 over 14,492 cycles from the first admission to
+       the last (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO``. The
+       interval includes the start, when weights are computed one stream per
+       19 cycles. Admitted plus pausing weight never exceeded the live budget
+       in 1,811 register polls over that interval.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Image measured at unit level by ``fuse_prog_large`` in ``make test``
        from the programmed array: 7,648 bits for the 3% case (123 memories in
