@@ -452,3 +452,21 @@ Weaknesses found by reasoning
      - The reader ignores tile mask bits above the build's last tile, while
        the reference model would decode 80 bytes for each. The encoder never
        sets them.
+   * - Top-level testbench
+     - The budget polls of ``WATCH_BUDGET`` take one sample about every 12
+       cycles, so the per-cycle invariant rests on the governor's checker.
+       The polls only back it up through the APB port.
+   * - Top-level testbench
+     - In ``top_budget_utilization_large`` the tiles only count strobes,
+       because the reference model does not predict the admission order of
+       overlapping groups, and with it the order of streams at a shared tile.
+       The stream window is checked for every group instead.
+   * - Top-level testbench
+     - The lost-strobe count at the tile ports counts a pause as lost slots,
+       so the paused streams of ``top_budget_pause_large`` are checked by the
+       node counters only (no lost strobe), and the port figure is kept for
+       the unpaused stream.
+   * - Top-level testbench
+     - The whole bound from a lower target to the live budget taking it is
+       not measured at the top level. The budget polls print the cycles from
+       the write to the paused event.
