@@ -135,8 +135,9 @@ Targets
      - Measured by ``top_continuity_large`` in ``make test`` (four types of
        64 tiles, 4 patterns each, seed 1): at most 128 of 9,856 shift slots
        lost (1.30%) on one type, 0.65% on a second and none on the others,
-       the same by the tile ports and by the node counters. The variants
-       with heavy fails and with capture windows are listed below.
+       the same by the tile ports and by the node counters.
+       ``top_continuity_capture_large`` with a 64-cycle capture window after
+       every pattern gave the same figures.
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
