@@ -216,6 +216,16 @@ requests, repair chains and register values against it.
    * - ``top_budget_reset_small``
      - A core reset while a stream is pausing, an OPEN on its tiles in the
        first cycle after it, and the budget registers at their reset values.
+   * - ``top_budget_aged_small``
+     - The design review's case R5 with an aging limit of 1: an aged stream
+       that needs tiles of a younger paused stream is flagged, a younger
+       stream is admitted past it, and the paused stream resumes and finishes
+       before the aged stream is admitted.
+   * - ``top_budget_mbist_pause_small``, ``top_budget_mbist_unpaused_small``
+     - An MBIST stream over one finished, one harvested and two running
+       tiles, paused and resumed (R6, S1), against the same stream run
+       without a pause: events, budget registers while paused, an idle
+       harvested tile, done counts and signatures.
    * - ``top_budget_utilization_large``
      - 64 queued groups of mixed weights and tile sets under a budget of 48.
        The average admitted weight from the first admission to the last is
@@ -224,11 +234,11 @@ requests, repair chains and register values against it.
    * - ``top_continuity_large``, ``top_continuity_heavy_large``,
        ``top_continuity_capture_large``
      - Four tile types streaming at once with 24-bit records at divisor 4,
-       alone, with one type failing on 60 slots so that fail queues fill, and
+       alone, with one type failing on 40 slots so that fail queues fill, and
        with capture windows. Lost strobes are measured at the tile ports and
        by the node counters against 3%.
    * - ``top_lost_strobe_long_large``
-     - The first continuity target over 40 patterns of all 256 tiles at
+     - The first continuity target over 20 patterns of all 256 tiles at
        divisor 4, against 1%.
 
 Cases not built yet
