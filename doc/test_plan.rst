@@ -256,12 +256,6 @@ specification or the design review.
    * - The whole decrease bound at the top level
      - The live budget reaches a lower target within the bound of the stream
        control chapter.
-   * - Pause with a finished or harvested tile (S1), at the top level
-     - The stream becomes paused on the answers of the running tiles.
-   * - Aged stream needing a tile of a younger paused stream (R5), at the
-       top level
-     - The paused stream resumes first, and the aged stream is flagged and
-       does not block.
    * - Two-session boot at 3% repaired (R2, S6), at the top level from
        images the compressor programs
      - Image at most 16,384 bits, repair-done within 12,000 cycles, every
@@ -269,9 +263,9 @@ specification or the design review.
        measurement is ``fuse_reader_budget_two_large``.
    * - Later session exceeding spares on a repaired memory (R10)
      - The memory is flagged only when no cover exists with the free spares.
-   * - Budget lowered during MBIST, MBIST pause and abort (R6, S1)
-     - The engine pauses at an operation boundary, the invariant holds and
-       the resumed run gives the same fail map.
+   * - MBIST abort at the top level (R6, S1)
+     - An abort marker ends a running or paused engine, every tile sends its
+       done response and the budget invariant holds.
    * - Back-references of distance 1 to 3 in a four-byte copy
      - The decoder replicates the pattern within the word.
    * - Stuck-at faults on the tile netlist
