@@ -131,13 +131,17 @@ Targets
    * - Shift continuity, 256 identical tiles at divisor 4, under 1% lost
      - Measured by ``top_lost_strobe_large`` in ``make test``: 0 of 116,736
        shift slots lost on one short stream (12 patterns, seed 1).
+       ``top_lost_strobe_long_large`` runs the same target over 20 patterns.
+       It has not yet run to the end, so no figure is given for it.
    * - Shift continuity, four tile types at 86% of link payload, under 3% lost
      - Measured by ``top_continuity_large`` in ``make test`` (four types of
        64 tiles, 4 patterns each, seed 1): at most 128 of 9,856 shift slots
        lost (1.30%) on one type, 0.65% on a second and none on the others,
        the same by the tile ports and by the node counters.
        ``top_continuity_capture_large`` with a 64-cycle capture window after
-       every pattern gave the same figures.
+       every pattern gave the same figures. ``top_continuity_heavy_large``
+       (one type failing on 40 slots, so that fail queues fill) has not yet
+       run to the end, so the target is not measured with full fail queues.
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
