@@ -20,6 +20,7 @@ OP_EXP_ORDER = 0x09
 OP_EXP_CAPTURE_ORDER = 0x0A
 OP_CHECK_LOST = 0x0B
 OP_NOTE = 0x0C
+OP_EXP_TAP_CAPTURE = 0x1C
 
 OP_PACKET = 0x20
 OP_IDLE = 0x21
@@ -46,6 +47,13 @@ OP_FUSE_COMPARE = 0x37
 OP_FUSE_REPORT = 0x38
 OP_FUSE_CLEAR = 0x39
 OP_FUSE_TIMING = 0x3A
+OP_TAP_RESET = 0x48
+OP_TAP_IR = 0x49
+OP_TAP_SCAN = 0x4A
+OP_TAP_REG = 0x4B
+OP_TAP_INJECT = 0x4C
+OP_TAP_INJECT_STATUS = 0x4D
+OP_TAP_CORE_RESET = 0x4F
 
 # Packet step flags
 PKT_WAIT_CREDIT = 1 << 0
@@ -63,6 +71,19 @@ EGRESS_MAY_DROP = 1 << 0
 RESET_APB_FIRST = 1 << 0
 
 ALL_TILES = 0xFFFF
+
+# TAP step modes and flags
+TAP_RESET_TRST = 0
+TAP_RESET_TMS = 1
+TAP_RESET_IN_SHIFT = 2
+TAP_REG_WRITE = 1 << 0
+TAP_REG_NO_WAIT = 1 << 1
+TAP_REG_RACE = 1 << 2
+TAP_REG_RACE_FIRST = 1 << 3
+TAP_REG_RACE_LAST = 1 << 4
+TAP_INJECT_ROOM = 1 << 7
+TAP_CORE_FALL = 0
+TAP_CORE_RISE = 1
 
 
 class CaseWriter:
@@ -208,6 +229,35 @@ class CaseWriter:
 
     def fuse_report(self, limit_bits):
         self.step(OP_FUSE_REPORT, [limit_bits])
+
+    # TAP
+
+    def expect_tap_capture(self, value, mask=(1 << 64) - 1):
+        self.step(OP_EXP_TAP_CAPTURE, [value & 0xFFFFFFFF, value >> 32, mask & 0xFFFFFFFF,
+                                       mask >> 32])
+
+    def tap_reset(self, mode, cycles=4, bits=0):
+        self.step(OP_TAP_RESET, [mode, cycles, bits])
+
+    def tap_ir(self, code, expected, mask=0xF):
+        self.step(OP_TAP_IR, [code, expected, mask])
+
+    def tap_scan(self, length, value=0):
+        self.step(OP_TAP_SCAN, [length, value & 0xFFFFFFFF, value >> 32])
+
+    def tap_reg(self, flags, addr, data=0, expected=0, mask=0xFFFFFFFF, error=0, apb_data=0,
+                apb_offset=0):
+        self.step(OP_TAP_REG, [flags | (apb_offset << 8), addr, data, expected, mask, error,
+                               apb_data])
+
+    def tap_inject(self, packet, flags=0, pushed=0):
+        self.step(OP_TAP_INJECT, [flags | (pushed << 24)] + list(packet.words))
+
+    def tap_inject_status(self, dropped, open_bit, discarding, free, free_mask=0xFF):
+        self.step(OP_TAP_INJECT_STATUS, [dropped, open_bit, discarding, free, free_mask])
+
+    def tap_core_reset(self, mode, edge):
+        self.step(OP_TAP_CORE_RESET, [mode, edge])
 
     def text(self):
         self.step(OP_END)

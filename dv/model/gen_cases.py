@@ -11,6 +11,7 @@ import packets as pk
 import registers as rg
 import repair_cases
 import sram_case
+import tap_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
@@ -503,6 +504,8 @@ BUILD_LIST = {
 
 CASES.update(repair_cases.CASES)
 BUILD_LIST.update(repair_cases.BUILD_LIST)
+CASES.update(tap_cases.CASES)
+BUILD_LIST.update(tap_cases.BUILD_LIST)
 
 
 def generate_all():
