@@ -13,20 +13,18 @@ module fz_top_tb;
 
   logic clk;
   logic tck;
-  logic trst_n;
 
   fz_axis_if   ingress (.clk(clk));
   fz_axis_if   egress (.clk(clk));
   fz_apb_if    apb (.clk(clk));
   fz_tb_ctl_if ctl (.clk(clk));
+  fz_tap_if    tap_bus (.tck(tck));
 
   fz_tile_ctl_t [NUM_TILES-1:0] tile_ctl;
   fz_tile_sts_t [NUM_TILES-1:0] tile_sts;
   fz_tile_sts_t [NUM_TILES-1:0] model_sts;
 
   logic                       irq;
-  logic                       tdo;
-  logic                       tdo_en;
   logic                       fuse_read_en;
   logic [FUSE_ADDR_W-1:0]     fuse_read_addr;
   logic [31:0]                fuse_read_data;
@@ -40,6 +38,7 @@ module fz_top_tb;
   fz_egress_scoreboard egress_board;
   fz_tile_scoreboard   tile_board;
   fz_case_runner       runner;
+  fz_tap_driver        tap_driver;
 
   // Clocks
   // Start the clock after the reset pin has fallen, so that a random start state meets a
@@ -85,11 +84,11 @@ module fz_top_tb;
     .pslverr        (apb.pslverr),
     .irq            (irq),
     .tck            (tck),
-    .trst_n         (trst_n),
-    .tms            (1'b1),
-    .tdi            (1'b0),
-    .tdo            (tdo),
-    .tdo_en         (tdo_en),
+    .trst_n         (tap_bus.trst_n),
+    .tms            (tap_bus.tms),
+    .tdi            (tap_bus.tdi),
+    .tdo            (tap_bus.tdo),
+    .tdo_en         (tap_bus.tdo_en),
     .fuse_read_en   (fuse_read_en),
     .fuse_read_addr (fuse_read_addr),
     .fuse_read_data (fuse_read_data),
@@ -253,10 +252,19 @@ module fz_top_tb;
       if (egress_stalled_q)
         fz_log::check(egress.tvalid === 1'b1 && {egress.tlast, egress.tdata} === egress_beat_q,
                       "egress beat changed or withdrawn before TREADY");
-      if (tdo_en === 1'b1) fz_log::check(0, "TDO enabled with the TAP in Test-Logic-Reset");
     end
     egress_stalled_q <= (ctl.rst_n === 1'b1) && egress.tvalid === 1'b1 && egress.tready !== 1'b1;
     egress_beat_q <= {egress.tlast, egress.tdata};
+  end
+
+  // TAP outputs change only on the falling edge of tck, or at once when trst_n falls
+  time tck_fall_time;
+  always @(negedge tck) tck_fall_time = $time;
+
+  always @(tap_bus.tdo or tap_bus.tdo_en) begin
+    if (runner != null && tap_bus.trst_n === 1'b1 && $time != tck_fall_time)
+      fz_log::check(0, $sformatf("tdo %b tdo_en %b changed away from a falling edge of tck",
+                                 tap_bus.tdo, tap_bus.tdo_en));
   end
 
   // Egress monitor
@@ -284,7 +292,9 @@ module fz_top_tb;
     int    file;
     string prefixes[3];
 
-    trst_n = 1'b0;
+    tap_bus.trst_n = 1'b0;
+    tap_bus.tms = 1'b1;
+    tap_bus.tdi = 1'b0;
     foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
     ingress.tvalid = 1'b0;
     ingress.tdata = '0;
@@ -328,6 +338,8 @@ module fz_top_tb;
     egress_board = new(tester);
     tile_board = new();
     runner = new(ctl, tester, apb_driver, egress_board, tile_board);
+    tap_driver = new(tap_bus);
+    runner.tap = tap_driver;
     begin
       int unsigned length;
       length = 1;
@@ -340,9 +352,9 @@ module fz_top_tb;
     fork
       tester.run_ready();
       tester.run_queue();
+      tap_driver.run();
     join_none
-    repeat (4) @(posedge tck);
-    trst_n <= 1'b1;
+    tap_driver.trst(4);
 
     runner.run();
 

@@ -33,3 +33,13 @@ interface fz_tb_ctl_if
   logic       irq;
   logic [3:0] tile_type[NUM_TILES];
 endinterface
+
+interface fz_tap_if (
+  input logic tck
+);
+  logic trst_n;
+  logic tms;
+  logic tdi;
+  logic tdo;
+  logic tdo_en;
+endinterface

@@ -27,6 +27,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_EXP_CAPTURE_ORDER = 'h0A;
   localparam int unsigned OP_CHECK_LOST = 'h0B;
   localparam int unsigned OP_NOTE = 'h0C;
+  localparam int unsigned OP_EXP_TAP_CAPTURE = 'h1C;
   localparam int unsigned OP_PACKET = 'h20;
   localparam int unsigned OP_IDLE = 'h21;
   localparam int unsigned OP_APB_WRITE = 'h22;
@@ -52,6 +53,13 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_REPORT = 'h38;
   localparam int unsigned OP_FUSE_CLEAR = 'h39;
   localparam int unsigned OP_FUSE_TIMING = 'h3A;
+  localparam int unsigned OP_TAP_RESET = 'h48;
+  localparam int unsigned OP_TAP_IR = 'h49;
+  localparam int unsigned OP_TAP_SCAN = 'h4A;
+  localparam int unsigned OP_TAP_REG = 'h4B;
+  localparam int unsigned OP_TAP_INJECT = 'h4C;
+  localparam int unsigned OP_TAP_INJECT_STATUS = 'h4D;
+  localparam int unsigned OP_TAP_CORE_RESET = 'h4F;
 
   localparam int unsigned PKT_WAIT_CREDIT = 1;
   localparam int unsigned PKT_HELD = 2;
@@ -71,6 +79,18 @@ package fz_top_tb_pkg;
   localparam int unsigned FUSE_SET_TIMING = 4;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
+  localparam int unsigned TAP_RESET_TRST = 0;
+  localparam int unsigned TAP_RESET_TMS = 1;
+  localparam int unsigned TAP_RESET_IN_SHIFT = 2;
+  localparam int unsigned TAP_REG_WRITE = 1;
+  localparam int unsigned TAP_REG_NO_WAIT = 2;
+  localparam int unsigned TAP_REG_RACE = 4;
+  localparam int unsigned TAP_REG_RACE_FIRST = 8;
+  localparam int unsigned TAP_REG_RACE_LAST = 16;
+  localparam int unsigned TAP_INJECT_ROOM = 128;
+  localparam int unsigned TAP_CORE_FALL = 0;
+  localparam int unsigned TAP_CORE_RISE = 1;
+  localparam int unsigned TAP_POLL_LIMIT = 64;
 
   // Check counting and messages
   class fz_log;
@@ -758,6 +778,197 @@ package fz_top_tb_pkg;
     endfunction
   endclass
 
+  // TAP controller states, numbered as in the standard's state table
+  localparam int unsigned TAP_RESET = 0;
+  localparam int unsigned TAP_IDLE = 1;
+  localparam int unsigned TAP_SELECT_DR = 2;
+  localparam int unsigned TAP_CAPTURE_DR = 3;
+  localparam int unsigned TAP_SHIFT_DR = 4;
+  localparam int unsigned TAP_EXIT1_DR = 5;
+  localparam int unsigned TAP_PAUSE_DR = 6;
+  localparam int unsigned TAP_EXIT2_DR = 7;
+  localparam int unsigned TAP_UPDATE_DR = 8;
+  localparam int unsigned TAP_SELECT_IR = 9;
+  localparam int unsigned TAP_CAPTURE_IR = 10;
+  localparam int unsigned TAP_SHIFT_IR = 11;
+  localparam int unsigned TAP_EXIT1_IR = 12;
+  localparam int unsigned TAP_PAUSE_IR = 13;
+  localparam int unsigned TAP_EXIT2_IR = 14;
+  localparam int unsigned TAP_UPDATE_IR = 15;
+
+  // Half period of tck in time units, and how long tms and tdi are held around the rising edge
+  localparam int unsigned TCK_HALF = 10;
+  localparam int unsigned TAP_HOLD = 2;
+
+  localparam int unsigned TAP_IR_WIDTH = 4;
+  localparam int unsigned TAP_IR_REG_ACCESS = 'h8;
+  localparam int unsigned TAP_IR_INJECT = 'h9;
+  localparam int unsigned TAP_ACCESS_WIDTH = 51;
+  localparam int unsigned TAP_INJECT_WIDTH = 34;
+
+  // TAP driver with a model of the controller state machine
+  class fz_tap_driver;
+    virtual fz_tap_if tap;
+    int unsigned      state;
+    int unsigned      edges;
+    bit               scramble;
+
+    function new(virtual fz_tap_if tap);
+      this.tap = tap;
+      state = TAP_RESET;
+      edges = 0;
+      scramble = 1;
+      request_valid = 0;
+      response_valid = 0;
+    endfunction
+
+    static function int unsigned next_state(int unsigned from, bit tms);
+      case (from)
+        TAP_RESET: return tms ? TAP_RESET : TAP_IDLE;
+        TAP_IDLE: return tms ? TAP_SELECT_DR : TAP_IDLE;
+        TAP_SELECT_DR: return tms ? TAP_SELECT_IR : TAP_CAPTURE_DR;
+        TAP_CAPTURE_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+        TAP_SHIFT_DR: return tms ? TAP_EXIT1_DR : TAP_SHIFT_DR;
+        TAP_EXIT1_DR: return tms ? TAP_UPDATE_DR : TAP_PAUSE_DR;
+        TAP_PAUSE_DR: return tms ? TAP_EXIT2_DR : TAP_PAUSE_DR;
+        TAP_EXIT2_DR: return tms ? TAP_UPDATE_DR : TAP_SHIFT_DR;
+        TAP_UPDATE_DR: return tms ? TAP_SELECT_DR : TAP_IDLE;
+        TAP_SELECT_IR: return tms ? TAP_RESET : TAP_CAPTURE_IR;
+        TAP_CAPTURE_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+        TAP_SHIFT_IR: return tms ? TAP_EXIT1_IR : TAP_SHIFT_IR;
+        TAP_EXIT1_IR: return tms ? TAP_UPDATE_IR : TAP_PAUSE_IR;
+        TAP_PAUSE_IR: return tms ? TAP_EXIT2_IR : TAP_PAUSE_IR;
+        TAP_EXIT2_IR: return tms ? TAP_UPDATE_IR : TAP_SHIFT_IR;
+        default: return tms ? TAP_SELECT_DR : TAP_IDLE;
+      endcase
+    endfunction
+
+    // Clock every edge of tck: a requested step, or else a parked one that stays in
+    // Test-Logic-Reset, Run-Test/Idle or a pause state. tms and tdi hold their values only
+    // around the rising edge, so that a falling-edge sampler reads them inverted.
+    bit   request_valid;
+    bit   request_tms;
+    bit   request_tdi;
+    bit   response_valid;
+    logic response_tdo;
+
+    task run();
+      forever begin
+        bit tms_value;
+        bit tdi_value;
+        bit requested;
+        bit shifting;
+        @(negedge tap.tck);
+        #(TCK_HALF - TAP_HOLD);
+        requested = request_valid;
+        request_valid = 0;
+        tms_value = requested ? request_tms : (state == TAP_RESET);
+        tdi_value = requested ? request_tdi : 1'b0;
+        if (tap.trst_n !== 1'b1) tms_value = 1'b1;
+        if (!requested && tap.trst_n === 1'b1)
+          fz_log::check(state == TAP_RESET || state == TAP_IDLE || state == TAP_PAUSE_DR
+                        || state == TAP_PAUSE_IR,
+                        $sformatf("TAP driver left in state %0d between steps", state));
+        tap.tms = tms_value;
+        tap.tdi = tdi_value;
+        @(posedge tap.tck);
+        if (tap.trst_n !== 1'b1) state = TAP_RESET;
+        shifting = (state == TAP_SHIFT_DR) || (state == TAP_SHIFT_IR);
+        fz_log::check(tap.tdo_en === shifting,
+                      $sformatf("tdo_en %b in TAP state %0d", tap.tdo_en, state));
+        if (!shifting)
+          fz_log::check(tap.tdo === 1'b0, $sformatf("tdo %b with tdo_en low", tap.tdo));
+        response_tdo = tap.tdo;
+        state = (tap.trst_n !== 1'b1) ? TAP_RESET : next_state(state, tms_value);
+        edges++;
+        if (requested) response_valid = 1;
+        #(TAP_HOLD);
+        if (scramble && tap.trst_n === 1'b1) begin
+          tap.tms = ~tms_value;
+          tap.tdi = ~tdi_value;
+        end
+      end
+    endtask
+
+    task clock(bit tms_value, bit tdi_value, output logic tdo_value);
+      request_tms = tms_value;
+      request_tdi = tdi_value;
+      response_valid = 0;
+      request_valid = 1;
+      wait (response_valid);
+      response_valid = 0;
+      tdo_value = response_tdo;
+    endtask
+
+    task step(bit tms_value);
+      logic unused;
+      clock(tms_value, 1'b0, unused);
+    endtask
+
+    // Hold trst_n low with tms high, then give the two edges the controller needs to leave reset
+    task trst(int unsigned cycles);
+      @(negedge tap.tck);
+      scramble = 0;
+      tap.tms = 1'b1;
+      tap.trst_n = 1'b0;
+      #1;
+      fz_log::check(tap.tdo_en === 1'b0 && tap.tdo === 1'b0, "tdo or tdo_en high with trst_n low");
+      repeat (cycles) @(negedge tap.tck);
+      tap.trst_n = 1'b1;
+      repeat (2) step(1'b1);
+      scramble = 1;
+    endtask
+
+    task tms_reset();
+      repeat (5) step(1'b1);
+      fz_log::check(state == TAP_RESET, "five tms-high edges did not reach Test-Logic-Reset");
+    endtask
+
+    task to_idle();
+      while (state != TAP_IDLE) begin
+        if (state == TAP_RESET || state == TAP_UPDATE_DR || state == TAP_UPDATE_IR
+            || state == TAP_PAUSE_DR || state == TAP_PAUSE_IR)
+          step(state == TAP_PAUSE_DR || state == TAP_PAUSE_IR);
+        else step(1'b1);
+      end
+    endtask
+
+    task idle(int unsigned cycles);
+      to_idle();
+      repeat (cycles) step(1'b0);
+    endtask
+
+    // Shift a register from Run-Test/Idle, least significant bit first, and stop in the
+    // pause state when asked, ready for a timed update
+    task shift(bit instruction, int unsigned length, logic [63:0] value, output logic [63:0] captured,
+               input bit pause = 0);
+      to_idle();
+      step(1'b1);
+      if (instruction) step(1'b1);
+      step(1'b0);
+      step(1'b0);
+      captured = '0;
+      for (int i = 0; i < length; i++) begin
+        logic out;
+        clock(i == length - 1, value[i], out);
+        captured[i] = out;
+      end
+      if (pause) begin
+        step(1'b0);
+      end else begin
+        step(1'b1);
+        step(1'b0);
+      end
+    endtask
+
+    // Leave the pause state so that Update-DR is entered at the next rising edge but one
+    task update_from_pause();
+      step(1'b1);
+      step(1'b1);
+      step(1'b0);
+    endtask
+  endclass
+
   // Case file interpreter
   class fz_case_runner;
     virtual fz_tb_ctl_if ctl;
@@ -772,6 +983,15 @@ package fz_top_tb_pkg;
     int unsigned         lost_checks[$];
     int unsigned         max_cycles;
     int unsigned         steps;
+    fz_tap_driver        tap;
+    int unsigned         instruction;
+    logic [63:0]         tap_expected[$];
+    logic [63:0]         tap_mask[$];
+    int                  core_fall_edges;
+    int                  core_rise_edge;
+    bit                  race_tap_seen;
+    bit                  race_apb_seen;
+    bit                  race_settled;
 
     function new(virtual fz_tb_ctl_if ctl, fz_tester tester, fz_apb_driver apb,
                  fz_egress_scoreboard egress, fz_tile_scoreboard tiles);
@@ -782,6 +1002,9 @@ package fz_top_tb_pkg;
       this.tiles = tiles;
       max_cycles = 0;
       steps = 0;
+      instruction = 1;
+      core_fall_edges = -1;
+      core_rise_edge = -1;
     endfunction
 
     function logic [31:0] arg(int unsigned index);
@@ -989,6 +1212,187 @@ package fz_top_tb_pkg;
                               sessions, limit_bits));
     endtask
 
+    // TAP steps
+
+    task tap_instruction(int unsigned code);
+      logic [63:0] captured;
+      if (instruction == code) return;
+      tap.shift(1, TAP_IR_WIDTH, code, captured);
+      fz_log::check(captured[1:0] == 2'b01, $sformatf("IR captured %b", captured[3:0]));
+      instruction = code;
+    endtask
+
+    // Shift a data register; a core reset armed by the case falls that many edges in
+    task tap_scan(int unsigned length, logic [63:0] value, output logic [63:0] captured,
+                  input bit pause = 0);
+      if (core_fall_edges >= 0) begin
+        int edges;
+        edges = core_fall_edges;
+        core_fall_edges = -1;
+        fork
+          begin
+            repeat (edges) @(posedge tap.tap.tck);
+            @(negedge tap.tap.tck);
+            ctl.rst_n <= 1'b0;
+            fz_log::note($sformatf("core reset falls %0d tck edges into a TAP scan", edges));
+          end
+        join_none
+      end
+      tap.shift(0, length, value, captured, pause);
+    endtask
+
+    task tap_reset(int unsigned mode, int unsigned cycles, int unsigned bits);
+      if (mode == TAP_RESET_TMS) begin
+        tap.tms_reset();
+      end else begin
+        if (mode == TAP_RESET_IN_SHIFT) begin
+          tap.to_idle();
+          tap.step(1'b1);
+          tap.step(1'b0);
+          tap.step(1'b0);
+          repeat (bits) tap.step(1'b0);
+        end
+        tap.trst(cycles);
+      end
+      instruction = 1;
+      fz_log::note($sformatf("TAP reset by %s", mode == TAP_RESET_TMS ? "tms" : "trst_n"));
+    endtask
+
+    task tap_status(output logic [63:0] captured);
+      tap_instruction(TAP_IR_INJECT);
+      tap_scan(TAP_INJECT_WIDTH, '0, captured);
+    endtask
+
+    // Register access: start it, then poll the busy bit
+    task tap_register(int unsigned flags, logic [15:0] addr, logic [31:0] data,
+                      logic [31:0] expected, logic [31:0] mask, bit error, logic [31:0] apb_data);
+      logic [63:0] request;
+      logic [63:0] captured;
+      int unsigned polls;
+      bit          write;
+      write = (flags & TAP_REG_WRITE) != 0;
+      tap_instruction(TAP_IR_REG_ACCESS);
+      request = {13'd0, 1'b1, write, addr, data};
+      if (core_rise_edge >= 2 || (flags & TAP_REG_RACE) != 0) begin
+        tap_scan(TAP_ACCESS_WIDTH, request, captured, 1);
+        if (core_rise_edge >= 2) begin
+          // Release the core at a falling edge of tck and enter Update-DR at the chosen edge
+          @(negedge tap.tap.tck);
+          ctl.rst_n <= 1'b1;
+          fz_log::note($sformatf("core reset rises, TAP update at rising edge %0d",
+                                 core_rise_edge));
+          #1;
+          repeat (core_rise_edge - 2) tap.step(1'b0);
+          core_rise_edge = -1;
+          tap.update_from_pause();
+        end else begin
+          fork
+            tap.update_from_pause();
+            begin
+              logic [31:0] unused;
+              bit          apb_error;
+              @(posedge tap.tap.tck);
+              @(posedge tap.tap.tck);
+              repeat (flags[15:8]) @(posedge ctl.clk);
+              apb.write(addr, apb_data, apb_error);
+              fz_log::check(!apb_error, "apb write racing the TAP answered with pslverr");
+            end
+          join
+        end
+      end else begin
+        tap_scan(TAP_ACCESS_WIDTH, request, captured);
+      end
+      if ((flags & TAP_REG_NO_WAIT) != 0) return;
+
+      polls = 0;
+      do begin
+        tap.idle(4);
+        tap_scan(TAP_ACCESS_WIDTH, '0, captured);
+        polls++;
+      end while (captured[49] === 1'b1 && polls < TAP_POLL_LIMIT);
+      fz_log::note($sformatf("tap %s %04h: %013h after %0d polls", write ? "write" : "read", addr,
+                             captured[50:0], polls));
+      fz_log::check(captured[49] === 1'b0, $sformatf("TAP access %04h busy after %0d polls",
+                                                     addr, polls));
+      fz_log::check(captured[50] === error,
+                    $sformatf("TAP access %04h error %b, expected %b", addr, captured[50], error));
+      fz_log::check(captured[48] === write && captured[47:32] === addr,
+                    $sformatf("TAP access captured write %b address %04h", captured[48],
+                              captured[47:32]));
+      if (error || write)
+        fz_log::check(captured[31:0] === 32'd0,
+                      $sformatf("TAP access %04h read data %08h after a write or an error", addr,
+                                captured[31:0]));
+      else
+        fz_log::check((captured[31:0] & mask) === (expected & mask),
+                      $sformatf("TAP read %04h = %08h, expected %08h mask %08h", addr,
+                                captured[31:0], expected, mask));
+
+      // Racing writes end with one of the two values, and a later APB start never loses to
+      // the TAP once it has won
+      if ((flags & TAP_REG_RACE) != 0) begin
+        logic [31:0] final_value;
+        bit          apb_error;
+        if ((flags & TAP_REG_RACE_FIRST) != 0) begin
+          race_tap_seen = 0;
+          race_apb_seen = 0;
+        end
+        apb.read(addr, final_value, apb_error);
+        fz_log::note($sformatf("race at APB offset %0d: %04h = %08h", flags[15:8], addr,
+                               final_value));
+        fz_log::check(!apb_error && (final_value === data || final_value === apb_data),
+                      $sformatf("racing writes left %08h, expected %08h or %08h", final_value,
+                                data, apb_data));
+        if (final_value === data) begin
+          fz_log::check(!race_apb_seen, "TAP write won after an earlier APB start had won");
+          race_tap_seen = 1;
+        end else begin
+          race_apb_seen = 1;
+        end
+        if ((flags & TAP_REG_RACE_LAST) != 0)
+          fz_log::check(race_tap_seen && race_apb_seen,
+                        "the race sweep never crossed the cycle where both arrive together");
+      end
+    endtask
+
+    // Send a packet through the TAP, one word per scan
+    task tap_inject(int unsigned count);
+      logic [31:0] flags;
+      logic [31:0] packet[$];
+      int unsigned stream;
+      int unsigned pushed;
+      flags = arg(0);
+      for (int i = 1; i < count; i++) packet.push_back(arg(i));
+      stream = packet[0][5:0];
+      pushed = (flags[31:24] == 0) ? packet.size() : flags[31:24];
+      tap_instruction(TAP_IR_INJECT);
+      if ((flags & PKT_OPEN) != 0) tester.credits[stream] = STREAM_START_CREDITS;
+      if (packet[0][31:29] == CLASS_SCAN) begin
+        if ((flags & PKT_WAIT_CREDIT) != 0)
+          while (tester.credits[stream] <= 0) @(posedge ctl.clk);
+        tester.credits[stream]--;
+      end
+      for (int i = 0; i < pushed; i++) begin
+        logic [63:0] captured;
+        tap_scan(TAP_INJECT_WIDTH, {30'd0, 1'b1, i == packet.size() - 1, packet[i]}, captured);
+        if ((flags & TAP_INJECT_ROOM) != 0)
+          fz_log::check(captured[7:0] != 0 && captured[33] === 1'b0,
+                        $sformatf("TAP injection status %09h before word %0d", captured[33:0], i));
+      end
+    endtask
+
+    task tap_inject_status(logic [15:0] dropped, bit open, bit discarding, logic [7:0] free,
+                           logic [7:0] free_mask);
+      logic [63:0] captured;
+      tap_status(captured);
+      fz_log::note($sformatf("TAP injection status %09h", captured[33:0]));
+      fz_log::check(captured[31:16] === dropped && captured[32] === open
+                    && captured[33] === discarding && captured[15:8] === 8'd0
+                    && (captured[7:0] & free_mask) === (free & free_mask),
+                    $sformatf("TAP injection status %09h, expected dropped %0d open %b discarding %b free %0d mask %02h",
+                              captured[33:0], dropped, open, discarding, free, free_mask));
+    endtask
+
     task run();
       bit done;
       done = 0;
@@ -1180,6 +1584,42 @@ package fz_top_tb_pkg;
           fuse_setup(op, count);
           OP_FUSE_COMPARE: fuse_compare(count);
           OP_FUSE_REPORT: fuse_report(arg(0));
+          OP_EXP_TAP_CAPTURE: begin
+            tap_expected.push_back({arg(1), arg(0)});
+            tap_mask.push_back({arg(3), arg(2)});
+          end
+          OP_TAP_RESET: tap_reset(arg(0), arg(1), arg(2));
+          OP_TAP_IR: begin
+            logic [63:0] captured;
+            tap.shift(1, TAP_IR_WIDTH, arg(0), captured);
+            instruction = arg(0);
+            fz_log::note($sformatf("IR %01h, captured %04b", arg(0), captured[3:0]));
+            fz_log::check((captured[3:0] & arg(2)) === (arg(1) & arg(2)),
+                          $sformatf("IR captured %04b, expected %04b", captured[3:0], arg(1)));
+          end
+          OP_TAP_SCAN: begin
+            logic [63:0] captured;
+            tap_scan(arg(0), {arg(2), arg(1)}, captured);
+            fz_log::check(tap_expected.size() != 0, "TAP scan without an expected capture");
+            if (tap_expected.size() != 0) begin
+              logic [63:0] expected;
+              logic [63:0] mask;
+              expected = tap_expected.pop_front();
+              mask = tap_mask.pop_front();
+              fz_log::note($sformatf("TAP scan of %0d bits, instruction %01h: %016h", arg(0),
+                                     instruction, captured));
+              fz_log::check((captured & mask) === (expected & mask),
+                            $sformatf("TAP scan captured %016h, expected %016h mask %016h",
+                                      captured, expected, mask));
+            end
+          end
+          OP_TAP_REG: tap_register(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5), arg(6));
+          OP_TAP_INJECT: tap_inject(count);
+          OP_TAP_INJECT_STATUS: tap_inject_status(arg(0), arg(1), arg(2), arg(3), arg(4));
+          OP_TAP_CORE_RESET: begin
+            if (arg(0) == TAP_CORE_FALL) core_fall_edges = arg(1);
+            else core_rise_edge = arg(1);
+          end
           default: begin
             fz_log::check(0, $sformatf("unknown case step %02h", op));
             return;
