@@ -84,10 +84,14 @@ Features not built yet
    * - Feature
      - State
    * - TAP
-     - Built and checked by its unit test ``tap``. The top-level tests of the
-       TAP (IDCODE and BYPASS at the pins, TAP against APB on one register,
-       an injected stream against the same stream through AXI4-Stream) are
-       not written yet.
+     - Built, checked by its unit test ``tap`` and at the top level by the
+       ``top_tap_*`` tests. The top-level tests do not fill the injection
+       FIFO, because no input of ``fz_top`` is specified to stall the bridge.
+       An AXI4-Stream packet held open after its header does not stall it,
+       and TAP packets pass meanwhile. The full FIFO, its free count and the
+       abandon of a packet cut by a full FIFO are checked by the unit test
+       only. The drop count is checked at the top level with the core in
+       reset.
    * - MBIST at the top level
      - The engine, redundancy analysis, signature and chain read-back are built
        and tested at unit level (``mbist``), and the node passes the markers
@@ -334,6 +338,18 @@ Weaknesses found by reasoning
    * - TAP
      - The TAP sees the end of a core reset four to five ``tck`` cycles late,
        so an access started in that window ends with the error bit.
+   * - TAP
+     - At the top level the crossing latency of a TAP access cannot be seen,
+       so the test of APB and TAP on one register checks that both racing
+       writes complete without an error, that the register ends with one of
+       the two values, and that the winner changes once over the sweep of
+       APB start times. That APB goes first when both reach the register file
+       in the same cycle is checked by the unit tests ``regs_large`` and
+       ``regs_small``.
+   * - TAP
+     - The top-level tests do not reset the core while an injected packet is
+       open, so the discarding bit after ``rst_n`` is checked by the unit test
+       only.
    * - TAP
      - The unit test cannot reach the case where a request crosses into the
        core while a ``trst_n`` is still being synchronized there. A mutant

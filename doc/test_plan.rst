@@ -149,6 +149,23 @@ requests, repair chains and register values against it.
      - A stream opened in the first cycle after reset (R9), a core reset in
        mid-traffic with an access in the first cycle after it, and a random
        start state of every flop.
+   * - ``top_tap_basic_small``
+     - IDCODE after ``trst_n``, after the five-``tms`` reset and after a
+       ``trst_n`` in mid-shift, the IR capture value, the BYPASS delay, every
+       unused code, and the lengths of the access and injection registers.
+   * - ``top_tap_registers_small``
+     - TAP reads and writes against the APB view of the same registers,
+       refused TAP accesses, and an APB write started at 20 offsets around a
+       TAP write to the same register.
+   * - ``top_tap_inject_small``
+     - A stream injected through the TAP alone, and one beside an
+       AXI4-Stream stream, with fail entries and stream statistics from the
+       model.
+   * - ``top_tap_reset_small``
+     - ``trst_n`` during an injected packet and during a register access,
+       ``rst_n`` while the TAP shifts, words pushed and accesses made while the
+       core is in reset, and accesses in the first usable cycle after each
+       reset.
    * - ``top_lost_strobe_large``
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
