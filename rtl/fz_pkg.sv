@@ -375,11 +375,11 @@ package fz_pkg;
 
   // Geometry register of one memory
   typedef struct packed {
-    logic [5:0]  reserved_hi;
+    logic [6:0]  reserved_hi;
     logic [12:0] rows;
     logic [1:0]  reserved_mid;
     logic [1:0]  column_bits;
-    logic [1:0]  reserved_lo;
+    logic        reserved_lo;
     logic [6:0]  width;
   } fz_mem_geometry_t;
 

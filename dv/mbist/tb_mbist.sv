@@ -753,12 +753,8 @@ module tb_mbist;
 
   function automatic fz_mem_geometry_t make_geometry(
       input int unsigned rows, input int unsigned column_bits, input int unsigned width);
-    fz_mem_geometry_t geometry;
-    geometry = '0;
-    geometry.rows = 13'(rows);
-    geometry.column_bits = 2'(column_bits);
-    geometry.width = 7'(width);
-    return geometry;
+    // Pack the word by the register table's bit positions, not by the package struct
+    return fz_mem_geometry_t'(32'(width) | (32'(column_bits) << 8) | (32'(rows) << 12));
   endfunction
 
   function automatic fault_t make_fault(input int unsigned memory, input fault_kind_e kind,
@@ -1172,6 +1168,16 @@ module tb_mbist;
     check(word == '0, "signature not cleared by reset");
     reg_read(NODE_REG_MARCH_BASE, word);
     check(word == 32'h0000_0004, $sformatf("element 0 after reset reads %h", word));
+    reg_read(NODE_REG_GEOMETRY_BASE + 8'd5, word);
+    check(word == 32'h0000_1001, $sformatf("geometry 5 after reset reads %h", word));
+
+    // Write raw words laid out as in the register table
+    reg_write(NODE_REG_GEOMETRY_BASE + 8'd5, 32'hffff_ffff);
+    reg_read(NODE_REG_GEOMETRY_BASE + 8'd5, word);
+    check(word == 32'h0020_0348, $sformatf("geometry of all ones reads %h", word));
+    reg_write(NODE_REG_GEOMETRY_BASE + 8'd5, 32'h0000_c110);
+    reg_read(NODE_REG_GEOMETRY_BASE + 8'd5, word);
+    check(word == 32'h0000_c110, $sformatf("geometry of 12 rows, C 1, 16 bits reads %h", word));
     $display("reset in mid-run: done");
   endtask
 
