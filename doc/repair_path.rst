@@ -157,6 +157,12 @@ keeps its marker and whatever else was written, and has no commit bit. If its
 length was not yet written, the next walk stops there and flags it, and
 programming is refused.
 
+The reset drops ``fuse_prog_pulse`` at once, so a pulse in flight ends short
+and the bit it was blowing can read either value afterwards. In a token or
+mask word this does no harm, because the walk stops at the marker of a session
+without a length. The fuse macro model of the testbench accepts a pulse cut
+short by a core reset and leaves its bit at 0.
+
 Fuse macro timing
 -----------------
 

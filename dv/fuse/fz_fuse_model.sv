@@ -35,6 +35,9 @@ module fz_fuse_model
   int unsigned errors;
 
   bit                pulse_on;
+  int unsigned       resets_seen;
+  int unsigned       pulse_resets;
+  int unsigned       pulses_cut;
   int unsigned       pulse_cycles;
   logic [ADDR_W+4:0] pulse_addr;
 
@@ -87,6 +90,11 @@ module fz_fuse_model
     stuck_zero[bit_addr] = 1'b1;
   endtask
 
+  // A core reset drops the pulse port at once, so a pulse in flight ends short without error
+  task automatic cut_pulse();
+    resets_seen++;
+  endtask
+
   task automatic add_one(input int unsigned bit_addr);
     array_q[bit_addr/32][bit_addr%32] = 1'b1;
   endtask
@@ -124,6 +132,7 @@ module fz_fuse_model
     if (fuse_prog_pulse === 1'b1) begin
       if (!pulse_on) begin
         pulse_on <= 1'b1;
+        pulse_resets <= resets_seen;
         pulse_cycles <= 1;
         pulse_addr <= fuse_prog_addr;
       end else begin
@@ -135,7 +144,13 @@ module fz_fuse_model
       end
     end else if (pulse_on) begin
       pulse_on <= 1'b0;
-      if (pulse_cycles != pulse_width) begin
+
+      // Leave the bit of a cut pulse unblown; a real macro may blow it or not
+      if ((pulse_resets != resets_seen) && (pulse_cycles < pulse_width)) begin
+        $display("fuse model: pulse on bit %0d cut after %0d of %0d cycles by a core reset", pulse_addr,
+                 pulse_cycles, pulse_width);
+        pulses_cut++;
+      end else if (pulse_cycles != pulse_width) begin
         $error("fuse model: pulse of %0d cycles on bit %0d, width %0d expected", pulse_cycles, pulse_addr,
                pulse_width);
         errors++;
@@ -162,6 +177,9 @@ module fz_fuse_model
     string path;
     int unsigned value;
     pulse_on = 1'b0;
+    resets_seen = 0;
+    pulse_resets = 0;
+    pulses_cut = 0;
     for (int stage = 0; stage < LATENCY_MAX; stage++) begin
       read_valid_q[stage] = 1'b0;
       read_addr_q[stage] = '0;

@@ -111,6 +111,9 @@ module fz_top_tb;
     .fuse_prog_addr (fuse_prog_addr)
   );
 
+  // Tell the fuse model when a core reset cuts a programming pulse short
+  always @(negedge dut.core_rst_n) u_fuse.cut_pulse();
+
   // Apply the case file's fuse commands and copy the array out when asked
   initial fz_model_bus::fuse_present = 1;
 
