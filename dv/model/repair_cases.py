@@ -57,13 +57,18 @@ class RepairScenario(Scenario):
     def configure_memories(self, index, layout):
         """layout: {memory: (geometry, faults)}. Writes the SRAM model and the node registers."""
         tile = self.memories[index]
-        geometry_words = [0] * mbist.MEMORIES
         for memory, (geometry, faults) in sorted(layout.items()):
             tile.configure(memory, geometry, faults)
-            geometry_words[memory] = geometry.register()
             self.out.sram_config(index, memory, geometry)
             for fault in faults:
                 self.out.sram_fault(index, memory, fault)
+        self.write_geometry(index)
+
+    def write_geometry(self, index):
+        """Geometry registers of one node; a core reset sets them back to one row of one bit."""
+        geometry_words = [0] * mbist.MEMORIES
+        for memory, geometry in self.memories[index].geometries.items():
+            geometry_words[memory] = geometry.register()
         for start in range(0, mbist.MEMORIES, 7):
             self.write_node(index, mbist.REG_GEOMETRY + start, geometry_words[start:start + 7])
 
@@ -567,6 +572,7 @@ def program_case(build):
     # New faults after the boot: the second session holds only new repairs
     case.budget(0xFFFF)
     for index in case.chip.members(rect):
+        case.write_geometry(index)
         for memory, geometry in case.memories[index].geometries.items():
             case.add_fault(index, memory, mbist.Fault(mbist.CELL, geometry.rows - 1, 0, 0, 1))
     case.write_program(rect, program, case.control_enable)
@@ -630,6 +636,7 @@ def prog_faults_case(build):
     case.finish_boot(check_table=False)
     case.budget(0xFFFF)
     for index in case.chip.members(rect):
+        case.write_geometry(index)
         memory, geometry = sorted(case.memories[index].geometries.items())[0]
         case.add_fault(index, memory, mbist.Fault(mbist.CELL, 1, 0, 1, 1))
         case.add_fault(index, memory, mbist.Fault(mbist.CELL, 2, 0, 2, 0))
