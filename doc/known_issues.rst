@@ -15,13 +15,14 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_mbist_small``, ``top_mbist_large``
-     - The MBIST engine, redundancy analysis and chain read-back are not
-       built in this release. No chain is read back, and the signatures and
-       done counts read 0 where the model expects repairs.
-   * - ``top_repaired_mbist_small``, ``top_repaired_mbist_large``
-     - The fuse reader and the MBIST engine are not built. The chains boot
-       with zeros and the signatures read 0.
+   * - ``top_mbist_small``
+     - Seed 2 passes. Seed 1 timed out at 900 s twice on a loaded machine,
+       where the simulator restarted after internal faults, and showed no
+       error up to its second MBIST run.
+   * - ``top_mbist_large``, ``top_program_large``,
+       ``top_target_prog_one_large``, ``top_target_prog_two_large``
+     - Not run to the end since the geometry register fields were moved to
+       the bits of the register table.
    * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``,
        ``top_boot_walk_small``, ``top_boot_reset_small``
      - The fuse reader, decoder and merge are not built. Every tile is loaded
@@ -29,12 +30,9 @@ Failing tests
    * - ``top_target_one_large``, ``top_target_two_large``
      - The fuse reader is not built, so the boot figure is that of a zero
        load and the repair chains differ from the model's merge.
-   * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
-     - The MBIST engine, compressor, programmer and fuse reader are not
-       built, so nothing is programmed and the chains boot with zeros.
-   * - ``top_program_*``, ``top_prog_faults_small``, ``top_prog_reset_small``
-     - The compressor and fuse programmer are not built, and the repair
-       window answers with ``pslverr``.
+   * - ``top_program_small``, ``top_prog_faults_small``
+     - Their cases left the geometry registers at their reset values after a
+       core reset. The cases now rewrite them, and the rerun had not finished.
 
 Mutant survivors
 ----------------
@@ -293,6 +291,9 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Fuse programmer
+     - A core reset cuts a pulse in flight short. On a bit of the session
+       length this can leave a wrong length that the next walk follows.
    * - Repair compressor
      - A tile that never answers its signature reads, or answers with another
        tile's coordinates, holds the session busy until a core reset. There is
