@@ -30,9 +30,6 @@ Failing tests
    * - ``top_target_one_large``, ``top_target_two_large``
      - The fuse reader is not built, so the boot figure is that of a zero
        load and the repair chains differ from the model's merge.
-   * - ``top_program_small``, ``top_prog_faults_small``
-     - Their cases left the geometry registers at their reset values after a
-       core reset. The cases now rewrite them, and the rerun had not finished.
 
 Mutant survivors
 ----------------
