@@ -19,10 +19,13 @@ Failing tests
      - Seed 2 passes. Seed 1 timed out at 900 s twice on a loaded machine,
        where the simulator restarted after internal faults, and showed no
        error up to its second MBIST run.
-   * - ``top_mbist_large``, ``top_program_large``,
-       ``top_target_prog_one_large``, ``top_target_prog_two_large``
-     - Not run to the end since the geometry register fields were moved to
-       the bits of the register table.
+   * - ``top_mbist_large``
+     - Timed out at 1,800 s on a loaded machine, where the simulator
+       restarted after internal faults, with no error up to cycle 6,893.
+   * - ``top_program_large``, ``top_target_prog_one_large``,
+       ``top_target_prog_two_large``
+     - Not run since the geometry register fields were moved to the bits of
+       the register table.
    * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``,
        ``top_boot_walk_small``, ``top_boot_reset_small``
      - The fuse reader, decoder and merge are not built. Every tile is loaded
