@@ -190,6 +190,17 @@ def simulator_command(run, file_list, template, random_template):
     return command
 
 
+def verilator_key(manifest):
+    return (manifest["top"], manifest["files"], manifest["build"],
+            "verilator_waiver" in manifest)
+
+
+def verilator_folder(manifest):
+    stem = Path(manifest["files"]).stem
+    waived = "_waived" if "verilator_waiver" in manifest else ""
+    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}{waived}"
+
+
 def verilator_build(name, manifest, file_list, directory):
     """Build the Verilator model of one test once for all of its seeds."""
     obj = directory / "obj"
@@ -379,17 +390,25 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         builds = {}
         if options.sim == "verilator":
+            # Share one model among the manifests that build the same testbench
+            shared = {}
             for run in runs:
-                if run.name not in builds:
-                    directory = BUILD / f"{run.name}_verilator"
+                key = verilator_key(run.manifest)
+                if key not in shared:
+                    directory = BUILD / verilator_folder(run.manifest)
                     directory.mkdir(parents=True, exist_ok=True)
+                    timeout = max(r.manifest["timeout"] for r in runs
+                                  if verilator_key(r.manifest) == key)
 
-                    def build(run=run, directory=directory):
-                        file_list = write_file_list(
-                            Run(run.name, run.manifest, "verilator"))
-                        return verilator_build(run.name, run.manifest, file_list, directory)
+                    def build(run=run, directory=directory, timeout=timeout):
+                        manifest = dict(run.manifest, timeout=timeout)
+                        model = Run(directory.name, manifest, "")
+                        model.directory = directory
+                        file_list = write_file_list(model)
+                        return verilator_build(run.name, manifest, file_list, directory)
 
-                    builds[run.name] = pool.submit(build)
+                    shared[key] = pool.submit(build)
+                builds[run.name] = shared[key]
         futures = [pool.submit(execute, run, options, builds) for run in runs]
         for future in concurrent.futures.as_completed(futures):
             run = future.result()
