@@ -130,7 +130,7 @@ module tb_regs;
   always @(posedge clk) begin
     if (rst_n) begin
       cycles_since_reset <= cycles_since_reset + 1;
-      weight_sum <= weight_sum + ctrl_regs_status.admitted_weight;
+      weight_sum <= weight_sum + 64'(ctrl_regs_status.admitted_weight);
     end
   end
 
@@ -149,21 +149,27 @@ module tb_regs;
     if (rst_n && ($urandom_range(99) < error_pulse_pct)) begin
       bridge_regs_errors = fz_bridge_errors_t'($urandom());
       stream_regs_errors = fz_stream_errors_t'($urandom());
-      sink_regs_drop = $urandom_range(1);
+      sink_regs_drop = 1'($urandom_range(1));
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      error_expected[0] += bridge_regs_errors.axi.bad_length + bridge_regs_errors.tap.bad_length;
-      error_expected[1] += bridge_regs_errors.axi.bad_class + bridge_regs_errors.tap.bad_class;
-      error_expected[2] += bridge_regs_errors.axi.bad_coord + bridge_regs_errors.tap.bad_coord;
-      error_expected[3] += bridge_regs_errors.axi.bad_rect + bridge_regs_errors.tap.bad_rect;
-      error_expected[4] += stream_regs_errors.bad_command;
-      error_expected[5] += stream_regs_errors.no_stream;
-      error_expected[6] += bridge_regs_errors.axi.bad_tag + bridge_regs_errors.tap.bad_tag;
-      error_expected[7] += bridge_regs_errors.axi.tap_abandon + bridge_regs_errors.tap.tap_abandon;
-      error_expected[8] += sink_regs_drop;
+      error_expected[0] += 32'(bridge_regs_errors.axi.bad_length) +
+          32'(bridge_regs_errors.tap.bad_length);
+      error_expected[1] += 32'(bridge_regs_errors.axi.bad_class) +
+          32'(bridge_regs_errors.tap.bad_class);
+      error_expected[2] += 32'(bridge_regs_errors.axi.bad_coord) +
+          32'(bridge_regs_errors.tap.bad_coord);
+      error_expected[3] += 32'(bridge_regs_errors.axi.bad_rect) +
+          32'(bridge_regs_errors.tap.bad_rect);
+      error_expected[4] += 32'(stream_regs_errors.bad_command);
+      error_expected[5] += 32'(stream_regs_errors.no_stream);
+      error_expected[6] += 32'(bridge_regs_errors.axi.bad_tag) +
+          32'(bridge_regs_errors.tap.bad_tag);
+      error_expected[7] += 32'(bridge_regs_errors.axi.tap_abandon) +
+          32'(bridge_regs_errors.tap.tap_abandon);
+      error_expected[8] += 32'(sink_regs_drop);
     end
   end
 
@@ -958,7 +964,7 @@ module tb_regs;
         addr = ($urandom_range(2) == 0) ? 16'h0010 : ($urandom_range(1) == 0) ? 16'h0020 :
             16'h0800 + 16'($urandom_range(255) * 4);
         value = $urandom();
-        write = $urandom_range(1);
+        write = 1'($urandom_range(1));
         apb_access(write, addr, value, 4'b1111, rdata, error, waits, setup_cycle);
         if (addr < 16'h0400) begin
           check(!error, "APB config access");
@@ -980,7 +986,7 @@ module tb_regs;
         addr = ($urandom_range(2) == 0) ? 16'h0024 : ($urandom_range(1) == 0) ? 16'h0044 :
             16'h1000 + 16'($urandom_range(1023) * 4);
         value = $urandom();
-        write = $urandom_range(1);
+        write = 1'($urandom_range(1));
         tap_access(write, addr, value, rdata, error, start_cycle);
         if (addr < 16'h0400) begin
           check(!error, "TAP config access");
@@ -1058,3 +1064,11 @@ module tb_regs;
   end
 
 endmodule
+
+`ifdef VERILATOR
+// The test deposits the cycle and error counters to reach their wrap and saturation
+// in a short run, so the counters have a second writer here.
+`verilator_config
+lint_off -rule MULTIDRIVEN -file "*rtl/fz_regs.sv" -match "*'cycle_lo_q'*"
+lint_off -rule MULTIDRIVEN -file "*rtl/fz_regs.sv" -match "*'error_count_q'*"
+`endif
