@@ -288,7 +288,7 @@ module tb_stream_ctrl;
     fz_header_t header;
     int         stream;
     header = fz_header_t'(mesh_packet[0]);
-    stream = header.stream;
+    stream = int'(header.stream);
     check(header.length == 3'(mesh_packet.size() - 1), "mesh length field");
     if (header.pkt_class == CLASS_SCAN) begin
       packet_t expected;
@@ -390,7 +390,7 @@ module tb_stream_ctrl;
     end else begin
       if (msg_egress_valid && egress_msg_ready) begin
         int stream;
-        stream = msg_egress_msg.stream;
+        stream = int'(msg_egress_msg.stream);
         if (msg_egress_msg.subtype == RESP_CREDIT) begin
           check(msg_egress_msg.has_payload, "credit payload");
           tester_credits[stream] += int'(msg_egress_msg.payload);
@@ -462,14 +462,14 @@ module tb_stream_ctrl;
     end else begin
       gov_stream_pause_valid <= (pause_q.size() != 0);
       if (pause_q.size() != 0) begin
-        gov_stream_pause_stream <= pause_q[0];
+        gov_stream_pause_stream <= STREAM_W'(pause_q[0]);
         model_pausing[pause_q[0]] = 1'b1;
         model_state[pause_q[0]] = STREAM_PAUSING;
         void'(pause_q.pop_front());
       end
       gov_stream_resume_valid <= (resume_q.size() != 0);
       if (resume_q.size() != 0) begin
-        gov_stream_resume_stream <= resume_q[0];
+        gov_stream_resume_stream <= STREAM_W'(resume_q[0]);
         model_pausing[resume_q[0]] = 1'b0;
         model_resumed[resume_q[0]] = 1'b1;
         model_state[resume_q[0]] = STREAM_ADMITTED;
@@ -477,21 +477,21 @@ module tb_stream_ctrl;
       end
       gov_paused_valid <= (paused_event_q.size() != 0);
       if (paused_event_q.size() != 0) begin
-        gov_paused_stream <= paused_event_q[0];
+        gov_paused_stream <= STREAM_W'(paused_event_q[0]);
         model_state[paused_event_q[0]] = STREAM_PAUSED;
         void'(paused_event_q.pop_front());
       end
       gov_stream_admit_valid <= (admit_q.size() != 0);
       if (admit_q.size() != 0) begin
-        gov_stream_admit_stream <= admit_q[0];
+        gov_stream_admit_stream <= STREAM_W'(admit_q[0]);
         model_state[admit_q[0]] = STREAM_ADMITTED;
         void'(admit_q.pop_front());
       end
       gov_stream_release_valid <= (release_q.size() != 0);
       gov_done_valid <= (release_q.size() != 0);
       if (release_q.size() != 0) begin
-        gov_stream_release_stream <= release_q[0];
-        gov_done_stream <= release_q[0];
+        gov_stream_release_stream <= STREAM_W'(release_q[0]);
+        gov_done_stream <= STREAM_W'(release_q[0]);
         model_state[release_q[0]] = STREAM_DONE;
         model_open[release_q[0]] = 1'b0;
         model_pausing[release_q[0]] = 1'b0;
@@ -499,7 +499,7 @@ module tb_stream_ctrl;
       end
       gov_stream_abort_valid <= (abort_q.size() != 0);
       if (abort_q.size() != 0) begin
-        gov_stream_abort_stream <= abort_q[0];
+        gov_stream_abort_stream <= STREAM_W'(abort_q[0]);
         void'(abort_q.pop_front());
       end
     end
@@ -1023,7 +1023,7 @@ module tb_stream_ctrl;
   // Node-time record schedule: slot of record r from the first record on
   function automatic longint record_slot(input longint r, input int divisor, input int shift_count,
                                          input int window);
-    return r * divisor + ((shift_count != 0) ? (r / shift_count) * window : 0);
+    return r * divisor + ((shift_count != 0) ? (r / longint'(shift_count)) * window : 0);
   endfunction
 
   // Phase 8: injection times against the node slot rule, a slow and a fast stream together
@@ -1073,11 +1073,11 @@ module tb_stream_ctrl;
       longint min_margin;
       stream = streams[index];
       check(data_seen[stream] == packets[index], "slot-paced packets all injected");
-      first = data_head_cycle[stream][0];
+      first = longint'(data_head_cycle[stream][0]);
       total = 0;
       foreach (data_bits[stream][packet]) begin
         bits_before.push_back(total);
-        total += data_bits[stream][packet];
+        total += longint'(data_bits[stream][packet]);
       end
       min_early = 1 << 30;
       min_margin = 1 << 30;
@@ -1088,12 +1088,13 @@ module tb_stream_ctrl;
         longint needed;
         longint injected;
         // Slot of packet k-2 frees once the record holding its last bit is shifted
-        freed_record = (bits_before[packet - 1] + record_bits[index] - 1) / record_bits[index] - 1;
+        freed_record = (bits_before[packet - 1] + longint'(record_bits[index]) - 1) /
+            longint'(record_bits[index]) - 1;
         // Packet k is needed at the slot of the record holding its first bit
-        needed_record = bits_before[packet] / record_bits[index];
+        needed_record = bits_before[packet] / longint'(record_bits[index]);
         freed = first + record_slot(freed_record, divisor[index], shift_count[index], window[index]);
         needed = first + record_slot(needed_record, divisor[index], shift_count[index], window[index]);
-        injected = data_head_cycle[stream][packet];
+        injected = longint'(data_head_cycle[stream][packet]);
         if (injected - freed < min_early) min_early = injected - freed;
         check(injected >= freed, $sformatf("stream %0d packet %0d injected at %0d, its slot frees at %0d", stream,
                                            packet, injected, freed));
