@@ -11,7 +11,6 @@ A manifest holds "key: value" lines:
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
   random_state:  modules started from random two-state values (optional)
-  verilator_waiver: reason for building with -Wno-fatal under Verilator (optional)
 
 Each seed runs in build/tests/<name>_<seed>/. A run passes only when the
 simulator exits with 0 and its log has a line starting with "RESULT: PASS".
@@ -37,7 +36,7 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 MODEL_DIR = ROOT / "dv" / "model"
 
 REQUIRED_KEYS = {"top", "files", "seeds"}
-OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state", "verilator_waiver"}
+OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state"}
 DEFAULT_TIMEOUT = 300
 LOG_TAIL_LINES = 15
 
@@ -191,14 +190,12 @@ def simulator_command(run, file_list, template, random_template):
 
 
 def verilator_key(manifest):
-    return (manifest["top"], manifest["files"], manifest["build"],
-            "verilator_waiver" in manifest)
+    return (manifest["top"], manifest["files"], manifest["build"])
 
 
 def verilator_folder(manifest):
     stem = Path(manifest["files"]).stem
-    waived = "_waived" if "verilator_waiver" in manifest else ""
-    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}{waived}"
+    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}"
 
 
 def verilator_build(name, manifest, file_list, directory):
@@ -209,8 +206,6 @@ def verilator_build(name, manifest, file_list, directory):
                "--timescale", "1ns/1ps",
                "-f", str(file_list), "--top-module", manifest["top"],
                "-Mdir", str(obj), "-o", "sim"]
-    if "verilator_waiver" in manifest:
-        command.append("-Wno-fatal")
     log = directory / "verilator_build.log"
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
