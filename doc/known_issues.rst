@@ -254,14 +254,22 @@ Checks that do not pass yet
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
-     - Not built yet. The top-level testbench builds and runs under Verilator
-       (``top_boot_small`` and ``top_multicast_small`` were run on two seeds).
-       The register file and stream control testbenches build under Verilator
-       only with their warnings made non-fatal, for the reasons written in
-       their manifests. ``governor_small`` and ``resp_sink`` build
-       under Verilator without waivers and passed on all five seeds there;
-       ``stream_ctrl`` passed on all five seeds with its waiver. The large-build top tests and ``mesh_large`` were not
-       run under Verilator.
+     - Not built yet. It needs every testbench to pass under Verilator, which
+       is not shown yet (see the next row).
+   * - Tests under Verilator
+     - Every manifest except ``diag_subset`` now says ``verilator: yes``, and
+       no manifest builds with warnings made non-fatal. The register file and
+       stream control testbenches and ``mesh_large`` lint clean under
+       Verilator without waivers of the whole build. In the last run, on a
+       machine loaded far beyond its cores, ``fz_fifo`` and ``fz_rr_arb``
+       passed on all their seeds. ``regs_large``, ``regs_small`` and
+       ``stream_ctrl`` were building when the run was stopped, and the
+       top-level model of the small build had not finished its build after
+       45 minutes. The other unit manifests, the top-level manifests of both
+       builds and ``mesh_large`` were not run under Verilator after these
+       changes. Earlier runs passed ``governor_small``, ``resp_sink``,
+       ``stream_ctrl`` (then with its waiver), ``top_boot_small`` and
+       ``top_multicast_small``.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that

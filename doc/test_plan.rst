@@ -215,6 +215,29 @@ listed with its fault and the cells in which the log and the prediction
 differ. ``doc/tile_model.rst`` describes the netlist, the fault list and the
 prediction.
 
+Simulation under Verilator
+--------------------------
+
+Coverage is measured with Verilator, so every testbench also builds and runs
+there. ``make test`` keeps the default simulator. You run a test under
+Verilator with ``python3 dv/run_tests.py --sim verilator NAME``, and
+``--out`` sets the folder of its runs. A manifest that says ``verilator: no``
+is skipped and reported.
+
+The runner builds one model for each testbench, file list and build, and every
+manifest that shares them runs on that model. The model is built with
+``--binary --timing --assert`` and with every warning fatal. A testbench may
+waive one warning kind where the warning is part of the test, with its reason
+written beside the waiver. A warning that Verilator reports on the RTL line
+of a register the testbench deposits is waived in a ``verilator_config`` block
+at the end of that testbench, guarded by ``VERILATOR`` and matched to the
+register's name (``tb_regs`` deposits the cycle and error counters).
+Drive the inputs of a new testbench a little after the active clock edge,
+because a value driven on the edge races with the flops under Verilator.
+
+The state of every manifest under Verilator is listed in the known issues
+chapter, under checks that do not pass yet.
+
 Cases not built yet
 -------------------
 
