@@ -260,7 +260,7 @@ Checks that do not pass yet
      - Every manifest except ``diag_subset`` now says ``verilator: yes``, and
        no manifest builds with warnings made non-fatal. The last run was made
        on a machine loaded far beyond its cores. ``regs_large`` and
-       ``regs_small`` passed on all five seeds without a waiver of the whole
+       ``regs_small`` passed on all their seeds without a waiver of the whole
        build, and ``fz_fifo`` and ``fz_rr_arb`` on all their seeds.
        ``stream_ctrl`` was building when the run was stopped, and the
        top-level model of the small build had not finished its build after
