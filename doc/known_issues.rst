@@ -259,16 +259,17 @@ Checks that do not pass yet
    * - Tests under Verilator
      - Every manifest except ``diag_subset`` now says ``verilator: yes``, and
        no manifest builds with warnings made non-fatal. The last run was made
-       on a machine loaded far beyond its cores. ``regs_large`` and
-       ``regs_small`` passed on all their seeds without a waiver of the whole
-       build, and ``fz_fifo`` and ``fz_rr_arb`` on all their seeds.
-       ``stream_ctrl`` was building when the run was stopped, and the
-       top-level model of the small build had not finished its build after
-       45 minutes. The other unit manifests, the top-level manifests of both
-       builds and ``mesh_large`` were not run under Verilator after these
-       changes, and ``mesh_large`` was not built there at all. Earlier runs
-       passed ``governor_small``, ``resp_sink``, ``stream_ctrl`` (then with
-       its waiver), ``top_boot_small`` and ``top_multicast_small``.
+       on a machine loaded far beyond its cores. These passed on every seed of
+       their manifests: ``regs_large``, ``regs_small``, ``fz_fifo``,
+       ``fz_rr_arb``, ``governor_large``, ``lz_decoder``, ``lz_roundtrip``
+       and the 24 ``fuse_reader_*`` manifests. ``stream_ctrl`` was building
+       when the run was stopped, and the top-level model of the small build
+       had not finished its build after 50 minutes. The other unit manifests,
+       the top-level manifests of both builds and ``mesh_large`` were not run
+       under Verilator after these changes, and ``mesh_large`` was not built
+       there at all. Earlier runs passed ``governor_small``, ``resp_sink``,
+       ``stream_ctrl`` (then with its waiver), ``top_boot_small`` and
+       ``top_multicast_small``.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
