@@ -260,15 +260,14 @@ Checks that do not pass yet
      - Every manifest except ``diag_subset`` now says ``verilator: yes``, and
        no manifest builds with warnings made non-fatal. The last run was made
        on a machine loaded far beyond its cores. These passed on every seed of
-       their manifests: ``regs_large``, ``regs_small``, ``fz_fifo``,
-       ``fz_rr_arb``, ``governor_large``, ``lz_decoder``, ``lz_roundtrip``
-       and the 24 ``fuse_reader_*`` manifests. ``stream_ctrl`` was building
-       when the run was stopped, and the top-level model of the small build
-       had not finished its build after 50 minutes. The other unit manifests,
-       the top-level manifests of both builds and ``mesh_large`` were not run
-       under Verilator after these changes, and ``mesh_large`` was not built
-       there at all. Earlier runs passed ``governor_small``, ``resp_sink``,
-       ``stream_ctrl`` (then with its waiver), ``top_boot_small`` and
+       their manifests: ``regs_large``, ``regs_small``, ``stream_ctrl``,
+       ``resp_sink``, ``governor_large``, ``lz_decoder``, ``lz_roundtrip``,
+       the five primitive tests and the 24 ``fuse_reader_*`` manifests. The
+       top-level model of the small build had not finished its build after
+       55 minutes and was stopped. The other unit manifests, the top-level
+       manifests of both builds and ``mesh_large`` were not run under
+       Verilator after these changes, and ``mesh_large`` was not built there
+       at all. Earlier runs passed ``governor_small``, ``top_boot_small`` and
        ``top_multicast_small``.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
