@@ -11,7 +11,6 @@ A manifest holds "key: value" lines:
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
   random_state:  modules started from random two-state values (optional)
-  verilator_waiver: reason for building with -Wno-fatal under Verilator (optional)
 
 Each seed runs in build/tests/<name>_<seed>/. A run passes only when the
 simulator exits with 0 and its log has a line starting with "RESULT: PASS".
@@ -37,7 +36,7 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 MODEL_DIR = ROOT / "dv" / "model"
 
 REQUIRED_KEYS = {"top", "files", "seeds"}
-OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state", "verilator_waiver"}
+OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state"}
 DEFAULT_TIMEOUT = 300
 LOG_TAIL_LINES = 15
 
@@ -190,6 +189,15 @@ def simulator_command(run, file_list, template, random_template):
     return command
 
 
+def verilator_key(manifest):
+    return (manifest["top"], manifest["files"], manifest["build"])
+
+
+def verilator_folder(manifest):
+    stem = Path(manifest["files"]).stem
+    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}"
+
+
 def verilator_build(name, manifest, file_list, directory):
     """Build the Verilator model of one test once for all of its seeds."""
     obj = directory / "obj"
@@ -198,8 +206,6 @@ def verilator_build(name, manifest, file_list, directory):
                "--timescale", "1ns/1ps",
                "-f", str(file_list), "--top-module", manifest["top"],
                "-Mdir", str(obj), "-o", "sim"]
-    if "verilator_waiver" in manifest:
-        command.append("-Wno-fatal")
     log = directory / "verilator_build.log"
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
@@ -379,17 +385,25 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         builds = {}
         if options.sim == "verilator":
+            # Share one model among the manifests that build the same testbench
+            shared = {}
             for run in runs:
-                if run.name not in builds:
-                    directory = BUILD / f"{run.name}_verilator"
+                key = verilator_key(run.manifest)
+                if key not in shared:
+                    directory = BUILD / verilator_folder(run.manifest)
                     directory.mkdir(parents=True, exist_ok=True)
+                    timeout = max(r.manifest["timeout"] for r in runs
+                                  if verilator_key(r.manifest) == key)
 
-                    def build(run=run, directory=directory):
-                        file_list = write_file_list(
-                            Run(run.name, run.manifest, "verilator"))
-                        return verilator_build(run.name, run.manifest, file_list, directory)
+                    def build(run=run, directory=directory, timeout=timeout):
+                        manifest = dict(run.manifest, timeout=timeout)
+                        model = Run(directory.name, manifest, "")
+                        model.directory = directory
+                        file_list = write_file_list(model)
+                        return verilator_build(run.name, manifest, file_list, directory)
 
-                    builds[run.name] = pool.submit(build)
+                    shared[key] = pool.submit(build)
+                builds[run.name] = shared[key]
         futures = [pool.submit(execute, run, options, builds) for run in runs]
         for future in concurrent.futures.as_completed(futures):
             run = future.result()
