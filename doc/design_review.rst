@@ -5,8 +5,7 @@ The plan was reviewed twice before its logic was written, each time by readers
 who had only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. The tables below keep each
 failing case, its severity, the fix that went into the plan and the test or run
-that covers it. A row whose unit is not built yet names the rule that now
-stands in the specification and says that no test covers it yet.
+that covers it.
 
 First review
 ------------
@@ -29,8 +28,8 @@ First review
        router inputs, at the hub input and in the injection credit count.
      - ``router_mcast_rate`` (back-to-back 8-flit packets through a chain of
        routers, 512 flits in 512 cycles at every Local port), ``hub_large``
-       and ``hub_small`` (512 flits in 512 cycles). The four-type continuity measurement is not
-       built yet.
+       and ``hub_small`` (512 flits in 512 cycles), and the four-type
+       continuity measurement ``top_continuity_large``.
    * - R2
      - Repairs split over two sessions re-encode every tile, so the image
        reaches about 21,300 bits and boot about 12,300 cycles.
@@ -39,15 +38,16 @@ First review
        distributor fills absent tiles from the merge RAM or with zeros.
      - The image size is covered at unit level by ``fuse_prog_large``: the 3%
        case programs 7,648 bits in one session and 8,256 bits as 2% and 1%
-       sessions. Boot time is not yet covered because the fuse reader is not
-       built. The distributor's zero fill for a blank array is covered by
+       sessions. The distributor's zero fill for a blank array is covered by
        ``top_boot_small`` and ``top_boot_large``.
        ``fuse_reader_two_small`` and ``fuse_reader_two_large`` (the second
        session carries only the tiles it changes, absent tiles come from the
        merge RAM or are zero), ``fuse_reader_budget_two_large`` (image size
        and reset release to repair-done for 2% then 1%, from images the
-       reference model writes). Images programmed by the compressor at the top
-       level are not covered yet.
+       reference model writes), ``top_boot_two_small``,
+       ``top_boot_two_large`` and ``top_target_two_large`` at the top level
+       from model-made images, and ``top_target_prog_two_large`` from images
+       the compressor programs.
    * - R3
      - The budget is lowered from 100 to 60 with weight 100 admitted. The
        paused stream keeps shifting while the plan has already counted it out,
@@ -131,21 +131,24 @@ First review
        retries after the start marker, the session gets its length, a good
        session follows and a boot walk written from the specification skips
        the first and reaches past the second. A reset in mid-programming
-       leaves a marker without a length, and the next start is refused. The
-       boot through the fuse reader is not yet covered.
+       leaves a marker without a length, and the next start is refused.
        ``fuse_reader_aborted_small`` and ``fuse_reader_aborted_large`` (an
        uncommitted session with its length is skipped and the later session
        loads), ``fuse_reader_cutoff_small`` and ``fuse_reader_cutoff_large``
        (a marker without a length ends the walk, sets ``boot_truncated`` and
-       blocks appends). The weak-bit programming half is the programmer's.
+       blocks appends). At the top level ``top_boot_walk_small`` walks past an
+       uncommitted session, and ``top_prog_faults_small`` programs a session
+       that aborts on a stuck bit and boots the good session behind it.
    * - R8
      - The tester reads a signature before programming, the read clears it and
        the session commits without the repairs.
      - high
      - Signature reads do not clear. The next MBIST clears.
      - At unit level by ``mbist`` (every run reads the signature twice and
-       checks it unchanged, and checks that the next start clears it). Not yet
-       covered by a top-level test that compresses, programs and boots.
+       checks it unchanged, and checks that the next start clears it), and at
+       the top level by ``top_mbist_small`` and ``top_mbist_large`` (signatures
+       read twice) and ``top_program_small`` and ``top_program_large``
+       (signatures read twice, then compressed, programmed and booted).
    * - R9
      - A blank fuse array, or a stream opened in the first cycle after reset,
        finds the tile table's type column empty, so the stream is admitted
@@ -168,8 +171,9 @@ First review
        repairs.
      - At unit level by ``mbist``: memory 4 of the directed runs has both rows
        used in the chain and gets one new fail, which takes a column spare, and
-       memory 5 has every spare used and is unrepairable. Not yet covered at the
-       top level through the fuse path.
+       memory 5 has every spare used and is unrepairable. At the top level by
+       ``top_repaired_mbist_small`` and ``top_repaired_mbist_large`` after a
+       boot that loaded the repairs from the fuse path.
    * - R11
      - The tester holds egress TREADY low. Fail entries and read data are
        dropped while nodes believe logging is lossless, and the read never

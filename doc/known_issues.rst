@@ -15,39 +15,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_mbist_small``
-     - Seed 2 passes. Seed 1 timed out at 900 s twice on a loaded machine,
-       where the simulator restarted after internal faults, and showed no
-       error up to its second MBIST run.
-   * - ``top_mbist_large``
-     - Timed out at 1,800 s on a loaded machine, where the simulator
-       restarted after internal faults, with no error up to cycle 6,893.
-   * - ``top_program_large``, ``top_target_prog_one_large``,
-       ``top_target_prog_two_large``
-     - Not run since the geometry register fields were moved to the bits of
-       the register table.
-   * - ``top_boot_one_*``, ``top_boot_two_*``, ``top_boot_crc_*``,
-       ``top_boot_walk_small``, ``top_boot_reset_small``
-     - The fuse reader, decoder and merge are not built. Every tile is loaded
-       with zeros instead of the repairs in the fuse image.
-   * - ``top_target_one_large``, ``top_target_two_large``
-     - The fuse reader is not built, so the boot figure is that of a zero
-       load and the repair chains differ from the model's merge.
-   * - ``top_program_large``, ``top_target_prog_one_large``,
-       ``top_target_prog_two_large``
-     - Not run since the geometry register fix.
    * - ``top_budget_utilization_large``
      - 64 queued groups of mixed weights and tile sets under a budget of 48
        reach an average admitted weight of 88.5% of the budget from the first
-       admission to the last (seed 1), under the 90% target.
-   * - ``top_budget_mbist_pause_small``, ``top_budget_mbist_unpaused_small``
-     - Two tiles run March C- on one 384-word memory with two stuck cells
-       each. The model expects both memories to fail, but the stream counts
-       one failing memory and the signature of tile (2,0) reads 0. The paused
-       and the unpaused run give the same words, so the pause, the finished
-       tile and the harvested tile change nothing. The pause checks of the
-       test (paused and resumed events, registers while paused, an idle
-       harvested tile) pass.
+       admission to the last (seed 1), under the 90% target. The interval
+       includes the start, when weights are computed one stream per 19
+       cycles. This is the first attempt at the target.
+   * - ``top_continuity_heavy_large``
+     - Four tile types stream at once at divisor 4 and one type fails on 40
+       slots of every pattern, so that its fail queues fill and hold
+       strobes. About 92% of the shift slots of every type lose their strobe
+       (seed 1), against a target under 3%. Pacing is open loop: the held
+       group falls behind the controller's estimate, and its packets wait at
+       the shared hubs and multicast buffers in front of the other groups'
+       packets. The fix at the cause (pacing from the nodes' progress) is
+       not built.
 
 Mutant survivors
 ----------------
@@ -87,8 +69,11 @@ the module's own ports fails on exactly that field or did not finish.
    * - M30
      - The stream buffer's read row reads 3 from reset while no read is made.
 
-Features not built yet
-----------------------
+Features with open parts
+------------------------
+
+Every unit of the first release is built and runs at the top level in both
+builds. These parts are checked at unit level only.
 
 .. list-table::
    :header-rows: 1
@@ -96,33 +81,19 @@ Features not built yet
 
    * - Feature
      - State
-   * - TAP
-     - Built, checked by its unit test ``tap`` and at the top level by the
-       ``top_tap_*`` tests. The top-level tests do not fill the injection
-       FIFO, because no input of ``fz_top`` is specified to stall the bridge.
-       An AXI4-Stream packet held open after its header does not stall it,
-       and TAP packets pass meanwhile. The full FIFO, its free count and the
-       abandon of a packet cut by a full FIFO are checked by the unit test
-       only. The drop count is checked at the top level with the core in
-       reset.
-   * - MBIST at the top level
-     - The engine, redundancy analysis, signature and chain read-back are built
-       and tested at unit level (``mbist``), and the node passes the markers
-       of an MBIST stream to it.
-   * - Repair compressor and fuse programmer at the top level
-     - Built and tested at unit level (``lz_encoder``, ``fuse_prog_large``,
-       ``fuse_prog_small``).
-   * - Pause, resume, two-phase budget decrease and aging
-     - The nodes pause at pause markers, answer them and resume, as the test
-       node chapter describes, and the governor and stream control run the
-       two-phase decrease, pause, resume and aging. Both sides are tested at
-       unit level (``node``, ``governor_small``, ``governor_large``,
-       ``stream_ctrl``).
-   * - Harvested tiles
-     - A harvested node consumes its packets, answers markers and sends done
-       responses with zero counts without touching its tile. The harvested
-       bit is used in the stream weight. No top-level test runs a harvested
-       tile yet.
+   * - TAP injection FIFO
+     - The top-level tests do not fill the injection FIFO, because no input
+       of ``fz_top`` is specified to stall the bridge. An AXI4-Stream packet
+       held open after its header does not stall it, and TAP packets pass
+       meanwhile. The full FIFO, its free count and the abandon of a packet
+       cut by a full FIFO are checked by the unit test ``tap`` only. The drop
+       count is checked at the top level with the core in reset.
+   * - Decrease bound
+     - The bound from a lowered budget target to the live budget reaching it
+       is stated in the stream control chapter and the governor's share of it
+       is measured in ``governor_large``. The whole bound, including the
+       nodes' drain of their two data slots, is not measured at the top
+       level.
 
 Targets
 -------
@@ -135,18 +106,18 @@ Targets
      - State
    * - Shift continuity, 256 identical tiles at divisor 4, under 1% lost
      - Measured by ``top_lost_strobe_large`` in ``make test``: 0 of 116,736
-       shift slots lost on one short stream (12 patterns, seed 1).
-       ``top_lost_strobe_long_large`` runs the same target over 20 patterns.
-       It has not yet run to the end, so no figure is given for it.
+       shift slots lost on one short stream (12 patterns, seed 1), and by
+       ``top_lost_strobe_long_large``: 0 of 194,560 over 20 patterns.
    * - Shift continuity, four tile types at 86% of link payload, under 3% lost
      - Measured by ``top_continuity_large`` in ``make test`` (four types of
        64 tiles, 4 patterns each, seed 1): at most 128 of 9,856 shift slots
        lost (1.30%) on one type, 0.65% on a second and none on the others,
        the same by the tile ports and by the node counters.
        ``top_continuity_capture_large`` with a 64-cycle capture window after
-       every pattern gave the same figures. ``top_continuity_heavy_large``
-       (one type failing on 40 slots, so that fail queues fill) has not yet
-       run to the end, so the target is not measured with full fail queues.
+       every pattern gave the same figures. With full fail queues the target
+       is missed: ``top_continuity_heavy_large`` (one type failing on 40
+       slots of every pattern) loses about 92% on every type, see the failing
+       tests above.
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
@@ -160,33 +131,18 @@ Targets
        19 cycles. Admitted plus pausing weight never exceeded the live budget
        in 1,811 register polls over that interval.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
-     - Image measured at unit level by ``fuse_prog_large`` in ``make test``
-       from the programmed array: 7,648 bits for the 3% case (123 memories in
-       99 tiles) in one session, 8,256 bits as 2% and 1% sessions. Boot time
-       is not measured for the 3% case, because the fuse reader is not built.
-       A blank-array boot of the large build reached repair-done at cycle
-       6,691 in ``top_boot_large``.
-       Measured at the reader level, from images the reference model encodes:
-       one session 8,384 bits and 6,962 cycles
-       (``fuse_reader_budget_one_large``), two sessions 9,216 bits and 8,784
-       cycles (``fuse_reader_budget_two_large``). The repair-loaded responses
-       are modelled 760 cycles after each tile's last packet. Not yet measured
-       at the top level from images the compressor programs.
-       ``top_target_one_large`` and
-       ``top_target_two_large`` measure both figures once the reader is in,
-       from model-made images of 7,136 and 7,904 bits.
-       ``top_target_prog_one_large`` and ``top_target_prog_two_large`` do the
-       same from images the compressor programs from MBIST signatures (the
-       model's one-session image is 7,040 bits). None of them has been run
-       against the reader.
+     - Met. ``top_target_prog_one_large`` and ``top_target_prog_two_large``
+       in ``make test`` program the 3% case through MBIST, the compressor and
+       the programmer and boot from the fuse model: 7,040 bits and 6,905
+       cycles in one session, 7,936 bits and 8,685 cycles as 2% and 1%
+       sessions (seed 1). From images the reference model writes,
+       ``top_target_one_large`` and ``top_target_two_large`` gave 7,136 bits
+       and 6,903 cycles, and 7,904 bits and 8,694 cycles.
    * - Diagnosis: 95% of 200 stuck-at faults logged exactly as predicted
-     - Not measured in full. ``make diag`` was started on all 200 faults on a
-       heavily loaded machine, where one stream took up to 8 minutes of
-       simulation, and had run 91 of them to the end of their streams when
-       ``run_diag.py --collect`` read the logs. All 91 were logged exactly as
-       predicted, and the fault-free netlist logged no fail entry. kyupy
-       predicts fails for 192 of the 200. ``diag_subset`` in ``make test``
-       logged all 10 of its faults exactly as predicted.
+     - Met. ``make diag`` ran all 200 listed faults on the netlist tile: 200
+       of 200 were logged exactly as kyupy predicts, with no miss, and the
+       fault-free netlist logged no fail entry. kyupy predicts fails for 192
+       of the 200. ``diag_subset`` in ``make test`` runs 10 of them.
    * - Core clock 533 MHz
      - ``make synth`` at commit 700a86a: ``fz_cluster_tile`` meets 1.876 ns
        by 1 ps and ``fz_ctrl`` misses it by 5 ps, both by the synthesis

@@ -567,19 +567,11 @@ After every core reset the distributor sends each tile, in tile order, its
 640-bit repair field as three unicast repair packets with the field's words 0
 to 6, 7 to 13 and 14 to 19. It takes the fields from the fuse reader as 20
 words per tile, tiles in increasing order. A tile that the reader does not
-send is loaded with zeros once the reader reports the end of its image. Until
-the fuse reader is built, the image is empty and every tile is loaded with
-zeros, which is also what a blank fuse array gives. Repair-done is raised when
+send is loaded with zeros once the reader reports the end of its image, which
+is also what a blank fuse array gives. Repair-done is raised when
 as many repair-loaded responses as there are tiles have arrived. A packet is
 offered to the link only when all of it has been built, so the link is never
 held by a half-built repair packet.
-
-Not built yet
--------------
-
-* The TAP (``tdo`` and ``tdo_en`` are held low), the fuse path (the repair
-  window answers every access with an error) and reads made inside the
-  controller.
 
 Verification
 ------------

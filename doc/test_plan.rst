@@ -301,7 +301,7 @@ chapter, under checks that do not pass yet.
 Cases not built yet
 -------------------
 
-These cases wait for their units. Each is specified in the interface
+These cases are not written yet. Each is specified in the interface
 specification or the design review.
 
 .. list-table::
@@ -313,18 +313,9 @@ specification or the design review.
    * - The whole decrease bound at the top level
      - The live budget reaches a lower target within the bound of the stream
        control chapter.
-   * - Two-session boot at 3% repaired (R2, S6), at the top level from
-       images the compressor programs
-     - Image at most 16,384 bits, repair-done within 12,000 cycles, every
-       repair chain equal to the reference model's merge. The reader-level
-       measurement is ``fuse_reader_budget_two_large``.
-   * - Later session exceeding spares on a repaired memory (R10)
-     - The memory is flagged only when no cover exists with the free spares.
    * - MBIST abort at the top level (R6, S1)
      - An abort marker ends a running or paused engine, every tile sends its
        done response and the budget invariant holds.
-   * - Back-references of distance 1 to 3 in a four-byte copy
-     - The decoder replicates the pattern within the word.
 
 Cover points
 ------------
