@@ -34,11 +34,12 @@ Failing tests
 Mutant survivors
 ----------------
 
-Eight rows of the mutant table survive their catching test and are neither
+Nineteen rows of the mutant table survive their catching test and are neither
 killed nor proved equivalent. They are listed in ``dv/known_failures.txt`` and
-reported as known by ``make mutants``. Each changes a reset value or a field
-that is read only while its valid signal is high, and the proof from reset at
-the module's own ports fails on exactly that field or did not finish.
+reported as known by ``make mutants``. All but one change a reset value or a
+field that is read only while its valid signal is high. The requirement allows
+at most two waivers, so each of these still needs a new test or a proof of
+equivalence.
 
 .. list-table::
    :header-rows: 1
@@ -49,9 +50,6 @@ the module's own ports fails on exactly that field or did not finish.
    * - M07
      - The register file's window request fields read all ones from reset
        until the first window access, while valid is low.
-   * - M15
-     - The response sink's statistics counts read all ones from reset until
-       the first response. They are defined only with their pulse.
    * - M17
      - An end-marker flag differs only for a stream that was never opened. The
        proof at ``fz_stream_ctrl`` was not run.
@@ -68,6 +66,30 @@ the module's own ports fails on exactly that field or did not finish.
        did not finish.
    * - M30
      - The stream buffer's read row reads 3 from reset while no read is made.
+   * - M32, M33
+     - Reset values of the governor's error event outputs. The event register
+       is reloaded in every cycle after reset, and the stream field is read
+       only with the event.
+   * - M34, M35
+     - Reset values of per-stream flags of the governor that are loaded when
+       the stream is opened.
+   * - M38, M39
+     - Reset values of the MBIST write data and memory index, which are
+       loaded before use.
+   * - M42
+     - Reset value of an encoder pipeline flag, loaded before use.
+   * - M44
+     - The decoder is stalled one word earlier. Only the merge's cycle
+       timing changes, and the reader tests check words and flags but not
+       that timing.
+   * - M46, M47
+     - Reset values of the merge's tile and byte counters, loaded at the
+       start of every session.
+   * - M49
+     - Reset value of the TAP injection path's pending abandon flag. The unit
+       test does not check the bridge in the first cycles after ``trst_n``.
+   * - M53
+     - Reset value of the node's response length, loaded with every request.
 
 Features with open parts
 ------------------------

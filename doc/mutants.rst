@@ -72,6 +72,14 @@ fault does not build or its line is gone, and the table keeps a comment line
 with the reason. M27 left this way because its line moved, and M31 was drawn
 in its place with ``--count 1 --kind data --seed 2``.
 
+``--units`` limits a draw to the named units. Four rows each were drawn for
+the governor and node (seed 3), the MBIST engine and redundancy analysis
+(seed 4), the compressor and programmer (seed 5), the fuse reader (seed 6) and
+the TAP (seed 7), as M32 to M51. M13 and M28 left the table when the node's
+shifter was rewritten and M15 when the response sink's done words changed,
+and M52, M53 (node) and M54 (response sink) were drawn in their place with
+seeds 8 to 10.
+
 Running the check
 -----------------
 
@@ -136,7 +144,12 @@ runs past 900 s is undecided and leaves the row a survivor.
 Results
 -------
 
-The check was run at commit ``ec81586`` with ``make mutants`` (the first two
+The last full check ran at commit ``ef3b2cf`` with ``make mutants`` over the
+50 rows. 29 were killed, M19 and M29 were proved equivalent, and 19 survive.
+The 19 are listed as known in ``dv/known_failures.txt`` and in the known
+issues chapter, each with its reason. No row is waived.
+
+The first check was run at commit ``ec81586`` with ``make mutants`` (the first two
 seeds of each test, three rows at a time). The Verilator build of the tests
 was not run.
 
