@@ -110,6 +110,12 @@ builds. These parts are checked at unit level only.
        meanwhile. The full FIFO, its free count and the abandon of a packet
        cut by a full FIFO are checked by the unit test ``tap`` only. The drop
        count is checked at the top level with the core in reset.
+   * - Encoder throughput at the top level
+     - The top-level programming tests check ``PROG_ENCODE_BYTES`` but not
+       ``PROG_ENCODE_CYCLES``, so the encoder's bytes per cycle are measured
+       at unit level only: 1.000 in ``lz_encoder`` and 0.999 for the 3%
+       session in a dry run in ``fuse_prog_large``, with the compressor
+       reading signatures from a mesh stand-in.
    * - Decrease bound
      - The bound from a lowered budget target to the live budget reaching it
        is stated in the stream control chapter and the governor's share of it
