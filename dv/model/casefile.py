@@ -38,6 +38,7 @@ OP_APB_READ_SAVE = 0x2A
 OP_CHECK_DROPS = 0x2B
 OP_APB_READ_DIFF = 0x2C
 OP_REPORT_LOST = 0x2D
+OP_CHECK_RATE = 0x2E
 OP_SRAM_CONFIG = 0x30
 OP_SRAM_FAULT = 0x31
 OP_EXP_READBACK = 0x32
@@ -50,6 +51,7 @@ OP_FUSE_REPORT = 0x38
 OP_FUSE_CLEAR = 0x39
 OP_FUSE_TIMING = 0x3A
 OP_WATCH_BUDGET = 0x40
+OP_MEASURE_IRQ = 0x41
 OP_TAP_RESET = 0x48
 OP_TAP_IR = 0x49
 OP_TAP_SCAN = 0x4A
@@ -72,6 +74,7 @@ EGRESS_MAY_DROP = 1 << 0
 
 # Reset step flags
 RESET_APB_FIRST = 1 << 0
+RESET_APB_WRITE = 1 << 1
 
 ALL_TILES = 0xFFFF
 ANY_STREAM = 0xFFFF
@@ -193,6 +196,12 @@ class CaseWriter:
 
     def watch_budget(self, stream, event, count, timeout):
         self.step(OP_WATCH_BUDGET, [stream, event, count, timeout])
+
+    def measure_irq(self, addr, data, bound, timeout, cause):
+        self.step(OP_MEASURE_IRQ, [addr, data, bound, timeout, cause])
+
+    def check_rate(self, count_addr, cycles_addr, expected, slack):
+        self.step(OP_CHECK_RATE, [count_addr, cycles_addr, expected, slack])
 
     def wait_drain(self, timeout):
         self.step(OP_WAIT_DRAIN, [timeout])

@@ -44,6 +44,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_CHECK_DROPS = 'h2B;
   localparam int unsigned OP_APB_READ_DIFF = 'h2C;
   localparam int unsigned OP_REPORT_LOST = 'h2D;
+  localparam int unsigned OP_CHECK_RATE = 'h2E;
   localparam int unsigned OP_SRAM_CONFIG = 'h30;
   localparam int unsigned OP_SRAM_FAULT = 'h31;
   localparam int unsigned OP_EXP_READBACK = 'h32;
@@ -56,6 +57,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_CLEAR = 'h39;
   localparam int unsigned OP_FUSE_TIMING = 'h3A;
   localparam int unsigned OP_WATCH_BUDGET = 'h40;
+  localparam int unsigned OP_MEASURE_IRQ = 'h41;
   localparam int unsigned OP_TAP_RESET = 'h48;
   localparam int unsigned OP_TAP_IR = 'h49;
   localparam int unsigned OP_TAP_SCAN = 'h4A;
@@ -73,6 +75,7 @@ package fz_top_tb_pkg;
   localparam int unsigned PKT_QUEUE = 64;
   localparam int unsigned EGRESS_MAY_DROP = 1;
   localparam int unsigned RESET_APB_FIRST = 1;
+  localparam int unsigned RESET_APB_WRITE = 2;
   localparam int unsigned SRAM_CONFIGURE = 0;
   localparam int unsigned SRAM_ADD_FAULT = 1;
   localparam int unsigned FUSE_SET_WORD = 0;
@@ -1126,7 +1129,11 @@ package fz_top_tb_pkg;
       wait_cycles(cycles);
       ctl.rst_n <= 1'b1;
       wait_cycles(2);
-      if ((flags & RESET_APB_FIRST) != 0) begin
+      if ((flags & (RESET_APB_FIRST | RESET_APB_WRITE)) == (RESET_APB_FIRST | RESET_APB_WRITE)) begin
+        apb.write(addr, expected, slverr);
+        fz_log::check(!slverr, $sformatf("first access after reset: write of %08h to %04h answered with pslverr",
+                                         expected, addr));
+      end else if ((flags & RESET_APB_FIRST) != 0) begin
         apb.read(addr, rdata, slverr);
         fz_log::check(!slverr && rdata === expected,
                       $sformatf("first access after reset: %04h = %08h, expected %08h", addr,
@@ -1207,6 +1214,70 @@ package fz_top_tb_pkg;
                               count, code, timeout));
       fz_log::note($sformatf("budget polls: %0d samples over %0d cycles, largest admitted + pausing %0d",
                              samples, fz_log::cycle - start, largest));
+    endtask
+
+    // Write a register and count the cycles to the interrupt it causes. The count starts at
+    // the setup edge of the write, where the register file samples it, and ends at the first
+    // edge that sees irq high, so it includes the interrupt's own latency.
+    task measure_irq(logic [15:0] addr, logic [31:0] data, int unsigned bound,
+                     int unsigned timeout, logic [31:0] expected_cause);
+      longint unsigned start;
+      longint unsigned cycles;
+      logic [31:0]     cause;
+      bit              slverr;
+      int unsigned     waited;
+
+      // Clear every cause and enable the pin
+      apb.write(REG_IRQ_STATUS, 32'hffff_ffff, slverr);
+      apb.write(REG_CONTROL, 32'h1, slverr);
+      wait_cycles(2);
+      fz_log::check(ctl.irq === 1'b0, "interrupt high before the measured write");
+
+      // Write and wait for the pin
+      apb.write(addr, data, slverr);
+      fz_log::check(!slverr, $sformatf("apb write %04h answered with pslverr", addr));
+      start = fz_log::cycle - 1;
+      waited = 0;
+      while (ctl.irq !== 1'b1 && waited < timeout) begin
+        @(posedge ctl.clk);
+        waited++;
+      end
+      cycles = fz_log::cycle - start;
+      fz_log::check(ctl.irq === 1'b1, $sformatf("no interrupt within %0d cycles of the write of %04h",
+                                                timeout, addr));
+      if (ctl.irq === 1'b1) begin
+        $display("interrupt after write: %0d cycles from the write of %08h to %04h to irq (bound %0d)",
+                 cycles, data, addr, bound);
+        fz_log::check(cycles <= bound, $sformatf("interrupt %0d cycles after the write, bound %0d",
+                                                 cycles, bound));
+      end
+
+      // Only the expected cause may have raised it
+      apb_read_checked(REG_IRQ_STATUS, cause, slverr);
+      fz_log::check(!slverr && cause === expected_cause,
+                    $sformatf("interrupt causes %08h, expected %08h", cause, expected_cause));
+      apb.write(REG_IRQ_STATUS, 32'hffff_ffff, slverr);
+      apb.write(REG_CONTROL, 32'h0, slverr);
+    endtask
+
+    // Read a count and the cycles it took, and check one count per cycle plus a fixed slack
+    task check_rate(logic [15:0] count_addr, logic [15:0] cycles_addr, int unsigned expected,
+                    int unsigned slack);
+      logic [31:0] count;
+      logic [31:0] cycles;
+      bit          count_error;
+      bit          cycles_error;
+      apb_read_checked(count_addr, count, count_error);
+      apb_read_checked(cycles_addr, cycles, cycles_error);
+      fz_log::check(!count_error && count === expected,
+                    $sformatf("apb read %04h = %0d, expected %0d", count_addr, count, expected));
+      if (!cycles_error && cycles != 0)
+        $display("rate: %0d in %0d cycles, %0d.%03d per cycle (%04h over %04h, slack %0d)", count,
+                 cycles, count / cycles, longint'(count % cycles) * 1000 / cycles, count_addr,
+                 cycles_addr, slack);
+      fz_log::check(!cycles_error && cycles >= count && cycles <= count + slack,
+                    $sformatf("%0d cycles for %0d, expected %0d to %0d", cycles, count, count,
+                              count + slack));
     endtask
 
     function int unsigned events_seen(int unsigned stream, int unsigned code);
@@ -1600,6 +1671,8 @@ package fz_top_tb_pkg;
           end
           OP_CHECK_UTILIZATION: check_utilization(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5));
           OP_WATCH_BUDGET: watch_budget(arg(0), arg(1), arg(2), arg(3));
+          OP_MEASURE_IRQ: measure_irq(arg(0), arg(1), arg(2), arg(3), arg(4));
+          OP_CHECK_RATE: check_rate(arg(0), arg(1), arg(2), arg(3));
           OP_PACKET: run_packet(count);
           OP_IDLE: wait_cycles(arg(0));
           OP_APB_WRITE: begin
