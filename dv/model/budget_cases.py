@@ -21,6 +21,10 @@ STATE_PAUSED = 4
 STREAM_PAUSED_CYCLES = 4
 FULL_BUDGET = 0xFFFF
 GROUPS = 64
+IRQ_BUDGET_REACHED = 1 << 5
+MESH_WIDTH = {"large": 8, "small": 4}
+LEAD_BITS = 448
+HOP_CYCLES = 3
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
 
@@ -154,6 +158,121 @@ def pause_case(build):
         check_counts(case, spec, results, len(case.chip.members(spec.rect)))
     case.out.check_lost(sequences[oldest.number][0], 10000)
     return case
+
+
+def hop_count(build, index):
+    """Hops from router (0,0) to the router of a tile, with G / mesh width tiles per router side."""
+    side = build.grid // MESH_WIDTH[build.name]
+    tx, ty = build.coords(index)
+    return tx // side + ty // side
+
+
+def drain_cycles(spec):
+    """Records a node may still hold at a pause (two packets of payload) and their windows."""
+    records = -(-LEAD_BITS // spec.record_bits)
+    windows = -(-records // spec.shift_count) if spec.shift_count and spec.capture_window else 0
+    return records * spec.divisor + windows * spec.capture_window
+
+
+def decrease_bound(build, chip, specs):
+    """The stream control chapter's bound from a lower target to the live budget taking it."""
+    streams = len(specs)
+    tiles = [index for spec in specs for index in chip.members(spec.rect)]
+    hops = max(hop_count(build, index) for index in tiles)
+    choice = 4 + streams
+    link_wait = 40 + 2 * streams
+    drain = max(drain_cycles(spec) for spec in specs)
+    return choice + link_wait + HOP_CYCLES * hops + drain + HOP_CYCLES * hops + len(tiles) + 4
+
+
+def decrease_case(build):
+    grid = build.grid
+    case = Scenario(f"budget_decrease_{build.name}", build, [0] * build.tiles,
+                    "the cycles from a lower budget target to the live budget taking it, against the bound",
+                    1910, 600000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+
+    # Four bands of rows, the slowest and youngest farthest from the port
+    quarter = grid // 4
+    bands = [(0, quarter // 2 - 1), (quarter // 2, quarter + quarter // 2 - 1),
+             (quarter + quarter // 2, 3 * quarter - 1), (3 * quarter, grid - 1)]
+    setup = [(4, 22, 4), (6, 16, 1), (9, 11, 1), (16, 7, 1)]
+    specs = []
+    for number, ((low, high), (divisor, patterns, weight)) in enumerate(zip(bands, setup)):
+        rect = pk.Rect(0, low, grid - 1, high, pk.TYPE_ANY)
+        specs.append(case.make_stream(60 + number, rect, patterns=patterns, divisor=divisor,
+                                      window=64, weight=weight, fails=3))
+    oldest, second, third, slowest = specs
+    weights = [rect_weight(case, spec) for spec in specs]
+
+    # Every paused stream fits the lowered target on its own, so none is flagged
+    first_target = sum(weights[:3])
+    second_target = weights[0]
+    assert all(weight <= second_target for weight in weights[1:])
+    first_bound = decrease_bound(build, case.chip, [slowest])
+    second_bound = decrease_bound(build, case.chip, [second, third, slowest])
+    # Whole groups fail in one slot, so egress may drop entries even with TREADY high
+    results = {}
+    for spec in specs:
+        sequence, stream_results = case.expect_stream(spec)
+        case.expect_fails(spec, stream_results, cf.EGRESS_MAY_DROP)
+        results[spec.number] = stream_results
+    for _ in range(2):
+        expect_pause_pair(case, slowest.number)
+    for spec in (second, third):
+        expect_pause_pair(case, spec.number)
+    case.out.expect_order(second.number, pk.EVENT_RESUMED, third.number, pk.EVENT_RESUMED)
+    case.out.expect_order(third.number, pk.EVENT_RESUMED, slowest.number, pk.EVENT_RESUMED)
+
+    # Lower the target under the slowest stream alone, mid-pattern
+    queue_streams(case, specs)
+    case.out.idle(900)
+    case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound, IRQ_BUDGET_REACHED)
+    case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
+    case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED, STATE_MASK)
+    case.out.apb_read(rg.LIVE_BUDGET, first_target, 0xFFFF)
+    case.out.apb_read(rg.STATUS, 0, STATUS_BUDGET_PENDING)
+    case.out.idle(200)
+    case.budget(FULL_BUDGET)
+    case.out.watch_budget(slowest.number, pk.EVENT_RESUMED, 1, 20000)
+
+    # Lower it under the three youngest streams
+    case.out.idle(600)
+    case.out.measure_irq(rg.BUDGET, second_target, second_bound, 4 * second_bound,
+                         IRQ_BUDGET_REACHED)
+    for spec in (second, third, slowest):
+        case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
+    check_paused(case, slowest.number, second_target, second_target)
+
+    # Raise it again; the paused streams resume oldest first and every stream finishes
+    case.out.idle(200)
+    case.budget(FULL_BUDGET)
+    case.out.watch_budget(cf.ANY_STREAM, pk.EVENT_DONE, len(specs), 60000)
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in specs))
+    for spec in specs:
+        check_stats_with_drops(case, spec, results[spec.number])
+    case.out.check_drops(rg.ERR_EGRESS_DROP)
+    return case
+
+
+def check_stats_with_drops(case, spec, results):
+    """Stream window after done, leaving the stream's egress drops to the global count."""
+    members = case.chip.members(spec.rect)
+    packets = spec.data_packets()
+    word = lambda index: rg.stream_word(spec.number, index)
+    case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                      0x01FF01FF)
+    case.out.apb_read(word(rg.STREAM_PACKETS), len(packets))
+    case.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
+                           len(spec.records) * len(members))
+    case.out.apb_read(word(rg.STREAM_FAILS), sum(result.failing_slots for result in results.values()))
+    case.out.apb_read(word(rg.STREAM_OVERFLOWS), sum(result.overflows for result in results.values()))
+    case.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), 0)
+    case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
 
 
 def harvest_case(build):
@@ -523,6 +642,7 @@ def long_lost_strobe_case(build):
 CASES = {
     "budget_pause": pause_case,
     "budget_harvest": harvest_case,
+    "budget_decrease": decrease_case,
     "budget_end_out": end_out_case,
     "budget_reset": reset_pausing_case,
     "budget_aged": aged_paused_case,
@@ -538,6 +658,7 @@ CASES = {
 BUILD_LIST = {
     "budget_pause": ["small", "large"],
     "budget_harvest": ["small", "large"],
+    "budget_decrease": ["large"],
     "budget_end_out": ["small"],
     "budget_reset": ["small"],
     "budget_aged": ["small"],
