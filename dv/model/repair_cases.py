@@ -16,6 +16,8 @@ IMAGE_LIMIT_BITS = 16384
 SIGNATURE_READS = [(0, 7), (7, 7), (14, 7), (21, 1)]
 FUSE_READ_LATENCY = 2
 PULSE_WIDTH = 3
+# One byte a cycle, plus the encoder's flush of about six cycles and two of margin
+ENCODE_SLACK = 8
 
 
 class RepairScenario(Scenario):
@@ -32,14 +34,14 @@ class RepairScenario(Scenario):
 
     # Boot
 
-    def boot_fields(self, fields, measure_limit=None, reset_flags=0):
+    def boot_fields(self, fields, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0):
         """Core reset and repair boot that loads the given fields (absent tiles get zeros)."""
         for index in range(self.build.tiles):
             value = fields.get(index, 0)
             self.out.expect_repair(index, nw.repair_field_words(value))
             self.chains[index] = value
         if measure_limit is None:
-            self.out.core_reset(8, reset_flags)
+            self.out.core_reset(8, reset_flags, apb_addr, apb_value)
         else:
             self.out.boot_measure(8, measure_limit, 4 * BOOT_LIMIT)
         self.chip.core_reset()
@@ -154,7 +156,23 @@ class RepairScenario(Scenario):
         self.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, timeout)
         self.out.apb_read(rg.PROG_STATUS, status, mask)
 
-    def program_session(self, weak_bits=0):
+    def dry_run(self):
+        """Encode the signatures without programming and check the encoder's bytes per cycle."""
+        fields = self.signature_fields()
+        words = fuse.session_words(fields, self.build.tiles)
+        mask = fuse.session_bytes(fields)[0]
+        _, token_bits = fuse.lz.encode(fuse.session_bytes(fields)[1])
+        self.out.apb_write(rg.PROG_CONTROL, rg.PROG_START | rg.PROG_DRY_RUN)
+        self.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, 400000)
+        self.out.apb_read(rg.PROG_STATUS, rg.PROG_DONE | rg.PROG_STATUS_DRY_RUN,
+                          rg.PROG_STATUS_MASK & ~rg.PROG_BLOCKED)
+        self.out.apb_read(rg.PROG_SESSION_WORDS, len(words))
+        self.out.apb_read(rg.PROG_TOKEN_BITS, min(token_bits, 0xFFFF))
+        self.out.apb_read(rg.PROG_SESSION_TILES, bin(mask).count("1"))
+        self.out.check_rate(rg.PROG_ENCODE_BYTES, rg.PROG_ENCODE_CYCLES,
+                            fuse.FIELD_BYTES * bin(mask).count("1"), ENCODE_SLACK)
+
+    def program_session(self, weak_bits=0, during=None):
         """Compress and program the signatures; checks the array against the model's words."""
         fields = self.signature_fields()
         words = fuse.session_words(fields, self.build.tiles)
@@ -163,6 +181,8 @@ class RepairScenario(Scenario):
         mask = fuse.session_bytes(fields)[0]
         _, token_bits = fuse.lz.encode(fuse.session_bytes(fields)[1])
         self.start_program()
+        if during is not None:
+            during()
         self.wait_program(rg.PROG_DONE | rg.PROG_COMMITTED)
         self.out.apb_read(rg.PROG_SESSION_WORDS, len(words))
         self.out.apb_read(rg.PROG_TOKEN_BITS, min(token_bits, 0xFFFF))
@@ -175,9 +195,9 @@ class RepairScenario(Scenario):
         self.next_free = start + len(words)
         return words, start
 
-    def boot_image(self, measure_limit=None):
+    def boot_image(self, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0):
         merged, flags, walk = fuse.boot(self.image, self.build.tiles)
-        self.boot_fields(merged, measure_limit)
+        self.boot_fields(merged, measure_limit, reset_flags, apb_addr, apb_value)
         self.next_free = walk["next_free"]
         return merged, flags, walk
 
@@ -563,7 +583,8 @@ def program_case(build):
     case.run_mbist(41, rect, program)
     signatures_twice(case, rect)
 
-    # First session, compared with the model's words, then booted
+    # The encoder alone in a dry run, then the first session compared with the model's words
+    case.dry_run()
     case.fuse_timing(PULSE_WIDTH)
     case.program_session()
     merged, _, _ = case.boot_image()
