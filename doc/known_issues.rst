@@ -30,6 +30,16 @@ Failing tests
        the shared hubs and multicast buffers in front of the other groups'
        packets. The fix at the cause (pacing from the nodes' progress) is
        not built.
+   * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
+     - An MBIST stream whose completion timeout expires 8,000 cycles after
+       its end marker, inside a 20,480-operation memory, sends its error
+       event, but the engines are not stopped. They test that memory and the
+       next one to the end, the stream is released only when the whole run
+       has ended (about 22,600 cycles after the setup marker), and the
+       signatures, the done sums and ``MBIST_STATUS`` (bit 3 clear) are those
+       of an unaborted run (seeds 1 and 2). Also, after every whole run
+       ``MBIST_STATUS`` bits 7:4 read one more than the last tested memory
+       (4 after memories 0 to 3, 2 after memories 0 and 1).
 
 Mutant survivors
 ----------------
@@ -110,18 +120,10 @@ builds. These parts are checked at unit level only.
        meanwhile. The full FIFO, its free count and the abandon of a packet
        cut by a full FIFO are checked by the unit test ``tap`` only. The drop
        count is checked at the top level with the core in reset.
-   * - Encoder throughput at the top level
-     - The top-level programming tests check ``PROG_ENCODE_BYTES`` but not
-       ``PROG_ENCODE_CYCLES``, so the encoder's bytes per cycle are measured
-       at unit level only: 1.000 in ``lz_encoder`` and 0.999 for the 3%
-       session in a dry run in ``fuse_prog_large``, with the compressor
-       reading signatures from a mesh stand-in.
-   * - Decrease bound
-     - The bound from a lowered budget target to the live budget reaching it
-       is stated in the stream control chapter and the governor's share of it
-       is measured in ``governor_large``. The whole bound, including the
-       nodes' drain of their two data slots, is not measured at the top
-       level.
+   * - MBIST abort of a paused engine
+     - Not reached at the top level, because the completion timeout does not
+       run for a paused stream. The node test runs it against forced engine
+       outputs only.
 
 Targets
 -------
@@ -158,6 +160,19 @@ Targets
        interval includes the start, when weights are computed one stream per
        19 cycles. Admitted plus pausing weight never exceeded the live budget
        in 1,811 register polls over that interval.
+   * - Budget decrease within the bound of the stream control chapter
+     - Met. ``top_budget_decrease_large`` in ``make test`` lowers the target
+       under four streams at divisors 4, 6, 9 and 16 (seed 1): 435 cycles
+       from the write to the budget-reached interrupt against a bound of 567
+       with the divisor-16 stream pausing alone (64 tiles), and 531 against
+       733 with three streams pausing (224 tiles). The count includes up to
+       two cycles of interrupt latency.
+   * - Encoder at one byte per cycle
+     - Met. The dry runs of ``top_program_small`` and ``top_program_large``
+       in ``make test`` read ``PROG_ENCODE_CYCLES`` against at most the
+       bytes plus 8 flush cycles: 320 bytes in 325 cycles (0.984 bytes per
+       cycle) in the small build. At unit level ``lz_encoder`` gave 1.000 and
+       the 3% session in a dry run of ``fuse_prog_large`` 0.999.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Met. ``top_target_prog_one_large`` and ``top_target_prog_two_large``
        in ``make test`` program the 3% case through MBIST, the compressor and
@@ -443,8 +458,10 @@ Weaknesses found by reasoning
        until a node reset.
    * - Test node
      - The MBIST pause, resume and abort paths were run against engine
-       outputs forced by the node testbench, because the engine in place
-       never pauses. They have not run against the real engine.
+       outputs forced by the node testbench. At the top level the pause and
+       resume pass (``top_budget_mbist_pause_small``), and the abort of a
+       running engine fails (``top_mbist_abort_small``, see the failing
+       tests).
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
@@ -551,6 +568,19 @@ Weaknesses found by reasoning
        node counters only (no lost strobe), and the port figure is kept for
        the unpaused stream.
    * - Top-level testbench
-     - The whole bound from a lower target to the live budget taking it is
-       not measured at the top level. The budget polls print the cycles from
-       the write to the paused event.
+     - The decrease bound is checked at two points of one stream mix. The
+       node's drain term is largest when a pause marker arrives right after
+       a node took a full packet, and the test does not aim for that cycle,
+       so the measured times (435 and 531 cycles) stay well under the bound.
+   * - Top-level testbench
+     - When every tile of a large group fails in the same slot, the response
+       sink receives the group's fail entries at one flit per cycle while
+       events and credits share egress, so entries are dropped and counted
+       with ``TREADY`` held high, as the egress chapter allows.
+       ``top_budget_decrease_large`` allows those drops and checks
+       ``ERR_EGRESS_DROP`` against the entries missing.
+   * - Top-level testbench
+     - ``top_mbist_abort_*`` read ``MBIST_STATUS`` after the cut run with
+       bits 7:4 as the memory that was under test at the abort. The MBIST
+       chapter says "the memory under test or last tested", which could also
+       be read as the last memory that completed.

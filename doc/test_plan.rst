@@ -195,10 +195,11 @@ requests, repair chains and register values against it.
        with none (R7), and a core reset in mid-boot followed by an OPEN in the
        first cycle after it.
    * - ``top_program_small``, ``top_program_large``
-     - MBIST signatures read twice (R8), compressed and programmed through
-       the repair registers, the array compared word by word with the model's
-       session, a boot from it, and a second session of new repairs after a
-       core reset, booted and merged.
+     - MBIST signatures read twice (R8), a dry run whose encoder cycles are
+       checked against one byte per cycle, the signatures compressed and
+       programmed through the repair registers, the array compared word by
+       word with the model's session, a boot from it, and a second session
+       of new repairs after a core reset, booted and merged.
    * - ``top_prog_faults_small``, ``top_prog_reset_small``
      - Weak bits fixed by retries, a stuck bit that aborts a session, the
        next session found behind it (R7), a session cut off by the array end
@@ -261,6 +262,80 @@ requests, repair chains and register values against it.
    * - ``top_lost_strobe_long_large``
      - The first continuity target over 20 patterns of all 256 tiles at
        divisor 4, against 1%.
+   * - ``top_budget_decrease_large``
+     - Four admitted streams at divisors 4, 6, 9 and 16 in bands of rows,
+       the slowest farthest from the port. The target is lowered mid-pattern
+       twice, under the slowest stream alone and then under the three
+       youngest, and the cycles from the write to the budget-reached
+       interrupt are checked against the bound of the stream control
+       chapter, computed by the model from the paused streams (R3). Scan
+       data, fail entries (which egress may drop), paused and resumed events
+       in age order and the stream windows equal the model's.
+   * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
+     - An MBIST stream over four tiles whose completion timeout expires
+       inside a 20,480-operation memory, so that the abort marker cuts the
+       run (R6, S1). One tile has finished before the abort. The error event
+       and no done event, the release once every done response is in, the
+       done sums, the state word, the budget registers, the stream error
+       interrupt, idle SRAM ports after the release, the signatures and
+       ``MBIST_STATUS`` are checked. The same stream number then runs the
+       whole program and gives the model's signatures, ``MBIST_STATUS`` and
+       ``MBIST_OPERATIONS``.
+   * - ``top_core_reset_mbist_small``
+     - A core reset while the engines test their memories, with a register
+       read in the first cycle after it, idle SRAM ports, signatures and
+       ``MBIST_CONTROL`` at their reset values, and a whole run after it. A
+       second core reset in mid-programming, with a programming start written
+       in the first cycle after it, which is refused because the boot walk
+       has not ended.
+   * - ``top_tap_reset_traffic_small``
+     - ``trst_n`` during a repair boot, a scan stream, an MBIST stream and a
+       programmed session, each followed by a TAP read and write in the first
+       usable cycle, with the boot chains, stream results, signatures and
+       session words equal to the model's.
+
+Budget decrease measurement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``top_budget_decrease_large`` clears every interrupt cause, enables the
+interrupt, writes ``BUDGET`` and counts the clock edges from the setup phase
+of the write, where the register file samples it, to the first edge that sees
+``irq`` high. The count therefore includes the one
+cycle from ``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
+``IRQ_STATUS`` to ``irq``, so it is at most two cycles longer than the bound's
+interval and never shorter. After the interrupt the test reads
+``IRQ_STATUS`` and requires exactly the budget-reached cause. The bound
+uses H from the router of each tile at (tx / 2, ty / 2) in the large build
+and (tx, ty) in the small build, and the drain term of the paused stream
+with the largest one.
+
+Single-domain resets
+~~~~~~~~~~~~~~~~~~~~
+
+Each reset runs alone in mid-traffic and is followed by an access in the
+first cycle after it ends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Reset
+     - Streaming
+     - MBIST
+     - Programming
+     - Boot
+   * - core (``rst_n``)
+     - ``top_reset_small``
+     - ``top_core_reset_mbist_small``
+     - ``top_core_reset_mbist_small`` (start written in the first cycle),
+       ``top_prog_reset_small``
+     - ``top_boot_reset_small``
+   * - TAP (``trst_n``)
+     - ``top_tap_reset_traffic_small`` (AXI4-Stream),
+       ``top_tap_reset_small`` (TAP injection)
+     - ``top_tap_reset_traffic_small``
+     - ``top_tap_reset_traffic_small``
+     - ``top_tap_reset_traffic_small``
 
 Diagnosis runs
 --------------
@@ -301,21 +376,11 @@ chapter, under checks that do not pass yet.
 Cases not built yet
 -------------------
 
-These cases are not written yet. Each is specified in the interface
-specification or the design review.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Expected
-   * - The whole decrease bound at the top level
-     - The live budget reaches a lower target within the bound of the stream
-       control chapter.
-   * - MBIST abort at the top level (R6, S1)
-     - An abort marker ends a running or paused engine, every tile sends its
-       done response and the budget invariant holds.
+The abort of a paused MBIST engine is not reached at the top level. The
+completion timeout does not run for a paused stream, and a pausing stream
+reaches ``PAUSED`` within a few cycles of its pause marker, so no abort marker
+meets a paused engine there. The node test covers it against forced engine
+outputs.
 
 Cover points
 ------------
