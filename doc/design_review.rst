@@ -66,8 +66,9 @@ First review
        ``top_budget_pause_small`` lower the budget mid-pattern under three
        admitted streams, pause the youngest and then the next, and resume
        them in age order with scan data, fail entries and done counts as in
-       an unpaused run and no lost strobe. The whole bound is not measured
-       at the top level yet.
+       an unpaused run and no lost strobe. ``top_budget_decrease_large``
+       measures the time from the write to the live budget taking the target
+       against the bound of the stream control chapter.
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
@@ -230,7 +231,9 @@ Second review
        core reset.
      - ``governor_small`` and ``governor_large`` (phase 5, and phase 9 for a
        stream that times out while pausing) and ``stream_ctrl`` (phase 7,
-       which failed on the earlier design).
+       which failed on the earlier design). At the top level,
+       ``top_mbist_abort_small`` and ``top_mbist_abort_large`` time out an
+       MBIST stream mid-run and reopen it. They fail, see the known issues.
    * - S3
      - A slow and a fast stream share a hub. With a three-packet lead the slow
        stream's third packet waits at the hub's multicast input behind its
