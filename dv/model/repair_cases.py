@@ -759,6 +759,7 @@ def target_program_case(build, sessions_split, name):
         runs = case.run_mbist(50, everything, program)
         assert sum(bin(run.failing).count("1") for run in runs.values()) == count
         assert not any(run.unrepairable for run in runs.values())
+        case.dry_run()
         case.fuse_timing(PULSE_WIDTH)
         case.program_session()
         if percent != sessions_split[-1]:

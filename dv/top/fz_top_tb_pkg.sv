@@ -1252,7 +1252,7 @@ package fz_top_tb_pkg;
                                                  cycles, bound));
       end
 
-      // Only the expected cause may have raised it
+      // Check that only the expected cause raised it
       apb_read_checked(REG_IRQ_STATUS, cause, slverr);
       fz_log::check(!slverr && cause === expected_cause,
                     $sformatf("interrupt causes %08h, expected %08h", cause, expected_cause));
