@@ -25,6 +25,7 @@ IRQ_BUDGET_REACHED = 1 << 5
 MESH_WIDTH = {"large": 8, "small": 4}
 LEAD_BITS = 448
 HOP_CYCLES = 3
+SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
 
@@ -185,11 +186,11 @@ def decrease_bound(build, chip, specs):
     return choice + link_wait + HOP_CYCLES * hops + drain + HOP_CYCLES * hops + len(tiles) + 4
 
 
-def decrease_case(build):
+def decrease_case(build, name="budget_decrease", fails=3):
     grid = build.grid
-    case = Scenario(f"budget_decrease_{build.name}", build, [0] * build.tiles,
-                    "the cycles from a lower budget target to the live budget taking it, against the bound",
-                    1910, 600000)
+    text = ("the cycles from a lower budget target to the live budget taking it, against the bound"
+            + ("" if fails else ", without fail entries"))
+    case = Scenario(f"{name}_{build.name}", build, [0] * build.tiles, text, 1910, 600000)
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(FULL_BUDGET)
@@ -200,12 +201,12 @@ def decrease_case(build):
     quarter = grid // 4
     bands = [(0, quarter // 2 - 1), (quarter // 2, quarter + quarter // 2 - 1),
              (quarter + quarter // 2, 3 * quarter - 1), (3 * quarter, grid - 1)]
-    setup = [(4, 22, 4), (6, 16, 1), (9, 11, 1), (16, 7, 1)]
+    setup = [(4, 40, 4), (6, 30, 1), (9, 20, 1), (16, 12, 1)]
     specs = []
     for number, ((low, high), (divisor, patterns, weight)) in enumerate(zip(bands, setup)):
         rect = pk.Rect(0, low, grid - 1, high, pk.TYPE_ANY)
         specs.append(case.make_stream(60 + number, rect, patterns=patterns, divisor=divisor,
-                                      window=64, weight=weight, fails=3))
+                                      window=64, weight=weight, fails=fails))
     oldest, second, third, slowest = specs
     weights = [rect_weight(case, spec) for spec in specs]
 
@@ -221,24 +222,31 @@ def decrease_case(build):
         sequence, stream_results = case.expect_stream(spec)
         case.expect_fails(spec, stream_results, cf.EGRESS_MAY_DROP)
         results[spec.number] = stream_results
-    for _ in range(2):
+    for _ in range(len(SWEEP_GAPS) + 1):
         expect_pause_pair(case, slowest.number)
     for spec in (second, third):
         expect_pause_pair(case, spec.number)
     case.out.expect_order(second.number, pk.EVENT_RESUMED, third.number, pk.EVENT_RESUMED)
     case.out.expect_order(third.number, pk.EVENT_RESUMED, slowest.number, pk.EVENT_RESUMED)
 
-    # Lower the target under the slowest stream alone, mid-pattern
+    # Lower the target under the slowest stream alone, mid-pattern, at spread times. With fail
+    # entries the first write falls while the third stream's groups log theirs.
     queue_streams(case, specs)
-    case.out.idle(900)
-    case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound, IRQ_BUDGET_REACHED)
-    case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
-    case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED, STATE_MASK)
-    case.out.apb_read(rg.LIVE_BUDGET, first_target, 0xFFFF)
-    case.out.apb_read(rg.STATUS, 0, STATUS_BUDGET_PENDING)
-    case.out.idle(200)
-    case.budget(FULL_BUDGET)
-    case.out.watch_budget(slowest.number, pk.EVENT_RESUMED, 1, 20000)
+    case.out.idle(600)
+    for gap in SWEEP_GAPS:
+        case.out.idle(gap)
+        case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound,
+                             IRQ_BUDGET_REACHED)
+        case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED,
+                          STATE_MASK)
+        case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED,
+                          STATE_MASK)
+        case.out.apb_read(rg.LIVE_BUDGET, first_target, 0xFFFF)
+        case.out.apb_read(rg.STATUS, 0, STATUS_BUDGET_PENDING)
+        case.out.idle(100)
+        case.budget(FULL_BUDGET)
+        case.out.apb_poll(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_MASK,
+                          STATE_ADMITTED, 4000)
 
     # Lower it under the three youngest streams
     case.out.idle(600)
@@ -643,6 +651,7 @@ CASES = {
     "budget_pause": pause_case,
     "budget_harvest": harvest_case,
     "budget_decrease": decrease_case,
+    "budget_decrease_quiet": lambda build: decrease_case(build, "budget_decrease_quiet", fails=0),
     "budget_end_out": end_out_case,
     "budget_reset": reset_pausing_case,
     "budget_aged": aged_paused_case,
@@ -659,6 +668,7 @@ BUILD_LIST = {
     "budget_pause": ["small", "large"],
     "budget_harvest": ["small", "large"],
     "budget_decrease": ["large"],
+    "budget_decrease_quiet": ["large"],
     "budget_end_out": ["small"],
     "budget_reset": ["small"],
     "budget_aged": ["small"],
