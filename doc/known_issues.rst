@@ -30,6 +30,17 @@ Failing tests
        the shared hubs and multicast buffers in front of the other groups'
        packets. The fix at the cause (pacing from the nodes' progress) is
        not built.
+   * - ``top_budget_decrease_large``
+     - The first of six decreases took 916 cycles from the write of
+       ``BUDGET`` to the budget-reached interrupt, against the stream control
+       chapter's bound of 567 for the divisor-16 stream pausing alone (64
+       tiles, seed 1). The write falls while the 96-tile groups of another
+       stream log two rounds of fail entries (about 576 response flits), and
+       the paused responses wait behind them on the response VC and at the
+       response sink. The bound counts one cycle per paused response and no
+       other response traffic. The same case without fail entries
+       (``top_budget_decrease_quiet_large``) stays within the bound at every
+       decrease.
    * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
      - An MBIST stream whose completion timeout expires 8,000 cycles after
        its end marker, inside a 20,480-operation memory, sends its error
@@ -161,18 +172,26 @@ Targets
        19 cycles. Admitted plus pausing weight never exceeded the live budget
        in 1,811 register polls over that interval.
    * - Budget decrease within the bound of the stream control chapter
-     - Met. ``top_budget_decrease_large`` in ``make test`` lowers the target
-       under four streams at divisors 4, 6, 9 and 16 (seed 1): 435 cycles
-       from the write to the budget-reached interrupt against a bound of 567
-       with the divisor-16 stream pausing alone (64 tiles), and 531 against
-       733 with three streams pausing (224 tiles). The count includes up to
-       two cycles of interrupt latency.
+     - Met without other response traffic, missed with it.
+       ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
+       under four streams at divisors 4, 6, 9 and 16 with no fail entries
+       (seed 1): 471, 291, 413, 304 and 426 cycles from the write to the
+       budget-reached interrupt against a bound of 567 with the divisor-16
+       stream pausing alone (64 tiles), and 366 against 733 with three
+       streams pausing (224 tiles). ``top_budget_decrease_large``, the same
+       with three failing slots per stream, measured 916, 299, 546, 315 and
+       433 against 567 and 449 against 733, see the failing tests. The
+       counts include up to two cycles of interrupt latency.
    * - Encoder at one byte per cycle
-     - Met. The dry runs of ``top_program_small`` and ``top_program_large``
-       in ``make test`` read ``PROG_ENCODE_CYCLES`` against at most the
-       bytes plus 8 flush cycles: 320 bytes in 325 cycles (0.984 bytes per
-       cycle) in the small build. At unit level ``lz_encoder`` gave 1.000 and
-       the 3% session in a dry run of ``fuse_prog_large`` 0.999.
+     - Met. Every top-level programming test runs a dry run first and checks
+       ``PROG_ENCODE_CYCLES`` against the bytes plus at most 8 flush cycles
+       (``make test``, seed 1). The 3% session of
+       ``top_target_prog_one_large`` took 7,440 bytes in 7,445 cycles (0.999
+       bytes per cycle), the 2% and 1% sessions of
+       ``top_target_prog_two_large`` 5,760 bytes in 5,765 cycles and 3,040 in
+       3,046, and the four-tile sessions of ``top_program_small`` and
+       ``top_program_large`` 320 bytes in 325 cycles (0.984). At unit level
+       ``lz_encoder`` gave 1.000.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Met. ``top_target_prog_one_large`` and ``top_target_prog_two_large``
        in ``make test`` program the 3% case through MBIST, the compressor and
@@ -568,10 +587,17 @@ Weaknesses found by reasoning
        node counters only (no lost strobe), and the port figure is kept for
        the unpaused stream.
    * - Top-level testbench
-     - The decrease bound is checked at two points of one stream mix. The
-       node's drain term is largest when a pause marker arrives right after
-       a node took a full packet, and the test does not aim for that cycle,
-       so the measured times (435 and 531 cycles) stay well under the bound.
+     - The decrease bound is checked at six write times of one stream mix.
+       The node's drain term is largest when a pause marker arrives right
+       after a node took a full packet, and the tests do not aim for that
+       cycle.
+   * - Stream control
+     - The decrease bound has no term for response traffic of other streams.
+       Fail entries already queued in the nodes of streams that keep running
+       (up to four entries of three flits per node) share the response VC
+       and the sink's one flit per cycle with the paused responses, so a
+       decrease can take that much longer, as ``top_budget_decrease_large``
+       shows.
    * - Top-level testbench
      - When every tile of a large group fails in the same slot, the response
        sink receives the group's fail entries at one flit per cycle while

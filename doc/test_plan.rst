@@ -214,7 +214,9 @@ requests, repair chains and register values against it.
    * - ``top_target_prog_one_large``, ``top_target_prog_two_large``
      - The same target from images that the compressor programmed from MBIST
        signatures of 4,096 x 72 memories, each session compared with the
-       model's words before the image size and boot cycles are measured.
+       model's words before the image size and boot cycles are measured. A
+       dry run before each session checks the encoder at one byte per cycle
+       plus at most 8 flush cycles.
    * - ``diag_subset``
      - Ten stuck-at faults of the diagnosis list (every twentieth) on the
        netlist core of tile (2, 1), one boot and stream each, with fail logs
@@ -262,15 +264,17 @@ requests, repair chains and register values against it.
    * - ``top_lost_strobe_long_large``
      - The first continuity target over 20 patterns of all 256 tiles at
        divisor 4, against 1%.
-   * - ``top_budget_decrease_large``
+   * - ``top_budget_decrease_large``, ``top_budget_decrease_quiet_large``
      - Four admitted streams at divisors 4, 6, 9 and 16 in bands of rows,
        the slowest farthest from the port. The target is lowered mid-pattern
-       twice, under the slowest stream alone and then under the three
-       youngest, and the cycles from the write to the budget-reached
-       interrupt are checked against the bound of the stream control
-       chapter, computed by the model from the paused streams (R3). Scan
-       data, fail entries (which egress may drop), paused and resumed events
-       in age order and the stream windows equal the model's.
+       five times under the slowest stream alone, at spread times and raised
+       after each, and then under the three youngest. The cycles from each
+       write to the budget-reached interrupt are checked against the bound
+       of the stream control chapter, computed by the model from the paused
+       streams (R3). Scan data, fail entries (which egress may drop), paused
+       and resumed events in age order and the stream windows equal the
+       model's. The quiet case has no failing slot, so no other response
+       traffic meets the paused responses.
    * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
      - An MBIST stream over four tiles whose completion timeout expires
        inside a 20,480-operation memory, so that the abort marker cuts the
