@@ -68,7 +68,8 @@ First review
        them in age order with scan data, fail entries and done counts as in
        an unpaused run and no lost strobe. ``top_budget_decrease_large``
        measures the time from the write to the live budget taking the target
-       against the bound of the stream control chapter.
+       against the bound of the stream control chapter (see the known issues
+       for its result).
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
