@@ -133,8 +133,10 @@ def mbist_abort_case(build):
     case.out.packet(pk.open_command(number, rect, mode=pk.MODE_MBIST, weight=1, capture_window=0,
                                     shift_count=0), cf.PKT_OPEN)
     case.out.packet(pk.close_command(number, rect))
-    case.out.apb_poll(rg.stream_word(number, rg.STREAM_STATE), STATE_HELD | STATE_MASK, STATE_ERROR,
-                      3 * ABORT_TIMEOUT)
+    # The release must follow the timeout within the margin; wait longer only to go on
+    state_word = rg.stream_word(number, rg.STREAM_STATE)
+    case.out.apb_poll(state_word, STATE_HELD | STATE_MASK, STATE_ERROR, ABORT_TIMEOUT + ABORT_MARGIN)
+    case.out.apb_poll(state_word, STATE_HELD | STATE_MASK, STATE_ERROR, 3 * ABORT_TIMEOUT)
     case.out.wait_drain(4000)
 
     # Released without another event, every done response counted
