@@ -45,8 +45,10 @@ Failing tests
      - An MBIST stream whose completion timeout expires 8,000 cycles after
        its end marker, inside a 20,480-operation memory, sends its error
        event, but the engines are not stopped. They test that memory and the
-       next one to the end, the stream is released only when the whole run
-       has ended (about 22,600 cycles after the setup marker), and the
+       next one to the end. Over 5,000 cycles after the error event the state
+       word still reads 0x0003011e (held in error, three done responses
+       expected), the stream is released only when the whole run has ended
+       (about 22,600 cycles after the setup marker), and the
        signatures, the done sums and ``MBIST_STATUS`` (bit 3 clear) are those
        of an unaborted run (seeds 1 and 2). Also, after every whole run
        ``MBIST_STATUS`` bits 7:4 read one more than the last tested memory
