@@ -308,10 +308,12 @@ of the write, where the register file samples it, to the first edge that sees
 cycle from ``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
 ``IRQ_STATUS`` to ``irq``, so it is at most two cycles longer than the bound's
 interval and never shorter. After the interrupt the test reads
-``IRQ_STATUS`` and requires exactly the budget-reached cause. The bound
-uses H from the router of each tile at (tx / 2, ty / 2) in the large build
-and (tx, ty) in the small build, and the drain term of the paused stream
-with the largest one.
+``IRQ_STATUS`` and requires exactly the budget-reached cause. The interface
+specification does not give the router of a tile, so the model takes router
+(tx / 2, ty / 2) in the large build and (tx, ty) in the small build for H.
+Every decrease in these cases pauses a stream that holds tile (15, 15), so H
+is 14 under any placement. The drain term is that of the paused stream with
+the largest one.
 
 Single-domain resets
 ~~~~~~~~~~~~~~~~~~~~
