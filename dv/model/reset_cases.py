@@ -3,12 +3,10 @@
 import casefile as cf
 import fuse
 import mbist
-import network as nw
 import packets as pk
 import redundancy as ra
 import registers as rg
 import repair_cases as rc
-import tap
 import tap_cases as tc
 
 FULL_BUDGET = 0xFFFF
@@ -28,7 +26,7 @@ CAUSE_WALK = 5
 START_CYCLES = 647
 MEMORY_OVERHEAD = 14
 
-# Three memories that finish early, a long clean one that the abort cuts, and one never reached
+# Two memories that finish early, a long clean one that the abort cuts, and one never reached
 EARLY = {0: mbist.Geometry(16, 1, 24), 1: mbist.Geometry(20, 2, 16)}
 LONG_MEMORY = 2
 LONG = mbist.Geometry(72, 0, 2048)
