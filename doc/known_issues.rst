@@ -608,6 +608,13 @@ Weaknesses found by reasoning
        ``top_budget_decrease_large`` allows those drops and checks
        ``ERR_EGRESS_DROP`` against the entries missing.
    * - Top-level testbench
+     - ``top_budget_decrease_*``, ``top_mbist_abort_*``,
+       ``top_core_reset_mbist_small`` and ``top_tap_reset_traffic_small`` ran
+       with the default simulator only. The testbench package with the steps
+       they added passes a Verilator lint (``--lint-only -Wall``) with no
+       warning that the package before them did not have, but no top-level
+       model was built under Verilator for them.
+   * - Top-level testbench
      - ``top_mbist_abort_*`` read ``MBIST_STATUS`` after the cut run with
        bits 7:4 as the memory that was under test at the abort. The MBIST
        chapter says "the memory under test or last tested", which could also
