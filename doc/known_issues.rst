@@ -185,7 +185,9 @@ Targets
        433 against 567 and 449 against 733, see the failing tests. The
        counts include up to two cycles of interrupt latency.
    * - Encoder at one byte per cycle
-     - Met. Every top-level programming test runs a dry run first and checks
+     - Met. ``top_program_small`` and ``top_program_large`` run a dry run
+       before their first session, and ``top_target_prog_one_large`` and
+       ``top_target_prog_two_large`` before every session, each checking
        ``PROG_ENCODE_CYCLES`` against the bytes plus at most 8 flush cycles
        (``make test``, seed 1). The 3% session of
        ``top_target_prog_one_large`` took 7,440 bytes in 7,445 cycles (0.999
