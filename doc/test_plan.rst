@@ -301,14 +301,13 @@ requests, repair chains and register values against it.
 Budget decrease measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``top_budget_decrease_large`` clears every interrupt cause, enables the
-interrupt, writes ``BUDGET`` and counts the clock edges from the setup phase
-of the write, where the register file samples it, to the first edge that sees
-``irq`` high. The count therefore includes the one
-cycle from ``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
+Both decrease tests clear every interrupt cause, enable the interrupt, write
+``BUDGET`` and count the clock edges from the setup phase of the write, where
+the register file samples it, to the first edge that sees ``irq`` high. The
+count therefore includes the one cycle from ``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
 ``IRQ_STATUS`` to ``irq``, so it is at most two cycles longer than the bound's
-interval and never shorter. After the interrupt the test reads
-``IRQ_STATUS`` and requires exactly the budget-reached cause. The interface
+interval and never shorter. After the interrupt the tests read
+``IRQ_STATUS`` and require exactly the budget-reached cause. The interface
 specification does not give the router of a tile, so the model takes router
 (tx / 2, ty / 2) in the large build and (tx, ty) in the small build for H.
 Every decrease in these cases pauses a stream that holds tile (15, 15), so H
