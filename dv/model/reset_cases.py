@@ -173,6 +173,52 @@ def mbist_abort_case(build):
     return case
 
 
+def scan_abort_case(build):
+    case = rc.RepairScenario(f"scan_abort_{build.name}", build, [0] * build.tiles,
+                             "a scan stream cut by its completion timeout while its nodes drain, then reopened",
+                             1915, 400000)
+    case.boot_fields({})
+    case.finish_boot(check_table=False)
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+    rect = pk.Rect(0, 0, 3, 1, pk.TYPE_ANY)
+    members = case.chip.members(rect)
+
+    # Expire the timeout while the nodes still hold up to two packets at divisor 16
+    number = 56
+    spec = case.make_stream(number, rect, patterns=4, divisor=16, window=64, fails=0)
+    for index in members:
+        case.out.tile_mode(index, cf.TILE_UNCHECKED)
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_ADMITTED))
+    case.out.expect_egress(pk.stream_event(number, pk.EVENT_ERROR))
+    case.out.expect_credits(number, len(spec.data_packets()))
+    case.out.apb_write(rg.STREAM_TIMEOUT, 1)
+    case.send_stream(spec)
+    case.out.wait_event(number, pk.EVENT_ERROR, case.stream_cycles(spec))
+
+    # Released once every node has answered, without another event
+    state_word = rg.stream_word(number, rg.STREAM_STATE)
+    case.out.apb_poll(state_word, STATE_HELD | STATE_MASK, STATE_ERROR, 4000)
+    case.out.wait_drain(4000)
+    case.out.apb_read(state_word, STATE_ERROR | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                      STATE_WORD_MASK)
+    case.out.apb_read(rg.ADMITTED_WEIGHT, 0, 0xFFFF)
+    for index in members:
+        case.out.tile_mode(index, cf.TILE_CHECKED)
+
+    # The same number runs a whole stream on the same tiles. The cut leaves the chains in a
+    # state the model does not follow, so this stream loads them without compare.
+    case.out.apb_write(rg.STREAM_TIMEOUT, DEFAULT_TIMEOUT)
+    spec = case.make_stream(number, rect, patterns=2, divisor=4, window=64, fails=0, compare=0)
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.send_stream(spec)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
+    return case
+
+
 def start_mbist(case, number, rect, program):
     """Expectations and OPEN of one MBIST stream; returns the model runs."""
     runs = {}
@@ -338,12 +384,14 @@ def tap_reset_traffic_case(build):
 
 CASES = {
     "mbist_abort": mbist_abort_case,
+    "scan_abort": scan_abort_case,
     "core_reset_mbist": core_reset_case,
     "tap_reset_traffic": tap_reset_traffic_case,
 }
 
 BUILD_LIST = {
     "mbist_abort": ["small", "large"],
+    "scan_abort": ["small"],
     "core_reset_mbist": ["small"],
     "tap_reset_traffic": ["small"],
 }
