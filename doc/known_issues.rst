@@ -611,11 +611,20 @@ Weaknesses found by reasoning
        ``ERR_EGRESS_DROP`` against the entries missing.
    * - Top-level testbench
      - ``top_budget_decrease_*``, ``top_mbist_abort_*``,
-       ``top_core_reset_mbist_small`` and ``top_tap_reset_traffic_small`` ran
+       ``top_scan_abort_small``, ``top_core_reset_mbist_small`` and
+       ``top_tap_reset_traffic_small`` ran
        with the default simulator only. The testbench package with the steps
        they added passes a Verilator lint (``--lint-only -Wall``) with no
        warning that the package before them did not have, but no top-level
        model was built under Verilator for them.
+   * - Test node
+     - The node chapter does not say whether an abort marker that arrives
+       behind a scan stream's end marker cuts the stream. The arrival-order
+       rule lets a marker take effect once the data packets before it are
+       unpacked, while the end marker waits for every record to be shifted.
+       In ``top_scan_abort_small`` every node shifted all 152 records of the
+       stream and the stream was released 314 cycles after its error event,
+       so the test checks the release and not the cut.
    * - Top-level testbench
      - ``top_mbist_abort_*`` read ``MBIST_STATUS`` after the cut run with
        bits 7:4 as the memory that was under test at the abort. The MBIST

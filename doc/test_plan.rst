@@ -285,6 +285,13 @@ requests, repair chains and register values against it.
        ``MBIST_STATUS`` are checked. The same stream number then runs the
        whole program and gives the model's signatures, ``MBIST_STATUS`` and
        ``MBIST_OPERATIONS``.
+   * - ``top_scan_abort_small``
+     - A scan stream at divisor 16 whose completion timeout of 1 cycle
+       expires while its nodes still drain their packets (S2). The error
+       event and no done event, the release once every node has answered,
+       the state word and the budget registers are checked, and the same
+       stream number then runs a whole stream without compare. The tiles
+       only count strobes in the cut stream.
    * - ``top_core_reset_mbist_small``
      - A core reset while the engines test their memories, with a register
        read in the first cycle after it, idle SRAM ports, signatures and
