@@ -610,13 +610,17 @@ Weaknesses found by reasoning
        ``top_budget_decrease_large`` allows those drops and checks
        ``ERR_EGRESS_DROP`` against the entries missing.
    * - Top-level testbench
-     - ``top_budget_decrease_*``, ``top_mbist_abort_*``,
-       ``top_scan_abort_small``, ``top_core_reset_mbist_small`` and
-       ``top_tap_reset_traffic_small`` ran
-       with the default simulator only. The testbench package with the steps
-       they added passes a Verilator lint (``--lint-only -Wall``) with no
-       warning that the package before them did not have, but no top-level
-       model was built under Verilator for them.
+     - The top-level model of the small build, with the steps these tests
+       added, was built under Verilator in 18 minutes with every warning
+       fatal. On it ``top_core_reset_mbist_small`` and
+       ``top_tap_reset_traffic_small`` passed on both seeds under
+       ``run_tests.py --sim verilator``, and ``top_mbist_abort_small`` failed
+       with the same errors as under the default simulator.
+       ``top_scan_abort_small`` (seeds 1 and 2), ``top_program_small``,
+       ``top_reset_small`` (seeds 1 and 2) and ``top_budget_reset_small``
+       passed when run on that model by hand with the runner's options.
+       ``top_budget_decrease_*`` and ``top_mbist_abort_large`` ran with the
+       default simulator only, because no large-build model was built.
    * - Test node
      - The node chapter does not say whether an abort marker that arrives
        behind a scan stream's end marker cuts the stream. The arrival-order
