@@ -30,6 +30,29 @@ Failing tests
        the shared hubs and multicast buffers in front of the other groups'
        packets. The fix at the cause (pacing from the nodes' progress) is
        not built.
+   * - ``top_budget_decrease_large``
+     - The first of six decreases took 916 cycles from the write of
+       ``BUDGET`` to the budget-reached interrupt, against the stream control
+       chapter's bound of 567 for the divisor-16 stream pausing alone (64
+       tiles, seed 1). The write falls while the 96-tile groups of another
+       stream log two rounds of fail entries (about 576 response flits), and
+       the paused responses wait behind them on the response VC and at the
+       response sink. The bound counts one cycle per paused response and no
+       other response traffic. The same case without fail entries
+       (``top_budget_decrease_quiet_large``) stays within the bound at every
+       decrease.
+   * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
+     - An MBIST stream whose completion timeout expires 8,000 cycles after
+       its end marker, inside a 20,480-operation memory, sends its error
+       event, but the engines are not stopped. They test that memory and the
+       next one to the end. Over 5,000 cycles after the error event the state
+       word still reads 0x0003011e (held in error, three done responses
+       expected), the stream is released only when the whole run has ended
+       (about 22,600 cycles after the setup marker), and the
+       signatures, the done sums and ``MBIST_STATUS`` (bit 3 clear) are those
+       of an unaborted run (seeds 1 and 2). Also, after every whole run
+       ``MBIST_STATUS`` bits 7:4 read one more than the last tested memory
+       (4 after memories 0 to 3, 2 after memories 0 and 1).
 
 Mutant survivors
 ----------------
@@ -110,18 +133,10 @@ builds. These parts are checked at unit level only.
        meanwhile. The full FIFO, its free count and the abandon of a packet
        cut by a full FIFO are checked by the unit test ``tap`` only. The drop
        count is checked at the top level with the core in reset.
-   * - Encoder throughput at the top level
-     - The top-level programming tests check ``PROG_ENCODE_BYTES`` but not
-       ``PROG_ENCODE_CYCLES``, so the encoder's bytes per cycle are measured
-       at unit level only: 1.000 in ``lz_encoder`` and 0.999 for the 3%
-       session in a dry run in ``fuse_prog_large``, with the compressor
-       reading signatures from a mesh stand-in.
-   * - Decrease bound
-     - The bound from a lowered budget target to the live budget reaching it
-       is stated in the stream control chapter and the governor's share of it
-       is measured in ``governor_large``. The whole bound, including the
-       nodes' drain of their two data slots, is not measured at the top
-       level.
+   * - MBIST abort of a paused engine
+     - Not reached at the top level, because the completion timeout does not
+       run for a paused stream. The node test runs it against forced engine
+       outputs only.
 
 Targets
 -------
@@ -158,6 +173,29 @@ Targets
        interval includes the start, when weights are computed one stream per
        19 cycles. Admitted plus pausing weight never exceeded the live budget
        in 1,811 register polls over that interval.
+   * - Budget decrease within the bound of the stream control chapter
+     - Met without other response traffic, missed with it.
+       ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
+       under four streams at divisors 4, 6, 9 and 16 with no fail entries
+       (seed 1): 471, 291, 413, 304 and 426 cycles from the write to the
+       budget-reached interrupt against a bound of 567 with the divisor-16
+       stream pausing alone (64 tiles), and 366 against 733 with three
+       streams pausing (224 tiles). ``top_budget_decrease_large``, the same
+       with three failing slots per stream, measured 916, 299, 546, 315 and
+       433 against 567 and 449 against 733, see the failing tests. The
+       counts include up to two cycles of interrupt latency.
+   * - Encoder at one byte per cycle
+     - Met. ``top_program_small`` and ``top_program_large`` run a dry run
+       before their first session, and ``top_target_prog_one_large`` and
+       ``top_target_prog_two_large`` before every session, each checking
+       ``PROG_ENCODE_CYCLES`` against the bytes plus at most 8 flush cycles
+       (``make test``, seed 1). The 3% session of
+       ``top_target_prog_one_large`` took 7,440 bytes in 7,445 cycles (0.999
+       bytes per cycle), the 2% and 1% sessions of
+       ``top_target_prog_two_large`` 5,760 bytes in 5,765 cycles and 3,040 in
+       3,046, and the four-tile sessions of ``top_program_small`` and
+       ``top_program_large`` 320 bytes in 325 cycles (0.984). At unit level
+       ``lz_encoder`` gave 1.000.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Met. ``top_target_prog_one_large`` and ``top_target_prog_two_large``
        in ``make test`` program the 3% case through MBIST, the compressor and
@@ -443,8 +481,10 @@ Weaknesses found by reasoning
        until a node reset.
    * - Test node
      - The MBIST pause, resume and abort paths were run against engine
-       outputs forced by the node testbench, because the engine in place
-       never pauses. They have not run against the real engine.
+       outputs forced by the node testbench. At the top level the pause and
+       resume pass (``top_budget_mbist_pause_small``), and the abort of a
+       running engine fails (``top_mbist_abort_small``, see the failing
+       tests).
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
@@ -551,6 +591,46 @@ Weaknesses found by reasoning
        node counters only (no lost strobe), and the port figure is kept for
        the unpaused stream.
    * - Top-level testbench
-     - The whole bound from a lower target to the live budget taking it is
-       not measured at the top level. The budget polls print the cycles from
-       the write to the paused event.
+     - The decrease bound is checked at six write times of one stream mix.
+       The node's drain term is largest when a pause marker arrives right
+       after a node took a full packet, and the tests do not aim for that
+       cycle.
+   * - Stream control
+     - The decrease bound has no term for response traffic of other streams.
+       Fail entries already queued in the nodes of streams that keep running
+       (up to four entries of three flits per node) share the response VC
+       and the sink's one flit per cycle with the paused responses, so a
+       decrease can take that much longer, as ``top_budget_decrease_large``
+       shows.
+   * - Top-level testbench
+     - When every tile of a large group fails in the same slot, the response
+       sink receives the group's fail entries at one flit per cycle while
+       events and credits share egress, so entries are dropped and counted
+       with ``TREADY`` held high, as the egress chapter allows.
+       ``top_budget_decrease_large`` allows those drops and checks
+       ``ERR_EGRESS_DROP`` against the entries missing.
+   * - Top-level testbench
+     - The top-level model of the small build, with the steps these tests
+       added, was built under Verilator in 18 minutes with every warning
+       fatal. On it ``top_core_reset_mbist_small`` and
+       ``top_tap_reset_traffic_small`` passed on both seeds under
+       ``run_tests.py --sim verilator``, and ``top_mbist_abort_small`` failed
+       with the same errors as under the default simulator.
+       ``top_scan_abort_small`` (seeds 1 and 2), ``top_program_small``,
+       ``top_reset_small`` (seeds 1 and 2) and ``top_budget_reset_small``
+       passed when run on that model by hand with the runner's options.
+       ``top_budget_decrease_*`` and ``top_mbist_abort_large`` ran with the
+       default simulator only, because no large-build model was built.
+   * - Test node
+     - The node chapter does not say whether an abort marker that arrives
+       behind a scan stream's end marker cuts the stream. The arrival-order
+       rule lets a marker take effect once the data packets before it are
+       unpacked, while the end marker waits for every record to be shifted.
+       In ``top_scan_abort_small`` every node shifted all 152 records of the
+       stream and the stream was released 314 cycles after its error event,
+       so the test checks the release and not the cut.
+   * - Top-level testbench
+     - ``top_mbist_abort_*`` read ``MBIST_STATUS`` after the cut run with
+       bits 7:4 as the memory that was under test at the abort. The MBIST
+       chapter says "the memory under test or last tested", which could also
+       be read as the last memory that completed.
