@@ -377,6 +377,48 @@ flits and one cycle to pick the next response), so with responses taken at
 once a stream is held only while it fails more often than once every four
 cycles.
 
+Lag reports
+-----------
+
+In a scan stream the node counts its lag, the number of cycles by which its
+slots have fallen behind the stream's schedule. Every cycle in which a slot is
+held by a full fail queue adds one. Lost strobes, capture windows and pauses
+add nothing. A capture window has a fixed length whatever the acknowledge
+does, so a capture error never moves a slot. A lost strobe or a pause comes
+from packets that stream control has not sent yet, which its own model already
+accounts for. The lag is cleared at the setup marker and saturates at 65,535.
+
+The node reports an estimate E of the lag it will have when it next frees a
+data slot. A data slot is freed when the last word of its packet has been
+unpacked. At that point E becomes the lag plus the smaller of the held cycles
+during this packet and during the previous one, so a lag that grows steadily
+is reported ahead of time and a single burst of holds is not repeated in the
+estimate. Between slot releases E is raised to the lag whenever the lag is
+higher.
+
+A lag report is requested when either of the following holds, and it is sent
+through the response port like any other response:
+
+* a data slot is freed and E is greater than the last E reported in the
+  stream,
+* E is at least 32 greater than the last E reported in the stream.
+
+Only one report waits at a time, and it carries E as it stands when its header
+is sent. No report is requested outside a running or paused scan stream, and a
+waiting report is withdrawn when the stream ends, so a lag report never follows
+the done response of its stream. A stream that is never held sends no lag
+report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit
+     - Contents
+   * - header
+     - class 6, length 1, the node's tile, subtype 6, aux 0, stream number
+   * - w0
+     - E in bits 15:0, 0 in bits 31:16
+
 Registers
 ---------
 

@@ -186,11 +186,49 @@ hold up another stream's packets there.
 The bound on the lead is two packets: at any time the bits sent but not yet
 consumed by the model are at most the payload of the last two packets.
 
-Pacing is open-loop. A node that runs behind the model, because a full fail
-queue holds its strobes, falls behind by that much, and its next packet then
-waits at the hub input for a slot. A packet that waits on the link behind
-other streams' packets arrives correspondingly later, and the fast stream
-loses strobes when that wait exceeds one packet time.
+Closing the loop
+~~~~~~~~~~~~~~~~
+
+A node that is held by a full fail queue falls behind the model. The nodes
+report how far they have fallen behind in lag reports (see the node chapter,
+Lag reports), and the sink hands every lag report to pacing. For each stream
+pacing keeps R, the largest lag reported since the setup marker, and S, the
+cycles for which the stream's model has been stalled. In every cycle in which
+R is greater than S the model is stalled: its divisor count, its capture
+window and its consumption stand still, and S grows by one. The model, and
+with it every later packet of the stream, is therefore delayed by the largest
+lag that any node of the stream has reported, and the rule above again places
+each packet at the nodes no earlier than the most held node frees its slot.
+The stall starts in the second cycle after the report's last flit reaches the
+sink. R and S are cleared at OPEN and at the setup marker, and a report for a
+stream whose model is not running is ignored.
+
+A report is never lost, because the sink takes every response flit and pacing
+takes every report. A report can be late. In the node it waits behind at most
+the packet being sent and one packet of each other response source, 34 cycles
+in all when the hub takes the flits at once. In the mesh it takes 3 cycles
+per hop to router (0,0), and it waits behind the response flits ahead of it,
+because the sink takes one flit per cycle. With no other response traffic a
+report therefore reaches pacing within 34 + 3H + 2 cycles of its request (H
+hops from router (0,0) to the node). The node's estimate already includes the
+growth it expects until its next slot release, which covers a lag that grows
+steadily while a report is on its way. A lag that grows faster than the
+estimate and is not yet reported lets a packet leave early by at most that
+amount. The packet then waits at the hub's multicast input until the node
+frees a slot, as it would without the loop, and it can hold up other streams'
+packets on that hub for that time. The data is never affected, only strobes.
+
+Pacing delays a stream by the lag of its most held node, so the stream's
+other nodes receive their packets later than they could take them and lose
+strobes. A group whose fail entries are limited by the response bandwidth
+runs at the pace of its most held node for this reason. Lost strobes are not
+counted as lag, because they come from packets that the model has not sent
+yet, and counting them would feed the loop's own delay back into it.
+
+A packet that waits on the link behind other streams' packets arrives
+correspondingly later, and the stream loses strobes when that wait exceeds one
+packet time. The loop does not correct this, since the node does not count
+lost strobes as lag.
 
 Stream packets, the bridge's register packets (class 2 on VC 2, classes 3 and
 4 on VC 0) and repair packets (class 5 on VC 0) share the link into router
@@ -502,6 +540,8 @@ credit in the next cycle.
      - fills the tile's type, counted for repair-done
    * - paused
      - counted by the governor as the tile's answer to a pause marker
+   * - lag report
+     - to pacing, which delays the stream's model (see Closing the loop)
    * - other subtypes
      - discarded
 
