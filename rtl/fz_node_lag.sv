@@ -15,7 +15,8 @@ module fz_node_lag
     // Response port
     output logic             lag_resp_request,
     output logic [LAG_W-1:0] lag_resp_estimate,
-    input  logic             resp_lag_taken
+    input  logic             resp_lag_taken,
+    input  logic [LAG_W-1:0] resp_lag_value
 );
 
   localparam logic [LAG_W-1:0] LAG_MAX = '1;
@@ -32,6 +33,7 @@ module fz_node_lag
   logic [LAG_W-1:0] packet_hold_d;
   logic [LAG_W-1:0] growth;
   logic [  LAG_W:0] predicted;
+  logic [LAG_W-1:0] candidate;
   logic [LAG_W-1:0] estimate_d;
   logic [LAG_W-1:0] reported_d;
   logic [LAG_W-1:0] estimate_gain;
@@ -46,18 +48,12 @@ module fz_node_lag
   assign growth = (packet_hold_d < previous_hold_q) ? packet_hold_d : previous_hold_q;
   assign predicted = {1'b0, lag_d} + {1'b0, growth};
 
-  always_comb begin
-    if (shifter_packet_unpacked) begin
-      estimate_d = predicted[LAG_W] ? LAG_MAX : predicted[LAG_W-1:0];
-    end else if (lag_d > estimate_q) begin
-      estimate_d = lag_d;
-    end else begin
-      estimate_d = estimate_q;
-    end
-  end
+  assign candidate = shifter_packet_unpacked ? (predicted[LAG_W] ? LAG_MAX : predicted[LAG_W-1:0]) :
+                                               lag_d;
+  assign estimate_d = (candidate > estimate_q) ? candidate : estimate_q;
 
   // Request a report at a slot release or after a large rise
-  assign reported_d = resp_lag_taken ? estimate_q : reported_q;
+  assign reported_d = resp_lag_taken ? resp_lag_value : reported_q;
   assign estimate_gain = estimate_d - reported_d;
   assign request = shifter_packet_unpacked ? (estimate_gain != '0) : (estimate_gain >= LAG_STEP);
 
@@ -82,7 +78,7 @@ module fz_node_lag
       reported_q <= reported_d;
       pending_q <= shifter_lag_enable && ((pending_q && !resp_lag_taken) || request);
       if (shifter_packet_unpacked) begin
-        packet_hold_q <= '0;
+        packet_hold_q   <= '0;
         previous_hold_q <= packet_hold_d;
       end else begin
         packet_hold_q <= packet_hold_d;
@@ -90,7 +86,7 @@ module fz_node_lag
     end
   end
 
-  assign lag_resp_request = pending_q;
+  assign lag_resp_request  = pending_q && shifter_lag_enable;
   assign lag_resp_estimate = estimate_q;
 
 endmodule
