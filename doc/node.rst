@@ -390,11 +390,11 @@ accounts for. The lag is cleared at the setup marker and saturates at 65,535.
 
 The node reports an estimate E of the lag it will have when it next frees a
 data slot. A data slot is freed when the last word of its packet has been
-unpacked. At that point E becomes the lag plus the smaller of the held cycles
-during this packet and during the previous one, so a lag that grows steadily
-is reported ahead of time and a single burst of holds is not repeated in the
-estimate. Between slot releases E is raised to the lag whenever the lag is
-higher.
+unpacked. At that point E is raised to the lag plus the smaller of the held
+cycles during this packet and during the previous one, so a lag that grows
+steadily is reported ahead of time and a single burst of holds is not repeated
+in the estimate. Between slot releases E is raised to the lag whenever the lag
+is higher. E never falls within a stream.
 
 A lag report is requested when either of the following holds, and it is sent
 through the response port like any other response:
@@ -403,11 +403,11 @@ through the response port like any other response:
   stream,
 * E is at least 32 greater than the last E reported in the stream.
 
-Only one report waits at a time, and it carries E as it stands when its header
-is sent. No report is requested outside a running or paused scan stream, and a
-waiting report is withdrawn when the stream ends, so a lag report never follows
-the done response of its stream. A stream that is never held sends no lag
-report.
+Only one report waits at a time, and it carries E as it stands in the cycle
+the node starts to send it. No report is requested outside a running or paused
+scan stream, and a waiting report is withdrawn when the stream ends, so a lag
+report never follows the done response of its stream. A stream that is never
+held sends no lag report.
 
 .. list-table::
    :header-rows: 1

@@ -143,6 +143,7 @@ module fz_node
   logic                                                    resp_repair_taken;
   logic                                                    resp_busy;
   logic                                                    resp_lag_taken;
+  logic [        LAG_W-1:0]                                resp_lag_value;
 
   // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
@@ -255,7 +256,8 @@ module fz_node
       .shifter_packet_unpacked(shifter_packet_unpacked),
       .lag_resp_request       (lag_resp_request),
       .lag_resp_estimate      (lag_resp_estimate),
-      .resp_lag_taken         (resp_lag_taken)
+      .resp_lag_taken         (resp_lag_taken),
+      .resp_lag_value         (resp_lag_value)
   );
 
   // The capture phase counter stays on the free-running clock, so every node
@@ -431,6 +433,7 @@ module fz_node
       .lag_resp_request       (lag_resp_request),
       .lag_resp_estimate      (lag_resp_estimate),
       .resp_lag_taken         (resp_lag_taken),
+      .resp_lag_value         (resp_lag_value),
       .resp_busy              (resp_busy)
   );
 

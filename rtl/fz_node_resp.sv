@@ -47,6 +47,7 @@ module fz_node_resp
     input  logic             lag_resp_request,
     input  logic [LAG_W-1:0] lag_resp_estimate,
     output logic             resp_lag_taken,
+    output logic [LAG_W-1:0] resp_lag_value,
 
     output logic resp_busy
 );
@@ -64,6 +65,7 @@ module fz_node_resp
   logic           [        2:0] flit_index_q;
   logic           [        2:0] length_q;
   logic           [ FLIT_W-1:0] header_q;
+  logic           [  LAG_W-1:0] lag_value_q;
 
   logic           [SOURCES-1:0] request;
   logic           [SOURCES-1:0] grant;
@@ -151,6 +153,15 @@ module fz_node_resp
     end
   end
 
+  // Hold the lag estimate of a report for its payload word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_value_q <= '0;
+    end else if (start && grant[SOURCE_LAG]) begin
+      lag_value_q <= lag_resp_estimate;
+    end
+  end
+
   // Payload words
   assign resp_regs_read_addr = regs_resp_addr + 8'(flit_index_q - 3'd1);
 
@@ -168,7 +179,7 @@ module fz_node_resp
     end else if (source_q[SOURCE_REGS]) begin
       payload_word = regs_resp_read_data;
     end else if (source_q[SOURCE_LAG]) begin
-      payload_word = FLIT_W'(lag_resp_estimate);
+      payload_word = FLIT_W'(lag_value_q);
     end
   end
 
@@ -188,6 +199,7 @@ module fz_node_resp
   assign resp_repair_taken = flit_take && last_flit && source_q[SOURCE_REPAIR];
   assign resp_shifter_paused_taken = flit_take && last_flit && source_q[SOURCE_PAUSED];
   assign resp_lag_taken = flit_take && last_flit && source_q[SOURCE_LAG];
+  assign resp_lag_value = lag_value_q;
 
   assign resp_busy = sending_q || (request != '0);
 
