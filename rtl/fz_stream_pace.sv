@@ -35,8 +35,15 @@ module fz_stream_pace
   localparam int unsigned DEBT_W = 11;
   localparam int unsigned WORD_BITS_SHIFT = 5;
 
-  logic [2:0] add_words_q;
-  logic [LAG_W-1:0] lag_value_q;
+  logic [        2:0]            add_words_q;
+  logic [  LAG_W-1:0]            lag_value_q;
+
+  // Per-stream lag state, gathered for the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [STREAMS-1:0][LAG_W-1:0] lag_reported;
+  logic [STREAMS-1:0][LAG_W-1:0] lag_shift;
+  logic [STREAMS-1:0]            lag_stall;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Register the picked packet length and the reported lag
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,9 +74,9 @@ module fz_stream_pace
     logic              behind_q;
     logic [ LAG_W-1:0] reported_q;
     logic [ LAG_W-1:0] shift_q;
+    logic              stall;
     logic [ LAG_W-1:0] reported_d;
     logic [ LAG_W-1:0] shift_d;
-    logic              stall;
     logic              lag;
     logic              ok_q;
     logic              running_q;
@@ -116,8 +123,8 @@ module fz_stream_pace
 
     // Delay the model by the largest reported lag
     // R is the largest report of the running stream and S counts the stalled cycles. The
-    // compare of the next values is registered, so a report stalls the model from the second
-    // cycle after its enable is registered.
+    // compare of the next values is registered, so the model stalls from the second cycle
+    // after the report's pulse from the sink.
     assign stall = behind_q && running_q && !start_q;
     assign shift_d = start_q ? '0 : shift_q + LAG_W'(stall);
     assign reported_d = start_q ? '0 :
@@ -139,6 +146,10 @@ module fz_stream_pace
         behind_q <= (reported_d > shift_d);
       end
     end
+
+    assign lag_reported[stream] = reported_q;
+    assign lag_shift[stream] = shift_q;
+    assign lag_stall[stream] = stall;
 
     // Apply the registered pick
     // A start clears the model as the open does. An add counts only on a running stream
