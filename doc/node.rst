@@ -596,6 +596,17 @@ place a late acknowledge inside the next window in three settings and after a
 timeout, and reset the node in a pause. After each reset a stream runs at the
 reset capture period without writing it.
 
+A model of the lag rule in the testbench counts held cycles and data slot
+releases at the shifter and checks every lag report against it: its value,
+that a request came before it, that its header leaves within 35 cycles of the
+request (counting only the cycles in which the hub takes flits) and that it
+is larger than the last one. The lag cases run compare streams at divisors 2
+to 4 with the response port stalled 92% of the time, so the fail queue holds
+slots, and a stream that is never held, which must send no lag report. The
+checker asserts that the lag counts exactly the held cycles, that the
+estimate covers the lag and never falls, and that no lag report waits
+together with the done response.
+
 The MBIST cases run against the engine as built (start, done counts taken
 from its done pulse, a pause answered after it finished) and against an
 engine whose outputs the testbench forces: pause answered at a boundary,

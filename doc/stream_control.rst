@@ -198,32 +198,32 @@ R is greater than S the model is stalled: its divisor count, its capture
 window and its consumption stand still, and S grows by one. The model, and
 with it every later packet of the stream, is therefore delayed by the largest
 lag that any node of the stream has reported, and the rule above again places
-each packet at the nodes no earlier than the most held node frees its slot.
-The stall starts in the second cycle after the report's last flit reaches the
-sink. R and S are cleared at OPEN and at the setup marker, and a report for a
-stream whose model is not running is ignored.
+each packet at the nodes no earlier than the most held node frees its slot. A
+report stalls the model from the fourth cycle after its last flit is on the
+link from router (0,0). R and S are cleared at OPEN and at the setup marker,
+and a report for a stream whose model is not running is ignored.
 
 A report is never lost, because the sink takes every response flit and pacing
 takes every report. A report can be late. In the node it waits behind at most
-the packet being sent and one packet of each other response source, 34 cycles
-in all when the hub takes the flits at once. In the mesh it takes 3 cycles
-per hop to router (0,0), and it waits behind the response flits ahead of it,
-because the sink takes one flit per cycle. With no other response traffic a
-report therefore reaches pacing within 34 + 3H + 2 cycles of its request (H
-hops from router (0,0) to the node). The node's estimate already includes the
-growth it expects until its next slot release, which covers a lag that grows
-steadily while a report is on its way. A lag that grows faster than the
-estimate and is not yet reported lets a packet leave early by at most that
-amount. The packet then waits at the hub's multicast input until the node
-frees a slot, as it would without the loop, and it can hold up other streams'
-packets on that hub for that time. The data is never affected, only strobes.
+the packet being sent and one packet of each other response source, so its
+header leaves the node within 35 cycles of the request when the hub takes the
+flits at once. In the mesh it takes 3 cycles per hop to router (0,0), and it
+waits behind the response flits ahead of it, because the sink takes one flit
+per cycle. The node's estimate already includes the growth it expects until
+its next slot release, which covers a lag that grows steadily while a report
+is on its way. A lag that grows faster than the estimate, or is not yet
+reported, lets a packet leave early by up to that amount. The packet then
+waits at the hub's multicast input until the node frees a slot, as it would
+without the loop. While it waits it also holds the multicast buffers of the
+routers on its path, so the packets of every stream behind it wait as well.
+The data is never affected, only strobes.
 
-Pacing delays a stream by the lag of its most held node, so the stream's
-other nodes receive their packets later than they could take them and lose
-strobes. A group whose fail entries are limited by the response bandwidth
-runs at the pace of its most held node for this reason. Lost strobes are not
-counted as lag, because they come from packets that the model has not sent
-yet, and counting them would feed the loop's own delay back into it.
+Pacing delays a stream by the lag of its most held node, so the stream's other
+nodes receive their packets later than they could take them and lose strobes.
+A group whose fail entries are limited by the response bandwidth runs at the
+pace of its most held node for this reason. Lost strobes are not counted as
+lag, because they come from packets that the model has not sent yet, and
+counting them would feed the loop's own delay back into it.
 
 A packet that waits on the link behind other streams' packets arrives
 correspondingly later, and the stream loses strobes when that wait exceeds one
@@ -638,7 +638,11 @@ run in every test.
        held on egress holding the resume, no pause marker for a scan stream
        whose end marker is out, an MBIST stream paused after its end marker,
        a pause chosen before the setup marker could leave and no admitted
-       event until it left, three rejected OPENs giving three events
+       event until it left, three rejected OPENs giving three events, lag
+       reports for a stream that is not running ignored, and the injection
+       times of a stream against the slot rule moved by the largest lag
+       reported (a smaller report and a report for another stream between
+       two larger ones)
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
@@ -658,7 +662,9 @@ run in every test.
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
-       repair-loaded responses, one credit per flit
+       repair-loaded responses, lag reports to pacing two cycles after their
+       last flit and lag reports of the wrong length discarded, one credit
+       per flit
 
 The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router

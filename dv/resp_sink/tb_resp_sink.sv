@@ -145,7 +145,7 @@ module tb_resp_sink;
       if (lag_valid) begin
         check(lag_expected.size() != 0, "lag report expected");
         if (lag_expected.size() != 0) begin
-          check(cycle == lag_tail_cycle[0] + 2, $sformatf("lag report at cycle %0d, its tail at %0d", cycle,
+          check(longint'(cycle) == lag_tail_cycle[0] + 2, $sformatf("lag report at cycle %0d, its tail at %0d", cycle,
                                                           lag_tail_cycle[0]));
           void'(lag_tail_cycle.pop_front());
           check(lag_stream == STREAM_W'(lag_expected[0] >> LAG_W), "lag report stream");
@@ -186,7 +186,7 @@ module tb_resp_sink;
       mesh_flit.tail = (word == words.size() - 1);
       mesh_flit.data = words[word];
       flits_sent++;
-      if (mesh_flit.tail) last_tail_cycle = cycle;
+      if (mesh_flit.tail) last_tail_cycle = longint'(cycle);
       if (gaps && ($urandom_range(3) == 0)) begin
         @(negedge clk);
         mesh_flit = '0;

@@ -1133,9 +1133,9 @@ module tb_stream_ctrl;
     longint shift = 0;
     longint largest = 0;
     foreach (at[index]) begin
-      if ((lag[index] > largest) && (t + shift >= longint'(at[index]) + 2)) begin
+      if ((longint'(lag[index]) > largest) && (t + shift >= longint'(at[index]) + 2)) begin
         shift += longint'(lag[index]) - largest;
-        largest = lag[index];
+        largest = longint'(lag[index]);
       end
     end
     return shift;
@@ -1214,8 +1214,8 @@ module tb_stream_ctrl;
       longint needed;
       longint injected;
       bit     near_report;
-      freed_record = (bits_before[packet - 1] + RECORD_BITS - 1) / RECORD_BITS - 1;
-      needed_record = bits_before[packet] / RECORD_BITS;
+      freed_record = (bits_before[packet - 1] + longint'(RECORD_BITS) - 1) / longint'(RECORD_BITS) - 1;
+      needed_record = bits_before[packet] / longint'(RECORD_BITS);
       freed = first + record_slot(freed_record, divisor, shift_count, window);
       needed = first + record_slot(needed_record, divisor, shift_count, window);
       freed += lag_shift_before(freed, report_at, report_lag_value);
