@@ -380,8 +380,7 @@ module tb_node;
           check(receive_packet.words.size() == int'(receive_packet.words[0][28:26]) + 1,
                 "response length field disagrees with its tail");
           if (response_subtype(receive_packet) == RESP_LAG) begin
-            check_response_header(receive_packet, RESP_LAG, LAG_PAYLOAD, '0,
-                                  fz_header_t'(receive_packet.words[0]).stream);
+            check_response_header(receive_packet, RESP_LAG, LAG_PAYLOAD, '0, receive_packet.words[0][5:0]);
             check(receive_packet.words[1][31:LAG_W] == '0, "lag report with high bits set");
           end else begin
             response_queue.push_back(receive_packet);
@@ -453,11 +452,15 @@ module tb_node;
     end
   end
 
-  function automatic fz_resp_e response_subtype(input tb_packet packet);
-    fz_header_t header = fz_header_t'(packet.words[0]);
+  function automatic fz_resp_e response_field_subtype(input logic [31:0] word);
+    fz_header_t header = fz_header_t'(word);
     fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
     fz_resp_field_t field = fz_resp_field_t'(address.field);
     return field.subtype;
+  endfunction
+
+  function automatic fz_resp_e response_subtype(input tb_packet packet);
+    return response_field_subtype(packet.words[0]);
   endfunction
 
   function automatic logic [LAG_W-1:0] lag_add(input logic [LAG_W-1:0] left, input logic [LAG_W-1:0] right);
@@ -480,7 +483,6 @@ module tb_node;
     bit head_now;
     bit taken_now;
     bit request;
-    fz_header_t header;
     if (!rst_n || u_dut.shifter_stream_setup) begin
       model_lag <= '0;
       model_packet_hold <= '0;
@@ -507,9 +509,8 @@ module tb_node;
       estimate_next = (candidate > model_estimate) ? candidate : model_estimate;
 
       // Reports on the port
-      header = fz_header_t'(node_hub_flit.data);
       head_now = node_hub_flit.valid && node_hub_flit.head &&
-                 (fz_resp_field_t'(fz_ucast_addr_t'(header.addressing).field).subtype == RESP_LAG);
+                 (response_field_subtype(node_hub_flit.data) == RESP_LAG);
       if (head_now && !lag_head_before) begin
         check(model_pending_before, "lag report sent without a request");
         check(model_pending_age <= LAG_REPORT_CYCLES, $sformatf(
