@@ -605,7 +605,8 @@ to 4 with the response port stalled 92% of the time, so the fail queue holds
 slots, and a stream that is never held, which must send no lag report. The
 checker asserts that the lag counts exactly the held cycles, that the
 estimate covers the lag and never falls, and that no lag report waits
-together with the done response.
+together with the done response. A further reset case holds the fail queue
+and resets the node once lag reports are flowing.
 
 The MBIST cases run against the engine as built (start, done counts taken
 from its done pulse, a pause answered after it finished) and against an

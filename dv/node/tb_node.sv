@@ -2520,12 +2520,24 @@ module tb_node;
     int unsigned pause_index;
     int unsigned pause_records;
     tb_packet paused_response;
-    for (int unsigned round = 0; round < 4; round++) begin
+    for (int unsigned round = 0; round < 5; round++) begin
+      int unsigned reports_before = lag_reports;
       cfg = base_stream($urandom_range(2, 8));
       cfg.records = 300;
       cfg.pause_after = (round == 3) ? $urandom_range(1, 3) : 0;
       for (int unsigned index = 0; index < cfg.records; index++) begin
         records.push_back(24'($urandom()));
+      end
+
+      // Last round: held by the fail queue, reset once lag reports flow
+      if (round == 4) begin
+        logic [31:0] limit_value[$];
+        limit_value = '{32'hffff};
+        reg_write(NODE_REG_FAIL_LIMIT, limit_value, 1);
+        cfg.divisor = 2;
+        cfg.shift_count = 0;
+        foreach (records[index]) records[index][23:16] = 8'hff;
+        stall_percent = 92;
       end
       build_stream(cfg, records, packets, pause_index, pause_records);
       if (cfg.pause_after != 0) begin
@@ -2535,6 +2547,16 @@ module tb_node;
         wait_response(RESP_PAUSED, paused_response);
         repeat ($urandom_range(0, 30)) @(posedge clk);
         $display("[%0d] reset: in mid-pause after %0d records", cycle, pause_records);
+      end else if (round == 4) begin
+        longint unsigned limit = cycle + 40000;
+        foreach (packets[index]) begin
+          send_queue.push_back(packets[index]);
+        end
+        while ((lag_reports < reports_before + 2) && (cycle < limit)) @(posedge clk);
+        check(lag_reports >= reports_before + 2, "no lag report before the reset");
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+        $display("[%0d] reset: with lag reports flowing, %0d sent", cycle, lag_reports - reports_before);
+        stall_percent = 0;
       end else begin
         foreach (packets[index]) begin
           send_queue.push_back(packets[index]);
