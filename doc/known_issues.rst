@@ -36,7 +36,13 @@ Failing tests
        response bandwidth under round-robin arbitration, so their slots free
        thousands of cycles late and their reports come late as well. Every
        held packet that waits at a hub also holds the multicast buffers on its
-       path, and the other groups' packets wait behind it.
+       path, and the other groups' packets wait behind it. Because the
+       response network fills within a few tens of cycles of the first
+       failing slot, no report can arrive before the packets beyond the
+       nodes' two data slots have been sent, so pacing alone cannot protect
+       the other groups in this case. Fairer response arbitration in the
+       routers, or room in the hubs for the held group's packets, would be
+       needed as well.
 
 Mutant survivors
 ----------------
