@@ -30,6 +30,8 @@ The node is built from these modules:
      - node registers, read data and write acknowledges
    * - ``fz_node_repair``
      - repair field buffer and serial chain loader
+   * - ``fz_node_lag``
+     - lag count, estimate and lag report requests
    * - ``fz_node_resp``
      - response packetizer
 
