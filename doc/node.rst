@@ -405,6 +405,12 @@ through the response port like any other response:
   stream,
 * E is at least 32 greater than the last E reported in the stream.
 
+The node registers each held cycle and each slot release before it counts
+them, and it raises E for a release in the second cycle after it. A request is
+decided from E and the last value reported as they stand in the cycle, and in
+a cycle in which a report's last flit is taken the decision waits for the next
+cycle, so that it always sees the value just sent.
+
 Only one report waits at a time, and it carries E as it stands in the cycle
 the node starts to send it. No report is requested outside a running or paused
 scan stream, and a waiting report is withdrawn when the stream ends, so a lag

@@ -37,6 +37,7 @@ bind fz_node fz_node_checker u_checker (
     .fail_push         (u_compare.fail_push),
     .fail_fifo_ready   (u_compare.fifo_in_ready),
     .lag_enable        (shifter_lag_enable),
+    .lag_held          (u_lag.held_q),
     .lag_request       (lag_resp_request),
     .lag_taken         (resp_lag_taken),
     .lag_count         (u_lag.lag_q),

@@ -49,6 +49,7 @@ module fz_node_checker
 
     // Lag report
     input logic             lag_enable,
+    input logic             lag_held,
     input logic             lag_request,
     input logic             lag_taken,
     input logic [LAG_W-1:0] lag_count,
@@ -206,18 +207,27 @@ module fz_node_checker
                    node_hub_flit.valid && !node_hub_flit.head)
   else $error("response packet interrupted");
 
-  // Lag counts held slots only, one per held cycle
+  // Lag counts held slots only, one per held cycle, a cycle after the hold
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !slot_hold && !stream_setup |=> lag_count == $past(lag_count))
+                   !stream_setup |=> lag_held == $past(slot_hold))
+  else $error("held slot not registered for the lag");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   !lag_held && !stream_setup |=> lag_count == $past(lag_count))
   else $error("lag moved without a held slot");
 
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   slot_hold && !stream_setup && (lag_count != '1) |=> lag_count == $past(lag_count) + 1'b1)
+                   lag_held && !stream_setup && (lag_count != '1) |=> lag_count == $past(lag_count) + 1'b1)
   else $error("held slot not counted as lag");
 
-  // The estimate covers the lag, and reports never go down within a stream
-  assert property (@(posedge clk) disable iff (!rst_n) lag_estimate >= lag_count)
+  // The estimate covers the lag of the cycle before and never falls in a stream
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   !stream_setup |=> lag_estimate >= $past(lag_count))
   else $error("lag estimate below the lag");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
+                   !stream_setup |=> lag_estimate >= $past(lag_estimate))
+  else $error("lag estimate fell within a stream");
 
   assert property (@(posedge clk) disable iff (!rst_n) lag_reported <= lag_estimate)
   else $error("reported lag above the estimate");

@@ -190,6 +190,11 @@ module tb_node;
   int unsigned     open_handshake_skips;
 
   // Lag report model
+  bit               model_held;
+  bit               model_unpacked;
+  bit               model_growth_valid;
+  logic [LAG_W-1:0] model_growth;
+  bit               model_release_seen;
   logic [LAG_W-1:0] model_lag;
   logic [LAG_W-1:0] model_packet_hold;
   logic [LAG_W-1:0] model_previous_hold;
@@ -468,25 +473,29 @@ module tb_node;
     return (sum > longint'({LAG_W{1'b1}})) ? '1 : LAG_W'(sum);
   endfunction
 
-  // Lag report model from the rules of the node chapter. Held cycles and data slot releases
-  // are sampled at the shifter, and every report on the port is checked against the model.
+  // Lag report model from the rules of the node chapter, with the node's stated latency:
+  // events are registered, the estimate rises in the second cycle after a release, and a
+  // request is raised from the cycle after that. Held cycles and data slot releases are
+  // sampled at the shifter, and every report on the port is checked against the model.
   always @(posedge clk) begin : lag_model
     logic [LAG_W-1:0] lag_next;
     logic [LAG_W-1:0] hold_next;
-    logic [LAG_W-1:0] growth;
     logic [LAG_W-1:0] candidate;
-    logic [LAG_W-1:0] estimate_next;
     logic [LAG_W-1:0] reported_next;
     logic [LAG_W-1:0] gain;
-    bit held_now;
-    bit release_now;
     bit head_now;
     bit taken_now;
+    bit evaluate;
     bit request;
     if (!rst_n || u_dut.shifter_stream_setup) begin
+      model_held <= 1'b0;
+      model_unpacked <= 1'b0;
       model_lag <= '0;
       model_packet_hold <= '0;
       model_previous_hold <= '0;
+      model_growth_valid <= 1'b0;
+      model_growth <= '0;
+      model_release_seen <= 1'b0;
       model_estimate <= '0;
       model_estimate_before <= '0;
       model_reported <= '0;
@@ -496,17 +505,9 @@ module tb_node;
       lag_head_before <= 1'b0;
       lag_in_packet <= !rst_n ? 1'b0 : lag_in_packet;
     end else begin
-      held_now = u_dut.u_shifter.slot_hold;
-      release_now = u_dut.shifter_lag_enable && (u_dut.shifter_slot_release[1:0] != '0);
-      lag_next = lag_add(model_lag, LAG_W'(held_now));
-      hold_next = lag_add(model_packet_hold, LAG_W'(held_now));
-      if (release_now) begin
-        growth = (hold_next < model_previous_hold) ? hold_next : model_previous_hold;
-        candidate = lag_add(lag_next, growth);
-      end else begin
-        candidate = lag_next;
-      end
-      estimate_next = (candidate > model_estimate) ? candidate : model_estimate;
+      lag_next = lag_add(model_lag, LAG_W'(model_held));
+      hold_next = lag_add(model_packet_hold, LAG_W'(model_held));
+      candidate = model_growth_valid ? lag_add(model_lag, model_growth) : model_lag;
 
       // Reports on the port
       head_now = node_hub_flit.valid && node_hub_flit.head &&
@@ -531,9 +532,10 @@ module tb_node;
       end
       lag_head_before <= head_now;
 
-      // Request rule
-      gain = estimate_next - reported_next;
-      request = release_now ? (gain != '0) : (gain >= LAG_W'(LAG_REPORT_STEP));
+      // Request rule, compared with the last value sent
+      evaluate = !taken_now;
+      gain = model_estimate - model_reported;
+      request = evaluate && (model_release_seen ? (gain != '0) : (gain >= LAG_W'(LAG_REPORT_STEP)));
       if (request && !model_pending) begin
         lag_requests <= lag_requests + 1;
       end
@@ -544,16 +546,27 @@ module tb_node;
       end else if (hub_node_ready || !node_hub_flit.valid) begin
         model_pending_age <= model_pending_age + 1;
       end
+      if (model_growth_valid) begin
+        model_release_seen <= 1'b1;
+      end else if (evaluate) begin
+        model_release_seen <= 1'b0;
+      end
+
+      // Lag, hold counts and estimate
       model_lag <= lag_next;
-      model_estimate <= estimate_next;
-      model_estimate_before <= model_estimate;
-      model_reported <= reported_next;
-      if (release_now) begin
+      if (model_unpacked) begin
         model_packet_hold <= '0;
         model_previous_hold <= hold_next;
+        model_growth <= (hold_next < model_previous_hold) ? hold_next : model_previous_hold;
       end else begin
         model_packet_hold <= hold_next;
       end
+      model_growth_valid <= model_unpacked;
+      model_estimate <= (candidate > model_estimate) ? candidate : model_estimate;
+      model_estimate_before <= model_estimate;
+      model_reported <= reported_next;
+      model_held <= u_dut.u_shifter.slot_hold;
+      model_unpacked <= u_dut.shifter_lag_enable && (u_dut.shifter_slot_release[1:0] != '0);
     end
   end
 
