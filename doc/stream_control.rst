@@ -199,7 +199,7 @@ window and its consumption stand still, and S grows by one. The model, and
 with it every later packet of the stream, is therefore delayed by the largest
 lag that any node of the stream has reported, and the rule above again places
 each packet at the nodes no earlier than the most held node frees its slot. A
-report stalls the model from the fourth cycle after its last flit is on the
+report stalls the model from the fifth cycle after its last flit is on the
 link from router (0,0). R and S are cleared at OPEN and at the setup marker,
 and a report for a stream whose model is not running is ignored.
 

@@ -122,8 +122,8 @@ module fz_stream_pace
     end
 
     // Delay the model by the largest reported lag
-    // R is the largest report of the running stream and S counts the stalled cycles. The
-    // compare of the next values is registered, so the model stalls from the second cycle
+    // R is the largest report of the running stream and S counts the stalled cycles. R and
+    // the compare are registered one after the other, so the model stalls from the third cycle
     // after the report's pulse from the sink.
     assign stall = behind_q && running_q && !start_q;
     assign shift_d = start_q ? '0 : shift_q + LAG_W'(stall);
@@ -143,7 +143,7 @@ module fz_stream_pace
       end else begin
         reported_q <= reported_d;
         shift_q <= shift_d;
-        behind_q <= (reported_d > shift_d);
+        behind_q <= !start_q && (reported_q > shift_d);
       end
     end
 

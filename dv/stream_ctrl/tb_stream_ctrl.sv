@@ -1128,12 +1128,12 @@ module tb_stream_ctrl;
   endtask
 
   // Stall of the pacing model before node time t: each report raises the largest lag, and the
-  // model stalls from the second cycle after the report until it has caught up
+  // model stalls from the third cycle after the report until it has caught up
   function automatic longint lag_shift_before(input longint t, input int unsigned at[$], input int lag[$]);
     longint shift = 0;
     longint largest = 0;
     foreach (at[index]) begin
-      if ((longint'(lag[index]) > largest) && (t + shift >= longint'(at[index]) + 2)) begin
+      if ((longint'(lag[index]) > largest) && (t + shift >= longint'(at[index]) + 3)) begin
         shift += longint'(lag[index]) - largest;
         largest = longint'(lag[index]);
       end
@@ -1225,7 +1225,7 @@ module tb_stream_ctrl;
       // Leave out packets whose slot falls right at a report, where the model's phase decides
       near_report = 1'b0;
       foreach (report_at[index]) begin
-        longint start = longint'(report_at[index]) + 2;
+        longint start = longint'(report_at[index]) + 3;
         if ((freed > start - 3 * divisor - 8) && (freed < start + longint'(lags[2]) + 3 * divisor + 8)) begin
           near_report = 1'b1;
         end
