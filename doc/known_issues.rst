@@ -24,7 +24,7 @@ Failing tests
    * - ``top_continuity_heavy_large``
      - Four tile types stream at once at divisor 4 and one type fails on 40
        slots of every pattern, so that its fail queues fill and hold
-       strobes. With closed-loop pacing, 92.9% of the held type's 136,969
+       strobes. With closed-loop pacing, 92.9% of the held type's 137,012
        shift slots lose their strobe at the tile ports (83.4% by the node
        counters), and 89.1% of each other type's slots (seed 1), against a
        target under 3%. The held group's fail entries fill the response
