@@ -20,29 +20,30 @@ module fz_router
   localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
+  localparam int unsigned ROOM_W = MCAST_DEPTH;
 
-  logic     [NUM_PORTS-1:0]                              input_clk;
-  logic     [NUM_PORTS-1:0]                              input_gate_busy;
-  logic     [NUM_PORTS-1:0]                              input_gate_enable;
+  logic     [NUM_PORTS-1:0]                            input_clk;
+  logic     [NUM_PORTS-1:0]                            input_gate_busy;
+  logic     [NUM_PORTS-1:0]                            input_gate_enable;
 
-  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]               output_input_owned;
-  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits;
+  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]             output_input_owned_next;
+  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0][ROOM_W-1:0] output_input_room_next;
 
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]               input_alloc_request;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][  SLOT_W-1:0] input_alloc_slot;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][    VC_W-1:0] input_alloc_vc;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]               input_alloc_head;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]               input_alloc_tail;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]               alloc_input_grant;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_request;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][  VC_W-1:0] input_alloc_vc;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_head;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_tail;
+  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             alloc_input_grant;
 
-  logic     [NUM_PORTS-1:0]                              alloc_output_valid;
-  logic     [NUM_PORTS-1:0][   PORT_W-1:0]               alloc_output_input;
-  logic     [NUM_PORTS-1:0][   SLOT_W-1:0]               alloc_output_slot;
-  logic     [NUM_PORTS-1:0][     VC_W-1:0]               alloc_output_vc;
-  logic     [NUM_PORTS-1:0]                              alloc_output_head;
-  logic     [NUM_PORTS-1:0]                              alloc_output_tail;
+  logic     [NUM_PORTS-1:0]                            alloc_output_valid;
+  logic     [NUM_PORTS-1:0][   PORT_W-1:0]             alloc_output_input;
+  logic     [NUM_PORTS-1:0][   SLOT_W-1:0]             alloc_output_slot;
+  logic     [NUM_PORTS-1:0][     VC_W-1:0]             alloc_output_vc;
+  logic     [NUM_PORTS-1:0]                            alloc_output_head;
+  logic     [NUM_PORTS-1:0]                            alloc_output_tail;
 
-  fz_flit_t [NUM_PORTS-1:0][    SLOTS-1:0]               input_output_slots;
+  fz_flit_t [NUM_PORTS-1:0][    SLOTS-1:0]             input_output_slots;
 
   // Input ports behind their clock gates
   // The gate opens in reset, while a flit arrives or the buffers hold flits. Credits that
@@ -65,20 +66,20 @@ module fz_router
         .SPAN    (SPAN),
         .IN_PORT (p)
     ) u_input (
-        .clk                 (input_clk[p]),
-        .rst_n               (rst_n),
-        .link_input_flit     (link_router_flit[p]),
-        .input_link_credit   (router_link_credit[p]),
-        .output_input_owned  (output_input_owned),
-        .output_input_credits(output_input_credits),
-        .input_alloc_request (input_alloc_request[p]),
-        .input_alloc_slot    (input_alloc_slot[p]),
-        .input_alloc_vc      (input_alloc_vc[p]),
-        .input_alloc_head    (input_alloc_head[p]),
-        .input_alloc_tail    (input_alloc_tail[p]),
-        .alloc_input_grant   (alloc_input_grant[p]),
-        .input_output_slots  (input_output_slots[p]),
-        .input_gate_busy     (input_gate_busy[p])
+        .clk                    (input_clk[p]),
+        .rst_n                  (rst_n),
+        .link_input_flit        (link_router_flit[p]),
+        .input_link_credit      (router_link_credit[p]),
+        .output_input_owned_next(output_input_owned_next),
+        .output_input_room_next (output_input_room_next),
+        .input_alloc_request    (input_alloc_request[p]),
+        .input_alloc_slot       (input_alloc_slot[p]),
+        .input_alloc_vc         (input_alloc_vc[p]),
+        .input_alloc_head       (input_alloc_head[p]),
+        .input_alloc_tail       (input_alloc_tail[p]),
+        .alloc_input_grant      (alloc_input_grant[p]),
+        .input_output_slots     (input_output_slots[p]),
+        .input_gate_busy        (input_gate_busy[p])
     );
   end
 
@@ -103,19 +104,19 @@ module fz_router
   // Output ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_output
     fz_router_output u_output (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .alloc_output_valid  (alloc_output_valid[p]),
-        .alloc_output_input  (alloc_output_input[p]),
-        .alloc_output_slot   (alloc_output_slot[p]),
-        .alloc_output_vc     (alloc_output_vc[p]),
-        .alloc_output_head   (alloc_output_head[p]),
-        .alloc_output_tail   (alloc_output_tail[p]),
-        .input_output_slots  (input_output_slots),
-        .output_link_flit    (router_link_flit[p]),
-        .link_output_credit  (link_router_credit[p]),
-        .output_input_owned  (output_input_owned[p]),
-        .output_input_credits(output_input_credits[p])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .alloc_output_valid     (alloc_output_valid[p]),
+        .alloc_output_input     (alloc_output_input[p]),
+        .alloc_output_slot      (alloc_output_slot[p]),
+        .alloc_output_vc        (alloc_output_vc[p]),
+        .alloc_output_head      (alloc_output_head[p]),
+        .alloc_output_tail      (alloc_output_tail[p]),
+        .input_output_slots     (input_output_slots),
+        .output_link_flit       (router_link_flit[p]),
+        .link_output_credit     (link_router_credit[p]),
+        .output_input_owned_next(output_input_owned_next[p]),
+        .output_input_room_next (output_input_room_next[p])
     );
   end
 

@@ -3,7 +3,8 @@
 module fz_router_mcast
   import fz_pkg::*;
 #(
-    parameter int unsigned DEPTH = MCAST_DEPTH
+    parameter  int unsigned DEPTH  = MCAST_DEPTH,
+    localparam int unsigned ROOM_W = MCAST_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,13 +14,15 @@ module fz_router_mcast
     input fz_flit_t                 link_mcast_flit,
     input logic     [NUM_PORTS-1:0] route_mcast_ports,
 
-    // Output VC state
-    input logic [NUM_PORTS-1:0]               output_mcast_owned,
-    input logic [NUM_PORTS-1:0][CREDIT_W-1:0] output_mcast_credits,
+    // Output VC state of the next cycle
+    input logic [NUM_PORTS-1:0]             output_mcast_owned_next,
+    input logic [NUM_PORTS-1:0][ROOM_W-1:0] output_mcast_room_next,
 
     // Stage 1 request and grant, one branch per output
     output logic [NUM_PORTS-1:0]                    mcast_input_request,
     output logic [NUM_PORTS-1:0][$clog2(DEPTH)-1:0] mcast_input_slot,
+    output logic [NUM_PORTS-1:0]                    mcast_input_head,
+    output logic [NUM_PORTS-1:0]                    mcast_input_tail,
     input  logic [NUM_PORTS-1:0]                    input_mcast_grant,
 
     // Credit upstream and buffer contents
@@ -31,6 +34,12 @@ module fz_router_mcast
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned AHEAD_W = $clog2(MAX_PKT_FLITS + 1);
+  localparam int unsigned LENGTH_W = $clog2(MAX_PKT_FLITS);
+
+  // Front of the buffer next cycle, without and with freeing this cycle's front
+  localparam int unsigned STAY = 0;
+  localparam int unsigned ADVANCE = 1;
+  localparam int unsigned FRONTS = 2;
 
   fz_flit_t   [    DEPTH-1:0]                slot_q;
   logic       [    DEPTH-1:0][NUM_PORTS-1:0] slot_ports_q;
@@ -41,27 +50,35 @@ module fz_router_mcast
   logic       [NUM_PORTS-1:0][  AHEAD_W-1:0] ahead_q;
   logic       [NUM_PORTS-1:0]                branch_active_q;
   logic       [NUM_PORTS-1:0]                branch_done_q;
+  logic       [NUM_PORTS-1:0]                request_q;
 
   logic       [NUM_PORTS-1:0]                write_ports;
   logic                                      nonempty;
-  // The front flit's tail bit and the head's length field steer the branches.
+  // The front flit's tail bit and the heads' length fields steer the branches.
   /* verilator lint_off UNUSEDSIGNAL */
   fz_flit_t                                  front_flit;
-  fz_header_t                                front_header;
+  fz_header_t                                link_header;
+  fz_header_t                                stay_header;
+  fz_header_t                                advance_header;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [NUM_PORTS-1:0]                front_ports;
-  logic       [ CREDIT_W-1:0]                packet_flits;
+  logic       [    PTR_W-1:0]                next_ptr;
+  logic       [   FRONTS-1:0]                front_valid;
+  logic       [   FRONTS-1:0][NUM_PORTS-1:0] front_ports;
+  logic       [   FRONTS-1:0][ LENGTH_W-1:0] front_length;
+  logic       [   FRONTS-1:0][NUM_PORTS-1:0] head_fits;
   logic       [NUM_PORTS-1:0][    PTR_W-1:0] branch_slot;
   fz_flit_t   [NUM_PORTS-1:0]                branch_flit;
-  logic       [NUM_PORTS-1:0]                branch_ready;
+  logic       [NUM_PORTS-1:0][  COUNT_W-1:0] branch_waiting;
+  logic       [NUM_PORTS-1:0]                branch_ready_held;
+  logic       [NUM_PORTS-1:0]                branch_ready_sent;
   logic       [NUM_PORTS-1:0]                branch_sent;
+  logic       [NUM_PORTS-1:0]                request_next;
   logic                                      free_front;
+  logic                                      packet_end;
 
   assign nonempty = (count_q != '0);
   assign front_flit = slot_q[free_ptr_q];
-  assign front_header = fz_header_t'(front_flit.data);
-  assign front_ports = slot_ports_q[free_ptr_q];
-  assign packet_flits = CREDIT_W'(front_header.length) + 1'b1;
+  assign next_ptr = (32'(free_ptr_q) == DEPTH - 1) ? '0 : free_ptr_q + 1'b1;
 
   // Keep the head's branches with every flit of the packet
   assign write_ports = link_mcast_flit.head ? route_mcast_ports : write_ports_q;
@@ -73,23 +90,7 @@ module fz_router_mcast
       sum = (PTR_W + 1)'(free_ptr_q) + (PTR_W + 1)'(ahead_q[o]);
       branch_slot[o] = (32'(sum) >= DEPTH) ? PTR_W'(32'(sum) - DEPTH) : PTR_W'(sum);
       branch_flit[o] = slot_q[branch_slot[o]];
-      branch_ready[o] = (COUNT_W'(ahead_q[o]) < count_q);
-    end
-  end
-
-  // Bid per branch
-  // A branch that has not sent the head needs room for the whole packet in its
-  // output VC and keeps that VC until the tail, so packets never interleave.
-  always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (branch_done_q[o] || !front_ports[o] || !nonempty) begin
-        mcast_input_request[o] = 1'b0;
-      end else if (branch_active_q[o]) begin
-        mcast_input_request[o] = branch_ready[o] && (output_mcast_credits[o] != '0);
-      end else begin
-        mcast_input_request[o] = !output_mcast_owned[o] &&
-                                 (output_mcast_credits[o] >= packet_flits);
-      end
+      branch_waiting[o] = count_q - COUNT_W'(ahead_q[o]);
     end
   end
 
@@ -97,15 +98,102 @@ module fz_router_mcast
   assign mcast_input_slots = slot_q;
   assign mcast_input_busy  = nonempty;
 
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      mcast_input_head[o] = branch_flit[o].head;
+      mcast_input_tail[o] = branch_flit[o].tail;
+    end
+  end
+
   // Free the front slot once every branch has sent it
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      branch_sent[o] = !front_ports[o] || (ahead_q[o] != '0) || input_mcast_grant[o];
+      branch_sent[o] = !slot_ports_q[free_ptr_q][o] || (ahead_q[o] != '0) || input_mcast_grant[o];
     end
   end
 
   assign free_front = nonempty && (&branch_sent);
+  assign packet_end = free_front && front_flit.tail;
   assign mcast_input_pop = free_front;
+
+  // Find the next front head
+  // A flit written this cycle becomes the front when the buffer would be empty
+  // without it.
+  assign link_header = fz_header_t'(link_mcast_flit.data);
+  assign stay_header = fz_header_t'(front_flit.data);
+  assign advance_header = fz_header_t'(slot_q[next_ptr].data);
+  assign front_valid[STAY] = nonempty || link_mcast_write;
+  assign front_valid[ADVANCE] = (count_q > COUNT_W'(1)) || link_mcast_write;
+
+  always_comb begin
+    if (nonempty) begin
+      front_ports[STAY]  = slot_ports_q[free_ptr_q];
+      front_length[STAY] = stay_header.length;
+    end else begin
+      front_ports[STAY]  = write_ports;
+      front_length[STAY] = link_header.length;
+    end
+    if (count_q > COUNT_W'(1)) begin
+      front_ports[ADVANCE]  = slot_ports_q[next_ptr];
+      front_length[ADVANCE] = advance_header.length;
+    end else begin
+      front_ports[ADVANCE]  = write_ports;
+      front_length[ADVANCE] = link_header.length;
+    end
+  end
+
+  // Check room for the whole packet of each candidate head
+  // Bit L of the room thermometer is set with room for L + 1 flits, and a
+  // packet of length field L has L + 1 flits.
+  always_comb begin
+    for (int f = 0; f < FRONTS; f++) begin
+      for (int o = 0; o < NUM_PORTS; o++) begin
+        head_fits[f][o] = front_valid[f] && front_ports[f][o] && !output_mcast_owned_next[o] &&
+                          output_mcast_room_next[o][$clog2(ROOM_W)'(front_length[f])];
+      end
+    end
+  end
+
+  // Flag branches with a flit to send next cycle
+  // A branch has a flit when it is behind the buffer's fill, counting this
+  // cycle's write and, for a granted branch, this cycle's flit.
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      branch_ready_held[o] = (branch_waiting[o] != '0) || link_mcast_write;
+      branch_ready_sent[o] = (branch_waiting[o] > COUNT_W'(1)) ||
+                             ((branch_waiting[o] == COUNT_W'(1)) && link_mcast_write);
+    end
+  end
+
+  // Bid per branch for next cycle
+  // A branch that has not sent the head needs room for the whole packet in its
+  // output VC and keeps that VC until the tail, so packets never interleave.
+  always_comb begin
+    for (int o = 0; o < NUM_PORTS; o++) begin
+      if (packet_end) begin
+        request_next[o] = head_fits[ADVANCE][o];
+      end else if (input_mcast_grant[o]) begin
+        request_next[o] = !branch_flit[o].tail && branch_ready_sent[o] &&
+                          output_mcast_room_next[o][0];
+      end else if (branch_done_q[o]) begin
+        request_next[o] = 1'b0;
+      end else if (branch_active_q[o]) begin
+        request_next[o] = branch_ready_held[o] && output_mcast_room_next[o][0];
+      end else begin
+        request_next[o] = head_fits[STAY][o];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= request_next;
+    end
+  end
+
+  assign mcast_input_request = request_q;
 
   // Write flits from the link
   always_ff @(posedge clk) begin
@@ -134,7 +222,7 @@ module fz_router_mcast
         write_ptr_q <= (32'(write_ptr_q) == DEPTH - 1) ? '0 : write_ptr_q + 1'b1;
       end
       if (free_front) begin
-        free_ptr_q <= (32'(free_ptr_q) == DEPTH - 1) ? '0 : free_ptr_q + 1'b1;
+        free_ptr_q <= next_ptr;
       end
       if (link_mcast_write != free_front) begin
         count_q <= free_front ? count_q - 1'b1 : count_q + 1'b1;
@@ -150,12 +238,12 @@ module fz_router_mcast
       branch_done_q <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        if (free_front && front_flit.tail) begin
+        if (packet_end) begin
           ahead_q[o] <= '0;
           branch_active_q[o] <= 1'b0;
           branch_done_q[o] <= 1'b0;
         end else begin
-          if (input_mcast_grant[o] != (free_front && front_ports[o])) begin
+          if (input_mcast_grant[o] != (free_front && slot_ports_q[free_ptr_q][o])) begin
             ahead_q[o] <= input_mcast_grant[o] ? ahead_q[o] + 1'b1 : ahead_q[o] - 1'b1;
           end
           if (input_mcast_grant[o]) begin

@@ -5,7 +5,8 @@ module fz_router_output
 #(
     localparam int unsigned SLOTS  = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH,
     localparam int unsigned SLOT_W = $clog2(SLOTS),
-    localparam int unsigned PORT_W = $clog2(NUM_PORTS)
+    localparam int unsigned PORT_W = $clog2(NUM_PORTS),
+    localparam int unsigned ROOM_W = MCAST_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,66 +26,72 @@ module fz_router_output
     output fz_flit_t   output_link_flit,
     input  fz_credit_t link_output_credit,
 
-    // VC state for stage 1
-    output logic [NUM_VCS-1:0]               output_input_owned,
-    output logic [NUM_VCS-1:0][CREDIT_W-1:0] output_input_credits
+    // VC state of the next cycle, for the stage 1 flags
+    output logic [NUM_VCS-1:0]             output_input_owned_next,
+    output logic [NUM_VCS-1:0][ROOM_W-1:0] output_input_room_next
 );
 
-  logic       [NUM_VCS-1:0][CREDIT_W-1:0] count_q;
-  fz_credit_t                             credit_q;
-  logic       [NUM_VCS-1:0]               owned_q;
-  logic                                   valid_s2_q;
-  logic       [ PORT_W-1:0]               input_s2_q;
-  logic       [ SLOT_W-1:0]               slot_s2_q;
-  logic       [   VC_W-1:0]               vc_s2_q;
+  logic     [NUM_VCS-1:0][ROOM_W-1:0] room_q;
+  logic     [NUM_VCS-1:0]             owned_q;
+  logic     [NUM_VCS-1:0]             vc_take;
+  logic                               valid_s2_q;
+  logic     [ PORT_W-1:0]             input_s2_q;
+  logic     [ SLOT_W-1:0]             slot_s2_q;
+  logic     [   VC_W-1:0]             vc_s2_q;
   // The stored VC field is replaced by the output VC.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                               xbar_flit_s2;
+  fz_flit_t                           xbar_flit_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Count credits, including the one registered this cycle
+  // Count credits as a thermometer
+  // Bit k of room_q is set while the downstream VC has room for k + 1 flits, so
+  // every credit-sufficient flag of stage 1 is one flop. A returned credit is
+  // registered here once, in the same edge that counts the grant.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      output_input_credits[v] = count_q[v] + CREDIT_W'(credit_q[v]);
-    end
-  end
-
-  assign output_input_owned = owned_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      credit_q <= '0;
-    end else begin
-      credit_q <= link_output_credit;
+      vc_take[v] = alloc_output_valid && (alloc_output_vc == VC_W'(v));
+      unique case ({
+        link_output_credit[v], vc_take[v]
+      })
+        2'b10:   output_input_room_next[v] = {room_q[v][ROOM_W-2:0], 1'b1};
+        2'b01:   output_input_room_next[v] = {1'b0, room_q[v][ROOM_W-1:1]};
+        default: output_input_room_next[v] = room_q[v];
+      endcase
+      output_input_room_next[v] &= ROOM_W'((1 << vc_depth(v)) - 1);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        count_q[v] <= CREDIT_W'(vc_depth(v));
+        room_q[v] <= ROOM_W'((1 << vc_depth(v)) - 1);
       end
     end else begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (alloc_output_valid && (alloc_output_vc == VC_W'(v))) begin
-          count_q[v] <= output_input_credits[v] - 1'b1;
-        end else if (credit_q[v]) begin
-          count_q[v] <= output_input_credits[v];
+        if (link_output_credit[v] != vc_take[v]) begin
+          room_q[v] <= output_input_room_next[v];
         end
       end
     end
   end
 
   // Own the VC from head to tail
+  always_comb begin
+    output_input_owned_next = owned_q;
+    if (alloc_output_valid) begin
+      if (alloc_output_tail) begin
+        output_input_owned_next[alloc_output_vc] = 1'b0;
+      end else if (alloc_output_head) begin
+        output_input_owned_next[alloc_output_vc] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owned_q <= '0;
     end else if (alloc_output_valid) begin
-      if (alloc_output_tail) begin
-        owned_q[alloc_output_vc] <= 1'b0;
-      end else if (alloc_output_head) begin
-        owned_q[alloc_output_vc] <= 1'b1;
-      end
+      owned_q <= output_input_owned_next;
     end
   end
 

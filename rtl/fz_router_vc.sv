@@ -4,7 +4,8 @@ module fz_router_vc
   import fz_pkg::*;
 #(
     parameter logic [VC_W-1:0] VC = VC_UNICAST,
-    parameter int unsigned DEPTH = 4
+    parameter int unsigned DEPTH = 4,
+    localparam int unsigned ROOM_W = MCAST_DEPTH
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,14 +16,16 @@ module fz_router_vc
     input logic     [     NUM_PORTS-1:0] route_vc_ports,
     input logic     [NUM_MESH_PORTS-1:0] route_vc_productive,
 
-    // Output VC state
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]               output_vc_owned,
-    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][CREDIT_W-1:0] output_vc_credits,
+    // Output VC state of the next cycle
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0]             output_vc_owned_next,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0][ROOM_W-1:0] output_vc_room_next,
 
     // Stage 1 request and grant
     output logic [    NUM_PORTS-1:0] vc_input_request,
     output logic [         VC_W-1:0] vc_input_out_vc,
     output logic [$clog2(DEPTH)-1:0] vc_input_slot,
+    output logic                     vc_input_head,
+    output logic                     vc_input_tail,
     input  logic [    NUM_PORTS-1:0] input_vc_grant,
 
     // Credit upstream and buffer contents
@@ -34,123 +37,189 @@ module fz_router_vc
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  fz_flit_t [         DEPTH-1:0]                     slot_q;
-  logic     [         DEPTH-1:0][     NUM_PORTS-1:0] slot_ports_q;
-  logic     [         DEPTH-1:0][NUM_MESH_PORTS-1:0] slot_productive_q;
-  logic     [         PTR_W-1:0]                     write_ptr_q;
-  logic     [         PTR_W-1:0]                     read_ptr_q;
-  logic     [       COUNT_W-1:0]                     count_q;
-  logic                                              active_q;
-  logic     [     NUM_PORTS-1:0]                     out_port_q;
-  logic     [          VC_W-1:0]                     out_vc_q;
+  // Front of the buffer next cycle, without and with this cycle's pop
+  localparam int unsigned STAY = 0;
+  localparam int unsigned ADVANCE = 1;
+  localparam int unsigned FRONTS = 2;
+
+  fz_flit_t [    DEPTH-1:0]                     slot_q;
+  logic     [    DEPTH-1:0][     NUM_PORTS-1:0] slot_ports_q;
+  logic     [    DEPTH-1:0][NUM_MESH_PORTS-1:0] slot_productive_q;
+  logic     [    PTR_W-1:0]                     write_ptr_q;
+  logic     [    PTR_W-1:0]                     read_ptr_q;
+  logic     [  COUNT_W-1:0]                     count_q;
+  logic                                         active_q;
+  logic     [NUM_PORTS-1:0]                     out_port_q;
+  logic     [     VC_W-1:0]                     out_vc_q;
+  logic     [NUM_PORTS-1:0]                     request_q;
+  logic     [     VC_W-1:0]                     request_vc_q;
 
   // Only the framing bits of the front flit steer the VC.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                                          front_flit;
+  fz_flit_t                                     front_flit;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic     [     NUM_PORTS-1:0]                     front_ports;
-  logic     [NUM_MESH_PORTS-1:0]                     front_productive;
-  logic                                              nonempty;
-  logic     [     NUM_PORTS-1:0][       NUM_VCS-1:0] vc_free;
-  logic     [     NUM_PORTS-1:0][       NUM_VCS-1:0] vc_credit;
-  logic     [NUM_MESH_PORTS-1:0]                     adaptive_candidate;
-  logic     [NUM_MESH_PORTS-1:0]                     adaptive_pick;
-  logic                                              x_east;
-  logic                                              y_north;
-  logic     [      CREDIT_W-1:0]                     x_credits;
-  logic     [      CREDIT_W-1:0]                     y_credits;
-  logic     [     NUM_PORTS-1:0]                     head_request;
-  logic     [          VC_W-1:0]                     head_out_vc;
-  logic                                              granted;
+  logic     [    PTR_W-1:0]                     next_ptr;
+  logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] credit_next;
+  logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] free_next;
+  logic     [   FRONTS-1:0]                     front_valid;
+  logic     [   FRONTS-1:0][     NUM_PORTS-1:0] front_ports;
+  logic     [   FRONTS-1:0][NUM_MESH_PORTS-1:0] front_productive;
+  logic     [   FRONTS-1:0][NUM_MESH_PORTS-1:0] adaptive_candidate;
+  logic     [   FRONTS-1:0][NUM_MESH_PORTS-1:0] adaptive_pick;
+  logic     [   FRONTS-1:0][        ROOM_W-1:0] x_room;
+  logic     [   FRONTS-1:0][        ROOM_W-1:0] y_room;
+  logic     [   FRONTS-1:0][     NUM_PORTS-1:0] head_request;
+  logic     [   FRONTS-1:0][          VC_W-1:0] head_out_vc;
+  logic     [   FRONTS-1:0][     NUM_PORTS-1:0] body_port;
+  logic     [   FRONTS-1:0][          VC_W-1:0] body_vc;
+  logic     [   FRONTS-1:0][     NUM_PORTS-1:0] body_request;
+  logic     [NUM_PORTS-1:0]                     request_next;
+  logic     [     VC_W-1:0]                     request_vc_next;
+  logic                                         granted;
 
-  assign nonempty = (count_q != '0);
   assign front_flit = slot_q[read_ptr_q];
-  assign front_ports = slot_ports_q[read_ptr_q];
-  assign front_productive = slot_productive_q[read_ptr_q];
+  assign next_ptr   = (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
+  assign granted    = (input_vc_grant != '0);
 
-  // Flag output VCs that are free or hold a credit
+  // Flag output VCs that will be free or hold a credit
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
-        vc_credit[o][v] = (output_vc_credits[o][v] != '0);
-        vc_free[o][v]   = vc_credit[o][v] && !output_vc_owned[o][v];
+        credit_next[o][v] = output_vc_room_next[o][v][0];
+        free_next[o][v]   = credit_next[o][v] && !output_vc_owned_next[o][v];
       end
     end
   end
 
-  // Choose the adaptive direction with more credits
-  // At most one X and one Y direction are productive, so one compare settles it;
-  // a tie goes to the X direction, which is also the XY choice.
+  // Find the next front flit's route
+  // A flit written this cycle becomes the front when the buffer would be empty
+  // without it.
+  assign front_valid[STAY] = (count_q != '0) || link_vc_write;
+  assign front_valid[ADVANCE] = (count_q > COUNT_W'(1)) || link_vc_write;
+
   always_comb begin
-    for (int d = 0; d < NUM_MESH_PORTS; d++) begin
-      adaptive_candidate[d] = front_productive[d] && vc_free[d][VC_UNICAST];
+    if (count_q != '0) begin
+      front_ports[STAY] = slot_ports_q[read_ptr_q];
+      front_productive[STAY] = slot_productive_q[read_ptr_q];
+    end else begin
+      front_ports[STAY] = route_vc_ports;
+      front_productive[STAY] = route_vc_productive;
+    end
+    if (count_q > COUNT_W'(1)) begin
+      front_ports[ADVANCE] = slot_ports_q[next_ptr];
+      front_productive[ADVANCE] = slot_productive_q[next_ptr];
+    end else begin
+      front_ports[ADVANCE] = route_vc_ports;
+      front_productive[ADVANCE] = route_vc_productive;
     end
   end
 
-  assign x_east = adaptive_candidate[PORT_EAST];
-  assign y_north = adaptive_candidate[PORT_NORTH];
-  assign x_credits = x_east ? output_vc_credits[PORT_EAST][VC_UNICAST]
-                            : output_vc_credits[PORT_WEST][VC_UNICAST];
-  assign y_credits = y_north ? output_vc_credits[PORT_NORTH][VC_UNICAST]
-                             : output_vc_credits[PORT_SOUTH][VC_UNICAST];
+  for (genvar f = 0; f < FRONTS; f++) begin : g_front
+    // Choose the adaptive direction with more credits
+    // At most one X and one Y direction are productive, so one compare settles it;
+    // a tie goes to the X direction, which is also the XY choice.
+    always_comb begin
+      for (int d = 0; d < NUM_MESH_PORTS; d++) begin
+        adaptive_candidate[f][d] = front_productive[f][d] && free_next[d][VC_UNICAST];
+      end
+    end
 
-  always_comb begin
-    adaptive_pick = '0;
-    if ((adaptive_candidate[PORT_EAST] || adaptive_candidate[PORT_WEST]) &&
-        (adaptive_candidate[PORT_NORTH] || adaptive_candidate[PORT_SOUTH])) begin
-      if (y_credits > x_credits) begin
-        adaptive_pick[y_north?PORT_NORTH : PORT_SOUTH] = 1'b1;
+    assign x_room[f] = adaptive_candidate[f][PORT_EAST]
+                     ? output_vc_room_next[PORT_EAST][VC_UNICAST]
+                     : output_vc_room_next[PORT_WEST][VC_UNICAST];
+    assign y_room[f] = adaptive_candidate[f][PORT_NORTH]
+                     ? output_vc_room_next[PORT_NORTH][VC_UNICAST]
+                     : output_vc_room_next[PORT_SOUTH][VC_UNICAST];
+
+    always_comb begin
+      adaptive_pick[f] = '0;
+      if ((adaptive_candidate[f][PORT_EAST] || adaptive_candidate[f][PORT_WEST]) &&
+          (adaptive_candidate[f][PORT_NORTH] || adaptive_candidate[f][PORT_SOUTH])) begin
+        if ((y_room[f] & ~x_room[f]) != '0) begin
+          adaptive_pick[f][adaptive_candidate[f][PORT_NORTH]?PORT_NORTH : PORT_SOUTH] = 1'b1;
+        end else begin
+          adaptive_pick[f][adaptive_candidate[f][PORT_EAST]?PORT_EAST : PORT_WEST] = 1'b1;
+        end
       end else begin
-        adaptive_pick[x_east?PORT_EAST : PORT_WEST] = 1'b1;
+        adaptive_pick[f] = adaptive_candidate[f];
       end
-    end else begin
-      adaptive_pick = adaptive_candidate;
     end
-  end
 
-  // Bid for an output VC with the head
-  // A unicast head takes the adaptive VC of a productive direction when one is
-  // free, else the escape VC of its XY direction. The choice is made afresh every
-  // cycle the head waits, so it can always fall back to the escape network.
-  always_comb begin
-    head_request = '0;
-    head_out_vc  = VC;
-    if (VC == VC_RESP) begin
+    // Bid for an output VC with a head
+    // A unicast head takes the adaptive VC of a productive direction when one is
+    // free, else the escape VC of its XY direction. The choice is made afresh every
+    // cycle the head waits, so it can always fall back to the escape network.
+    always_comb begin
+      head_request[f] = '0;
+      head_out_vc[f]  = VC;
+      if (!front_valid[f]) begin
+        head_request[f] = '0;
+      end else if (VC == VC_RESP) begin
+        for (int o = 0; o < NUM_PORTS; o++) begin
+          head_request[f][o] = front_ports[f][o] && free_next[o][VC_RESP];
+        end
+      end else if (front_ports[f][PORT_LOCAL]) begin
+        head_request[f][PORT_LOCAL] = free_next[PORT_LOCAL][VC];
+      end else if (adaptive_pick[f] != '0) begin
+        head_request[f][NUM_MESH_PORTS-1:0] = adaptive_pick[f];
+        head_out_vc[f] = VC_UNICAST;
+      end else begin
+        for (int o = 0; o < NUM_MESH_PORTS; o++) begin
+          head_request[f][o] = front_ports[f][o] && free_next[o][VC_ESCAPE];
+        end
+        head_out_vc[f] = VC_ESCAPE;
+      end
+    end
+
+    // Bid for the held output VC with a body flit
+    always_comb begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        head_request[o] = front_ports[o] && vc_free[o][VC_RESP];
+        body_request[f][o] = front_valid[f] && body_port[f][o] && credit_next[o][body_vc[f]];
       end
-    end else if (front_ports[PORT_LOCAL]) begin
-      head_request[PORT_LOCAL] = vc_free[PORT_LOCAL][VC];
-    end else if (adaptive_pick != '0) begin
-      head_request[NUM_MESH_PORTS-1:0] = adaptive_pick;
-      head_out_vc = VC_UNICAST;
-    end else begin
-      for (int o = 0; o < NUM_MESH_PORTS; o++) begin
-        head_request[o] = front_ports[o] && vc_free[o][VC_ESCAPE];
-      end
-      head_out_vc = VC_ESCAPE;
     end
   end
 
-  // Request the held output, or bid with the head
+  // Hold the output of the packet in flight, or of the head granted now
+  assign body_port[STAY] = out_port_q;
+  assign body_vc[STAY] = out_vc_q;
+  assign body_port[ADVANCE] = active_q ? out_port_q : request_q;
+  assign body_vc[ADVANCE] = active_q ? out_vc_q : request_vc_q;
+
+  // Select next cycle's request by this cycle's pop
   always_comb begin
-    vc_input_request = '0;
-    vc_input_out_vc  = head_out_vc;
-    if (active_q) begin
-      vc_input_out_vc = out_vc_q;
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        vc_input_request[o] = nonempty && out_port_q[o] && vc_credit[o][out_vc_q];
-      end
-    end else if (nonempty) begin
-      vc_input_request = head_request;
+    if (granted && !front_flit.tail) begin
+      request_next = body_request[ADVANCE];
+      request_vc_next = body_vc[ADVANCE];
+    end else if (granted) begin
+      request_next = head_request[ADVANCE];
+      request_vc_next = head_out_vc[ADVANCE];
+    end else if (active_q) begin
+      request_next = body_request[STAY];
+      request_vc_next = body_vc[STAY];
+    end else begin
+      request_next = head_request[STAY];
+      request_vc_next = head_out_vc[STAY];
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= '0;
+      request_vc_q <= VC;
+    end else begin
+      request_q <= request_next;
+      request_vc_q <= request_vc_next;
+    end
+  end
+
+  assign vc_input_request = request_q;
+  assign vc_input_out_vc = request_vc_q;
   assign vc_input_slot = read_ptr_q;
-  assign granted = (input_vc_grant != '0);
+  assign vc_input_head = front_flit.head;
+  assign vc_input_tail = front_flit.tail;
   assign vc_input_pop = granted;
   assign vc_input_slots = slot_q;
-  assign vc_input_busy = nonempty;
+  assign vc_input_busy = (count_q != '0);
 
   // Write flits from the link
   always_ff @(posedge clk) begin
@@ -172,7 +241,7 @@ module fz_router_vc
         write_ptr_q <= (32'(write_ptr_q) == DEPTH - 1) ? '0 : write_ptr_q + 1'b1;
       end
       if (granted) begin
-        read_ptr_q <= (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
+        read_ptr_q <= next_ptr;
       end
       if (link_vc_write != granted) begin
         count_q <= granted ? count_q - 1'b1 : count_q + 1'b1;
@@ -189,8 +258,8 @@ module fz_router_vc
     end else if (granted) begin
       active_q <= !front_flit.tail;
       if (!active_q) begin
-        out_port_q <= input_vc_grant;
-        out_vc_q   <= head_out_vc;
+        out_port_q <= request_q;
+        out_vc_q   <= request_vc_q;
       end
     end
   end
