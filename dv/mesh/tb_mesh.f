@@ -4,6 +4,7 @@
 rtl/fz_mesh.sv
 -f dv/checkers.f
 -f dv/hub/fz_hub_checker.f
+-f dv/router/fz_router_checker.f
 dv/mesh/tb_mesh_pkg.sv
 dv/mesh/fz_node_standin.sv
 dv/mesh/tb_mesh.sv
