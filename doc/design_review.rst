@@ -76,9 +76,11 @@ First review
      - Requests and credit-sufficient flags are precomputed from registered
        state. Any stage added inside the loop comes with deeper buffers.
      - ``router_unicast_rate`` (512 response flits in 512 cycles on the one
-       response VC). Synthesis of the cluster tile with ``make synth``, see
-       the known issues for its slack. The router has not been timed on its
-       own.
+       response VC) and ``router_mcast_rate``. The router checkers compare
+       every registered request with the request of the registered state in
+       each router test. Synthesis of the cluster tile with ``make synth``,
+       see the known issues for its slack. The router has not been timed on
+       its own.
    * - R5
      - An aged stream blocks younger ones but needs a row held by a younger
        paused stream, which cannot resume, so nothing moves.

@@ -591,6 +591,31 @@ tail. A unicast destination beyond the mesh edge, which ingress never passes,
 is routed to the nearest edge router. A hop takes three cycles, and a hub that
 holds its multicast input stalls every branch of the tree behind it.
 
+Router pipeline
+~~~~~~~~~~~~~~~
+
+A router has two stages. In stage 1 each input picks one of its VCs by round
+robin, and each output then picks one of the inputs that bid for it, also by
+round robin. A multicast VC can win several outputs in one cycle. In stage 2
+the granted flit is read through the crossbar into the output register that
+drives the link, and the downstream router writes the link straight into its
+VC buffer.
+
+Stage 1 reads only registers. Each input VC holds its bid (the outputs it
+wants and the output VC) in a register, and each output holds the credits of
+its VCs as room flags, one flag for each flit of room in the downstream
+buffer. Both are computed one cycle ahead, from the registered state and the
+changes that the current cycle's grants, arriving flits and returned credits
+make. A body flit bids when its output VC has room for one flit. A head bids
+only for an output VC that no other packet holds, and a multicast head bids
+on a branch only when that branch has room for the whole packet.
+
+The credit for a freed slot is sent upstream in the cycle of the grant and is
+registered once, in the upstream router's room flags. The credit loop is
+4 cycles, so a 4-flit VC carries one flit per cycle, and the 12-flit multicast
+VC (one 8-flit packet plus the loop) carries back-to-back 8-flit packets
+without a gap.
+
 Errors at ingress
 -----------------
 

@@ -58,7 +58,10 @@ Unit tests
        meshes, back-to-back 8-flit multicast packets at one flit per cycle
        (R1), one flit per cycle on one VC (R4), a packet that takes the
        escape VC and returns to the adaptive VC at the next hop, reset in
-       mid-traffic and destinations beyond the mesh edge.
+       mid-traffic and destinations beyond the mesh edge. In every router
+       test the checkers compare each registered stage 1 request with the
+       request that the registered state gives, and count credits and owners
+       against the room and owner flags (R4).
    * - ``hub_large``, ``hub_small``
      - Delivery to exactly the addressed or matching nodes, order per VC,
        packet-atomic response merge, 512 multicast flits in 512 cycles (R1),
