@@ -81,6 +81,7 @@ report_results > $out_dir/synth_results.txt
 report_cell_usage > $out_dir/synth_stat.txt
 report_design_area > $out_dir/synth_area.txt
 report_checks -path_count 10 > $out_dir/synth_paths.txt
+report_estimate -path_count 2 > $out_dir/synth_estimate.txt
 
 # Summarize for the report script
 set channel [open $out_dir/synth_results.txt r]
