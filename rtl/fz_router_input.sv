@@ -116,6 +116,7 @@ module fz_router_input
       .output_vc_owned_next(output_input_owned_next),
       .output_vc_room_next (output_input_room_next),
       .vc_input_request    (vc_request[VC_UNICAST]),
+      .vc_input_any_request(vc_any_request[VC_UNICAST]),
       .vc_input_out_vc     (vc_out_vc[VC_UNICAST]),
       .vc_input_slot       (ucast_slot),
       .vc_input_head       (ucast_head),
@@ -139,6 +140,7 @@ module fz_router_input
       .output_vc_owned_next(output_input_owned_next),
       .output_vc_room_next (output_input_room_next),
       .vc_input_request    (vc_request[VC_ESCAPE]),
+      .vc_input_any_request(vc_any_request[VC_ESCAPE]),
       .vc_input_out_vc     (vc_out_vc[VC_ESCAPE]),
       .vc_input_slot       (escape_slot),
       .vc_input_head       (escape_head),
@@ -167,6 +169,7 @@ module fz_router_input
       .output_mcast_owned_next(mcast_owned_next),
       .output_mcast_room_next (mcast_room_next),
       .mcast_input_request    (vc_request[VC_MCAST]),
+      .mcast_input_any_request(vc_any_request[VC_MCAST]),
       .mcast_input_slot       (mcast_slot),
       .mcast_input_head       (mcast_head),
       .mcast_input_tail       (mcast_tail),
@@ -191,6 +194,7 @@ module fz_router_input
       .output_vc_owned_next(output_input_owned_next),
       .output_vc_room_next (output_input_room_next),
       .vc_input_request    (vc_request[VC_RESP]),
+      .vc_input_any_request(vc_any_request[VC_RESP]),
       .vc_input_out_vc     (vc_out_vc[VC_RESP]),
       .vc_input_slot       (resp_slot),
       .vc_input_head       (resp_head),
@@ -212,12 +216,6 @@ module fz_router_input
   assign vc_tail[VC_RESP] = {NUM_PORTS{resp_tail}};
 
   // Pick one VC per cycle from the registered requests
-  always_comb begin
-    for (int v = 0; v < NUM_VCS; v++) begin
-      vc_any_request[v] = (vc_request[v] != '0);
-    end
-  end
-
   fz_rr_arb #(
       .N(NUM_VCS)
   ) u_vc_arb (

@@ -20,6 +20,7 @@ module fz_router_mcast
 
     // Stage 1 request and grant, one branch per output
     output logic [NUM_PORTS-1:0]                    mcast_input_request,
+    output logic                                    mcast_input_any_request,
     output logic [NUM_PORTS-1:0][$clog2(DEPTH)-1:0] mcast_input_slot,
     output logic [NUM_PORTS-1:0]                    mcast_input_head,
     output logic [NUM_PORTS-1:0]                    mcast_input_tail,
@@ -51,6 +52,7 @@ module fz_router_mcast
   logic       [NUM_PORTS-1:0]                branch_active_q;
   logic       [NUM_PORTS-1:0]                branch_done_q;
   logic       [NUM_PORTS-1:0]                request_q;
+  logic                                      any_request_q;
 
   logic       [NUM_PORTS-1:0]                write_ports;
   logic                                      nonempty;
@@ -188,12 +190,15 @@ module fz_router_mcast
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
+      any_request_q <= 1'b0;
     end else begin
       request_q <= request_next;
+      any_request_q <= (request_next != '0);
     end
   end
 
   assign mcast_input_request = request_q;
+  assign mcast_input_any_request = any_request_q;
 
   // Write flits from the link
   always_ff @(posedge clk) begin

@@ -22,6 +22,7 @@ module fz_router_vc
 
     // Stage 1 request and grant
     output logic [    NUM_PORTS-1:0] vc_input_request,
+    output logic                     vc_input_any_request,
     output logic [         VC_W-1:0] vc_input_out_vc,
     output logic [$clog2(DEPTH)-1:0] vc_input_slot,
     output logic                     vc_input_head,
@@ -52,6 +53,7 @@ module fz_router_vc
   logic     [NUM_PORTS-1:0]                     out_port_q;
   logic     [     VC_W-1:0]                     out_vc_q;
   logic     [NUM_PORTS-1:0]                     request_q;
+  logic                                         any_request_q;
   logic     [     VC_W-1:0]                     request_vc_q;
 
   // Only the framing bits of the front flit steer the VC.
@@ -205,14 +207,17 @@ module fz_router_vc
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= '0;
+      any_request_q <= 1'b0;
       request_vc_q <= VC;
     end else begin
       request_q <= request_next;
+      any_request_q <= (request_next != '0);
       request_vc_q <= request_vc_next;
     end
   end
 
   assign vc_input_request = request_q;
+  assign vc_input_any_request = any_request_q;
   assign vc_input_out_vc = request_vc_q;
   assign vc_input_slot = read_ptr_q;
   assign vc_input_head = front_flit.head;
