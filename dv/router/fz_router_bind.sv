@@ -34,6 +34,7 @@ bind fz_router_vc fz_router_vc_checker #(
     .output_vc_owned_next(output_vc_owned_next),
     .output_vc_room_next (output_vc_room_next),
     .vc_input_request    (vc_input_request),
+    .vc_input_any_request(vc_input_any_request),
     .vc_input_out_vc     (vc_input_out_vc),
     .input_vc_grant      (input_vc_grant)
 );
@@ -52,5 +53,6 @@ bind fz_router_mcast fz_router_mcast_checker #(
     .branch_done_q          (branch_done_q),
     .output_mcast_owned_next(output_mcast_owned_next),
     .output_mcast_room_next (output_mcast_room_next),
-    .mcast_input_request    (mcast_input_request)
+    .mcast_input_request    (mcast_input_request),
+    .mcast_input_any_request(mcast_input_any_request)
 );

@@ -21,7 +21,8 @@ module fz_router_mcast_checker
     input logic     [NUM_PORTS-1:0]                branch_done_q,
     input logic     [NUM_PORTS-1:0]                output_mcast_owned_next,
     input logic     [NUM_PORTS-1:0][   ROOM_W-1:0] output_mcast_room_next,
-    input logic     [NUM_PORTS-1:0]                mcast_input_request
+    input logic     [NUM_PORTS-1:0]                mcast_input_request,
+    input logic                                    mcast_input_any_request
 );
 
   logic       [NUM_PORTS-1:0]                owned_q;
@@ -82,5 +83,10 @@ module fz_router_mcast_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (count_q == '0) && (branch_active_q == '0) |-> (branch_done_q == '0) && (ahead_q == '0))
   else $error("router multicast VC: branch state left in an empty buffer");
+
+  // The VC arbiter's flag agrees with the request
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mcast_input_any_request == (mcast_input_request != '0))
+  else $error("router multicast VC: any-request flag differs from the request");
 
 endmodule

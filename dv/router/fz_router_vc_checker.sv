@@ -22,6 +22,7 @@ module fz_router_vc_checker
     input logic [NUM_PORTS-1:0][       NUM_VCS-1:0]             output_vc_owned_next,
     input logic [NUM_PORTS-1:0][       NUM_VCS-1:0][ROOM_W-1:0] output_vc_room_next,
     input logic [NUM_PORTS-1:0]                                 vc_input_request,
+    input logic                                                 vc_input_any_request,
     input logic [     VC_W-1:0]                                 vc_input_out_vc,
     input logic [NUM_PORTS-1:0]                                 input_vc_grant
 );
@@ -152,5 +153,10 @@ module fz_router_vc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (input_vc_grant != '0) |-> (input_vc_grant == vc_input_request))
   else $error("router VC %0d: grant %b for request %b", VC, input_vc_grant, vc_input_request);
+
+  // The VC arbiter's flag agrees with the request
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vc_input_any_request == (vc_input_request != '0))
+  else $error("router VC %0d: any-request flag differs from the request", VC);
 
 endmodule
