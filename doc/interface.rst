@@ -606,9 +606,10 @@ wants and the output VC) in a register, and each output holds the credits of
 its VCs as room flags, one flag for each flit of room in the downstream
 buffer. Both are computed one cycle ahead, from the registered state and the
 changes that the current cycle's grants, arriving flits and returned credits
-make. A body flit bids when its output VC has room for one flit. A head bids
-only for an output VC that no other packet holds, and a multicast head bids
-on a branch only when that branch has room for the whole packet.
+make. A body flit bids when its output VC has room for one flit. A wormhole
+head bids only for an output VC that no other packet holds and that has room
+for one flit. A multicast head bids on a branch only when that branch's VC is
+not held and has room for the whole packet.
 
 The credit for a freed slot is sent upstream in the cycle of the grant and is
 registered once, in the upstream router's room flags. The credit loop is
