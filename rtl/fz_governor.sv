@@ -139,7 +139,6 @@ module fz_governor
   logic [NUM_TILES-1:0]           tiles_paused;
 
   logic                           weight_valid;
-  logic                           weight_ready;
   logic [STREAM_W-1:0]            weight_stream;
   logic [TILE_COUNT_W-1:0]        weight_tiles;
   logic [BUDGET_W-1:0]            weight_value;
@@ -154,6 +153,8 @@ module fz_governor
   logic                           admit_flag_value;
   logic [STREAMS-1:0]             admit_onehot_q;
   logic [STREAMS-1:0]             admit_older;
+  logic [STREAMS-1:0]             admit_age_candidate;
+  logic [STREAMS-1:0]             age_admit_pick;
 
   logic                           release_valid;
   logic [STREAM_W-1:0]            release_stream;
@@ -282,7 +283,6 @@ module fz_governor
     .tiles_type_valid      (tiles_type_valid),
     .tiles_harvested       (tiles_harvested),
     .weight_valid          (weight_valid),
-    .weight_ready          (weight_ready),
     .weight_stream         (weight_stream),
     .weight_tiles          (weight_tiles),
     .weight_value          (weight_value),
@@ -295,7 +295,6 @@ module fz_governor
     .clk              (clk),
     .rst_n            (rst_n),
     .weight_valid     (weight_valid),
-    .weight_ready     (weight_ready),
     .weight_stream    (weight_stream),
     .gov_admit_hold   (admit_hold),
     .gov_aged         (aged),
@@ -303,6 +302,9 @@ module fz_governor
     .gov_weight       (weight_q),
     .gov_charged_total(total_q),
     .gov_live_budget  (live_q),
+    .gov_release_valid(release_valid),
+    .admit_age_candidate(admit_age_candidate),
+    .age_admit_pick   (age_admit_pick),
     .tiles_type       (tiles_type),
     .tiles_type_valid (tiles_type_valid),
     .tiles_busy       (tiles_busy),
@@ -325,6 +327,8 @@ module fz_governor
     .age_pause_youngest    (pause_youngest),
     .age_resume_candidate  (resume_candidate),
     .age_resume_oldest     (resume_oldest),
+    .admit_age_candidate   (admit_age_candidate),
+    .age_admit_pick        (age_admit_pick),
     .age_admit_onehot      (admit_onehot_q),
     .age_admit_older       (admit_older)
   );
@@ -523,7 +527,7 @@ module fz_governor
   // Per-stream events of this cycle
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
     assign open_hit[stream] = stream_gov_open_valid && (stream_gov_open_stream == STREAM_W'(stream));
-    assign weight_hit[stream] = weight_valid && weight_ready && (weight_stream == STREAM_W'(stream));
+    assign weight_hit[stream] = weight_valid && (weight_stream == STREAM_W'(stream));
     assign end_hit[stream] = stream_gov_end_valid && (stream_gov_end_stream == STREAM_W'(stream));
     assign admit_hit[stream] = admit_valid && (admit_stream == STREAM_W'(stream));
     assign pause_hit[stream] = pause_apply && pause_pick_q[stream];

@@ -6,9 +6,8 @@ module fz_governor_admit
   input  logic                             clk,
   input  logic                             rst_n,
 
-  // Streams whose weight is known, oldest first
+  // Streams whose weight is known
   input  logic                             weight_valid,
-  output logic                             weight_ready,
   input  logic [STREAM_W-1:0]              weight_stream,
 
   // Admission stopped (before repair-done, while the budget comes down, or while a paused
@@ -25,6 +24,13 @@ module fz_governor_admit
   // Budget
   input  logic [BUDGET_W:0]                gov_charged_total,
   input  logic [BUDGET_W-1:0]              gov_live_budget,
+
+  // Tiles or weight given back this cycle
+  input  logic                             gov_release_valid,
+
+  // Oldest of the streams still to examine, from the age matrix
+  output logic [STREAMS-1:0]               admit_age_candidate,
+  input  logic [STREAMS-1:0]               age_admit_pick,
 
   // Tile table
   input  logic [NUM_TILES-1:0][3:0]        tiles_type,
@@ -43,13 +49,10 @@ module fz_governor_admit
   output logic                             admit_flag_value
 );
 
-  logic [STREAM_W-1:0]   next_q [STREAMS];
-  logic [STREAM_W-1:0]   prev_q [STREAMS];
   logic [STREAMS-1:0]    listed_q;
-  logic [STREAM_W-1:0]   head_q;
-  logic [STREAM_W-1:0]   tail_q;
-  logic                  cursor_valid_q;
-  logic [STREAM_W-1:0]   cursor_q;
+  logic [STREAMS-1:0]    tried_q;
+  logic                  pick_valid_q;
+  logic [STREAM_W-1:0]   pick_stream_q;
 
   logic                  check_valid_q;
   logic [STREAM_W-1:0]   check_stream_q;
@@ -57,27 +60,44 @@ module fz_governor_admit
   logic [BUDGET_W-1:0]   check_weight_q;
   logic                  check_aged_q;
 
-  logic [NUM_TILES-1:0]  cursor_set;
-  fz_mcast_addr_t        cursor_addr;
-  logic                  list_empty;
-  logic                  insert;
+  logic [BUDGET_W:0]     free_budget;
+  logic [STREAMS-1:0]    weight_fit;
+  logic                  pick_found;
+  logic [STREAM_W-1:0]   pick_stream;
+  logic [NUM_TILES-1:0]  pick_set;
+  fz_mcast_addr_t        pick_addr;
+  logic                  restart;
   logic                  remove;
   logic                  conflict;
   logic                  fits;
   logic [BUDGET_W+1:0]   needed;
-  logic                  cursor_at_tail;
-  logic [STREAM_W-1:0]   remove_next;
-  logic [STREAM_W-1:0]   remove_prev;
-  logic                  remove_is_head;
-  logic                  remove_is_tail;
-  logic                  list_single;
   logic                  flagged;
   logic                  block;
 
-  assign list_empty = (listed_q == '0);
+  // Streams that fit the budget left, by weight alone
+  assign free_budget = ((BUDGET_W + 1)'(gov_live_budget) >= gov_charged_total)
+                     ? (BUDGET_W + 1)'(gov_live_budget) - gov_charged_total : '0;
 
-  // Tile set of the stream under the cursor
-  assign cursor_addr = gov_addr[cursor_q];
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_fit
+    assign weight_fit[stream] = ((BUDGET_W + 1)'(gov_weight[stream]) <= free_budget);
+  end
+
+  // Examine the oldest listed stream not yet tried in this round. A stream that does not fit
+  // by weight is left out unless it is aged, because an aged stream must be seen to block.
+  assign admit_age_candidate = listed_q & ~tried_q & (weight_fit | gov_aged);
+  assign pick_found = (age_admit_pick != '0);
+
+  always_comb begin
+    pick_stream = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (age_admit_pick[stream]) begin
+        pick_stream |= STREAM_W'(stream);
+      end
+    end
+  end
+
+  // Tile set of the picked stream
+  assign pick_addr = gov_addr[pick_stream_q];
 
   always_comb begin
     for (int tile = 0; tile < NUM_TILES; tile++) begin
@@ -85,15 +105,15 @@ module fz_governor_admit
       logic [COORD_W-1:0] ty;
       tx = COORD_W'(tile % TILE_GRID_DIM);
       ty = COORD_W'(tile / TILE_GRID_DIM);
-      cursor_set[tile] = (tx >= cursor_addr.tx0) && (tx <= cursor_addr.tx1)
-                      && (ty >= cursor_addr.ty0) && (ty <= cursor_addr.ty1)
-                      && tiles_type_valid[tile]
-                      && ((cursor_addr.tile_type == TILE_TYPE_ANY)
-                          || (tiles_type[tile] == cursor_addr.tile_type));
+      pick_set[tile] = (tx >= pick_addr.tx0) && (tx <= pick_addr.tx1)
+                    && (ty >= pick_addr.ty0) && (ty <= pick_addr.ty1)
+                    && tiles_type_valid[tile]
+                    && ((pick_addr.tile_type == TILE_TYPE_ANY)
+                        || (tiles_type[tile] == pick_addr.tile_type));
     end
   end
 
-  // Second stage: check against the live busy map and totals
+  // Check against the live busy map and totals
   assign conflict = ((check_set_q & tiles_busy) != '0);
   assign needed = (BUDGET_W + 2)'(gov_charged_total) + (BUDGET_W + 2)'(check_weight_q);
   assign fits = (needed <= (BUDGET_W + 2)'(gov_live_budget));
@@ -112,86 +132,48 @@ module fz_governor_admit
   assign admit_stream = check_stream_q;
   assign admit_set = check_set_q;
 
-  // Insert only in cycles without a removal
-  assign insert = weight_valid && !remove;
-  assign weight_ready = insert;
+  // Start a new round from the oldest stream after an admission, a block or a release, and
+  // when every candidate has been tried
+  assign restart = remove || block || gov_release_valid || !pick_found;
 
-  assign remove_next = next_q[check_stream_q];
-  assign remove_prev = prev_q[check_stream_q];
-  assign remove_is_head = (head_q == check_stream_q);
-  assign remove_is_tail = (tail_q == check_stream_q);
-  assign list_single = remove_is_head && remove_is_tail;
-  assign cursor_at_tail = (cursor_q == tail_q);
-
-  // Age-ordered list of queued streams
+  // Listed streams and the streams tried in this round
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       listed_q <= '0;
-      head_q <= '0;
-      tail_q <= '0;
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        next_q[stream] <= '0;
-        prev_q[stream] <= '0;
-      end
-    end else if (remove) begin
-      listed_q[check_stream_q] <= 1'b0;
-      if (remove_is_head) begin
-        head_q <= remove_next;
-      end else begin
-        next_q[remove_prev] <= remove_next;
-      end
-      if (remove_is_tail) begin
-        tail_q <= remove_prev;
-      end else begin
-        prev_q[remove_next] <= remove_prev;
-      end
-    end else if (insert) begin
-      listed_q[weight_stream] <= 1'b1;
-      tail_q <= weight_stream;
-      if (list_empty) begin
-        head_q <= weight_stream;
-      end else begin
-        next_q[tail_q] <= weight_stream;
-        prev_q[weight_stream] <= tail_q;
-      end
-    end
-  end
-
-  // Cursor walks the list one stream per cycle and starts over after an admission
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cursor_valid_q <= 1'b0;
-      cursor_q <= '0;
-    end else if (remove) begin
-      cursor_valid_q <= !list_single;
-      cursor_q <= remove_is_head ? remove_next : head_q;
-    end else if (block) begin
-      cursor_q <= head_q;
-    end else if (!cursor_valid_q) begin
-      cursor_valid_q <= insert || !list_empty;
-      cursor_q <= list_empty ? weight_stream : head_q;
+      tried_q <= '0;
     end else begin
-      cursor_q <= cursor_at_tail ? head_q : next_q[cursor_q];
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (weight_valid && (weight_stream == STREAM_W'(stream))) begin
+          listed_q[stream] <= 1'b1;
+        end else if (remove && (check_stream_q == STREAM_W'(stream))) begin
+          listed_q[stream] <= 1'b0;
+        end
+      end
+      tried_q <= restart ? '0 : (tried_q | age_admit_pick);
     end
   end
 
-  // First stage: tile set and weight of the cursor stream
+  // Pick, then tile set and weight of the picked stream
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_stream_q <= '0;
       check_valid_q <= 1'b0;
       check_stream_q <= '0;
       check_weight_q <= '0;
       check_aged_q <= 1'b0;
     end else begin
-      check_valid_q <= cursor_valid_q && !remove && !block && listed_q[cursor_q];
-      check_stream_q <= cursor_q;
-      check_weight_q <= gov_weight[cursor_q];
-      check_aged_q <= gov_aged[cursor_q];
+      pick_valid_q <= pick_found && !remove && !block && !gov_release_valid;
+      pick_stream_q <= pick_stream;
+      check_valid_q <= pick_valid_q && !remove && !block && listed_q[pick_stream_q];
+      check_stream_q <= pick_stream_q;
+      check_weight_q <= gov_weight[pick_stream_q];
+      check_aged_q <= gov_aged[pick_stream_q];
     end
   end
 
   always_ff @(posedge clk) begin
-    check_set_q <= cursor_set;
+    check_set_q <= pick_set;
   end
 
 endmodule

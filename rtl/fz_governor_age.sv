@@ -16,6 +16,10 @@ module fz_governor_age
   input  logic [STREAMS-1:0]       age_resume_candidate,
   output logic [STREAMS-1:0]       age_resume_oldest,
 
+  // Oldest stream the admission walk has still to examine
+  input  logic [STREAMS-1:0]       admit_age_candidate,
+  output logic [STREAMS-1:0]       age_admit_pick,
+
   // Streams older than an admitted one
   input  logic [STREAMS-1:0]       age_admit_onehot,
   output logic [STREAMS-1:0]       age_admit_older
@@ -49,6 +53,8 @@ module fz_governor_age
                                   && ((older_q[row] & age_pause_candidate) == '0);
     assign age_resume_oldest[row] = age_resume_candidate[row]
                                  && ((column_older & age_resume_candidate) == '0);
+    assign age_admit_pick[row] = admit_age_candidate[row]
+                              && ((column_older & admit_age_candidate) == '0);
     assign age_admit_older[row] = ((older_q[row] & age_admit_onehot) != '0);
   end
 

@@ -23,6 +23,12 @@ module fz_governor_checker
   input logic                  stream_gov_open_valid,
   input logic [STREAM_W:0]     weight_queue_count,
   input logic                  weight_queue_ready,
+  input logic                  weight_valid,
+  input logic [STREAM_W-1:0]   weight_stream,
+  input logic [STREAMS-1:0]    queued,
+  input logic [STREAMS-1:0]    listed_q,
+  input logic [STREAM_W-1:0]   admit_stream,
+  input logic [STREAMS-1:0]    age_admit_pick,
   input logic                  dist_gov_repair_done,
   input fz_reg_req_t           regs_gov_req,
   input fz_reg_rsp_t           gov_regs_rsp
@@ -71,6 +77,18 @@ module fz_governor_checker
   a_weight_queue_ready: assert property (@(posedge clk) disable iff (!rst_n)
     stream_gov_open_valid |-> weight_queue_ready);
 
+  // Weights go to queued streams not yet listed, and only listed streams are admitted
+  a_weight_queued: assert property (@(posedge clk) disable iff (!rst_n)
+    weight_valid |-> queued[weight_stream] && !listed_q[weight_stream]);
+  a_admit_listed: assert property (@(posedge clk) disable iff (!rst_n)
+    admit_valid |-> queued[admit_stream] && listed_q[admit_stream]);
+  a_listed_queued: assert property (@(posedge clk) disable iff (!rst_n)
+    (listed_q & ~queued) == '0);
+
+  // One stream picked for the walk at a time
+  a_pick_one: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0(age_admit_pick));
+
   // Register window answers once per request
   a_tile_answer: assert property (@(posedge clk) disable iff (!rst_n)
     gov_regs_rsp.ready |=> !gov_regs_rsp.ready);
@@ -98,6 +116,12 @@ bind fz_governor fz_governor_checker u_checker (
   .stream_gov_open_valid(stream_gov_open_valid),
   .weight_queue_count   (weight_queue_count),
   .weight_queue_ready   (weight_queue_ready),
+  .weight_valid         (weight_valid),
+  .weight_stream        (weight_stream),
+  .queued               (queued),
+  .listed_q             (u_admit.listed_q),
+  .admit_stream         (admit_stream),
+  .age_admit_pick       (age_admit_pick),
   .dist_gov_repair_done (dist_gov_repair_done),
   .regs_gov_req         (regs_gov_req),
   .gov_regs_rsp         (gov_regs_rsp)

@@ -22,9 +22,8 @@ module fz_governor_weight
   input  logic [NUM_TILES-1:0]           tiles_type_valid,
   input  logic [NUM_TILES-1:0]           tiles_harvested,
 
-  // Result, held until taken
+  // Result, valid for one cycle
   output logic                           weight_valid,
-  input  logic                           weight_ready,
   output logic [STREAM_W-1:0]            weight_stream,
   output logic [TILE_COUNT_W-1:0]        weight_tiles,
   output logic [BUDGET_W-1:0]            weight_value,
@@ -33,36 +32,39 @@ module fz_governor_weight
   output logic                           weight_queue_ready
 );
 
-  localparam int unsigned ROW_W = $clog2(TILE_GRID_DIM);
   localparam int unsigned ROW_COUNT_W = $clog2(TILE_GRID_DIM + 1);
-  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(TILE_GRID_DIM - 1);
   localparam int unsigned PRODUCT_W = (WEIGHT_W + TILE_COUNT_W > BUDGET_W) ?
                                       WEIGHT_W + TILE_COUNT_W : BUDGET_W + 1;
 
-  typedef enum logic [1:0] {
-    WEIGHT_IDLE     = 2'd0,
-    WEIGHT_ROWS     = 2'd1,
-    WEIGHT_MULTIPLY = 2'd2,
-    WEIGHT_DONE     = 2'd3
-  } weight_state_e;
+  // Pipeline stages, one stream per stage
+  localparam int unsigned STAGE_SELECT = 0;
+  localparam int unsigned STAGE_ROWS = 1;
+  localparam int unsigned STAGE_SUM = 2;
+  localparam int unsigned STAGE_RESULT = 3;
+  localparam int unsigned STAGES = 4;
 
-  weight_state_e              state_q;
-  logic [STREAM_W-1:0]        stream_q;
-  logic [ROW_W-1:0]           row_q;
-  logic [TILE_COUNT_W-1:0]    tiles_q;
-  logic [TILE_COUNT_W-1:0]    live_q;
-  logic [BUDGET_W-1:0]        weight_q;
+  logic [STAGES-1:0]            stage_valid_q;
+  logic [STREAM_W-1:0]          stage_stream_q [STAGES];
 
-  logic                       queue_valid;
-  logic [STREAM_W-1:0]        queue_stream;
-  logic                       queue_pop;
-  fz_mcast_addr_t             addr;
-  logic                       row_inside;
-  logic [TILE_GRID_DIM-1:0]   row_set;
-  logic [TILE_GRID_DIM-1:0]   row_live;
-  logic [ROW_COUNT_W-1:0]     row_tiles;
-  logic [ROW_COUNT_W-1:0]     row_live_tiles;
-  logic [PRODUCT_W-1:0]       product;
+  fz_mcast_addr_t               select_addr_q;
+  logic [WEIGHT_W-1:0]          select_tile_weight_q;
+  logic [ROW_COUNT_W-1:0]       rows_tiles_q [TILE_GRID_DIM];
+  logic [ROW_COUNT_W-1:0]       rows_live_q [TILE_GRID_DIM];
+  logic [WEIGHT_W-1:0]          rows_tile_weight_q;
+  logic [TILE_COUNT_W-1:0]      sum_tiles_q;
+  logic [TILE_COUNT_W-1:0]      sum_live_q;
+  logic [WEIGHT_W-1:0]          sum_tile_weight_q;
+  logic [TILE_COUNT_W-1:0]      result_tiles_q;
+  logic [BUDGET_W-1:0]          result_weight_q;
+
+  logic                         queue_valid;
+  logic [STREAM_W-1:0]          queue_stream;
+  logic                         queue_pop;
+  logic [ROW_COUNT_W-1:0]       row_tiles [TILE_GRID_DIM];
+  logic [ROW_COUNT_W-1:0]       row_live [TILE_GRID_DIM];
+  logic [TILE_COUNT_W-1:0]      tiles_sum;
+  logic [TILE_COUNT_W-1:0]      live_sum;
+  logic [PRODUCT_W-1:0]         product;
 
   // Opened streams in age order
   fz_fifo #(
@@ -80,81 +82,114 @@ module fz_governor_weight
     .count    (weight_queue_count)
   );
 
-  assign queue_pop = (state_q == WEIGHT_IDLE) && queue_valid && !gov_weight_hold;
+  // One stream enters per cycle, and the pipeline never stalls because the admission list
+  // takes a result in every cycle
+  assign queue_pop = queue_valid && !gov_weight_hold;
 
-  // Tiles of the current row inside the rectangle with a matching type
-  assign addr = gov_addr[stream_q];
-  assign row_inside = ({1'b0, row_q} >= (ROW_W + 1)'(addr.ty0))
-                   && ({1'b0, row_q} <= (ROW_W + 1)'(addr.ty1));
-
+  // Count the tiles of each grid row inside the rectangle with a matching type
   always_comb begin
-    for (int column = 0; column < TILE_GRID_DIM; column++) begin
-      logic [TILE_INDEX_W-1:0] tile;
-      logic                    column_inside;
-      logic                    type_match;
-      tile = TILE_INDEX_W'(row_q) * TILE_INDEX_W'(TILE_GRID_DIM) + TILE_INDEX_W'(column);
-      column_inside = (COORD_W'(column) >= addr.tx0) && (COORD_W'(column) <= addr.tx1);
-      type_match = (addr.tile_type == TILE_TYPE_ANY) || (tiles_type[tile] == addr.tile_type);
-      row_set[column] = row_inside && column_inside && tiles_type_valid[tile] && type_match;
-      row_live[column] = row_set[column] && !tiles_harvested[tile];
+    for (int row = 0; row < TILE_GRID_DIM; row++) begin
+      logic row_inside;
+      row_inside = (COORD_W'(row) >= select_addr_q.ty0) && (COORD_W'(row) <= select_addr_q.ty1);
+      row_tiles[row] = '0;
+      row_live[row] = '0;
+      for (int column = 0; column < TILE_GRID_DIM; column++) begin
+        logic [TILE_INDEX_W-1:0] tile;
+        logic                    member;
+        tile = TILE_INDEX_W'(row * TILE_GRID_DIM + column);
+        member = row_inside
+              && (COORD_W'(column) >= select_addr_q.tx0) && (COORD_W'(column) <= select_addr_q.tx1)
+              && tiles_type_valid[tile]
+              && ((select_addr_q.tile_type == TILE_TYPE_ANY)
+                  || (tiles_type[tile] == select_addr_q.tile_type));
+        row_tiles[row] += ROW_COUNT_W'(member);
+        row_live[row] += ROW_COUNT_W'(member && !tiles_harvested[tile]);
+      end
     end
   end
 
+  // Add the rows
   always_comb begin
-    row_tiles = '0;
-    row_live_tiles = '0;
-    for (int column = 0; column < TILE_GRID_DIM; column++) begin
-      row_tiles += ROW_COUNT_W'(row_set[column]);
-      row_live_tiles += ROW_COUNT_W'(row_live[column]);
+    tiles_sum = '0;
+    live_sum = '0;
+    for (int row = 0; row < TILE_GRID_DIM; row++) begin
+      tiles_sum += TILE_COUNT_W'(rows_tiles_q[row]);
+      live_sum += TILE_COUNT_W'(rows_live_q[row]);
     end
   end
 
-  assign product = PRODUCT_W'(gov_tile_weight[stream_q]) * PRODUCT_W'(live_q);
+  assign product = PRODUCT_W'(sum_tile_weight_q) * PRODUCT_W'(sum_live_q);
 
-  // One grid row per cycle, then the multiply
+  // Stage valid flags and stream numbers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= WEIGHT_IDLE;
-      stream_q <= '0;
-      row_q <= '0;
-      tiles_q <= '0;
-      live_q <= '0;
-      weight_q <= '0;
+      stage_valid_q <= '0;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        stage_stream_q[stage] <= '0;
+      end
     end else begin
-      case (state_q)
-        WEIGHT_IDLE: begin
-          if (queue_pop) begin
-            state_q <= WEIGHT_ROWS;
-            stream_q <= queue_stream;
-            row_q <= '0;
-            tiles_q <= '0;
-            live_q <= '0;
-          end
+      stage_valid_q <= {stage_valid_q[STAGES-2:0], queue_pop};
+      if (queue_pop) begin
+        stage_stream_q[STAGE_SELECT] <= queue_stream;
+      end
+      for (int stage = 1; stage < STAGES; stage++) begin
+        if (stage_valid_q[stage-1]) begin
+          stage_stream_q[stage] <= stage_stream_q[stage-1];
         end
-        WEIGHT_ROWS: begin
-          tiles_q <= tiles_q + TILE_COUNT_W'(row_tiles);
-          live_q <= live_q + TILE_COUNT_W'(row_live_tiles);
-          row_q <= row_q + 1'b1;
-          if (row_q == LAST_ROW) begin
-            state_q <= WEIGHT_MULTIPLY;
-          end
-        end
-        WEIGHT_MULTIPLY: begin
-          weight_q <= (product[PRODUCT_W-1:BUDGET_W] != '0) ? {BUDGET_W{1'b1}} : product[BUDGET_W-1:0];
-          state_q <= WEIGHT_DONE;
-        end
-        default: begin
-          if (weight_ready) begin
-            state_q <= WEIGHT_IDLE;
-          end
-        end
-      endcase
+      end
     end
   end
 
-  assign weight_valid = (state_q == WEIGHT_DONE);
-  assign weight_stream = stream_q;
-  assign weight_tiles = tiles_q;
-  assign weight_value = weight_q;
+  // Stage data
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_addr_q <= '0;
+      select_tile_weight_q <= '0;
+      rows_tile_weight_q <= '0;
+      sum_tiles_q <= '0;
+      sum_live_q <= '0;
+      sum_tile_weight_q <= '0;
+      result_tiles_q <= '0;
+      result_weight_q <= '0;
+      for (int row = 0; row < TILE_GRID_DIM; row++) begin
+        rows_tiles_q[row] <= '0;
+        rows_live_q[row] <= '0;
+      end
+    end else begin
+      // Read the stream parameters
+      if (queue_pop) begin
+        select_addr_q <= gov_addr[queue_stream];
+        select_tile_weight_q <= gov_tile_weight[queue_stream];
+      end
+
+      // Row counts
+      if (stage_valid_q[STAGE_SELECT]) begin
+        rows_tile_weight_q <= select_tile_weight_q;
+        for (int row = 0; row < TILE_GRID_DIM; row++) begin
+          rows_tiles_q[row] <= row_tiles[row];
+          rows_live_q[row] <= row_live[row];
+        end
+      end
+
+      // Set size
+      if (stage_valid_q[STAGE_ROWS]) begin
+        sum_tiles_q <= tiles_sum;
+        sum_live_q <= live_sum;
+        sum_tile_weight_q <= rows_tile_weight_q;
+      end
+
+      // Weight, saturated
+      if (stage_valid_q[STAGE_SUM]) begin
+        result_tiles_q <= sum_tiles_q;
+        result_weight_q <= (product[PRODUCT_W-1:BUDGET_W] != '0) ? {BUDGET_W{1'b1}}
+                                                                 : product[BUDGET_W-1:0];
+      end
+    end
+  end
+
+  assign weight_valid = stage_valid_q[STAGE_RESULT];
+  assign weight_stream = stage_stream_q[STAGE_RESULT];
+  assign weight_tiles = result_tiles_q;
+  assign weight_value = result_weight_q;
 
 endmodule

@@ -6,7 +6,8 @@ module fz_governor_props
   import fz_pkg::*;
 #(
   localparam int unsigned SUM_W = BUDGET_W + STREAM_W + 1,
-  localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS)
+  localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS),
+  localparam int unsigned WEIGHT_STAGES = 4
 ) (
   input logic                             clk,
   input logic                             rst_n,
@@ -26,8 +27,8 @@ module fz_governor_props
   input logic                             check_valid_q,
   input logic [STREAM_W-1:0]              check_stream_q,
   input logic [BUDGET_W-1:0]              check_weight_q,
-  input logic [1:0]                       weight_state_q,
-  input logic [STREAM_W-1:0]              weight_stream_q,
+  input logic [WEIGHT_STAGES-1:0]         weight_stage_valid_q,
+  input logic [STREAM_W-1:0]              weight_stage_stream_q [WEIGHT_STAGES],
   input logic [STREAM_W-1:0]              queue_storage_q [STREAMS],
   input logic [QUEUE_PTR_W-1:0]           queue_write_ptr_q,
   input logic [QUEUE_PTR_W-1:0]           queue_read_ptr_q,
@@ -83,7 +84,7 @@ module fz_governor_props
     end
   end
 
-  // Find each queued stream in the weight queue, the weight unit or the admission list
+  // Find each queued stream in the weight queue, the weight pipeline or the admission list
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_place
     logic [STREAM_W+1:0] places;
 
@@ -94,8 +95,10 @@ module fz_governor_props
           places++;
         end
       end
-      if ((weight_state_q != 2'd0) && (weight_stream_q == STREAM_W'(stream))) begin
-        places++;
+      for (int stage = 0; stage < WEIGHT_STAGES; stage++) begin
+        if (weight_stage_valid_q[stage] && (weight_stage_stream_q[stage] == STREAM_W'(stream))) begin
+          places++;
+        end
       end
       if (listed_q[stream]) begin
         places++;
@@ -170,8 +173,8 @@ bind fz_governor fz_governor_props u_props (
   .check_valid_q    (u_admit.check_valid_q),
   .check_stream_q   (u_admit.check_stream_q),
   .check_weight_q   (u_admit.check_weight_q),
-  .weight_state_q   (u_weight.state_q),
-  .weight_stream_q  (u_weight.stream_q),
+  .weight_stage_valid_q(u_weight.stage_valid_q),
+  .weight_stage_stream_q(u_weight.stage_stream_q),
   .queue_storage_q  (u_weight.u_queue.storage_q),
   .queue_write_ptr_q(u_weight.u_queue.write_ptr_q),
   .queue_read_ptr_q (u_weight.u_queue.read_ptr_q),
