@@ -999,6 +999,7 @@ module tb_governor;
     wait_cycles(3);
     reset_model();
     foreach (model_live[stream]) model_live[stream] = 1'b0;
+    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
     @(negedge clk);
     rst_n = 1'b1;
     // Stream control needs several cycles to decode an OPEN, so the earliest OPEN reaches the
@@ -1032,6 +1033,53 @@ module tb_governor;
     wait_admitted(51, 100);
     check(model_admitted[51] && (status.admitted_weight == 14), "OPEN from the first cycle after reset admitted");
     complete(51);
+  endtask
+
+  // Phase 12: passes are counted by the oldest queued stream only, and a release admits the
+  // oldest stream that fits
+  task automatic phase_oldest_passes();
+    $display("phase 12: passes counted by the oldest queued stream, oldest admitted after a release");
+    cfg.age_limit = 8'd2;
+    set_budget(100);
+    wait_cycles(4);
+    admit_order.delete();
+    // X at 60 leaves no room for A or B at 50 each
+    open(52, rect(0, 0, 3, 0, 15), 15);
+    wait_admitted(52, 100);
+    open(53, rect(0, 1, 1, 1, 15), 25);
+    open(54, rect(2, 1, 3, 1, 15), 25);
+    open(55, rect(0, 2, 0, 2, 15), 10);
+    open(56, rect(1, 2, 1, 2, 15), 10);
+    wait_admitted(56, 100);
+    check(model_weight[52] == 60 && model_weight[53] == 50 && model_weight[54] == 50,
+          "weights 60, 50 and 50");
+    check(model_admitted[55] && model_admitted[56] && !model_admitted[53] && !model_admitted[54],
+          "two younger streams admitted past A and B");
+    // A has two passes now and is aged, so a younger stream that fits waits
+    open(57, rect(2, 2, 2, 2, 15), 10);
+    wait_cycles(60);
+    check(!model_admitted[57], "aged oldest stream blocks a younger one that fits");
+    // Once A is in, B has no passes of its own and does not block
+    complete(52);
+    wait_admitted(57, 100);
+    check(model_admitted[53] && model_admitted[57] && !model_admitted[54],
+          "A admitted, then the younger stream past B");
+    check(admit_cycle[53] < admit_cycle[57], "A admitted before the younger stream");
+    check(!status.stream_flagged, "no stream flagged");
+    // Two streams that fit once C leaves: the older one goes first
+    cfg.age_limit = '0;
+    open(58, rect(0, 3, 1, 3, 15), 15);
+    open(59, rect(2, 3, 3, 3, 15), 15);
+    wait_cycles(60);
+    check(!model_admitted[58] && !model_admitted[59], "streams of weight 30 wait with 80 admitted");
+    complete(55);
+    wait_cycles(20);
+    check(model_admitted[58] && !model_admitted[59], "the older of two streams that fit admitted");
+    finish_all();
+    wait_admitted(59, 200);
+    wait_admitted(54, 200);
+    finish_all();
+    check(status.admitted_weight == 0, "nothing charged at the end of phase 12");
   endtask
 
   initial begin
@@ -1081,6 +1129,7 @@ module tb_governor;
     phase_pause_timeout();
     phase_harvest_change();
     phase_reset_pausing();
+    phase_oldest_passes();
 
     wait_cycles(20);
     if (errors == 0) begin
