@@ -127,6 +127,7 @@ module tb_governor;
   int unsigned          admit_order[$];
   int unsigned          admit_cycle[STREAMS];
   int unsigned          release_count[STREAMS];
+  int unsigned          release_cycle[STREAMS];
   int unsigned          done_events[STREAMS];
   int unsigned          error_events[STREAMS];
   int unsigned          abort_count[STREAMS];
@@ -286,6 +287,7 @@ module tb_governor;
       model_live[stream] = 1'b0;
       model_state[stream] = STREAM_DONE;
       release_count[stream]++;
+      release_cycle[stream] = cycle;
     end
     if (rst_n && done_event_valid) done_events[done_event_stream]++;
     if (rst_n && error_event_valid) begin
@@ -1075,6 +1077,8 @@ module tb_governor;
     complete(55);
     wait_cycles(20);
     check(model_admitted[58] && !model_admitted[59], "the older of two streams that fit admitted");
+    check(admit_cycle[58] == release_cycle[55] + 3,
+          $sformatf("admitted 3 cycles after the release (%0d)", admit_cycle[58] - release_cycle[55]));
     finish_all();
     wait_admitted(59, 200);
     wait_admitted(54, 200);
