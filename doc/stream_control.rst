@@ -231,10 +231,10 @@ Admission
 The tile set of a stream is every tile inside its rectangle whose type is
 valid and matches (type 15 matches every tile). Its weight is the per-tile
 weight times the number of tiles of the set that are not harvested, saturated
-at 65,535. The governor computes tile sets and weights one stream at a time in
-OPEN order, one grid row per cycle, so a stream's weight is known G + 3 cycles
-after it reaches the head of that queue (19 cycles in the large build, 7 in the
-small). The harvested bit is read at that time and at no other, so set it
+at 65,535. The governor computes tile sets and weights in OPEN order in a
+four-stage pipeline that takes one stream per cycle, so a stream's weight is
+known 4 cycles after it reaches the head of that queue in both builds. The
+harvested bit is read in the second stage and at no other time, so set it
 before you open a stream that covers the tile. A later change of the bit
 changes neither the weight nor the tile set of a stream that is queued with
 its weight known, admitted, pausing or paused; such a stream keeps the weight
@@ -247,9 +247,15 @@ distributor loads every tile and repair-done is raised when all tiles have
 answered, so a stream opened in the first cycle after reset is queued and then
 charged with the full tile table.
 
-Queued streams whose weight is known are kept in OPEN order and examined one
-per cycle, oldest first, starting again from the oldest after every admission.
-A stream is admitted when all of the following hold:
+Queued streams whose weight is known are examined in rounds, oldest first. In
+every cycle the governor picks the oldest stream not yet examined in the round,
+leaving out streams whose weight is over the budget that is left (the live
+budget minus ``ADMITTED_WEIGHT`` and ``PAUSING_WEIGHT``) unless they are aged,
+and checks the picked stream's tile set and weight two cycles later. A new
+round starts after every admission, every release and every block by an aged
+stream, and when no stream is left to pick. The oldest stream that fits after
+a release is therefore admitted 3 cycles after the release. A stream is
+admitted when all of the following hold:
 
 * repair-done is set and no budget decrease is pending,
 * no paused stream waits to resume (a paused stream whose weight is at or under
@@ -271,11 +277,12 @@ or under ``LIVE_BUDGET``.
 Aging
 -----
 
-Each time a stream is admitted, every older stream that is still queued counts
-one pass. A stream whose count has reached ``AGE_LIMIT`` is aged. When the
-admission walk reaches an aged stream that it cannot admit, the walk starts
-again from the oldest stream, so no younger stream is admitted until the aged
-one fits. Two cases are exempt, and the stream is flagged instead of blocking:
+Each time a stream is admitted, the oldest queued stream that is older than it
+and whose count is below ``AGE_LIMIT`` counts one pass. A stream whose count
+has reached ``AGE_LIMIT`` is aged. When the admission walk reaches an aged
+stream that it cannot admit, the walk starts again from the oldest stream, so
+no younger stream is admitted until the aged one fits. Two cases are exempt,
+and the stream is flagged instead of blocking:
 
 * its weight is over the live budget,
 * a tile of its set is held by a paused stream.
@@ -285,6 +292,13 @@ at admission. A paused stream whose weight is over the live budget is flagged
 as well. ``STATUS.stream_flagged`` is set while any stream is flagged, and bit
 9 of a stream's state word shows its own flag. ``AGE_LIMIT`` resets to 16, and
 0 turns aging off. The count saturates at 255.
+
+Only one stream counts passes at a time, so a stream at position n of the age
+order waits for at most about n times ``AGE_LIMIT`` younger admissions before it
+blocks. If every older stream counted, most of a long queue would age within a
+few admissions, admission would fall back to plain age order, and the budget
+would drain before every heavy stream. With 64 queued groups this cost the
+utilization target several percent (see the known issues for the figures).
 
 Budget decrease
 ---------------
@@ -614,7 +628,9 @@ run in every test.
        paused stream), aging flags, a scan stream with its end marker out
        never paused, an MBIST pause with a finished and a harvested tile, a
        timeout while pausing, a harvested bit changed for a queued and an
-       admitted stream, a core reset while pausing followed by an OPEN
+       admitted stream, a core reset while pausing followed by an OPEN, passes
+       counted by the oldest queued stream only, the older of two streams that
+       fit admitted after a release
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
