@@ -16,8 +16,12 @@ package fz_pkg;
 
   localparam bit IS_SMALL = (BUILD == BUILD_SMALL);
 
-  // Build sizes
+  // Build sizes. The governor proof runs on a 2 x 2 grid with four streams.
+`ifdef FZ_PROOF
+  localparam int unsigned MESH_DIM = 2;
+`else
   localparam int unsigned MESH_DIM = IS_SMALL ? 4 : 8;
+`endif
   localparam int unsigned ROUTER_SPAN = IS_SMALL ? 1 : 2;
   localparam int unsigned NODES_PER_ROUTER = ROUTER_SPAN * ROUTER_SPAN;
   localparam int unsigned TILE_GRID_DIM = MESH_DIM * ROUTER_SPAN;
@@ -32,8 +36,12 @@ package fz_pkg;
   localparam int unsigned GRID_COORD_W = $clog2(TILE_GRID_DIM);
 
   // Controller sizes
+`ifdef FZ_PROOF
+  localparam int unsigned STREAMS = 4;
+`else
   localparam int unsigned STREAMS = 64;
-  localparam int unsigned STREAM_W = 6;
+`endif
+  localparam int unsigned STREAM_W = $clog2(STREAMS);
   localparam int unsigned STREAM_BUF_WORDS = 2048;
   localparam int unsigned STREAM_REGION_FLITS = 32;
   localparam int unsigned STREAM_START_CREDITS = 4;
@@ -206,7 +214,7 @@ package fz_pkg;
   localparam int unsigned TAP_INJECT_W = $bits(fz_tap_inject_update_t);
 
   // Tags of unicast reads issued inside the controller
-  localparam logic [STREAM_W-1:0] TAG_INTERNAL = 6'b100000;
+  localparam logic [STREAM_W-1:0] TAG_INTERNAL = {1'b1, {(STREAM_W - 1) {1'b0}}};
 
   localparam int unsigned FAIL_PAYLOAD = 2;
   localparam int unsigned DONE_PAYLOAD = 5;
