@@ -16,11 +16,13 @@ Failing tests
    * - Test
      - Reason
    * - ``top_budget_utilization_large``
-     - 64 queued groups of mixed weights and tile sets under a budget of 48
-       reach an average admitted weight of 88.5% of the budget from the first
-       admission to the last (seed 1), under the 90% target. The interval
-       includes the start, when weights are computed one stream per 19
-       cycles. This is the first attempt at the target.
+     - The utilization check passes (90.7%, see the targets below). The test
+       still fails on the stream windows it reads after the run. On 21 of the
+       64 streams ``SHIFT_SLOTS`` minus ``LOST_STROBES`` is 1 or 2 slots per
+       tile over the records times tiles that the model expects, for example
+       696 against 684 for a stream of 6 tiles and 114 records with no lost
+       strobe (seed 1). The other 43 streams match. The count comes from the
+       nodes' done responses, and the governor does not take part in it.
    * - ``top_continuity_heavy_large``
      - Four tile types stream at once at divisor 4 and one type fails on 40
        slots of every pattern, so that its fail queues fill and hold
@@ -152,12 +154,17 @@ Targets
        the testbench model every cycle in the governor tests. The proof in
        ``make formal`` is undecided (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Missed. ``top_budget_utilization_large`` in ``make test`` measured
-       88.5% of a budget of 48 over 14,492 cycles from the first admission to
-       the last (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO``. The
-       interval includes the start, when weights are computed one stream per
-       19 cycles. Admitted plus pausing weight never exceeded the live budget
-       in 1,811 register polls over that interval.
+     - Met on the test case. ``top_budget_utilization_large`` in ``make
+       test`` measured 90.7% of a budget of 48 over 13,644 cycles from the
+       first admission to the last (seed 1), read from ``WEIGHT_ACC_LO`` and
+       ``CYCLE_LO``. This is the second attempt. The first measured 88.5%,
+       with every older queued stream counting a pass at each admission, one
+       weight computed per 19 cycles and a walk of one stream per cycle. Most
+       of the loss was aging: most of the queue aged within a few admissions,
+       and the budget drained before every heavy stream. The figure depends on
+       the mix. Groups of this case weigh up to the whole budget, and such a
+       group is admitted only once the budget has drained. The test still
+       fails for another reason, see the failing tests.
    * - Repair boot: image at most 16,384 bits, repair-done within 12,000 cycles
      - Met. ``top_target_prog_one_large`` and ``top_target_prog_two_large``
        in ``make test`` program the 3% case through MBIST, the compressor and
@@ -383,8 +390,14 @@ Weaknesses found by reasoning
        paused-cycle counter, about 6,100 flops for the decrease, resume and
        statistics together.
    * - Governor
-     - ``fz_governor.sv`` is about 750 lines, of which about 200 are
+     - ``fz_governor.sv`` is about 790 lines, of which about 200 are
        declarations, at the limit of the file-size rule.
+   * - Governor
+     - Only the oldest queued stream below ``AGE_LIMIT`` counts passes, so a
+       younger stream can be passed over far more than ``AGE_LIMIT`` times
+       before it blocks (about its place in the age order times
+       ``AGE_LIMIT``). No stream waits for ever, because each becomes the
+       oldest in turn.
    * - Port bridge
      - Register packets wait for egress room in a 16-word queue. When reads
        that wait fill it, the next register packet waits at ingress and holds

@@ -234,11 +234,11 @@ weight times the number of tiles of the set that are not harvested, saturated
 at 65,535. The governor computes tile sets and weights in OPEN order in a
 four-stage pipeline that takes one stream per cycle, so a stream's weight is
 known 4 cycles after it reaches the head of that queue in both builds. The
-harvested bit is read in the second stage and at no other time, so set it
-before you open a stream that covers the tile. A later change of the bit
-changes neither the weight nor the tile set of a stream that is queued with
-its weight known, admitted, pausing or paused; such a stream keeps the weight
-it was given and is released with it. The change applies to every stream whose
+harvested bit is read once, in the cycle after the stream leaves the queue, so
+set it before you open a stream that covers the tile. A later change of the
+bit changes neither the weight nor the tile set of a stream that is queued
+with its weight known, admitted, pausing or paused; such a stream keeps the
+weight it was given and is released with it. The change applies to every stream whose
 weight is computed afterwards. A harvested tile stays in the tile set, so it
 is still held by the stream and still sends its done response.
 
