@@ -111,7 +111,11 @@ module fz_governor
   logic [31:0]                    paused_cycles_q [STREAMS];
   logic [31:0]                    admit_stamp_q [STREAMS];
   logic [31:0]                    end_stamp_q [STREAMS];
-  logic [STREAMS-1:0]             complete_q;
+  logic [STREAMS-1:0]             complete_ready;
+  logic [STREAMS-1:0]             complete_first;
+  logic                           complete_pick_valid_q;
+  logic [STREAM_W-1:0]            complete_pick_stream_q;
+  logic [BUDGET_W-1:0]            complete_pick_weight_q;
 
   logic [STREAMS-1:0]             queued;
   logic [STREAMS-1:0]             admitted;
@@ -149,6 +153,7 @@ module fz_governor
 
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
+  logic [BUDGET_W-1:0]            admit_weight;
   logic [NUM_TILES-1:0]           admit_set;
   logic                           admit_flag_valid;
   logic [STREAM_W-1:0]            admit_flag_stream;
@@ -318,6 +323,7 @@ module fz_governor
     .tiles_paused     (tiles_paused),
     .admit_valid      (admit_valid),
     .admit_stream     (admit_stream),
+    .admit_weight     (admit_weight),
     .admit_set        (admit_set),
     .admit_flag_valid (admit_flag_valid),
     .admit_flag_stream(admit_flag_stream),
@@ -431,35 +437,48 @@ module fz_governor
                      && ((resume_pick_q & resume_oldest & ~release_hit) != '0);
   assign resume_stream = encode(resume_pick_q);
 
-  // Streams with every done response in, oldest number first
+  // Streams with every done response in. The lowest stream number is picked a cycle ahead
+  // with its weight, so the release that follows reaches the totals from registers.
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_complete
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        complete_q[stream] <= 1'b0;
-      end else begin
-        complete_q[stream] <= (done_left_q[stream] == '0)
-                           && (((admitted[stream] || pausing[stream] || paused[stream])
-                                && end_injected_q[stream])
-                               || (error_state[stream] && held_q[stream]))
-                           && !release_hit[stream];
+    assign complete_ready[stream] = (done_left_q[stream] == '0)
+                                 && (((admitted[stream] || pausing[stream] || paused[stream])
+                                      && end_injected_q[stream])
+                                     || (error_state[stream] && held_q[stream]))
+                                 && !release_hit[stream];
+  end
+
+  always_comb begin
+    complete_first = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (complete_ready[stream]) begin
+        complete_first = '0;
+        complete_first[stream] = 1'b1;
       end
     end
   end
 
-  always_comb begin
-    release_valid = 1'b0;
-    release_stream = '0;
-    release_by_clear = 1'b0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if (complete_q[stream]) begin
-        release_valid = 1'b1;
-        release_stream = STREAM_W'(stream);
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_pick_valid_q <= 1'b0;
+      complete_pick_stream_q <= '0;
+      complete_pick_weight_q <= '0;
+    end else begin
+      complete_pick_valid_q <= (complete_ready != '0);
+      complete_pick_stream_q <= encode(complete_first);
+      complete_pick_weight_q <= pick_weight(complete_first, weight_q);
     end
-    if (!release_valid && clear_pending_q && (state_q[clear_stream_q] == STREAM_ERROR)
+  end
+
+  always_comb begin
+    release_valid = complete_pick_valid_q;
+    release_stream = complete_pick_stream_q;
+    release_weight = complete_pick_weight_q;
+    release_by_clear = 1'b0;
+    if (!complete_pick_valid_q && clear_pending_q && (state_q[clear_stream_q] == STREAM_ERROR)
         && held_q[clear_stream_q]) begin
       release_valid = 1'b1;
       release_stream = clear_stream_q;
+      release_weight = weight_q[clear_stream_q];
       release_by_clear = 1'b1;
     end
   end
@@ -664,7 +683,6 @@ module fz_governor
   end
 
   // Totals: admitted and error streams that hold their tiles, and pausing streams
-  assign release_weight = weight_q[release_stream];
   assign release_state = state_q[release_stream];
 
   always_comb begin
@@ -675,8 +693,8 @@ module fz_governor
     total_add = '0;
     total_sub = '0;
     if (admit_valid) begin
-      total_add += TOTAL_W'(weight_q[admit_stream]);
-      charged_add += TOTAL_W'(weight_q[admit_stream]);
+      total_add += TOTAL_W'(admit_weight);
+      charged_add += TOTAL_W'(admit_weight);
     end
     if (resume_apply) begin
       charged_add += TOTAL_W'(resume_weight_q);

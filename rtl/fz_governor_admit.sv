@@ -41,6 +41,7 @@ module fz_governor_admit
   // Admission
   output logic                             admit_valid,
   output logic [STREAM_W-1:0]              admit_stream,
+  output logic [BUDGET_W-1:0]              admit_weight,
   output logic [NUM_TILES-1:0]             admit_set,
 
   // Aged stream examined, flagged when it cannot block
@@ -130,6 +131,7 @@ module fz_governor_admit
 
   assign admit_valid = remove;
   assign admit_stream = check_stream_q;
+  assign admit_weight = check_weight_q;
   assign admit_set = check_set_q;
 
   // Start a new round from the oldest stream after an admission, a block or a release, and

@@ -22,7 +22,9 @@ module fz_governor_props
   input fz_stream_state_e                 state_q [STREAMS],
   input logic [STREAMS-1:0]               held_q,
   input logic [STREAMS-1:0][BUDGET_W-1:0] weight_q,
-  input logic [STREAMS-1:0]               complete_q,
+  input logic                             complete_pick_valid_q,
+  input logic [STREAM_W-1:0]              complete_pick_stream_q,
+  input logic [BUDGET_W-1:0]              complete_pick_weight_q,
   input logic [STREAMS-1:0]               listed_q,
   input logic                             check_valid_q,
   input logic [STREAM_W-1:0]              check_stream_q,
@@ -118,7 +120,9 @@ module fz_governor_props
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
   assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
   assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
-  assign complete_charged = ((complete_q & ~(charged | paused_or_pausing)) == '0);
+  assign complete_charged = !complete_pick_valid_q
+                         || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
+                             && (complete_pick_weight_q == weight_q[complete_pick_stream_q]));
   assign held_in_error = (held_q & ~charged) == '0;
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
@@ -168,7 +172,9 @@ bind fz_governor fz_governor_props u_props (
   .state_q          (state_q),
   .held_q           (held_q),
   .weight_q         (weight_q),
-  .complete_q       (complete_q),
+  .complete_pick_valid_q(complete_pick_valid_q),
+  .complete_pick_stream_q(complete_pick_stream_q),
+  .complete_pick_weight_q(complete_pick_weight_q),
   .listed_q         (u_admit.listed_q),
   .check_valid_q    (u_admit.check_valid_q),
   .check_stream_q   (u_admit.check_stream_q),
