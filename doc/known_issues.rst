@@ -398,6 +398,12 @@ Weaknesses found by reasoning
        before it blocks (about its place in the age order times
        ``AGE_LIMIT``). No stream waits for ever, because each becomes the
        oldest in turn.
+   * - Governor
+     - The admission walk skips a stream that is over the budget left unless
+       it is aged, and a flag changes only when the walk examines the stream.
+       A flagged stream whose count falls under ``AGE_LIMIT`` because the
+       register was raised therefore stays flagged until it fits the budget
+       left or is admitted.
    * - Port bridge
      - Register packets wait for egress room in a 16-word queue. When reads
        that wait fill it, the next register packet waits at ingress and holds
