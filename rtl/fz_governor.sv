@@ -168,6 +168,10 @@ module fz_governor
   logic                           release_by_clear;
   logic                           clear_pending_q;
   logic [STREAM_W-1:0]            clear_stream_q;
+  logic                           clear_ready;
+  logic                           clear_pick_valid_q;
+  logic [STREAM_W-1:0]            clear_pick_stream_q;
+  logic [BUDGET_W-1:0]            clear_pick_weight_q;
 
   logic [STREAMS-1:0]             pause_candidate;
   logic [STREAMS-1:0]             pause_youngest;
@@ -469,21 +473,32 @@ module fz_governor
     end
   end
 
-  always_comb begin
-    release_valid = complete_pick_valid_q;
-    release_stream = complete_pick_stream_q;
-    release_weight = complete_pick_weight_q;
-    release_by_clear = 1'b0;
-    if (!complete_pick_valid_q && clear_pending_q && (state_q[clear_stream_q] == STREAM_ERROR)
-        && held_q[clear_stream_q]) begin
-      release_valid = 1'b1;
-      release_stream = clear_stream_q;
-      release_weight = weight_q[clear_stream_q];
-      release_by_clear = 1'b1;
+  // Release by a write of 0 to the state word, when no finished stream is picked. The
+  // pick is made a cycle ahead as well, and nothing can release or reopen the stream
+  // in between, because it stays in error and held.
+  assign clear_ready = clear_pending_q && !stats_gov_clear_valid
+                    && (state_q[clear_stream_q] == STREAM_ERROR) && held_q[clear_stream_q]
+                    && !release_hit[clear_stream_q] && (complete_ready == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pick_valid_q <= 1'b0;
+      clear_pick_stream_q <= '0;
+      clear_pick_weight_q <= '0;
+    end else begin
+      clear_pick_valid_q <= clear_ready;
+      clear_pick_stream_q <= clear_stream_q;
+      clear_pick_weight_q <= weight_q[clear_stream_q];
     end
   end
 
-  // Release by a write of 0 to the state word, after any release of the same cycle
+  always_comb begin
+    release_valid = complete_pick_valid_q || clear_pick_valid_q;
+    release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
+    release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
+    release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pending_q <= 1'b0;
@@ -491,7 +506,8 @@ module fz_governor
     end else if (stats_gov_clear_valid) begin
       clear_pending_q <= 1'b1;
       clear_stream_q <= stats_gov_clear_stream;
-    end else if (release_by_clear || !held_q[clear_stream_q]) begin
+    end else if ((release_by_clear && (clear_pick_stream_q == clear_stream_q))
+                 || !held_q[clear_stream_q]) begin
       clear_pending_q <= 1'b0;
     end
   end

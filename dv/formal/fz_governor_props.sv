@@ -25,6 +25,9 @@ module fz_governor_props
   input logic                             complete_pick_valid_q,
   input logic [STREAM_W-1:0]              complete_pick_stream_q,
   input logic [BUDGET_W-1:0]              complete_pick_weight_q,
+  input logic                             clear_pick_valid_q,
+  input logic [STREAM_W-1:0]              clear_pick_stream_q,
+  input logic [BUDGET_W-1:0]              clear_pick_weight_q,
   input logic [STREAMS-1:0]               listed_q,
   input logic                             check_valid_q,
   input logic [STREAM_W-1:0]              check_stream_q,
@@ -120,9 +123,14 @@ module fz_governor_props
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
   assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
   assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
-  assign complete_charged = !complete_pick_valid_q
-                         || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
-                             && (complete_pick_weight_q == weight_q[complete_pick_stream_q]));
+  assign complete_charged = (!complete_pick_valid_q
+                          || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
+                              && (complete_pick_weight_q == weight_q[complete_pick_stream_q])))
+                         && (!clear_pick_valid_q
+                             || (!complete_pick_valid_q
+                                 && (state_q[clear_pick_stream_q] == STREAM_ERROR)
+                                 && held_q[clear_pick_stream_q]
+                                 && (clear_pick_weight_q == weight_q[clear_pick_stream_q])));
   assign held_in_error = (held_q & ~charged) == '0;
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
@@ -175,6 +183,9 @@ bind fz_governor fz_governor_props u_props (
   .complete_pick_valid_q(complete_pick_valid_q),
   .complete_pick_stream_q(complete_pick_stream_q),
   .complete_pick_weight_q(complete_pick_weight_q),
+  .clear_pick_valid_q(clear_pick_valid_q),
+  .clear_pick_stream_q(clear_pick_stream_q),
+  .clear_pick_weight_q(clear_pick_weight_q),
   .listed_q         (u_admit.listed_q),
   .check_valid_q    (u_admit.check_valid_q),
   .check_stream_q   (u_admit.check_stream_q),
