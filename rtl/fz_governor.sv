@@ -211,6 +211,7 @@ module fz_governor
   logic                           scan_high_greater_q;
   logic                           scan_high_equal_q;
   logic                           scan_low_greater_q;
+  logic [BUDGET_W-1:0]            scan_weight_q;
   logic                           timeout_valid;
   logic [STREAM_W-1:0]            timeout_stream;
   logic                           timeout_pausing;
@@ -233,6 +234,10 @@ module fz_governor
   logic [TOTAL_W-1:0]             pausing_sub;
   logic [TOTAL_W-1:0]             total_add;
   logic [TOTAL_W-1:0]             total_sub;
+  logic [TOTAL_W-1:0]             total_next;
+  logic [TOTAL_W-1:0]             charged_next;
+  logic [BUDGET_W:0]              total_admitted;
+  logic [BUDGET_W:0]              charged_admitted;
   logic [BUDGET_W-1:0]            release_weight;
   fz_stream_state_e               release_state;
 
@@ -525,6 +530,7 @@ module fz_governor
       scan_high_greater_q <= 1'b0;
       scan_high_equal_q <= 1'b0;
       scan_low_greater_q <= 1'b0;
+      scan_weight_q <= '0;
       for (int stage = 0; stage < SCAN_STAGES; stage++) begin
         scan_stream_q[stage] <= '0;
       end
@@ -559,6 +565,7 @@ module fz_governor
       scan_valid_q[4] <= scan_valid_q[3]
                       && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
       scan_stream_q[4] <= scan_stream_q[3];
+      scan_weight_q <= weight_q[scan_stream_q[3]];
     end
   end
 
@@ -708,10 +715,6 @@ module fz_governor
     pausing_sub = '0;
     total_add = '0;
     total_sub = '0;
-    if (admit_valid) begin
-      total_add += TOTAL_W'(admit_weight);
-      charged_add += TOTAL_W'(admit_weight);
-    end
     if (resume_apply) begin
       charged_add += TOTAL_W'(resume_weight_q);
       total_add += TOTAL_W'(resume_weight_q);
@@ -725,8 +728,8 @@ module fz_governor
       total_sub += TOTAL_W'(paused_weight_q);
     end
     if (timeout_valid && timeout_pausing) begin
-      charged_add += TOTAL_W'(weight_q[timeout_stream]);
-      pausing_sub += TOTAL_W'(weight_q[timeout_stream]);
+      charged_add += TOTAL_W'(scan_weight_q);
+      pausing_sub += TOTAL_W'(scan_weight_q);
     end
     if (release_valid) begin
       if ((release_state == STREAM_ADMITTED) || (release_state == STREAM_ERROR)) begin
@@ -739,6 +742,13 @@ module fz_governor
     end
   end
 
+  // Add an admission's weight beside the other changes and select at the end, because the
+  // admission decision itself needs most of the cycle
+  assign total_next = TOTAL_W'(total_q) + total_add - total_sub;
+  assign charged_next = TOTAL_W'(charged_q) + charged_add - charged_sub;
+  assign total_admitted = (BUDGET_W + 1)'(total_next + TOTAL_W'(admit_weight));
+  assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
+
   // The live budget follows a raise at once and a lower target once the totals fit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -747,8 +757,8 @@ module fz_governor
       total_q <= '0;
       live_q <= '0;
     end else begin
-      total_q <= (BUDGET_W + 1)'(TOTAL_W'(total_q) + total_add - total_sub);
-      charged_q <= (BUDGET_W + 1)'(TOTAL_W'(charged_q) + charged_add - charged_sub);
+      total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
+      charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
       pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
       if (!budget_pending || (total_q <= (BUDGET_W + 1)'(target))) begin
         live_q <= target;

@@ -67,7 +67,11 @@ module fz_governor_admit
   logic [STREAM_W-1:0]   pick_stream;
   logic [NUM_TILES-1:0]  pick_set;
   fz_mcast_addr_t        pick_addr;
-  logic                  restart;
+  logic                  remove_q;
+  logic                  block_q;
+  logic                  empty_q;
+  logic                  round_over;
+  logic [STREAMS-1:0]    tried;
   logic                  remove;
   logic                  conflict;
   logic                  fits;
@@ -85,7 +89,7 @@ module fz_governor_admit
 
   // Examine the oldest listed stream not yet tried in this round. A stream that does not fit
   // by weight is left out unless it is aged, because an aged stream must be seen to block.
-  assign admit_age_candidate = listed_q & ~tried_q & (weight_fit | gov_aged);
+  assign admit_age_candidate = listed_q & ~tried & (weight_fit | gov_aged);
   assign pick_found = (age_admit_pick != '0);
 
   always_comb begin
@@ -127,7 +131,7 @@ module fz_governor_admit
 
   assign admit_flag_valid = check_valid_q && listed_q[check_stream_q];
   assign admit_flag_stream = check_stream_q;
-  assign admit_flag_value = check_aged_q && flagged && !remove;
+  assign admit_flag_value = check_aged_q && flagged;
 
   assign admit_valid = remove;
   assign admit_stream = check_stream_q;
@@ -135,15 +139,24 @@ module fz_governor_admit
   assign admit_set = check_set_q;
 
   // Start a new round from the oldest stream after an admission, a block or a release, and
-  // when every candidate has been tried
-  assign restart = remove || block || gov_release_valid || !pick_found;
+  // when every candidate has been tried. Admissions, blocks and empty rounds clear the tried
+  // streams through registered flags in the next cycle, which gives the same candidates as
+  // clearing the register and keeps these decisions off the 64 flops.
+  assign round_over = remove_q || block_q || empty_q;
+  assign tried = round_over ? '0 : tried_q;
 
   // Listed streams and the streams tried in this round
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       listed_q <= '0;
       tried_q <= '0;
+      remove_q <= 1'b0;
+      block_q <= 1'b0;
+      empty_q <= 1'b0;
     end else begin
+      remove_q <= remove;
+      block_q <= block;
+      empty_q <= !pick_found;
       for (int stream = 0; stream < STREAMS; stream++) begin
         if (weight_valid && (weight_stream == STREAM_W'(stream))) begin
           listed_q[stream] <= 1'b1;
@@ -151,7 +164,7 @@ module fz_governor_admit
           listed_q[stream] <= 1'b0;
         end
       end
-      tried_q <= restart ? '0 : (tried_q | age_admit_pick);
+      tried_q <= gov_release_valid ? '0 : (tried | age_admit_pick);
     end
   end
 
