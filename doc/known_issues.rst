@@ -187,24 +187,29 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
-       ``make synth`` of ``fz_ctrl`` with the compressor and programmer, at
-       commit a34985f: 181,023 cells. The synthesis tool's own layout estimate
-       reports the clock met with 3 ps to spare, while the report's fan-out
-       wire estimate gives -152 ps on the stream credit counters
-       (``u_msg.credits_q``). Static timing without wire load gives +219.5 ps
-       setup at the slow corner (the governor's ``charged_q`` sum), +920.7 ps
-       at the fast one, and +21.1 ps and +14.9 ps hold. No path of the
-       compressor or programmer is among the ten worst of either list, so the
-       encoder's compare and priority encode were not split further. The run
-       before, at commit 03e95f1, gave -173 ps on the governor's
-       ``scan_age_q`` with the CRC step from ``fuse_read_data`` at +173 ps,
-       which has been registered since.
-       The governor's age subtract has since been split into 16-bit halves
-       over two stages and the compare into halves over two more, and the
-       governor gained the decrease, resume and aging logic. A ``make synth``
-       of ``fz_ctrl`` with those changes was killed by the operating system
-       for lack of memory after 27 minutes on a shared machine, so the
-       controller has no synthesis figure after them.
+       ``make synth SYNTH_BLOCKS=ctrl`` at commit 6c6b3e3: ``fz_ctrl`` has
+       286,237 cells, 60,317 of them registers. By the synthesis tool's own
+       layout estimate it misses 1.876 ns by 16 ps, on a reset path from
+       ``trst_n`` to the asynchronous reset pin of the write-side reset
+       synchronizer of the TAP response FIFO
+       (``u_tap.u_access.u_response_fifo.u_wr_reset_sync``). The report's
+       fan-out wire estimate gives -249 ps, worst from ``psel`` into the
+       register file's error counters and weight shadow registers
+       (``u_regs.error_count_q``, ``u_regs.weight_hi_shadow_q``). Static
+       timing without wire load gives +225 ps setup at the slow corner (the
+       stream slots' ``ready_q``), +837 ps at the fast one, and +21 ps and
+       +18 ps hold. A path report on that netlist with the same fan-out
+       estimate gives the governor's worst path as -71 ps, from the
+       completion timeout's stream (``scan_stream_q``) through the state
+       check of a timed-out pausing stream into ``charged_q``. The
+       completion-timeout age subtract is not among the 15 worst governor
+       endpoints, the last of which is at -11 ps. In the three runs before it
+       (commits d3e54e3, 8190e0d and 62b1b20) the governor's worst paths were
+       -201 ps, -105 ps and -132 ps by that estimate: the release by a state
+       word write into the totals, then the admission decision into the
+       totals and into the aged flag. Each now starts at a register. The cell
+       count rose from 181,023 at commit a34985f, and the synthesis tool puts
+       about 39% of the gates in ``fz_stream_ingress``.
        ``make synth`` of the cluster tile at commit d69dfa4, the first with
        the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
        1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
