@@ -1,12 +1,11 @@
 [options]
 mode prove
-depth 1
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
-read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
+read_slang --no-synthesis-define -DFZ_SMALL -DFZ_PROOF -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
 prep -top fz_governor_formal
 
 [files]

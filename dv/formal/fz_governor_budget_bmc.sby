@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 8
+depth 20
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
+read_slang --no-synthesis-define -DFZ_SMALL -DFZ_PROOF -DFORMAL fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
 prep -top fz_governor_formal
 
 [files]
