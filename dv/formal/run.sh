@@ -32,7 +32,9 @@ for sby_file in "${proofs[@]}"; do
   mode=$(awk '$1 == "mode" { print $2; exit }' "$sby_file")
   depth=$(awk '$1 == "depth" { print $2; exit }' "$sby_file")
   depth=${depth:-20}
-  if [ "$mode" = "prove" ]; then
+  if [ "$mode" = "prove" ] && grep -q '^abc pdr' "$sby_file"; then
+    scope="unbounded, property directed reachability"
+  elif [ "$mode" = "prove" ]; then
     scope="k-induction depth $depth"
   else
     scope="bounded depth $depth"
