@@ -23,14 +23,18 @@ Governor budget invariant
 ``fz_governor_budget.sby`` proves that the charged total of the governor plus
 ``PAUSING_WEIGHT`` never exceeds ``LIVE_BUDGET``, for every sequence of stream
 opens, end markers, done responses, budget writes, completion timeouts, state
-word clears, repair-loaded responses and tile window accesses. It is a
-k-induction proof (k = 1), so it is unbounded once it closes.
+word clears, repair-loaded responses and tile window accesses. It uses
+property directed reachability (the ``abc pdr`` engine), which looks for an
+inductive invariant by itself, so the proof is unbounded once it closes.
 ``fz_governor_budget_bmc.sby`` checks the same properties as a bounded check
-of depth 8 from reset.
+of depth 20 from reset.
 
-The proof uses the small build (16 tiles) and the full stream table (64
-streams), because the governor takes its sizes from the package. Its inputs
-are free, with these constraints from the interface:
+Both run with ``FZ_PROOF`` defined on top of the small build, which gives the
+package four streams on a 2 x 2 tile grid (4 tiles). The governor takes every
+size from the package, so the logic is the same as in the builds, with
+narrower stream numbers, a 4-entry weight queue and a 4 x 4 age matrix. The
+budget and weight widths are those of the builds. The model has 994 state bits.
+Its inputs are free, with these constraints from the interface:
 
 * reset is asserted in the first cycle and released after it,
 * an OPEN names a stream in ``FREE`` or ``DONE``, or in ``ERROR`` after its
@@ -43,8 +47,8 @@ unconstrained, including done responses for streams that are not admitted
 and end markers for streams that are still queued.
 
 The budget invariant alone is not inductive, so the property module
-``fz_governor_props`` also states the invariants that make it so. All of them
-are proved with it.
+``fz_governor_props`` also states the invariants that should make it so. All of
+them are checked with it.
 
 .. list-table::
    :header-rows: 1
@@ -59,10 +63,12 @@ are proved with it.
      - the charged total equals the sum of the weights of streams in ``ADMITTED``
        and of held streams in ``ERROR``
    * - ``complete_charged``
-     - a stream marked complete for release is charged
+     - a stream picked for release is charged, pausing or paused and its picked
+       weight is its weight, and a stream picked for release by a state word
+       write is held in ``ERROR``
    * - ``streams_placed``
-     - a stream sits in at most one of the weight queue, the weight unit and the
-       admission list, and only while it is ``QUEUED``
+     - a stream sits in at most one of the weight queue, the four stages of the
+       weight pipeline and the admission list, and only while it is ``QUEUED``
    * - ``held_in_error``
      - a held stream is in ``ERROR``
    * - ``check_weight``
@@ -162,17 +168,18 @@ undecided and is reported as ``UNKNOWN``.
      - Result
      - Time
    * - ``fz_governor_budget``
-     - small build, 64 streams
-     - k-induction, k = 1
-     - UNKNOWN: the base case passes, the induction step was still undecided
-       after 15 minutes with yices and with bitwuzla
-     - over 15 min
+     - 4 streams, 4 tiles (``FZ_PROOF``)
+     - unbounded (``abc pdr``)
+     - UNKNOWN: of the ten assertions only ``queue_pointers`` was proved
+       (frame 6). The others, ``budget`` among them, were still open when the
+       run was stopped after 20 minutes.
+     - over 20 min
    * - ``fz_governor_budget_bmc``
-     - small build, 64 streams
-     - bounded, 8 steps
-     - UNKNOWN: steps 0 to 6 passed (a run of depth 12), step 7 was still
-       undecided after 7 minutes
-     - over 12 min
+     - 4 streams, 4 tiles (``FZ_PROOF``)
+     - bounded, 20 steps
+     - UNKNOWN: steps 0 to 17 passed with yices, step 18 was still undecided
+       when the run was stopped after 15 minutes
+     - over 15 min
    * - ``fz_mesh2x2_delivery``
      - 2 x 2 mesh, all four VCs
      - bounded, 60 steps (30 cycles)
@@ -193,8 +200,14 @@ undecided and is reported as ``UNKNOWN``.
 Known gaps
 ----------
 
-* The governor induction has not closed, so the budget invariant is shown
-  only for the first 7 steps after reset.
+* The governor proof has not closed, so the budget invariant is shown only
+  for the first 18 steps after reset (steps 0 to 17), at four streams and four
+  tiles. A k-induction run of depth 3 at the same size, with the same
+  properties, passed its base case and failed its induction step on
+  ``held_in_error`` from a start state that reset cannot reach, so the listed
+  invariants are not yet inductive. An earlier bounded run with 64 streams, on
+  the governor before its admission walk and weight pipeline were changed,
+  reached step 6.
 * The LZ round trip is checked for the first 29 steps only, which is shorter
   than the longest round trip seen in simulation (36 cycles), so the proof
   does not cover every message yet.

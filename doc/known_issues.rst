@@ -152,7 +152,8 @@ Targets
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
        the testbench model every cycle in the governor tests. The proof in
-       ``make formal`` is undecided (see below).
+       ``make formal`` is undecided, and the bounded check holds for 18 steps
+       (see below).
    * - Power: 90% average utilization with 64 queued groups
      - Met on the test case. ``top_budget_utilization_large`` in ``make
        test`` measured 90.7% of a budget of 48 over 13,644 cycles from the
@@ -270,14 +271,17 @@ Checks that do not pass yet
        fails are not yet shown.
        The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
-       clock gates with a pass-through. The governor properties now cover the two-phase
+       clock gates with a pass-through. The governor properties cover the two-phase
        decrease (admitted plus pausing at or under the live budget, both
-       totals equal to the sums over the stream states). Their bounded check
-       (``fz_governor_budget_bmc``, depth 8) proved steps 0 to 3 and was
-       stopped after 25 minutes in step 4 on a machine loaded far beyond its
-       cores, so the invariant is shown for the first 4 cycles from reset
-       only. The induction (``fz_governor_budget``) was not run after the
-       change; it was undecided after 15 minutes before it. The 2 x 2 mesh delivery
+       totals equal to the sums over the stream states). They now run with
+       four streams on a 2 x 2 grid (``FZ_PROOF``). The unbounded proof
+       (``fz_governor_budget``, property directed reachability) was undecided
+       after 20 minutes, with one supporting invariant proved and the budget
+       invariant open. The bounded check (``fz_governor_budget_bmc``) passed
+       steps 0 to 17 and was stopped in step 18 after 15 minutes, so the
+       invariant is shown for the first 18 cycles from reset. A k-induction
+       run of depth 3 failed its induction step from an unreachable state, so
+       the supporting invariants are not yet strong enough. The 2 x 2 mesh delivery
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
