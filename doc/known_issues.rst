@@ -399,7 +399,7 @@ Weaknesses found by reasoning
        paused-cycle counter, about 6,100 flops for the decrease, resume and
        statistics together.
    * - Governor
-     - ``fz_governor.sv`` is about 790 lines, of which about 200 are
+     - ``fz_governor.sv`` is about 830 lines, of which about 230 are
        declarations, at the limit of the file-size rule.
    * - Governor
      - Only the oldest queued stream below ``AGE_LIMIT`` counts passes, so a
