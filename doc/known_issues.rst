@@ -16,11 +16,13 @@ Failing tests
    * - Test
      - Reason
    * - ``top_budget_utilization_large``
-     - 64 queued groups of mixed weights and tile sets under a budget of 48
-       reach an average admitted weight of 88.5% of the budget from the first
-       admission to the last (seed 1), under the 90% target. The interval
-       includes the start, when weights are computed one stream per 19
-       cycles. This is the first attempt at the target.
+     - The utilization check passes (90.7%, see the targets below). The test
+       still fails on the stream windows it reads after the run. On 21 of the
+       64 streams ``SHIFT_SLOTS`` minus ``LOST_STROBES`` is 1 or 2 slots per
+       tile over the records times tiles that the model expects, for example
+       696 against 684 for a stream of 6 tiles and 114 records with no lost
+       strobe (seed 1). The other 43 streams match. The count comes from the
+       nodes' done responses, and the governor does not take part in it.
    * - ``top_continuity_heavy_large``
      - Four tile types stream at once at divisor 4 and one type fails on 40
        slots of every pattern, so that its fail queues fill and hold
@@ -178,14 +180,20 @@ Targets
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
        the testbench model every cycle in the governor tests. The proof in
-       ``make formal`` is undecided (see below).
+       ``make formal`` is undecided, and the bounded check holds for 18 steps
+       (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Missed. ``top_budget_utilization_large`` in ``make test`` measured
-       88.5% of a budget of 48 over 14,492 cycles from the first admission to
-       the last (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO``. The
-       interval includes the start, when weights are computed one stream per
-       19 cycles. Admitted plus pausing weight never exceeded the live budget
-       in 1,811 register polls over that interval.
+     - Met on the test case. ``top_budget_utilization_large`` in ``make
+       test`` measured 90.7% of a budget of 48 over 13,644 cycles from the
+       first admission to the last (seed 1), read from ``WEIGHT_ACC_LO`` and
+       ``CYCLE_LO``. This is the second attempt. The first measured 88.5%,
+       with every older queued stream counting a pass at each admission, one
+       weight computed per 19 cycles and a walk of one stream per cycle. Most
+       of the loss was aging: most of the queue aged within a few admissions,
+       and the budget drained before every heavy stream. The figure depends on
+       the mix. Groups of this case weigh up to the whole budget, and such a
+       group is admitted only once the budget has drained. The test still
+       fails for another reason, see the failing tests.
    * - Budget decrease within the bound of the stream control chapter
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
@@ -231,24 +239,29 @@ Targets
        gives +144 ps and +206 ps setup at the slow corner, and at least +17 ps
        hold at both corners. This is the first synthesis after the pacing and
        hub pointer paths were shortened. No layout has been run.
-       ``make synth`` of ``fz_ctrl`` with the compressor and programmer, at
-       commit a34985f: 181,023 cells. The synthesis tool's own layout estimate
-       reports the clock met with 3 ps to spare, while the report's fan-out
-       wire estimate gives -152 ps on the stream credit counters
-       (``u_msg.credits_q``). Static timing without wire load gives +219.5 ps
-       setup at the slow corner (the governor's ``charged_q`` sum), +920.7 ps
-       at the fast one, and +21.1 ps and +14.9 ps hold. No path of the
-       compressor or programmer is among the ten worst of either list, so the
-       encoder's compare and priority encode were not split further. The run
-       before, at commit 03e95f1, gave -173 ps on the governor's
-       ``scan_age_q`` with the CRC step from ``fuse_read_data`` at +173 ps,
-       which has been registered since.
-       The governor's age subtract has since been split into 16-bit halves
-       over two stages and the compare into halves over two more, and the
-       governor gained the decrease, resume and aging logic. A ``make synth``
-       of ``fz_ctrl`` with those changes was killed by the operating system
-       for lack of memory after 27 minutes on a shared machine, so the
-       controller has no synthesis figure after them.
+       ``make synth SYNTH_BLOCKS=ctrl`` at commit 6c6b3e3: ``fz_ctrl`` has
+       286,237 cells, 60,317 of them registers. By the synthesis tool's own
+       layout estimate it misses 1.876 ns by 16 ps, on a reset path from
+       ``trst_n`` to the asynchronous reset pin of the write-side reset
+       synchronizer of the TAP response FIFO
+       (``u_tap.u_access.u_response_fifo.u_wr_reset_sync``). The report's
+       fan-out wire estimate gives -249 ps, worst from ``psel`` into the
+       register file's error counters and weight shadow registers
+       (``u_regs.error_count_q``, ``u_regs.weight_hi_shadow_q``). Static
+       timing without wire load gives +225 ps setup at the slow corner (the
+       stream slots' ``ready_q``), +837 ps at the fast one, and +21 ps and
+       +18 ps hold. A path report on that netlist with the same fan-out
+       estimate gives the governor's worst path as -71 ps, from the
+       completion timeout's stream (``scan_stream_q``) through the state
+       check of a timed-out pausing stream into ``charged_q``. The
+       completion-timeout age subtract is not among the 15 worst governor
+       endpoints, the last of which is at -11 ps. In the three runs before it
+       (commits d3e54e3, 8190e0d and 62b1b20) the governor's worst paths were
+       -201 ps, -105 ps and -132 ps by that estimate: the release by a state
+       word write into the totals, then the admission decision into the
+       totals and into the aged flag. Each now starts at a register. The cell
+       count rose from 181,023 at commit a34985f, and the synthesis tool puts
+       about 39% of the gates in ``fz_stream_ingress``.
        ``make synth`` of the cluster tile at commit d69dfa4, the first with
        the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
        1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
@@ -328,14 +341,17 @@ Checks that do not pass yet
        fails are not yet shown.
        The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
        too short to show a credit overrun on a 4-flit VC, and it replaces the
-       clock gates with a pass-through. The governor properties now cover the two-phase
+       clock gates with a pass-through. The governor properties cover the two-phase
        decrease (admitted plus pausing at or under the live budget, both
-       totals equal to the sums over the stream states). Their bounded check
-       (``fz_governor_budget_bmc``, depth 8) proved steps 0 to 3 and was
-       stopped after 25 minutes in step 4 on a machine loaded far beyond its
-       cores, so the invariant is shown for the first 4 cycles from reset
-       only. The induction (``fz_governor_budget``) was not run after the
-       change; it was undecided after 15 minutes before it. The 2 x 2 mesh delivery
+       totals equal to the sums over the stream states). They now run with
+       four streams on a 2 x 2 grid (``FZ_PROOF``). The unbounded proof
+       (``fz_governor_budget``, property directed reachability) was undecided
+       after 20 minutes, with one supporting invariant proved and the budget
+       invariant open. The bounded check (``fz_governor_budget_bmc``) passed
+       steps 0 to 17 and was stopped in step 18 after 15 minutes, so the
+       invariant is shown for the first 18 cycles from reset. A k-induction
+       run of depth 3 failed its induction step from an unreachable state, so
+       the supporting invariants are not yet strong enough. The 2 x 2 mesh delivery
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
@@ -463,8 +479,20 @@ Weaknesses found by reasoning
        paused-cycle counter, about 6,100 flops for the decrease, resume and
        statistics together.
    * - Governor
-     - ``fz_governor.sv`` is about 750 lines, of which about 200 are
+     - ``fz_governor.sv`` is about 830 lines, of which about 230 are
        declarations, at the limit of the file-size rule.
+   * - Governor
+     - Only the oldest queued stream below ``AGE_LIMIT`` counts passes, so a
+       younger stream can be passed over far more than ``AGE_LIMIT`` times
+       before it blocks (about its place in the age order times
+       ``AGE_LIMIT``). No stream waits for ever, because each becomes the
+       oldest in turn.
+   * - Governor
+     - The admission walk skips a stream that is over the budget left unless
+       it is aged, and a flag changes only when the walk examines the stream.
+       A flagged stream whose count falls under ``AGE_LIMIT`` because the
+       register was raised therefore stays flagged until it fits the budget
+       left or is admitted.
    * - Port bridge
      - Register packets wait for egress room in a 16-word queue. When reads
        that wait fill it, the next register packet waits at ingress and holds

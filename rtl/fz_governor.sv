@@ -111,7 +111,11 @@ module fz_governor
   logic [31:0]                    paused_cycles_q [STREAMS];
   logic [31:0]                    admit_stamp_q [STREAMS];
   logic [31:0]                    end_stamp_q [STREAMS];
-  logic [STREAMS-1:0]             complete_q;
+  logic [STREAMS-1:0]             complete_ready;
+  logic [STREAMS-1:0]             complete_first;
+  logic                           complete_pick_valid_q;
+  logic [STREAM_W-1:0]            complete_pick_stream_q;
+  logic [BUDGET_W-1:0]            complete_pick_weight_q;
 
   logic [STREAMS-1:0]             queued;
   logic [STREAMS-1:0]             admitted;
@@ -120,6 +124,8 @@ module fz_governor
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
   logic [STREAMS-1:0]             aged;
+  logic [STREAMS-1:0]             count_candidate;
+  logic [STREAMS-1:0]             count_oldest;
   logic [STREAMS-1:0]             flagged;
 
   logic [31:0]                    now_q;
@@ -139,7 +145,6 @@ module fz_governor
   logic [NUM_TILES-1:0]           tiles_paused;
 
   logic                           weight_valid;
-  logic                           weight_ready;
   logic [STREAM_W-1:0]            weight_stream;
   logic [TILE_COUNT_W-1:0]        weight_tiles;
   logic [BUDGET_W-1:0]            weight_value;
@@ -148,18 +153,25 @@ module fz_governor
 
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
+  logic [BUDGET_W-1:0]            admit_weight;
   logic [NUM_TILES-1:0]           admit_set;
   logic                           admit_flag_valid;
   logic [STREAM_W-1:0]            admit_flag_stream;
   logic                           admit_flag_value;
   logic [STREAMS-1:0]             admit_onehot_q;
   logic [STREAMS-1:0]             admit_older;
+  logic [STREAMS-1:0]             admit_age_candidate;
+  logic [STREAMS-1:0]             age_admit_pick;
 
   logic                           release_valid;
   logic [STREAM_W-1:0]            release_stream;
   logic                           release_by_clear;
   logic                           clear_pending_q;
   logic [STREAM_W-1:0]            clear_stream_q;
+  logic                           clear_ready;
+  logic                           clear_pick_valid_q;
+  logic [STREAM_W-1:0]            clear_pick_stream_q;
+  logic [BUDGET_W-1:0]            clear_pick_weight_q;
 
   logic [STREAMS-1:0]             pause_candidate;
   logic [STREAMS-1:0]             pause_youngest;
@@ -199,6 +211,7 @@ module fz_governor
   logic                           scan_high_greater_q;
   logic                           scan_high_equal_q;
   logic                           scan_low_greater_q;
+  logic [BUDGET_W-1:0]            scan_weight_q;
   logic                           timeout_valid;
   logic [STREAM_W-1:0]            timeout_stream;
   logic                           timeout_pausing;
@@ -221,10 +234,19 @@ module fz_governor
   logic [TOTAL_W-1:0]             pausing_sub;
   logic [TOTAL_W-1:0]             total_add;
   logic [TOTAL_W-1:0]             total_sub;
+  logic [TOTAL_W-1:0]             total_next;
+  logic [TOTAL_W-1:0]             charged_next;
+  logic [BUDGET_W:0]              total_admitted;
+  logic [BUDGET_W:0]              charged_admitted;
   logic [BUDGET_W-1:0]            release_weight;
   fz_stream_state_e               release_state;
 
   assign target = regs_ctrl_cfg.budget;
+
+  // Only the oldest queued stream below the age limit counts passes. Counting every older
+  // stream ages most of a long queue at once, and admission then falls back to plain age
+  // order with the budget drained before every heavy stream.
+  assign count_candidate = queued & ~aged;
 
   // Stream classes from the state table
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
@@ -282,7 +304,6 @@ module fz_governor
     .tiles_type_valid      (tiles_type_valid),
     .tiles_harvested       (tiles_harvested),
     .weight_valid          (weight_valid),
-    .weight_ready          (weight_ready),
     .weight_stream         (weight_stream),
     .weight_tiles          (weight_tiles),
     .weight_value          (weight_value),
@@ -292,27 +313,30 @@ module fz_governor
 
   // Admission
   fz_governor_admit u_admit (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .weight_valid     (weight_valid),
-    .weight_ready     (weight_ready),
-    .weight_stream    (weight_stream),
-    .gov_admit_hold   (admit_hold),
-    .gov_aged         (aged),
-    .gov_addr         (addr_q),
-    .gov_weight       (weight_q),
-    .gov_charged_total(total_q),
-    .gov_live_budget  (live_q),
-    .tiles_type       (tiles_type),
-    .tiles_type_valid (tiles_type_valid),
-    .tiles_busy       (tiles_busy),
-    .tiles_paused     (tiles_paused),
-    .admit_valid      (admit_valid),
-    .admit_stream     (admit_stream),
-    .admit_set        (admit_set),
-    .admit_flag_valid (admit_flag_valid),
-    .admit_flag_stream(admit_flag_stream),
-    .admit_flag_value (admit_flag_value)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .weight_valid       (weight_valid),
+    .weight_stream      (weight_stream),
+    .gov_admit_hold     (admit_hold),
+    .gov_aged           (aged),
+    .gov_addr           (addr_q),
+    .gov_weight         (weight_q),
+    .gov_charged_total  (total_q),
+    .gov_live_budget    (live_q),
+    .gov_release_valid  (release_valid),
+    .admit_age_candidate(admit_age_candidate),
+    .age_admit_pick     (age_admit_pick),
+    .tiles_type         (tiles_type),
+    .tiles_type_valid   (tiles_type_valid),
+    .tiles_busy         (tiles_busy),
+    .tiles_paused       (tiles_paused),
+    .admit_valid        (admit_valid),
+    .admit_stream       (admit_stream),
+    .admit_weight       (admit_weight),
+    .admit_set          (admit_set),
+    .admit_flag_valid   (admit_flag_valid),
+    .admit_flag_stream  (admit_flag_stream),
+    .admit_flag_value   (admit_flag_value)
   );
 
   // Age order
@@ -325,6 +349,10 @@ module fz_governor
     .age_pause_youngest    (pause_youngest),
     .age_resume_candidate  (resume_candidate),
     .age_resume_oldest     (resume_oldest),
+    .admit_age_candidate   (admit_age_candidate),
+    .age_admit_pick        (age_admit_pick),
+    .age_count_candidate   (count_candidate),
+    .age_count_oldest      (count_oldest),
     .age_admit_onehot      (admit_onehot_q),
     .age_admit_older       (admit_older)
   );
@@ -418,40 +446,64 @@ module fz_governor
                      && ((resume_pick_q & resume_oldest & ~release_hit) != '0);
   assign resume_stream = encode(resume_pick_q);
 
-  // Streams with every done response in, oldest number first
+  // Streams with every done response in. The lowest stream number is picked a cycle ahead
+  // with its weight, so the release that follows reaches the totals from registers.
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_complete
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        complete_q[stream] <= 1'b0;
-      end else begin
-        complete_q[stream] <= (done_left_q[stream] == '0)
-                           && (((admitted[stream] || pausing[stream] || paused[stream])
-                                && end_injected_q[stream])
-                               || (error_state[stream] && held_q[stream]))
-                           && !release_hit[stream];
+    assign complete_ready[stream] = (done_left_q[stream] == '0)
+                                 && (((admitted[stream] || pausing[stream] || paused[stream])
+                                      && end_injected_q[stream])
+                                     || (error_state[stream] && held_q[stream]))
+                                 && !release_hit[stream];
+  end
+
+  always_comb begin
+    complete_first = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (complete_ready[stream]) begin
+        complete_first = '0;
+        complete_first[stream] = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_pick_valid_q <= 1'b0;
+      complete_pick_stream_q <= '0;
+      complete_pick_weight_q <= '0;
+    end else begin
+      complete_pick_valid_q <= (complete_ready != '0);
+      complete_pick_stream_q <= encode(complete_first);
+      complete_pick_weight_q <= pick_weight(complete_first, weight_q);
+    end
+  end
+
+  // Release by a write of 0 to the state word, when no finished stream is picked. The
+  // pick is made a cycle ahead as well, and nothing can release or reopen the stream
+  // in between, because it stays in error and held.
+  assign clear_ready = clear_pending_q && !stats_gov_clear_valid
+                    && (state_q[clear_stream_q] == STREAM_ERROR) && held_q[clear_stream_q]
+                    && !release_hit[clear_stream_q] && (complete_ready == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pick_valid_q <= 1'b0;
+      clear_pick_stream_q <= '0;
+      clear_pick_weight_q <= '0;
+    end else begin
+      clear_pick_valid_q <= clear_ready;
+      clear_pick_stream_q <= clear_stream_q;
+      clear_pick_weight_q <= weight_q[clear_stream_q];
     end
   end
 
   always_comb begin
-    release_valid = 1'b0;
-    release_stream = '0;
-    release_by_clear = 1'b0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if (complete_q[stream]) begin
-        release_valid = 1'b1;
-        release_stream = STREAM_W'(stream);
-      end
-    end
-    if (!release_valid && clear_pending_q && (state_q[clear_stream_q] == STREAM_ERROR)
-        && held_q[clear_stream_q]) begin
-      release_valid = 1'b1;
-      release_stream = clear_stream_q;
-      release_by_clear = 1'b1;
-    end
+    release_valid = complete_pick_valid_q || clear_pick_valid_q;
+    release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
+    release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
+    release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
   end
 
-  // Release by a write of 0 to the state word, after any release of the same cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pending_q <= 1'b0;
@@ -459,7 +511,8 @@ module fz_governor
     end else if (stats_gov_clear_valid) begin
       clear_pending_q <= 1'b1;
       clear_stream_q <= stats_gov_clear_stream;
-    end else if (release_by_clear || !held_q[clear_stream_q]) begin
+    end else if ((release_by_clear && (clear_pick_stream_q == clear_stream_q))
+                 || !held_q[clear_stream_q]) begin
       clear_pending_q <= 1'b0;
     end
   end
@@ -477,6 +530,7 @@ module fz_governor
       scan_high_greater_q <= 1'b0;
       scan_high_equal_q <= 1'b0;
       scan_low_greater_q <= 1'b0;
+      scan_weight_q <= '0;
       for (int stage = 0; stage < SCAN_STAGES; stage++) begin
         scan_stream_q[stage] <= '0;
       end
@@ -511,6 +565,7 @@ module fz_governor
       scan_valid_q[4] <= scan_valid_q[3]
                       && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
       scan_stream_q[4] <= scan_stream_q[3];
+      scan_weight_q <= weight_q[scan_stream_q[3]];
     end
   end
 
@@ -523,7 +578,7 @@ module fz_governor
   // Per-stream events of this cycle
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
     assign open_hit[stream] = stream_gov_open_valid && (stream_gov_open_stream == STREAM_W'(stream));
-    assign weight_hit[stream] = weight_valid && weight_ready && (weight_stream == STREAM_W'(stream));
+    assign weight_hit[stream] = weight_valid && (weight_stream == STREAM_W'(stream));
     assign end_hit[stream] = stream_gov_end_valid && (stream_gov_end_stream == STREAM_W'(stream));
     assign admit_hit[stream] = admit_valid && (admit_stream == STREAM_W'(stream));
     assign pause_hit[stream] = pause_apply && pause_pick_q[stream];
@@ -594,7 +649,7 @@ module fz_governor
         end
 
         // Passed over by a younger admission
-        if (queued[stream] && admit_older[stream] && (pass_q[stream] != '1)) begin
+        if (count_oldest[stream] && admit_older[stream] && (pass_q[stream] != '1)) begin
           pass_q[stream] <= pass_q[stream] + 1'b1;
         end
         if (admit_hit[stream]) begin
@@ -651,7 +706,6 @@ module fz_governor
   end
 
   // Totals: admitted and error streams that hold their tiles, and pausing streams
-  assign release_weight = weight_q[release_stream];
   assign release_state = state_q[release_stream];
 
   always_comb begin
@@ -661,10 +715,6 @@ module fz_governor
     pausing_sub = '0;
     total_add = '0;
     total_sub = '0;
-    if (admit_valid) begin
-      total_add += TOTAL_W'(weight_q[admit_stream]);
-      charged_add += TOTAL_W'(weight_q[admit_stream]);
-    end
     if (resume_apply) begin
       charged_add += TOTAL_W'(resume_weight_q);
       total_add += TOTAL_W'(resume_weight_q);
@@ -678,8 +728,8 @@ module fz_governor
       total_sub += TOTAL_W'(paused_weight_q);
     end
     if (timeout_valid && timeout_pausing) begin
-      charged_add += TOTAL_W'(weight_q[timeout_stream]);
-      pausing_sub += TOTAL_W'(weight_q[timeout_stream]);
+      charged_add += TOTAL_W'(scan_weight_q);
+      pausing_sub += TOTAL_W'(scan_weight_q);
     end
     if (release_valid) begin
       if ((release_state == STREAM_ADMITTED) || (release_state == STREAM_ERROR)) begin
@@ -692,6 +742,13 @@ module fz_governor
     end
   end
 
+  // Add an admission's weight beside the other changes and select at the end, because the
+  // admission decision itself needs most of the cycle
+  assign total_next = TOTAL_W'(total_q) + total_add - total_sub;
+  assign charged_next = TOTAL_W'(charged_q) + charged_add - charged_sub;
+  assign total_admitted = (BUDGET_W + 1)'(total_next + TOTAL_W'(admit_weight));
+  assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
+
   // The live budget follows a raise at once and a lower target once the totals fit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -700,8 +757,8 @@ module fz_governor
       total_q <= '0;
       live_q <= '0;
     end else begin
-      total_q <= (BUDGET_W + 1)'(TOTAL_W'(total_q) + total_add - total_sub);
-      charged_q <= (BUDGET_W + 1)'(TOTAL_W'(charged_q) + charged_add - charged_sub);
+      total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
+      charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
       pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
       if (!budget_pending || (total_q <= (BUDGET_W + 1)'(target))) begin
         live_q <= target;

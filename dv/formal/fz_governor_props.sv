@@ -6,7 +6,8 @@ module fz_governor_props
   import fz_pkg::*;
 #(
   localparam int unsigned SUM_W = BUDGET_W + STREAM_W + 1,
-  localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS)
+  localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS),
+  localparam int unsigned WEIGHT_STAGES = 4
 ) (
   input logic                             clk,
   input logic                             rst_n,
@@ -21,13 +22,18 @@ module fz_governor_props
   input fz_stream_state_e                 state_q [STREAMS],
   input logic [STREAMS-1:0]               held_q,
   input logic [STREAMS-1:0][BUDGET_W-1:0] weight_q,
-  input logic [STREAMS-1:0]               complete_q,
+  input logic                             complete_pick_valid_q,
+  input logic [STREAM_W-1:0]              complete_pick_stream_q,
+  input logic [BUDGET_W-1:0]              complete_pick_weight_q,
+  input logic                             clear_pick_valid_q,
+  input logic [STREAM_W-1:0]              clear_pick_stream_q,
+  input logic [BUDGET_W-1:0]              clear_pick_weight_q,
   input logic [STREAMS-1:0]               listed_q,
   input logic                             check_valid_q,
   input logic [STREAM_W-1:0]              check_stream_q,
   input logic [BUDGET_W-1:0]              check_weight_q,
-  input logic [1:0]                       weight_state_q,
-  input logic [STREAM_W-1:0]              weight_stream_q,
+  input logic [WEIGHT_STAGES-1:0]         weight_stage_valid_q,
+  input logic [STREAM_W-1:0]              weight_stage_stream_q [WEIGHT_STAGES],
   input logic [STREAM_W-1:0]              queue_storage_q [STREAMS],
   input logic [QUEUE_PTR_W-1:0]           queue_write_ptr_q,
   input logic [QUEUE_PTR_W-1:0]           queue_read_ptr_q,
@@ -83,7 +89,7 @@ module fz_governor_props
     end
   end
 
-  // Find each queued stream in the weight queue, the weight unit or the admission list
+  // Find each queued stream in the weight queue, the weight pipeline or the admission list
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_place
     logic [STREAM_W+1:0] places;
 
@@ -94,8 +100,10 @@ module fz_governor_props
           places++;
         end
       end
-      if ((weight_state_q != 2'd0) && (weight_stream_q == STREAM_W'(stream))) begin
-        places++;
+      for (int stage = 0; stage < WEIGHT_STAGES; stage++) begin
+        if (weight_stage_valid_q[stage] && (weight_stage_stream_q[stage] == STREAM_W'(stream))) begin
+          places++;
+        end
       end
       if (listed_q[stream]) begin
         places++;
@@ -115,7 +123,14 @@ module fz_governor_props
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
   assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
   assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
-  assign complete_charged = ((complete_q & ~(charged | paused_or_pausing)) == '0);
+  assign complete_charged = (!complete_pick_valid_q
+                          || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
+                              && (complete_pick_weight_q == weight_q[complete_pick_stream_q])))
+                         && (!clear_pick_valid_q
+                             || (!complete_pick_valid_q
+                                 && (state_q[clear_pick_stream_q] == STREAM_ERROR)
+                                 && held_q[clear_pick_stream_q]
+                                 && (clear_pick_weight_q == weight_q[clear_pick_stream_q])));
   assign held_in_error = (held_q & ~charged) == '0;
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
@@ -155,27 +170,32 @@ module fz_governor_props
 endmodule
 
 bind fz_governor fz_governor_props u_props (
-  .clk              (clk),
-  .rst_n            (rst_n),
-  .ctrl_regs_status (ctrl_regs_status),
-  .charged_q        (charged_q),
-  .pausing_q        (pausing_q),
-  .total_q          (total_q),
-  .live_q           (live_q),
-  .state_q          (state_q),
-  .held_q           (held_q),
-  .weight_q         (weight_q),
-  .complete_q       (complete_q),
-  .listed_q         (u_admit.listed_q),
-  .check_valid_q    (u_admit.check_valid_q),
-  .check_stream_q   (u_admit.check_stream_q),
-  .check_weight_q   (u_admit.check_weight_q),
-  .weight_state_q   (u_weight.state_q),
-  .weight_stream_q  (u_weight.stream_q),
-  .queue_storage_q  (u_weight.u_queue.storage_q),
-  .queue_write_ptr_q(u_weight.u_queue.write_ptr_q),
-  .queue_read_ptr_q (u_weight.u_queue.read_ptr_q),
-  .queue_count_q    (u_weight.u_queue.count_q)
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .ctrl_regs_status      (ctrl_regs_status),
+  .charged_q             (charged_q),
+  .pausing_q             (pausing_q),
+  .total_q               (total_q),
+  .live_q                (live_q),
+  .state_q               (state_q),
+  .held_q                (held_q),
+  .weight_q              (weight_q),
+  .complete_pick_valid_q (complete_pick_valid_q),
+  .complete_pick_stream_q(complete_pick_stream_q),
+  .complete_pick_weight_q(complete_pick_weight_q),
+  .clear_pick_valid_q    (clear_pick_valid_q),
+  .clear_pick_stream_q   (clear_pick_stream_q),
+  .clear_pick_weight_q   (clear_pick_weight_q),
+  .listed_q              (u_admit.listed_q),
+  .check_valid_q         (u_admit.check_valid_q),
+  .check_stream_q        (u_admit.check_stream_q),
+  .check_weight_q        (u_admit.check_weight_q),
+  .weight_stage_valid_q  (u_weight.stage_valid_q),
+  .weight_stage_stream_q (u_weight.stage_stream_q),
+  .queue_storage_q       (u_weight.u_queue.storage_q),
+  .queue_write_ptr_q     (u_weight.u_queue.write_ptr_q),
+  .queue_read_ptr_q      (u_weight.u_queue.read_ptr_q),
+  .queue_count_q         (u_weight.u_queue.count_q)
 );
 
 `endif
