@@ -40,6 +40,14 @@ OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state"}
 DEFAULT_TIMEOUT = 300
 LOG_TAIL_LINES = 15
 
+# Verilator model builds
+VERILATOR_BUILD_JOBS = 4
+VERILATOR_BUILD_TIMEOUT = 3600
+VERILATOR_SPLIT = 20000
+VERILATOR_SPLIT_CFUNCS = 2000
+VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
+
 
 class ManifestError(Exception):
     pass
@@ -198,20 +206,42 @@ def verilator_folder(manifest):
     return f"verilator_{manifest['top']}_{stem}_{manifest['build']}"
 
 
-def verilator_build(name, manifest, file_list, directory):
+def verilator_build(manifest, file_list, directory, options):
     """Build the Verilator model of one test once for all of its seeds."""
     obj = directory / "obj"
-    # Give every file the time unit of the testbenches that declare one
-    command = ["verilator", "--binary", "--timing", "--assert", "-j", "0",
+    command = ["verilator", "--binary", "--timing", "--assert",
+               # Give every file the time unit of the testbenches that declare one
                "--timescale", "1ns/1ps",
-               "-f", str(file_list), "--top-module", manifest["top"],
-               "-Mdir", str(obj), "-o", "sim"]
+               # Keep every variable's start value random, set by +verilator+rand+reset
+               "--x-initial", "unique", "--x-assign", "fast",
+               "-j", str(options.build_jobs),
+               # Compile many small files instead of a few large groups
+               "--output-groups", "0", "--output-split", str(VERILATOR_SPLIT),
+               "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
+    for variable in VERILATOR_MAKE_FLAGS:
+        command += ["-MAKEFLAGS", variable]
+    command += ["-f", str(file_list), "--top-module", manifest["top"],
+                "-Mdir", str(obj), "-o", "sim"]
     log = directory / "verilator_build.log"
-    with open(log, "w") as out:
-        result = subprocess.run(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
-                                stdin=subprocess.DEVNULL, timeout=manifest["timeout"] * 4)
+    start = time.monotonic()
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(command, cwd=directory, stdout=out,
+                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                    timeout=options.build_timeout)
+    except subprocess.TimeoutExpired as error:
+        raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
+                           f"see {log.relative_to(ROOT)}") from error
     if result.returncode != 0:
         raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
+    seconds = time.monotonic() - start
+    report = ""
+    for line in log.read_text(errors="replace").splitlines():
+        match = VERILATOR_REPORT.search(line)
+        if match:
+            verilate = float(match.group(1)) + float(match.group(2))
+            report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
+    print(f"BUILD {directory.name} ({seconds:.0f} s{report})", flush=True)
     return obj / "sim"
 
 
@@ -302,10 +332,16 @@ def run_model_tests():
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
+    parser.add_argument("--exact", action="store_true",
+                        help="run only tests whose whole name is one of the patterns")
     parser.add_argument("--sim", choices=["default", "verilator"], default="default")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
+    parser.add_argument("--build-jobs", type=int, default=VERILATOR_BUILD_JOBS,
+                        help="Verilation threads and C++ compile jobs of each Verilator build")
+    parser.add_argument("--build-timeout", type=int, default=VERILATOR_BUILD_TIMEOUT,
+                        help="seconds allowed for each Verilator build")
     parser.add_argument("--out", default=str(BUILD),
                         help="folder of the run folders (default build/tests)")
     options = parser.parse_args()
@@ -318,6 +354,8 @@ def main():
     names = {}
     for path in manifests:
         name = path.stem
+        if options.exact and name not in options.patterns:
+            continue
         if options.patterns and not any(p in name for p in options.patterns):
             continue
         if name in names:
@@ -392,15 +430,12 @@ def main():
                 if key not in shared:
                     directory = BUILD / verilator_folder(run.manifest)
                     directory.mkdir(parents=True, exist_ok=True)
-                    timeout = max(r.manifest["timeout"] for r in runs
-                                  if verilator_key(r.manifest) == key)
 
-                    def build(run=run, directory=directory, timeout=timeout):
-                        manifest = dict(run.manifest, timeout=timeout)
-                        model = Run(directory.name, manifest, "")
+                    def build(run=run, directory=directory):
+                        model = Run(directory.name, run.manifest, "")
                         model.directory = directory
                         file_list = write_file_list(model)
-                        return verilator_build(run.name, manifest, file_list, directory)
+                        return verilator_build(run.manifest, file_list, directory, options)
 
                     shared[key] = pool.submit(build)
                 builds[run.name] = shared[key]
