@@ -257,6 +257,7 @@ def execute(run, options, builds):
         args = absolute_plusargs(run.manifest["args"]) + [f"+seed={run.seed}"]
         if options.sim == "verilator":
             binary = builds[run.name].result()
+            start = time.monotonic()
             command = [str(binary), f"+verilator+seed+{run.seed}",
                        "+verilator+rand+reset+2"] + args
         else:
