@@ -55,14 +55,6 @@ module fz_top_tb;
     ctl.rst_n = 1'b0;
   end
 
-  // Pull trst_n down the same way. A two-state start value of 0 would give no falling edge,
-  // and the TAP's reset synchronizers would keep their random values until the first tck edge.
-  initial begin
-    tap_bus.trst_n = 1'b1;
-    #1;
-    tap_bus.trst_n = 1'b0;
-  end
-
   initial begin
     tck = 1'b0;
     forever #10 tck = ~tck;
@@ -306,6 +298,7 @@ module fz_top_tb;
     int    file;
     string prefixes[3];
 
+    tap_bus.trst_n = 1'b0;
     tap_bus.tms = 1'b1;
     tap_bus.tdi = 1'b0;
     foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
