@@ -30,6 +30,20 @@ Failing tests
        the shared hubs and multicast buffers in front of the other groups'
        packets. The fix at the cause (pacing from the nodes' progress) is
        not built.
+   * - ``top_random_state_small`` seeds 3 and 4, under Verilator only
+     - Both pass under the default simulator. Under Verilator, with every
+       variable of the testbench and design started from a random value
+       (``+verilator+rand+reset+2``), seed 3 fails the Gray pointer check of
+       the TAP injection FIFO's checker at the first rising edge of ``tck``
+       (10 ns), and seed 4 sees ``tdo`` or ``tdo_en`` high 1 ns after the
+       testbench's first TAP reset drives ``trst_n`` low. Expected is a pass
+       as under the default simulator. The likely cause is that ``trst_n``
+       starts at a random 0 and is set to 0, which gives the TAP's
+       asynchronously reset flops and reset synchronizers no falling edge.
+       Pulling ``trst_n`` high at time 0 and low at 1 ns did not remove either
+       failure and made the testbench's TAP output monitor fail every run, so
+       it was taken back. Not listed in ``dv/known_failures.txt``, because
+       that list applies to both simulators.
 
 Mutant survivors
 ----------------
@@ -232,9 +246,6 @@ MBIST weaknesses
    * - Clock gate while paused
      - ``mbist_busy`` stays high while the engine is paused, so the node clock
        keeps running until the resume or abort.
-   * - Verilator build time
-     - The ``mbist`` testbench takes about 13 minutes to build under Verilator
-       on a loaded machine, almost all in the C++ compile.
 
 Checks that do not pass yet
 ---------------------------
@@ -272,18 +283,22 @@ Checks that do not pass yet
      - Not built yet. It needs every testbench to pass under Verilator, which
        is not shown yet (see the next row).
    * - Tests under Verilator
-     - Every manifest except ``diag_subset`` now says ``verilator: yes``, and
-       no manifest builds with warnings made non-fatal. The last run was made
-       on a machine loaded far beyond its cores. These passed on every seed of
-       their manifests: ``regs_large``, ``regs_small``, ``stream_ctrl``,
-       ``resp_sink``, ``governor_large``, ``lz_decoder``, ``lz_roundtrip``,
-       the five primitive tests and the 24 ``fuse_reader_*`` manifests. The
-       top-level model of the small build had not finished its build after
-       55 minutes and was stopped. The other unit manifests, the top-level
-       manifests of both builds and ``mesh_large`` were not run under
-       Verilator after these changes, and ``mesh_large`` was not built there
-       at all. Earlier runs passed ``governor_small``, ``top_boot_small`` and
-       ``top_multicast_small``.
+     - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
+       model is built with warnings made non-fatal. The last runs used the
+       build options in the test plan's Verilator chapter, through
+       ``python3 dv/run_tests.py --sim verilator -j 2``, on a machine loaded
+       far beyond its cores. Every seed of the 61 unit manifests passed (169
+       runs), and so did ``mesh_small`` and ``mesh_large`` (5 runs).
+       The 30 top-level manifests of the small build passed on every seed
+       (49 runs) except ``top_random_state_small`` seeds 3 and 4, which are
+       listed under failing tests. The 23 top-level manifests of the large
+       build were not run. The Verilation of their model was killed by the
+       host for lack of memory at 8.4 GB before it wrote any C++, while other
+       jobs held most of the machine's 24 GB. A trial with ``-fno-inline``
+       added was killed the same way at 4.7 GB. The model needs a quieter
+       machine with more than 8.4 GB free.
+       The build and run times of each model are listed under Verilator
+       models below.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
@@ -305,6 +320,92 @@ Checks that do not pass yet
        small build with the gate netlist in all 16 tiles had not finished
        elaborating after 27 minutes on a heavily loaded machine and was
        stopped.
+
+Verilator models
+----------------
+
+These are the build and run times of each Verilator model in the last run,
+as the runner printed them, on a machine loaded far beyond its cores. Build
+time is Verilation plus C++ compile, and run time is the range over the
+model's runs. Every run listed passed unless its row says otherwise. The
+figures of the small top-level model come from a run of the same testbench
+and build options before the ``trst_n`` change described under failing tests
+was tried and taken back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 26 22 18
+
+   * - Model (manifests)
+     - Build
+     - Runs
+     - Run time
+   * - ``fz_top_tb``, small (30 ``top_*_small``)
+     - 303 s (112 s + 183 s)
+     - 51, of which 49 passed
+     - 1.1 to 29.6 s
+   * - ``fz_top_tb``, large (23 ``top_*_large``)
+     - not built, killed for lack of memory at 8.4 GB
+     - none
+     - none
+   * - ``tb_mesh``, large (``mesh_large``)
+     - 669 s (250 s + 379 s)
+     - 2
+     - 3.2 to 3.8 s
+   * - ``tb_mesh``, small (``mesh_small``)
+     - 99 s (40 s + 57 s)
+     - 3
+     - 0.5 to 0.6 s
+   * - ``tb_node`` (``node``)
+     - 832 s (571 s + 257 s)
+     - 5
+     - 3.2 to 5.4 s
+   * - ``tb_router_4x4`` (3 ``router_*``)
+     - 114 s (42 s + 70 s)
+     - 8
+     - 0.1 to 3.1 s
+   * - ``tb_router_2x2`` (6 ``router_*``)
+     - 37 s (5 s + 31 s)
+     - 17
+     - at most 0.5 s
+   * - ``tb_router_chain`` (2 ``router_*``)
+     - 37 s (5 s + 31 s)
+     - 4
+     - at most 0.1 s
+   * - ``tb_governor`` (``governor_small``)
+     - 107 s (25 s + 80 s)
+     - 5
+     - 1.0 to 2.4 s
+   * - ``tb_governor`` (``governor_props_small``)
+     - 86 s (31 s + 53 s)
+     - 2
+     - 0.9 to 2.3 s
+   * - ``tb_governor`` (``governor_large``)
+     - 77 s (31 s + 44 s)
+     - 3
+     - 3.1 to 6.2 s
+   * - ``tb_mbist`` (``mbist``)
+     - 63 s (7 s + 55 s)
+     - 3
+     - 5.2 to 8.9 s
+   * - ``tb_fuse_prog`` (``fuse_prog_small``, ``fuse_prog_large``)
+     - 58 s and 49 s
+     - 6
+     - 0.3 to 2.9 s
+   * - ``tb_fuse_reader`` (24 ``fuse_reader_*``)
+     - 47 s for each build
+     - 48
+     - at most 0.1 s
+   * - ``tb_stream_ctrl``, ``tb_tap``, ``tb_lz_encoder``, ``tb_hub``,
+       ``tb_port_bridge``, ``fz_tile_model_tb``
+     - 31 s to 36 s each
+     - 34
+     - at most 8.1 s
+   * - ``tb_regs``, ``tb_resp_sink``, ``tb_lz_decoder``, ``tb_lz_roundtrip``,
+       ``fz_sram_tb`` and the five primitive testbenches
+     - 11 s to 27 s each
+     - 34
+     - at most 0.6 s
 
 Weaknesses found by reasoning
 -----------------------------

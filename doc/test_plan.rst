@@ -279,21 +279,64 @@ Simulation under Verilator
 --------------------------
 
 Coverage is measured with Verilator, so every testbench also builds and runs
-there. ``make test`` keeps the default simulator. You run a test under
-Verilator with ``python3 dv/run_tests.py --sim verilator NAME``, and
-``--out`` sets the folder of its runs. A manifest that says ``verilator: no``
-is skipped and reported.
+there. ``make test`` keeps the default simulator. You run the whole suite
+under Verilator with::
+
+   python3 dv/run_tests.py --sim verilator -j 2
+
+and one test with ``python3 dv/run_tests.py --sim verilator NAME``. With
+``--exact`` the names must match whole test names, not parts of them. ``--out``
+sets the folder of the runs, and ``--build-jobs`` and ``--build-timeout`` set
+the jobs and the time allowed for each model build (4 jobs and 3,600 s unless
+given). A manifest that says ``verilator: no`` is skipped and reported.
 
 The runner builds one model for each testbench, file list and build, and every
-manifest that shares them runs on that model. The model is built with
-``--binary --timing --assert`` and with every warning fatal. A testbench may
-waive one warning kind where the warning is part of the test, with its reason
-written beside the waiver. A warning that Verilator reports on the RTL line
-of a register the testbench deposits is waived in a ``verilator_config`` block
-at the end of that testbench, guarded by ``VERILATOR`` and matched to the
-register's name (``tb_regs`` deposits the cycle and error counters).
+manifest that shares them runs on that model. It prints a ``BUILD`` line with
+the time of each model's Verilation and C++ compile. Every warning is fatal,
+and the model is built with these options:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Option
+     - Reason
+   * - ``--binary --timing --assert``
+     - The testbenches use delays and events, and the checkers' assertions
+       must run.
+   * - ``--timescale 1ns/1ps``
+     - A file without a time unit takes the testbenches' unit.
+   * - ``--x-initial unique``, ``--x-assign fast``
+     - Every variable starts from a random value. Each run passes
+       ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` with its own
+       seed, which gives the random start state that a ``random_state``
+       manifest asks for, here to the whole testbench.
+   * - ``-j 4``
+     - Four Verilation threads and four C++ compile jobs, so that a build
+       leaves room on a shared machine.
+   * - ``--output-groups 0``, ``--output-split-cfuncs 2000``
+     - Many small C++ files instead of a few large groups. With the default
+       grouping and ``-Os``, one group of nine files of the small top-level
+       model compiled alone for over 13 minutes.
+   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1``
+     - A lower C++ optimization than the default ``-Os``, for a shorter
+       compile. Its share of the gain was not measured alone. No run of the
+       small build's top-level model takes a minute.
+
+A testbench may waive one warning kind where the warning is part of the test,
+with its reason written beside the waiver. A warning that Verilator reports on
+the RTL line of a register the testbench deposits is waived in a
+``verilator_config`` block at the end of that testbench, guarded by
+``VERILATOR`` and matched to the register's name (``tb_regs`` deposits the
+cycle and error counters).
+
 Drive the inputs of a new testbench a little after the active clock edge,
-because a value driven on the edge races with the flops under Verilator.
+because a value driven on the edge races with the flops under Verilator. Set
+an asynchronous reset high at time 0 and pull it low a little later, as
+``fz_top_tb`` does for ``rst_n``. Verilator is two-state, so a reset that
+starts at a random 0 and is set to 0 gives no falling edge, and the flops it
+resets keep their random values until their first clock edge. ``trst_n`` of
+``fz_top_tb`` still starts at 0 (see the known issues).
 
 The state of every manifest under Verilator is listed in the known issues
 chapter, under checks that do not pass yet.
