@@ -37,13 +37,21 @@ Failing tests
        the TAP injection FIFO's checker at the first rising edge of ``tck``
        (10 ns), and seed 4 sees ``tdo`` or ``tdo_en`` high 1 ns after the
        testbench's first TAP reset drives ``trst_n`` low. Expected is a pass
-       as under the default simulator. The likely cause is that ``trst_n``
-       starts at a random 0 and is set to 0, which gives the TAP's
-       asynchronously reset flops and reset synchronizers no falling edge.
-       Pulling ``trst_n`` high at time 0 and low at 1 ns did not remove either
-       failure and made the testbench's TAP output monitor fail every run, so
-       it was taken back. Not listed in ``dv/known_failures.txt``, because
-       that list applies to both simulators.
+       as under the default simulator. Run by hand on the same model with
+       the ``reset_small`` case, seeds 1 to 20 gave 12 passes and 8 failures
+       (seeds 3, 4, 8, 10, 11, 15, 17 and 18), every failure within the
+       first 10 ns, in a Gray pointer check of the TAP injection or access
+       FIFO or at the first TAP reset as for seed 4. Every Verilator run
+       starts from random values, not only the ``random_state`` manifests,
+       and the other top-level manifests run seeds 1 and 2 only, which pass.
+       The likely cause is that ``trst_n`` starts at a random 0 and is set to
+       0, which gives the TAP's asynchronously reset flops and reset
+       synchronizers no falling edge. Pulling ``trst_n`` high at time 0 and
+       low at 1 ns did not remove either failure and made the testbench's TAP
+       output monitor fail every run, so it was taken back. The cause is not
+       found, and no design fault is shown. Not listed in
+       ``dv/known_failures.txt``, because that list applies to both
+       simulators.
 
 Mutant survivors
 ----------------
