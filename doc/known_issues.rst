@@ -44,12 +44,19 @@ Failing tests
        FIFO or at the first TAP reset as for seed 4. Every Verilator run
        starts from random values, not only the ``random_state`` manifests,
        and the other top-level manifests run seeds 1 and 2 only, which pass.
-       The likely cause is that ``trst_n`` starts at a random 0 and is set to
-       0, which gives the TAP's asynchronously reset flops and reset
-       synchronizers no falling edge. Pulling ``trst_n`` high at time 0 and
-       low at 1 ns did not remove either failure and made the testbench's TAP
-       output monitor fail every run, so it was taken back. The cause is not
-       found, and no design fault is shown. Not listed in
+       The likely cause lies in the testbench's start. ``trst_n`` is set to
+       0 at time 0, so a random start value of 0 gives the TAP's
+       asynchronously reset flops and reset synchronizers no falling edge.
+       ``tck`` is set to 0 at time 0, so a random start value of 1 gives a
+       falling edge at time 0 that the TAP driver acts on (its first TAP
+       reset then runs at time 0) while the design's flops did not. Pulling
+       ``trst_n`` high at time 0 and low at 1 ns did not remove either
+       failure, probably because the driver's reset at time 0 races with it,
+       and it made the TAP output monitor fail every run on the outputs
+       settling at time 0, so it was taken back. A fix to try is a
+       declaration value of 0 for ``tck`` and of 1 for ``trst_n``, a fall of
+       ``trst_n`` at 1 ns, and a TAP output monitor that starts at the first
+       fall of ``trst_n``. No design fault is shown. Not listed in
        ``dv/known_failures.txt``, because that list applies to both
        simulators.
 
