@@ -49,7 +49,7 @@ Failing tests
        asynchronously reset flops and reset synchronizers no falling edge.
        ``tck`` is set to 0 at time 0, so a random start value of 1 gives a
        falling edge at time 0 that the TAP driver acts on (its first TAP
-       reset then runs at time 0) while the design's flops did not. Pulling
+       reset then runs at time 0) but the design's flops do not. Pulling
        ``trst_n`` high at time 0 and low at 1 ns did not remove either
        failure, probably because the driver's reset at time 0 races with it,
        and it made the TAP output monitor fail every run on the outputs
