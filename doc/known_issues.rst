@@ -53,10 +53,17 @@ Failing tests
        ``trst_n`` high at time 0 and low at 1 ns did not remove either
        failure, probably because the driver's reset at time 0 races with it,
        and it made the TAP output monitor fail every run on the outputs
-       settling at time 0, so it was taken back. A fix to try is a
-       declaration value of 0 for ``tck`` and of 1 for ``trst_n``, a fall of
-       ``trst_n`` at 1 ns, and a TAP output monitor that starts at the first
-       fall of ``trst_n``. No design fault is shown. Not listed in
+       settling at time 0, so it was taken back. A second try gave ``tck`` a
+       declared value of 0 and ``trst_n`` a declared value of 1 with a fall
+       at 1 ns, so that neither has an edge at time 0, and started the TAP
+       output monitor at the first fall of ``trst_n``. Every small top-level
+       manifest still passed under the default simulator, and the TAP and
+       reset manifests passed under Verilator, but seeds 3 and 4 failed as
+       before: ``tdo_en`` was still high at the first TAP reset (20 ns) and
+       the injection FIFO's write side was out of step at 10 ns, although
+       ``trst_n`` had fallen at 1 ns. That try was not kept either. The next
+       step is to look at the TAP's reset path under Verilator with a
+       waveform. No design fault is shown. Not listed in
        ``dv/known_failures.txt``, because that list applies to both
        simulators.
 
