@@ -59,7 +59,7 @@ Failing tests
        output monitor at the first fall of ``trst_n``. Every small top-level
        manifest still passed under the default simulator, and the TAP and
        reset manifests passed under Verilator, but seeds 3 and 4 failed as
-       before: ``tdo_en`` was still high at the first TAP reset (20 ns) and
+       before: ``tdo`` or ``tdo_en`` was still high at the first TAP reset and
        the injection FIFO's write side was out of step at 10 ns, although
        ``trst_n`` had fallen at 1 ns. That try was not kept either. The next
        step is to look at the TAP's reset path under Verilator with a
