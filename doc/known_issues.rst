@@ -208,25 +208,27 @@ Targets
        gates. Static timing of the netlist without wire load gives +119 ps
        setup and +21 ps hold at the slow corner, and +412 ps setup and +17 ps
        hold at the fast corner. No layout has been run.
-       ``make synth`` of the cluster tile at commit a38ec36, the first with
-       the router's registered stage 1 flags: ``fz_cluster_tile`` misses
-       1.876 ns by 64 ps by the synthesis tool's own layout estimate
-       (143,872 cells, 29,857 of them registers). The latest path runs inside
-       a node's redundancy analysis CAM, from ``u_ra_cam.pick1_rest_q`` to
-       ``u_ra_cam.pick2_index_q``, and the report's fan-out wire estimate
-       (-178 ps) puts the worst path from a node's response flit index
-       (``u_resp.flit_index_q``) into the hub's response merge FIFO. Neither
-       path is in the router. The router's worst path by the layout estimate
-       is the tile link credit, from an input VC's registered request through
-       both arbiters, at +15 ps. At commit d69dfa4 the same credit, then
-       driven from a read pointer, was the tile's worst path at +2 ps. Static timing of the netlist without wire load gives +168 ps
-       setup and +30 ps hold at the slow corner, and +386 ps setup and +17 ps
-       hold at the fast corner. Inside the router, at the slow corner without
-       wire load, register-to-register paths have at least +424 ps, the tile
-       link credit +508 ps, a returned credit into the room flags +845 ps,
-       and the hub's multicast credit into a multicast request flop +350 ps.
-       The tile has grown by the node and hub work since commit d69dfa4. No
-       layout has been run.
+       ``make synth`` of the cluster tile at commit f976c4c, with the
+       router's registered stage 1 flags: ``fz_cluster_tile`` misses
+       1.876 ns by 54 ps by the synthesis tool's own layout estimate
+       (144,183 cells, 29,873 of them registers). The latest path runs from
+       a node's MBIST fail bits (``u_data.fail_bits_q``) into its redundancy
+       analysis CAM (``u_ra_cam.pick1_index_q``), and the report's fan-out
+       wire estimate (-183 ps) puts the worst path from a node's response
+       flit index (``u_resp.flit_index_q``) into the hub's response merge
+       FIFO. Neither path is in the router. The router's worst path by the
+       layout estimate is the tile link credit, from an input VC's registered
+       any-request flag through both arbiters, and it meets the clock with
+       1 ps to spare. At commit d69dfa4 the same credit, then driven from a
+       read pointer through the request logic, was the tile's worst path.
+       Static timing of the netlist without wire load gives +138 ps setup and
+       +37 ps hold at the slow corner, and +387 ps setup and +17 ps hold at
+       the fast corner. Inside the router, at the slow corner without wire
+       load, register-to-register paths have at least +414 ps, the tile link
+       credit +572 ps, a returned credit into the room flags +783 ps, and the
+       hub's multicast credit into a multicast request flop +282 ps. The tile
+       has grown by the node and hub work since commit d69dfa4. No layout has
+       been run.
 
 MBIST weaknesses
 ----------------
@@ -473,7 +475,11 @@ Weaknesses found by reasoning
        the stage 1 grant and enters the neighbour's room flags through a
        multiplexer, as the credit loop needs. Synthesis times each half of
        that path against the constraint file's port budget (a quarter of the
-       period), not the two halves together.
+       period), and by the layout estimate the outgoing half meets its budget
+       with 1 ps to spare. Without wire load at the slow corner the halves
+       take 835 ps and 611 ps (commit f976c4c), which leaves about 417 ps of
+       the period for the wire between two tiles, clock skew and layout. The
+       path across two tiles has not been timed as one.
    * - Router
      - The hub's credit to the router's Local output is combinational from
        the hub's own state and feeds the room flags of that output, which
