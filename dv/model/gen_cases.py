@@ -11,6 +11,7 @@ import network as nw
 import packets as pk
 import registers as rg
 import repair_cases
+import reset_state_cases
 import sram_case
 import tap_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
@@ -509,6 +510,8 @@ CASES.update(budget_cases.CASES)
 BUILD_LIST.update(budget_cases.BUILD_LIST)
 CASES.update(tap_cases.CASES)
 BUILD_LIST.update(tap_cases.BUILD_LIST)
+CASES.update(reset_state_cases.CASES)
+BUILD_LIST.update(reset_state_cases.BUILD_LIST)
 
 
 def generate_all():
