@@ -3,10 +3,13 @@
 
 import argparse
 import csv
+import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -16,18 +19,114 @@ BUILD_LISTS = {"small": "rtl/fz_small.f", "large": "rtl/fz_large.f"}
 RESET_MARK = "from reset"
 RESET_DEPTH = 20
 RESET_TIMEOUT = 900
+MITER_ONLY = False
 
-# Rows proved from reset, with the module the miter is built at. A fault whose
-# effect is masked by a parent is proved at that parent.
+
+class Level:
+    """Where and how a row is proved from reset."""
+
+    def __init__(self, top, build="large", parameters=None, engine="pdr", qualified=None,
+                 ignored=None, multiclock=False, mutate=True, expose=False, depth=RESET_DEPTH,
+                 environment=None, monitors=None, assertion=None, invariants=None):
+        self.top = top
+        self.build = build
+        self.parameters = parameters or {}
+        self.engine = engine
+        self.qualified = qualified or {}
+        self.ignored = ignored or {}
+        self.multiclock = multiclock
+        self.mutate = mutate
+        self.expose = expose
+        self.depth = depth
+        self.environment = environment or {}
+        self.monitors = monitors or []
+        self.assertion = assertion
+        self.invariants = invariants or []
+
+
+STREAMS = 64
+
+
+def per_stream(condition, streams=STREAMS):
+    """Mask with bit s set where the condition holds for stream s (s stands for its number)."""
+    terms = [condition.replace("{s}", str(stream)).replace("{state}", f"[{3 * stream + 2}:{3 * stream}]")
+             for stream in reversed(range(streams))]
+    return "{" + ", ".join(f"({term})" for term in terms) + "}"
+
+
+# Register request (fz_reg_req_t): valid in bit 49 above write, address and data
+REQUEST_FIELDS = "mask:{{1'b1, {{49{{`{0}`[49]}}}}}}"
+
+
+# Set from the cycle after the merge's first start
+STARTED = ["reg started_q;",
+           "always @(posedge clk or negedge rst_n)",
+           "  if (!rst_n) started_q <= 1'b0;",
+           "  else if (walk_merge_start) started_q <= 1'b1;"]
+
+
+def exposed(top, build="small", **options):
+    """A step with every flop compared, proved by a short induction."""
+    return Level(top, build=build, expose=True, engine="induction", depth=2, **options)
+
+
+# Rows proved from reset, each by one or more steps. The first step builds the
+# miter at the module of the line, or at a parent that masks the fault. A field
+# that the interface leaves undefined while its valid is low is compared only
+# while the valid is high, and a further step then shows that its one reader
+# ignores it while the valid is low. With every flop exposed, each flop is
+# compared too, which turns the proof into a short induction; such a flop may
+# be compared under a condition, which only adds a claim to prove and never
+# hides a difference at the ports.
 RESET_LEVELS = {
-    "M07": "fz_regs",
-    "M15": "fz_resp_sink",
-    "M17": "fz_stream_ctrl",
-    "M20": "fz_governor",
-    "M21": "fz_router",
-    "M22": "fz_governor",
-    "M26": "fz_port_merge",
-    "M30": "fz_stream_inject",
+    "M20": [Level("fz_governor_weight", build="small")],
+    "M22": [exposed("fz_governor",
+                  qualified={"u_weight.stream_q": "`u_weight.state_q` != 2'd0"})],
+    "M21": [Level("fz_router_alloc", build="small",
+                  qualified={"alloc_output_vc": "mask:" + "{" + ", ".join(
+                      f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
+            Level("fz_router_output", build="small", mutate=False,
+                  ignored={"alloc_output_vc": "alloc_output_valid"})],
+    "M30": [Level("fz_stream_inject", build="small",
+                  qualified={"inject_buffer_row": "inject_buffer_read"}),
+            exposed("fz_stream_buffer", mutate=False,
+                  ignored={"inject_buffer_row": "inject_buffer_read"})],
+    "M32": [exposed("fz_governor",
+                  qualified={"gov_error_stream": "gov_error_valid"}),
+            exposed("fz_stream_msg", mutate=False,
+                  ignored={"gov_error_stream": "gov_error_valid"})],
+    "M34": [exposed("fz_governor",
+                  qualified={"end_injected_q": "mask:" + per_stream("`state_q`{state} != 3'd0")})],
+    "M35": [exposed("fz_governor",
+                  qualified={"mbist_q": "mask:" + per_stream("`state_q`{state} != 3'd0")})],
+    "M38": [Level("fz_node_mbist_data", build="small",
+                  qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
+    "M46": [exposed("fz_fuse_merge",
+                  qualified={"next_tile_q": "state_q != 3'd0"})],
+    "M07": [Level("fz_regs", build="small", qualified={
+                port: REQUEST_FIELDS.format(port)
+                for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}),
+            exposed("fz_governor_tiles", mutate=False,
+                    ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
+            exposed("fz_stream_stats", mutate=False,
+                    ignored={"regs_stream_req": REQUEST_FIELDS.format("regs_stream_req")}),
+            exposed("fz_fuse_prog", mutate=False,
+                    ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")}),
+            exposed("fz_fuse_regs", mutate=False,
+                    ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")})],
+    "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
+    "M42": [exposed("fz_lz_encoder", qualified={"parse_equal_q": "parse_valid_q"})],
+    "M47": [Level("fz_lz_decoder", build="small",
+                  assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
+            exposed("fz_fuse_merge", monitors=STARTED, environment={
+                "decoder_merge_valid": "started_q"}, qualified={
+                "merge_decoder_ready": "started_q && decoder_merge_valid",
+                "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
+            exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
+    "M53": [Level("fz_node_regs", build="small",
+                  qualified={"regs_resp_length": "regs_resp_request"}),
+            Level("fz_node_resp", build="small", mutate=False,
+                  ignored={"regs_resp_length": "regs_resp_request"})],
 }
 
 # Clock gate held open in both copies, because the proof has one clock
@@ -108,12 +207,14 @@ def prove(row):
     return False, f"{module} not proved: {reason}"
 
 
-def read_design(copy, top, defines, name, directory):
+def read_design(copy, level, name, directory):
     """Elaborate one copy of the sources and save it as RTLIL under the given name."""
+    top = level.top
+    overrides = " ".join(f"-G {key}={value}" for key, value in level.parameters.items())
     script = directory / f"{name}.ys"
     script.write_text(
-        f"read_slang {defines} --top {top} -f {copy / BUILD_LISTS['large']} "
-        f"{directory / 'fz_clk_gate_open.sv'}\n"
+        f"read_slang -D SYNTHESIS {overrides} --top {top} "
+        f"-f {copy / BUILD_LISTS[level.build]} {directory / 'fz_clk_gate_open.sv'}\n"
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
@@ -121,7 +222,8 @@ def read_design(copy, top, defines, name, directory):
         "memory_map\n"
         "opt_dff -nodffe -nosdff\n"
         "opt_clean\n"
-        f"rename {top} {name}\n"
+        f"{'expose -dff' + chr(10) if level.expose else ''}"
+        f"rename {top} {name}_core\n"
         f"write_rtlil {directory / (name + '.il')}\n")
     with (directory / f"{name}.log").open("w") as out:
         result = subprocess.run(["yosys", "-q", "-s", str(script)], cwd=copy, stdout=out,
@@ -130,14 +232,164 @@ def read_design(copy, top, defines, name, directory):
     return result.returncode == 0
 
 
-def prove_from_reset(row, top, depth=RESET_DEPTH):
-    """Prove the original and mutated design equal from reset with a k-induction miter.
+def read_ports(netlist, module):
+    """Return [(name, direction, width)] of a module in an RTLIL file, in port order."""
+    ports = []
+    inside = False
+    for line in netlist.read_text().splitlines():
+        words = line.split()
+        if words[:2] == ["module", "\\" + module]:
+            inside = True
+        elif inside and words[:1] == ["end"] and not line.startswith(" "):
+            break
+        elif inside and words[:1] == ["wire"]:
+            width = int(words[words.index("width") + 1]) if "width" in words else 1
+            for direction in ("input", "output"):
+                if direction in words:
+                    order = int(words[words.index(direction) + 1])
+                    ports.append((order, words[-1].lstrip("\\"), direction, width))
+    return [(name, direction, width) for _, name, direction, width in sorted(ports)]
+
+
+def verilog_name(name):
+    """Escape a flattened or exposed name for Verilog."""
+    return name if re.fullmatch(r"[A-Za-z_]\w*", name) else f"\\{name} "
+
+
+def expression(text, outputs, names):
+    """Name ports in a valid expression: `name` for any port, plain words for simple ones.
+
+    An output stands for the module's own value, before qualification.
+    """
+    def port(name):
+        if name not in names:
+            return name
+        return verilog_name(name + "_raw") if name in outputs else verilog_name(name)
+    named = []
+
+    def hold(match):
+        named.append(port(match.group(1)))
+        return f"\x00{len(named) - 1}\x00"
+    text = re.sub(r"`([^`]+)`", hold, text)
+    text = re.sub(r"(?<![\\\w'])([A-Za-z_]\w*)\b", lambda match: port(match.group(1)), text)
+    return re.sub(r"\x00(\d+)\x00", lambda match: named[int(match.group(1))], text)
+
+
+def write_view(level, name, directory):
+    """Wrap a copy for the miter.
+
+    A qualified output reads zero while its valid expression is low, or is
+    masked bit by bit when the expression starts with "mask:". An ignored input
+    of the second copy takes a free value of its own while its valid expression
+    is low, so the proof shows that the module never looks at it then.
+    """
+    ports = read_ports(directory / f"{name}.il", f"{name}_core")
+    outputs = {port for port, direction, _ in ports if direction == "output"}
+    inputs = {port for port, direction, _ in ports if direction == "input"}
+    names = outputs | inputs
+    missing = [port for port in level.qualified if port not in outputs] \
+        + [port for port in list(level.ignored) + list(level.environment) if port not in inputs]
+    if missing:
+        raise RuntimeError(f"{level.top} has no port {', '.join(missing)}")
+    declarations = []
+    body = []
+    for port, direction, width in ports:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        declarations.append(f"    {direction} wire {vector}{verilog_name(port)}")
+        if port in level.ignored:
+            declarations.append(f"    input wire {vector}{verilog_name(port + '_other')}")
+        if direction == "output":
+            body.append(f"  wire {vector}{verilog_name(port + '_raw')};")
+
+    # Connect the core, freeing the ignored inputs of the second copy
+    connections = []
+    for port, direction, _ in ports:
+        if direction == "output":
+            connections.append(f"      .{verilog_name(port)}({verilog_name(port + '_raw')})")
+        elif port in level.ignored and name == "gate":
+            rule = level.ignored[port]
+            mine = verilog_name(port)
+            other = verilog_name(port + "_other")
+            if rule.startswith("mask:"):
+                mask = expression(rule[len("mask:"):], outputs, names)
+                width = next(size for label, _, size in ports if label == port)
+                kept = verilog_name(port + "_kept")
+                body.append(f"  wire [{width - 1}:0] {kept} = {mask};")
+                connections.append(f"      .{mine}(({mine} & {kept}) | ({other} & ~{kept}))")
+            else:
+                valid = expression(rule, outputs, names)
+                connections.append(f"      .{mine}(({valid}) ? {mine} : {other})")
+        elif port in level.environment:
+            # Both copies see the input only while the environment allows it
+            allowed = expression(level.environment[port], outputs, names)
+            width = next(size for label, _, size in ports if label == port)
+            connections.append(f"      .{verilog_name(port)}(({allowed}) ? {verilog_name(port)} "
+                               f": {width}'d0)")
+        else:
+            connections.append(f"      .{verilog_name(port)}({verilog_name(port)})")
+    body.extend(f"  {line}" for line in level.monitors)
+    body.append(f"  {name}_core core (\n" + ",\n".join(connections) + "\n  );")
+
+    # Qualify the outputs
+    for port, direction, width in ports:
+        if direction != "output":
+            continue
+        raw = verilog_name(port + "_raw")
+        rule = level.qualified.get(port)
+        if rule is None:
+            body.append(f"  assign {verilog_name(port)} = {raw};")
+        elif rule.startswith("mask:"):
+            mask = expression(rule[len("mask:"):], outputs, names)
+            kept = verilog_name(port + "_kept")
+            body.append(f"  wire [{width - 1}:0] {kept} = {mask};")
+            body.append(f"  assign {verilog_name(port)} = {raw} & {kept};")
+        else:
+            valid = expression(rule, outputs, names)
+            body.append(f"  assign {verilog_name(port)} = ({valid}) ? {raw} : {width}'d0;")
+
+    # An invariant of the original is an output that the first copy computes and
+    # the second holds at one, so the miter proves it and the induction may use it
+    for index, invariant in enumerate(level.invariants):
+        declarations.append(f"    output wire invariant_{index}")
+        holds = expression(invariant, outputs, names) if name == "gold" else "1'b1"
+        body.append(f"  assign invariant_{index} = {holds};")
+    text = f"module {name} (\n" + ",\n".join(declarations) + "\n);\n" \
+        + "\n".join(body) + "\nendmodule\n"
+    (directory / f"{name}_view.v").write_text(text)
+
+
+def apply_fault(row, copy):
+    """Put the row's new text into the copy, following a line that moved."""
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        elsewhere = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(elsewhere) != 1:
+            return False
+        number = elsewhere[0]
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    target.write_text("\n".join(lines))
+    return True
+
+
+def engine_lines(level, depth):
+    clocks = "multiclock on\n" if level.multiclock else ""
+    if level.engine == "pdr":
+        return f"mode prove\n{clocks}", "abc pdr\n"
+    return f"mode prove\n{clocks}depth {depth}\n", "smtbmc yices\n"
+
+
+def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
+    """Prove the original and mutated design equal from reset with a miter.
 
     Both copies start in their reset state and share every input, reset included,
     so a reset in mid-traffic is covered. Flops without a reset start at zero in
     both copies. The clock gate is held open in both.
     """
-    directory = BUILD / f"{row['id']}_reset"
+    top = level.top
+    directory = BUILD / f"{row['id']}_{top}"
     if directory.exists():
         shutil.rmtree(directory)
     directory.mkdir(parents=True)
@@ -150,31 +402,33 @@ def prove_from_reset(row, top, depth=RESET_DEPTH):
         listed = copy / "rtl" / "fz_clk_gate.sv"
         listed.write_text("")
 
-    # Apply the fault to the second copy only
-    target = gate / row["file"]
-    lines = target.read_text().split("\n")
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False, f"old text not on line {number}"
-    text = lines[number - 1]
-    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
-    target.write_text("\n".join(lines))
+    # Apply the fault to the second copy only. A check of the fault's reader
+    # compares two unchanged copies.
+    if level.mutate and not apply_fault(row, gate):
+        return False, f"old text not on line {row['line']}"
 
-    defines = "-D SYNTHESIS"
+    start = time.monotonic()
     try:
         for copy, name in ((gold, "gold"), (gate, "gate")):
-            if not read_design(copy, top, defines, name, directory):
+            if not read_design(copy, level, name, directory):
                 return False, f"{top} did not elaborate, see {name}.log"
     except subprocess.TimeoutExpired:
         return False, f"{top} elaboration timed out"
 
     # Start every flop at its reset value, then build the miter
+    for name in ("gold", "gate"):
+        write_view(level, name, directory)
     miter = directory / "miter.ys"
     miter.write_text(
         f"read_rtlil {directory / 'gold.il'}\n"
         f"read_rtlil {directory / 'gate.il'}\n"
+        f"read_verilog -sv {directory / 'gold_view.v'}\n"
+        f"read_verilog -sv {directory / 'gate_view.v'}\n"
+        "proc\n"
         "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
         "setundef -zero -init\n"
+        "setundef -zero -undriven\n"
+        "setundef -zero\n"
         "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
         "hierarchy -top miter\n"
         f"write_rtlil {directory / 'miter.il'}\n")
@@ -185,15 +439,117 @@ def prove_from_reset(row, top, depth=RESET_DEPTH):
     if result.returncode != 0:
         return False, "the miter was not built, see miter.log"
 
-    # Prove the outputs equal by k-induction
+    if MITER_ONLY:
+        return False, f"{top} miter built, not proved"
+
+    # Prove every output bit equal
+    remaining = max(60, timeout - int(time.monotonic() - start))
+    if level.engine == "dprove":
+        output = run_dprove(directory, remaining)
+        verdict = "TIMEOUT" if output is None else \
+            "PASS" if "Networks are equivalent" in output else \
+            "FAIL" if "NOT EQUIVALENT" in output else "UNKNOWN"
+    else:
+        output = run_sby(level, depth, directory, remaining)
+        status = re.search(r"DONE \((\w+), rc=", output or "")
+        verdict = "TIMEOUT" if output is None else status.group(1) if status else "ERROR"
+    seconds = time.monotonic() - start
+    if verdict == "TIMEOUT":
+        return False, f"{top} from reset undecided: no answer within {timeout} s"
+    how = {"pdr": "by property directed reachability",
+           "dprove": "by sequential equivalence of the AIGER miter"}.get(
+               level.engine, f"by {depth}-induction")
+    where = f"{top} ({level.build} build)"
+    if verdict == "PASS":
+        return True, f"{where} proved equal from reset {how} in {seconds:.0f} s"
+    if verdict == "FAIL":
+        trace = next(directory.glob("reset/engine_*/trace*.vcd"), None)
+        found = f", counterexample {trace.relative_to(directory)}" if trace else ""
+        return False, f"{where} differs from reset{found}"
+    return False, f"{where} from reset undecided ({verdict}) after {seconds:.0f} s"
+
+
+def prove_assertion(row, level, timeout=RESET_TIMEOUT):
+    """Prove the immediate assertions of a wrapper around the original module from reset.
+
+    Such a step shows a property of a neighbour that another step takes as given,
+    for example that an input stays low until a start.
+    """
+    wrapper = ROOT / level.assertion
+    top = wrapper.stem
+    directory = BUILD / f"{row['id']}_{top}"
+    if directory.exists():
+        shutil.rmtree(directory)
+    directory.mkdir(parents=True)
+    copy = directory / "gold_src"
+    shutil.copytree(ROOT / "rtl", copy / "rtl")
+    (directory / "fz_clk_gate_open.sv").write_text(OPEN_CLOCK_GATE)
+    (copy / "rtl" / "fz_clk_gate.sv").write_text("")
+    start = time.monotonic()
+    script = directory / "design.ys"
+    script.write_text(
+        f"read_slang -D SYNTHESIS --top {top} -f {copy / BUILD_LISTS[level.build]} "
+        f"{directory / 'fz_clk_gate_open.sv'} {wrapper}\n"
+        f"hierarchy -top {top}\n"
+        "proc\n"
+        "flatten\n"
+        "memory -nomap\n"
+        "memory_map\n"
+        "opt_clean\n"
+        "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        "setundef -zero -init\n"
+        "setundef -zero -undriven\n"
+        "setundef -zero\n"
+        f"write_rtlil {directory / 'design.il'}\n")
+    if run_limited(["yosys", "-q", "-s", str(script)], copy, directory / "design.log",
+                   timeout) is None:
+        return False, f"{top} elaboration timed out"
+    if not (directory / "design.il").exists():
+        return False, f"{top} did not elaborate, see design.log"
+    if MITER_ONLY:
+        return False, f"{top} elaborated, not proved"
+    config = directory / "assert.sby"
+    config.write_text(
+        "[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\nread_rtlil design.il\n"
+        f"prep -top {top}\n\n[files]\n{directory / 'design.il'}\n")
+    remaining = max(60, timeout - int(time.monotonic() - start))
+    output = run_limited(["sby", "-f", str(config)], directory, directory / "sby.log", remaining)
+    seconds = time.monotonic() - start
+    if output is None:
+        return False, f"{top} undecided: no answer within {timeout} s"
+    status = re.search(r"DONE \((\w+), rc=", output)
+    verdict = status.group(1) if status else "ERROR"
+    if verdict == "PASS":
+        return True, f"{top} ({level.build} build) assertions proved from reset in {seconds:.0f} s"
+    return False, f"{top} ({level.build} build) assertions not proved ({verdict})"
+
+
+def run_limited(command, directory, log, seconds):
+    """Run a command in its own process group, or return None when it runs out of time."""
+    process = subprocess.Popen(command, cwd=directory, text=True, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                               start_new_session=True)
+    try:
+        output, _ = process.communicate(timeout=seconds)
+    except subprocess.TimeoutExpired:
+        # Stop the solver too, which runs in the same process group
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        log.write_text(output or "")
+        return None
+    log.write_text(output)
+    return output
+
+
+def run_sby(level, depth, directory, seconds):
+    mode, engine = engine_lines(level, depth)
     config = directory / "reset.sby"
     config.write_text(
         "[options]\n"
-        "mode prove\n"
-        f"depth {depth}\n"
+        f"{mode}"
         "\n"
         "[engines]\n"
-        "smtbmc yices\n"
+        f"{engine}"
         "\n"
         "[script]\n"
         "read_rtlil miter.il\n"
@@ -201,34 +557,91 @@ def prove_from_reset(row, top, depth=RESET_DEPTH):
         "\n"
         "[files]\n"
         f"{directory / 'miter.il'}\n")
-    try:
-        result = subprocess.run(["sby", "-f", str(config)], cwd=directory, capture_output=True,
-                                text=True, stdin=subprocess.DEVNULL, timeout=RESET_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return False, f"{top} from reset undecided: no answer within {RESET_TIMEOUT} s"
-    (directory / "sby.log").write_text(result.stdout + result.stderr)
-    status = re.search(r"DONE \((\w+), rc=", result.stdout)
-    verdict = status.group(1) if status else "ERROR"
-    if verdict == "PASS":
-        return True, f"{top} proved equal from reset by {depth}-induction"
-    if verdict == "FAIL":
-        trace = next(directory.glob("reset/engine_*/trace*.vcd"), None)
-        where = f", counterexample {trace.relative_to(directory)}" if trace else ""
-        return False, f"{top} differs from reset{where}"
-    return False, f"{top} from reset undecided ({verdict})"
+    return run_limited(["sby", "-f", str(config)], directory, directory / "sby.log", seconds)
 
 
-def prove_row(row):
-    """Prove a row by the proof its level asks for."""
-    if row["id"] in RESET_LEVELS:
-        return prove_from_reset(row, RESET_LEVELS[row["id"]])
-    return prove(row)
+def run_dprove(directory, seconds):
+    """Write the miter's trigger output as AIGER and check it with ABC's dprove."""
+    script = directory / "aiger.ys"
+    script.write_text(
+        "read_rtlil gold.il\n"
+        "read_rtlil gate.il\n"
+        "read_verilog -sv gold_view.v\n"
+        "read_verilog -sv gate_view.v\n"
+        "proc\n"
+        "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        "setundef -zero -init\n"
+        "setundef -zero -undriven\n"
+        "setundef -zero\n"
+        "miter -equiv -flatten -ignore_gold_x gold gate trigger_miter\n"
+        "hierarchy -top trigger_miter\n"
+        "async2sync\n"
+        "dffunmap\n"
+        "opt_clean\n"
+        "write_aiger trigger.aig\n")
+    started = time.monotonic()
+    if run_limited(["yosys", "-q", "-s", str(script)], directory, directory / "aiger.log",
+                   seconds) is None:
+        return None
+    left = max(30, seconds - int(time.monotonic() - started))
+    return run_limited(["yosys-abc", "-c", "read_aiger trigger.aig; dprove -v"], directory,
+                       directory / "dprove.log", left)
+
+
+def prove_row(row, levels=None, timeout=RESET_TIMEOUT):
+    """Prove a row by every step its levels ask for."""
+    levels = levels or RESET_LEVELS.get(row["id"])
+    if not levels:
+        return prove(row)
+    details = []
+    for level in levels:
+        if level.assertion:
+            proved, detail = prove_assertion(row, level, timeout=timeout)
+        else:
+            proved, detail = prove_from_reset(row, level, depth=level.depth, timeout=timeout)
+        details.append(detail)
+        if not proved:
+            return False, "; ".join(details)
+    return True, "; ".join(details)
 
 
 def main():
     parser = argparse.ArgumentParser(description="Prove mutants equivalent to the original RTL")
     parser.add_argument("ids", nargs="+")
+    parser.add_argument("--top", help="prove from reset at this module instead")
+    parser.add_argument("--build", choices=sorted(BUILD_LISTS), default="large",
+                        help="build whose defines apply with --top")
+    parser.add_argument("--engine", choices=["pdr", "dprove", "induction"], default="pdr",
+                        help="engine used with --top")
+    parser.add_argument("-G", dest="parameters", action="append", default=[],
+                        help="parameter override NAME=VALUE used with --top")
+    parser.add_argument("--qualify", action="append", default=[],
+                        help="compare output OUT only while EXPR holds, given as OUT=EXPR")
+    parser.add_argument("--ignore", action="append", default=[],
+                        help="free input IN of the second copy while EXPR is low, as IN=EXPR")
+    parser.add_argument("--reader", action="store_true",
+                        help="compare two unchanged copies, to check a reader of the field")
+    parser.add_argument("--expose", action="store_true",
+                        help="compare every flop as an output too")
+    parser.add_argument("--multiclock", action="store_true",
+                        help="the module used with --top has more than one clock")
+    parser.add_argument("--timeout", type=int, default=RESET_TIMEOUT,
+                        help="seconds allowed for one proof from reset")
+    parser.add_argument("--miter-only", action="store_true",
+                        help="build the miters and stop before the solver")
+    parser.add_argument("--out", help="folder of the proof files (default build/mutants/proofs)")
     options = parser.parse_args()
+    global MITER_ONLY, BUILD
+    MITER_ONLY = options.miter_only
+    if options.out:
+        BUILD = Path(options.out).resolve()
+    levels = None
+    if options.top:
+        levels = [Level(options.top, options.build,
+                        dict(item.split("=", 1) for item in options.parameters), options.engine,
+                        dict(item.split("=", 1) for item in options.qualify),
+                        dict(item.split("=", 1) for item in options.ignore), options.multiclock,
+                        not options.reader, options.expose)]
     rows = {row["id"]: row for row in read_rows()}
     passed = 0
     failed = 0
@@ -239,7 +652,7 @@ def main():
             continue
         print(f"{ident:4} proving {rows[ident]['file']}:{rows[ident]['line']}", flush=True)
         try:
-            proved, detail = prove_row(rows[ident])
+            proved, detail = prove_row(rows[ident], levels, options.timeout)
         except (OSError, RuntimeError, AttributeError) as error:
             proved, detail = False, str(error)
         print(f"{ident:4} {'equivalent' if proved else 'not proved'}: {detail}", flush=True)
