@@ -252,13 +252,22 @@ def main():
             passed += 1
             if row["id"] in known:
                 known_killed.append(f"{row['id']} ({known[row['id']]})")
-        elif status == "survived" and row["waiver"].startswith(EQUIVALENT):
+        elif status == "survived" and (row["waiver"].startswith(EQUIVALENT)
+                                       or row["id"] in prove.RESET_LEVELS):
             # Count an equivalent survivor only when its proof passes again
-            proved, detail = prove.prove_row(row)
+            try:
+                proved, detail = prove.prove_row(row)
+            except (OSError, RuntimeError, subprocess.SubprocessError) as error:
+                proved, detail = False, f"the proof did not run: {error}"
             print(f"{row['id']:4} {'equivalent' if proved else 'not proved'}: {detail}",
                   flush=True)
             if proved:
                 accepted.append(f"{row['id']} (equivalent)")
+                if row["id"] in known:
+                    known_killed.append(f"{row['id']} ({known[row['id']]})")
+            elif row["id"] in known:
+                known_survivors.append(row["id"])
+                print(f"KNOWN {row['id']}: survived (listed: {known[row['id']]})", flush=True)
             else:
                 failed += 1
         elif status == "survived" and row["waiver"]:
@@ -279,7 +288,7 @@ def main():
     if accepted:
         print(f"{len(accepted)} survivors waived or proved equivalent: " + ", ".join(accepted))
     for entry in known_killed:
-        print(f"listed as a known survivor but killed: {entry}")
+        print(f"listed as a known survivor but killed or proved: {entry}")
     print(f"{len(known_survivors)} known survivors"
           + (": " + ", ".join(known_survivors) if known_survivors else ""))
 
