@@ -124,22 +124,65 @@ test and logs to ``build/checks/mutants.log``. Its totals are counted in
 Proving survivors equivalent
 ----------------------------
 
-``dv/mutants/prove.py`` proves a row equivalent with the Yosys ``equiv``
-passes. It reads the module and its mutated copy with ``read_slang`` at the
-default parameters and the defines of the catching test's build, matches
-their state by name and runs ``equiv_simple`` and ``equiv_induct``. Because
-the state is matched, a fault that changes a reset value is never proved this
-way.
+``dv/mutants/prove.py`` proves a row equivalent in one of two ways. A fault
+that leaves the reset state alone is proved with the Yosys ``equiv`` passes.
+The script reads the module and its mutated copy with ``read_slang`` at the
+default parameters and the defines of the catching test's build, matches their
+state by name and runs ``equiv_simple`` and ``equiv_induct``. M19 and M29 are
+proved this way.
 
-A fault on a reset value is proved from reset instead. The script elaborates
-the original and the mutated sources of a chosen module (its own module or a
-parent that masks the fault), starts every flop at its reset value, builds a
-Yosys ``miter -equiv`` of the two with shared inputs, reset included, and
-proves with SymbiYosys by k-induction at depth 20 that every output bit is
-equal. Flops without a reset start at zero in both copies, and the clock gate
-is held open in both, because the proof has one clock. A counterexample means
-the fault is visible at that module's ports. A proof that fails induction or
-runs past 900 s is undecided and leaves the row a survivor.
+Every other proved row is proved from reset, in one or more steps that the
+table ``RESET_LEVELS`` at the top of the script lists. A step elaborates the
+original and the mutated sources of one module in the small build, starts
+every flop at its reset value and builds a Yosys ``miter -equiv`` of the two
+copies with shared inputs, reset included, so a reset in mid-traffic is
+covered. The miter asserts that every output bit is equal in every cycle.
+Flops without a reset start at zero in both copies, undefined constants are
+zero in both, and the clock gate is held open in both, because the proof has
+one clock. A step passes only when SymbiYosys reports ``PASS`` within 900 s.
+
+=====================  ==========================================================
+Option of a step       Effect
+=====================  ==========================================================
+engine ``pdr``         ABC's property directed reachability, the default
+engine ``induction``   k-induction with Yices at the step's depth
+exposed                every flop is made an output and compared too, which
+                       makes the claim inductive, so a depth of 2 suffices
+qualified output       the output is compared only while a condition holds
+ignored input          the second copy reads a free value of its own on that
+                       input while a condition is false
+reader step            both copies are unchanged, so only the ignored inputs
+                       differ
+multiclock             every clock is a free input (``multiclock on``)
+=====================  ==========================================================
+
+A qualified output stands for a field that its interface leaves undefined
+while its valid is low, such as a request's address while the request is not
+valid. The fault may change the field then, so the proof compares it only
+while the valid is high. A reader step follows, at the one module that reads
+the field, and shows that the reader's outputs and flops do not depend on the
+field while the valid is low. Together the two steps show that the fault does
+not reach the parent. Which module reads a field was found by reading the
+parent's connections, and the script names it in the step.
+
+A qualified flop of an exposed step only adds a claim. The ports are compared
+in every cycle whatever the condition, so a wrong condition makes the proof
+fail and never hides a difference. A counterexample of a step that is not
+qualified means that the fault is visible at that module's ports.
+
+You run the proofs of some rows with::
+
+   python3 dv/mutants/prove.py M20 M53
+
+and try a step at another module with ``--top``, ``--build``, ``--engine``,
+``--qualify``, ``--ignore``, ``--reader``, ``--expose`` and ``--multiclock``.
+Each step leaves its files in ``build/mutants/proofs/<row>_<module>/``.
+
+The mutant runner proves every survivor that has an entry in
+``RESET_LEVELS`` or an ``equivalent:`` waiver, right after its test has
+passed. A proved row counts as passed. A row whose proof fails, is undecided
+or does not run counts as failed, unless it is listed in
+``dv/known_failures.txt``.
 
 Results
 -------
