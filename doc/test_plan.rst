@@ -149,6 +149,10 @@ requests, repair chains and register values against it.
      - A stream opened in the first cycle after reset (R9), a core reset in
        mid-traffic with an access in the first cycle after it, and a random
        start state of every flop.
+   * - ``top_stream_reset_state_small``
+     - The stream window of every stream never opened since the core reset,
+       read in the first cycle after reset and after a stream has sent its end
+       marker and the core was reset again.
    * - ``top_tap_basic_small``
      - IDCODE after ``trst_n``, after the five-``tms`` reset and after a
        ``trst_n`` in mid-shift, the IR capture value, the BYPASS delay, every
