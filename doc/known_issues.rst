@@ -34,62 +34,57 @@ Failing tests
 Mutant survivors
 ----------------
 
-Nineteen rows of the mutant table survive their catching test and are neither
-killed nor proved equivalent. They are listed in ``dv/known_failures.txt`` and
-reported as known by ``make mutants``. All but one change a reset value or a
-field that is read only while its valid signal is high. The requirement allows
-at most two waivers, so each of these still needs a new test or a proof of
-equivalence.
+Of the nineteen rows that survived their catching test at commit ``105fa93``,
+two are killed by other tests and two are proved equivalent from reset by
+``dv/mutants/prove.py``. Two are proposed as waivers, and the rest are still
+open. The rows still open are listed in ``dv/known_failures.txt`` and reported
+as known by ``make mutants``.
 
 .. list-table::
    :header-rows: 1
    :widths: 12 88
 
    * - Row
-     - Reason
-   * - M07
-     - The register file's window request fields read all ones from reset
-       until the first window access, while valid is low.
+     - State
    * - M17
-     - An end-marker flag differs only for a stream that was never opened. The
-       proof at ``fz_stream_ctrl`` was not run.
-   * - M20
-     - A row register of the governor's weight walk is reloaded before use. The
-       proof from reset did not finish.
-   * - M21
-     - The router's output VC differs only while the output is not valid. The
-       proof at ``fz_router`` did not finish.
-   * - M22
-     - The weight unit shows stream 63 from reset while its valid is low.
-   * - M26
-     - A flag of the port bridge's merge is reloaded at every head. The proof
-       did not finish.
-   * - M30
-     - The stream buffer's read row reads 3 from reset while no read is made.
-   * - M32, M33
-     - Reset values of the governor's error event outputs. The event register
-       is reloaded in every cycle after reset, and the stream field is read
-       only with the event.
-   * - M34, M35
-     - Reset values of per-stream flags of the governor that are loaded when
-       the stream is opened.
-   * - M38, M39
-     - Reset values of the MBIST write data and memory index, which are
-       loaded before use.
-   * - M42
-     - Reset value of an encoder pipeline flag, loaded before use.
+     - Killed by ``top_stream_reset_state_small``, which reads bit 4 (end
+       marker sent) of the state word of every stream never opened since the
+       core reset. The row still names ``stream_ctrl``, which never reads it,
+       so the row is listed until it names the new test.
+   * - M33
+     - Killed by ``top_payload_small``. The error event register reads 1 in
+       the first cycle after reset, so stream control sends an error event
+       for stream 0. The row still names ``governor_large``, which does not
+       check egress, so the row is listed until it names the top-level test.
+   * - M21, M38
+     - Proved equivalent from reset (see the mutant chapter).
+   * - M39
+     - Proposed waiver. The fault changes ``MBIST_STATUS`` bits 7:4 from
+       reset until the first MBIST start, where they read 15 instead of 0.
+       The MBIST chapter defines the field as the memory under test or last
+       tested and gives no value before the first run, so no test can expect
+       one, and the change is visible at the node's register port, so it is
+       not equivalent.
    * - M44
-     - The decoder is stalled one word earlier. Only the merge's cycle
-       timing changes, and the reader tests check words and flags but not
-       that timing.
-   * - M46, M47
-     - Reset values of the merge's tile and byte counters, loaded at the
-       start of every session.
-   * - M49
-     - Reset value of the TAP injection path's pending abandon flag. The unit
-       test does not check the bridge in the first cycles after ``trst_n``.
-   * - M53
-     - Reset value of the node's response length, loaded with every request.
+     - Proposed waiver. The merge lowers its ready one byte count earlier,
+       which stalls the decoder one cycle in six while the merge writes the
+       RAM. Words, flags and their order do not change. The repair path
+       chapter gives no cycle timing for the merge, and the boot time stays
+       inside its limit: ``fuse_reader_budget_two_large`` (seed 1) reaches
+       repair-done after 9,030 cycles with the fault and 8,784 without it.
+   * - M22, M34, M35
+     - Reset values inside ``fz_governor``. The proofs at ``fz_governor`` did
+       not finish within 300 s, neither by induction with every flop
+       compared nor by property directed reachability.
+   * - M32
+     - Reset value of the governor's error event stream, read only with the
+       event. The proof at ``fz_governor`` with the stream compared only while
+       the event is valid, followed by a reader step at ``fz_stream_msg``, did
+       not run: the AIGER miter of the governor took 160 s and 4 GB to write.
+   * - M42
+     - Clear value of an encoder compare register, used only while the stage
+       is valid. The proof at ``fz_lz_encoder`` with every flop compared did
+       not finish within 300 s.
 
 Features with open parts
 ------------------------

@@ -139,20 +139,28 @@ copies with shared inputs, reset included, so a reset in mid-traffic is
 covered. The miter asserts that every output bit is equal in every cycle.
 Flops without a reset start at zero in both copies, undefined constants are
 zero in both, and the clock gate is held open in both, because the proof has
-one clock. A step passes only when SymbiYosys reports ``PASS`` within 900 s.
+one clock. A step passes only when its engine reports a proof within 900 s,
+the limit of the mutant runner. A counterexample, an undecided answer or a
+time-out fails the step.
 
 =====================  ==========================================================
 Option of a step       Effect
 =====================  ==========================================================
 engine ``pdr``         ABC's property directed reachability, the default
 engine ``induction``   k-induction with Yices at the step's depth
+engine ``dprove``      ABC's sequential equivalence flow on an AIGER miter
 exposed                every flop is made an output and compared too, which
-                       makes the claim inductive, so a depth of 2 suffices
+                       makes the claim close to inductive
 qualified output       the output is compared only while a condition holds
 ignored input          the second copy reads a free value of its own on that
                        input while a condition is false
+environment            both copies see an input only while a condition holds
+invariant              a condition on the original that the proof must show
+                       in every cycle, and that the engine may then use
 reader step            both copies are unchanged, so only the ignored inputs
                        differ
+assertion step         the immediate assertions of a wrapper from
+                       ``dv/mutants/equiv/`` are proved on the original
 multiclock             every clock is a free input (``multiclock on``)
 =====================  ==========================================================
 
@@ -164,6 +172,12 @@ the field, and shows that the reader's outputs and flops do not depend on the
 field while the valid is low. Together the two steps show that the fault does
 not reach the parent. Which module reads a field was found by reading the
 parent's connections, and the script names it in the step.
+
+An environment condition stands for a property of a neighbour, and an
+assertion step proves that property on the neighbour. M47 uses both: the
+merge is proved with the decoder's valid held low until the merge's first
+start, and ``fz_lz_decoder_idle`` proves that the decoder raises no valid
+before its first start.
 
 A qualified flop of an exposed step only adds a claim. The ports are compared
 in every cycle whatever the condition, so a wrong condition makes the proof
@@ -186,6 +200,30 @@ or does not run counts as failed, unless it is listed in
 
 Results
 -------
+
+The nineteen survivors of the check at ``ef3b2cf`` were worked at commit
+``105fa93`` and later. Each proof step below was run once with
+``dv/mutants/prove.py`` and a limit of 300 s, in the small build. The
+mutant runner itself was run only on single rows.
+
+=====  ===============================================================
+Row    Result
+=====  ===============================================================
+M17    killed by ``top_stream_reset_state_small`` (130 failed checks)
+M33    killed by ``top_payload_small`` (an error event for stream 0)
+M21    proved: ``fz_router_alloc`` with the output VC compared only while
+       its output is valid (2 s), then the reader ``fz_router_output``
+       (7 s)
+M38    proved: ``fz_node_mbist_data`` with ``mem_wdata`` compared only
+       while ``mem_read`` or ``mem_write`` is high (7 s)
+M39    not equivalent, waiver proposed (see the known issues chapter)
+M44    timing only, waiver proposed (see the known issues chapter)
+M22    undecided at ``fz_governor`` after 300 s
+M34    undecided at ``fz_governor`` after 300 s
+M35    undecided at ``fz_governor`` after 300 s
+M42    undecided at ``fz_lz_encoder`` after 300 s
+M47    decoder step proved (3 s), merge step undecided after 300 s
+=====  ===============================================================
 
 The last full check ran at commit ``ef3b2cf`` with ``make mutants`` over the
 50 rows. 29 were killed, M19 and M29 were proved equivalent, and 19 survive.

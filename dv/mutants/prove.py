@@ -66,8 +66,8 @@ STARTED = ["reg started_q;",
 
 
 def exposed(top, build="small", **options):
-    """A step with every flop compared, proved by a short induction."""
-    return Level(top, build=build, expose=True, engine="induction", depth=2, **options)
+    """A step with every flop compared, which makes the claim nearly inductive."""
+    return Level(top, build=build, expose=True, **options)
 
 
 # Rows proved from reset, each by one or more steps. The first step builds the
@@ -80,29 +80,26 @@ def exposed(top, build="small", **options):
 # hides a difference at the ports.
 RESET_LEVELS = {
     "M20": [Level("fz_governor_weight", build="small")],
-    "M22": [exposed("fz_governor",
-                  qualified={"u_weight.stream_q": "`u_weight.state_q` != 2'd0"})],
+    "M22": [Level("fz_governor", build="small", engine="dprove")],
     "M21": [Level("fz_router_alloc", build="small",
                   qualified={"alloc_output_vc": "mask:" + "{" + ", ".join(
                       f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
             Level("fz_router_output", build="small", mutate=False,
                   ignored={"alloc_output_vc": "alloc_output_valid"})],
-    "M30": [Level("fz_stream_inject", build="small",
-                  qualified={"inject_buffer_row": "inject_buffer_read"}),
+    "M30": [exposed("fz_stream_inject", qualified={
+                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
+                "return_count_q": "return_q", "return_last_q": "return_q"}),
             exposed("fz_stream_buffer", mutate=False,
                   ignored={"inject_buffer_row": "inject_buffer_read"})],
-    "M32": [exposed("fz_governor",
+    "M32": [Level("fz_governor", build="small", engine="dprove",
                   qualified={"gov_error_stream": "gov_error_valid"}),
             exposed("fz_stream_msg", mutate=False,
                   ignored={"gov_error_stream": "gov_error_valid"})],
-    "M34": [exposed("fz_governor",
-                  qualified={"end_injected_q": "mask:" + per_stream("`state_q`{state} != 3'd0")})],
-    "M35": [exposed("fz_governor",
-                  qualified={"mbist_q": "mask:" + per_stream("`state_q`{state} != 3'd0")})],
+    "M34": [Level("fz_governor", build="small", engine="dprove")],
+    "M35": [Level("fz_governor", build="small", engine="dprove")],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
-    "M46": [exposed("fz_fuse_merge",
-                  qualified={"next_tile_q": "state_q != 3'd0"})],
+    "M46": [Level("fz_fuse_merge", build="small")],
     "M07": [Level("fz_regs", build="small", qualified={
                 port: REQUEST_FIELDS.format(port)
                 for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}),
@@ -110,11 +107,11 @@ RESET_LEVELS = {
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
             exposed("fz_stream_stats", mutate=False,
                     ignored={"regs_stream_req": REQUEST_FIELDS.format("regs_stream_req")}),
-            exposed("fz_fuse_prog", mutate=False,
-                    ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")}),
             exposed("fz_fuse_regs", mutate=False,
-                    ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")})],
-    "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
+                    ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")}),
+            exposed("fz_fuse_prog", mutate=False,
+                    ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
+    "M26": [Level("fz_port_merge", build="small")],
     "M42": [exposed("fz_lz_encoder", qualified={"parse_equal_q": "parse_valid_q"})],
     "M47": [Level("fz_lz_decoder", build="small",
                   assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
@@ -124,9 +121,9 @@ RESET_LEVELS = {
                 "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
             exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
     "M53": [Level("fz_node_regs", build="small",
-                  qualified={"regs_resp_length": "regs_resp_request"}),
+                  qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
-                  ignored={"regs_resp_length": "regs_resp_request"})],
+                  ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],
 }
 
 # Clock gate held open in both copies, because the proof has one clock
@@ -446,9 +443,12 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
     remaining = max(60, timeout - int(time.monotonic() - start))
     if level.engine == "dprove":
         output = run_dprove(directory, remaining)
+        # The last verdict line is the answer for the whole miter
+        verdicts = re.findall(r"Networks are (.*)", output or "")
+        final = verdicts[-1] if verdicts else ""
         verdict = "TIMEOUT" if output is None else \
-            "PASS" if "Networks are equivalent" in output else \
-            "FAIL" if "NOT EQUIVALENT" in output else "UNKNOWN"
+            "FAIL" if final.upper().startswith("NOT") else \
+            "PASS" if final.startswith("equivalent") else "UNKNOWN"
     else:
         output = run_sby(level, depth, directory, remaining)
         status = re.search(r"DONE \((\w+), rc=", output or "")
@@ -577,8 +577,13 @@ def run_dprove(directory, seconds):
         "hierarchy -top trigger_miter\n"
         "async2sync\n"
         "dffunmap\n"
+        "techmap\n"
         "opt_clean\n"
-        "write_aiger trigger.aig\n")
+        "aigmap\n"
+        "setundef -zero -undriven\n"
+        "setundef -zero\n"
+        "opt_clean\n"
+        "write_aiger -zinit trigger.aig\n")
     started = time.monotonic()
     if run_limited(["yosys", "-q", "-s", str(script)], directory, directory / "aiger.log",
                    seconds) is None:
