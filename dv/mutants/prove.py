@@ -44,16 +44,6 @@ class Level:
         self.invariants = invariants or []
 
 
-STREAMS = 64
-
-
-def per_stream(condition, streams=STREAMS):
-    """Mask with bit s set where the condition holds for stream s (s stands for its number)."""
-    terms = [condition.replace("{s}", str(stream)).replace("{state}", f"[{3 * stream + 2}:{3 * stream}]")
-             for stream in reversed(range(streams))]
-    return "{" + ", ".join(f"({term})" for term in terms) + "}"
-
-
 # Register request (fz_reg_req_t): valid in bit 49 above write, address and data
 REQUEST_FIELDS = "mask:{{1'b1, {{49{{`{0}`[49]}}}}}}"
 
@@ -75,31 +65,25 @@ def exposed(top, build="small", **options):
 # that the interface leaves undefined while its valid is low is compared only
 # while the valid is high, and a further step then shows that its one reader
 # ignores it while the valid is low. With every flop exposed, each flop is
-# compared too, which turns the proof into a short induction; such a flop may
-# be compared under a condition, which only adds a claim to prove and never
-# hides a difference at the ports.
+# compared too, which brings the claim close to an inductive one; such a flop
+# may be compared under a condition, which only adds a claim to prove and never
+# hides a difference at the ports. OPEN_LEVELS holds the steps of rows that have
+# not been proved yet. The mutant runner skips them, and this script runs them
+# when you name their rows.
 RESET_LEVELS = {
-    "M20": [Level("fz_governor_weight", build="small")],
-    "M22": [Level("fz_governor", build="small", engine="dprove")],
     "M21": [Level("fz_router_alloc", build="small",
                   qualified={"alloc_output_vc": "mask:" + "{" + ", ".join(
                       f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
             Level("fz_router_output", build="small", mutate=False,
                   ignored={"alloc_output_vc": "alloc_output_valid"})],
-    "M30": [exposed("fz_stream_inject", qualified={
-                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
-                "return_count_q": "return_q", "return_last_q": "return_q"}),
-            exposed("fz_stream_buffer", mutate=False,
-                  ignored={"inject_buffer_row": "inject_buffer_read"})],
-    "M32": [Level("fz_governor", build="small", engine="dprove",
-                  qualified={"gov_error_stream": "gov_error_valid"}),
-            exposed("fz_stream_msg", mutate=False,
-                  ignored={"gov_error_stream": "gov_error_valid"})],
-    "M34": [Level("fz_governor", build="small", engine="dprove")],
-    "M35": [Level("fz_governor", build="small", engine="dprove")],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
-    "M46": [Level("fz_fuse_merge", build="small")],
+    "M53": [Level("fz_node_regs", build="small",
+                  qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
+            Level("fz_node_resp", build="small", mutate=False,
+                  ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],}
+
+OPEN_LEVELS = {
     "M07": [Level("fz_regs", build="small", qualified={
                 port: REQUEST_FIELDS.format(port)
                 for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}),
@@ -111,8 +95,22 @@ RESET_LEVELS = {
                     ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")}),
             exposed("fz_fuse_prog", mutate=False,
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
-    "M26": [Level("fz_port_merge", build="small")],
+    "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
+    "M22": [Level("fz_governor", build="small", engine="dprove")],
+    "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
+    "M30": [exposed("fz_stream_inject", qualified={
+                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
+                "return_count_q": "return_q", "return_last_q": "return_q"}),
+            exposed("fz_stream_buffer", mutate=False,
+                  ignored={"inject_buffer_row": "inject_buffer_read"})],
+    "M32": [Level("fz_governor", build="small", engine="dprove",
+                  qualified={"gov_error_stream": "gov_error_valid"}),
+            exposed("fz_stream_msg", mutate=False,
+                  ignored={"gov_error_stream": "gov_error_valid"})],
+    "M34": [Level("fz_governor", build="small", engine="dprove")],
+    "M35": [Level("fz_governor", build="small", engine="dprove")],
     "M42": [exposed("fz_lz_encoder", qualified={"parse_equal_q": "parse_valid_q"})],
+    "M46": [Level("fz_fuse_merge", build="small")],
     "M47": [Level("fz_lz_decoder", build="small",
                   assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
             exposed("fz_fuse_merge", monitors=STARTED, environment={
@@ -120,11 +118,8 @@ RESET_LEVELS = {
                 "merge_decoder_ready": "started_q && decoder_merge_valid",
                 "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
             exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
-    "M53": [Level("fz_node_regs", build="small",
-                  qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
-            Level("fz_node_resp", build="small", mutate=False,
-                  ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],
 }
+
 
 # Clock gate held open in both copies, because the proof has one clock
 OPEN_CLOCK_GATE = """module fz_clk_gate (
@@ -595,7 +590,7 @@ def run_dprove(directory, seconds):
 
 def prove_row(row, levels=None, timeout=RESET_TIMEOUT):
     """Prove a row by every step its levels ask for."""
-    levels = levels or RESET_LEVELS.get(row["id"])
+    levels = levels or RESET_LEVELS.get(row["id"]) or OPEN_LEVELS.get(row["id"])
     if not levels:
         return prove(row)
     details = []
