@@ -35,10 +35,11 @@ Mutant survivors
 ----------------
 
 Of the nineteen rows that survived their catching test at commit ``105fa93``,
-two are killed by other tests and two are proved equivalent from reset by
-``dv/mutants/prove.py``. Two are proposed as waivers, and the rest are still
-open. The rows still open are listed in ``dv/known_failures.txt`` and reported
-as known by ``make mutants``.
+two are killed by other tests and three are proved equivalent from reset by
+``dv/mutants/prove.py``. Two are proposed as waivers, and twelve are still open.
+Every row that is not proved is listed in ``dv/known_failures.txt`` and reported
+as known by ``make mutants``. The proofs that were tried are kept in
+``OPEN_LEVELS`` of the script, and the mutant chapter lists their results.
 
 .. list-table::
    :header-rows: 1
@@ -47,44 +48,95 @@ as known by ``make mutants``.
    * - Row
      - State
    * - M17
-     - Killed by ``top_stream_reset_state_small``, which reads bit 4 (end
-       marker sent) of the state word of every stream never opened since the
-       core reset. The row still names ``stream_ctrl``, which never reads it,
-       so the row is listed until it names the new test.
+     - Killed by ``top_stream_reset_state_small``, which reads bit 4
+       (end marker sent) of the state word of every stream never opened
+       since the core reset. The row still names ``stream_ctrl``, which
+       never reads it, so the row is listed until it names the new test.
    * - M33
-     - Killed by ``top_payload_small``. The error event register reads 1 in
-       the first cycle after reset, so stream control sends an error event
-       for stream 0. The row still names ``governor_large``, which does not
-       check egress, so the row is listed until it names the top-level test.
-   * - M21, M38
+     - Killed by ``top_payload_small``. The error event register reads 1
+       in the first cycle after reset, so stream control sends an error
+       event for stream 0. The row still names ``governor_large``, which
+       does not check egress, so the row is listed until it names the
+       top-level test.
+   * - M21, M38, M53
      - Proved equivalent from reset (see the mutant chapter).
    * - M39
      - Proposed waiver. The fault changes ``MBIST_STATUS`` bits 7:4 from
-       reset until the first MBIST start, where they read 15 instead of 0.
-       The MBIST chapter defines the field as the memory under test or last
-       tested and gives no value before the first run, so no test can expect
-       one, and the change is visible at the node's register port, so it is
-       not equivalent.
+       reset until the first MBIST start, where they read 15 instead of
+       0. The MBIST chapter defines the field as the memory under test
+       or last tested and gives no value before the first run, so no
+       test can expect one. The change is visible at the node's register
+       port, so the row is not equivalent either.
    * - M44
-     - Proposed waiver. The merge lowers its ready one byte count earlier,
-       which stalls the decoder one cycle in six while the merge writes the
-       RAM. Words, flags and their order do not change. The repair path
-       chapter gives no cycle timing for the merge, and the boot time stays
-       inside its limit: ``fuse_reader_budget_two_large`` (seed 1) reaches
-       repair-done after 9,030 cycles with the fault and 8,784 without it.
-   * - M22, M34, M35
-     - Reset values inside ``fz_governor``. The proofs at ``fz_governor`` did
-       not finish within 300 s, neither by induction with every flop
-       compared nor by property directed reachability.
+     - Proposed waiver. The merge lowers its ready one byte count
+       earlier, which stalls the decoder one cycle in six while the
+       merge writes the RAM. Words, flags and their order do not change.
+       The repair path chapter gives no cycle timing for the merge, and
+       the boot time stays inside its limit:
+       ``fuse_reader_budget_two_large`` (seed 1) reaches repair-done
+       after 9,030 cycles with the fault and 8,784 without it.
+   * - M07
+     - The register file's window request fields read all ones from
+       reset while valid is low. The proof at ``fz_regs``, with the
+       fields compared only while valid, was undecided after 300 s, so
+       its reader steps at ``fz_governor_tiles``, ``fz_stream_stats``,
+       ``fz_fuse_regs`` and ``fz_fuse_prog`` were not run.
+   * - M20
+     - A row register of the governor's weight walk, reloaded before
+       use. The proof at ``fz_governor_weight`` was undecided after 300
+       s, by property directed reachability and with every flop
+       compared.
+   * - M22
+     - The weight unit's stream field reads 63 from reset while its
+       valid is low. The proof at ``fz_governor`` was undecided after
+       300 s, by induction with every flop compared and by property
+       directed reachability.
+   * - M26
+     - A flag of the port bridge's merge, used only inside a packet
+       after the head has loaded it. The proof at ``fz_port_merge`` was
+       undecided after 300 s, and induction with every flop compared
+       failed at depth 2.
+   * - M30
+     - The stream buffer's read row reads 3 from reset while no read is
+       made. The proof at ``fz_stream_inject`` was undecided after 300
+       s, with and without every flop compared, so the reader step at
+       ``fz_stream_buffer`` was not run.
    * - M32
-     - Reset value of the governor's error event stream, read only with the
-       event. The proof at ``fz_governor`` with the stream compared only while
-       the event is valid, followed by a reader step at ``fz_stream_msg``, did
-       not run: the AIGER miter of the governor took 160 s and 4 GB to write.
+     - Reset value of the governor's error event stream, read only with
+       the event. The proof at ``fz_governor`` did not run to an answer:
+       the AIGER miter took 160 s and 4 GB to write, and the reader step
+       at ``fz_stream_msg`` was not run.
+   * - M34
+     - Reset value of a stream's end-marker flag in the governor, loaded
+       when the stream is opened. The proof at ``fz_governor`` was
+       undecided after 300 s.
+   * - M35
+     - Reset value of a stream's MBIST flag in the governor, loaded when
+       the stream is opened. The proof at ``fz_governor`` was undecided
+       after 300 s.
    * - M42
-     - Clear value of an encoder compare register, used only while the stage
-       is valid. The proof at ``fz_lz_encoder`` with every flop compared did
-       not finish within 300 s.
+     - Clear value of an encoder compare register, used only while its
+       stage is valid. The proof at ``fz_lz_encoder`` with every flop
+       compared was undecided after 300 s.
+   * - M46
+     - Reset value of the merge's next tile, reloaded in every cycle.
+       The proof at ``fz_fuse_merge`` failed induction at depth 2 with
+       every flop compared, and a run by property directed reachability
+       had no answer within the limit.
+   * - M47
+     - Reset value of the merge's byte count, cleared at the merge's
+       first start. The step that shows the decoder idle until its first
+       start is proved (3 s). The merge step, with the decoder's valid
+       held low until then, was undecided after 300 s, so the reader
+       step at ``fz_lz_decoder`` was not run.
+   * - M49
+     - Reset value of the TAP injection path's pending abandon flag. It
+       is cleared at the first ``tck`` edge after ``trst_n``, while the
+       core-ready flag, reset by ``trst_n`` too, is still low. The proof
+       at ``fz_tap`` with both clocks free gave a counterexample in
+       which the injection register's capture differs on ``tdo``. It has
+       not been analysed, and it may come from the two-clock model's
+       first cycle.
 
 Features with open parts
 ------------------------

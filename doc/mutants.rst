@@ -211,18 +211,34 @@ Row    Result
 =====  ===============================================================
 M17    killed by ``top_stream_reset_state_small`` (130 failed checks)
 M33    killed by ``top_payload_small`` (an error event for stream 0)
-M21    proved: ``fz_router_alloc`` with the output VC compared only while
-       its output is valid (2 s), then the reader ``fz_router_output``
-       (7 s)
+M21    proved: ``fz_router_alloc`` with the output VC compared only
+       while its output is valid (2 s), then the reader
+       ``fz_router_output`` (7 s)
 M38    proved: ``fz_node_mbist_data`` with ``mem_wdata`` compared only
        while ``mem_read`` or ``mem_write`` is high (7 s)
+M53    proved: ``fz_node_regs`` with the response length compared only
+       for a read request (6 s), then the reader ``fz_node_resp``
+       (3 s)
 M39    not equivalent, waiver proposed (see the known issues chapter)
 M44    timing only, waiver proposed (see the known issues chapter)
-M22    undecided at ``fz_governor`` after 300 s
+M07    undecided at ``fz_regs`` after 300 s, reader steps not run
+M20    undecided at ``fz_governor_weight`` after 300 s
+M22    undecided at ``fz_governor`` after 300 s (induction with every
+       flop compared)
+M26    undecided at ``fz_port_merge`` after 300 s, induction failed at
+       depth 2
+M30    undecided at ``fz_stream_inject`` after 300 s, with and without
+       every flop compared
+M32    no answer: the AIGER miter of ``fz_governor`` took 160 s and
+       4 GB to write
 M34    undecided at ``fz_governor`` after 300 s
 M35    undecided at ``fz_governor`` after 300 s
 M42    undecided at ``fz_lz_encoder`` after 300 s
+M46    induction failed at depth 2 at ``fz_fuse_merge``, no answer by
+       property directed reachability
 M47    decoder step proved (3 s), merge step undecided after 300 s
+M49    counterexample at ``fz_tap`` with both clocks free, not
+       analysed
 =====  ===============================================================
 
 The last full check ran at commit ``ef3b2cf`` with ``make mutants`` over the
