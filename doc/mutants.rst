@@ -194,7 +194,9 @@ Each step leaves its files in ``build/mutants/proofs/<row>_<module>/``.
 
 The mutant runner proves every survivor that has an entry in
 ``RESET_LEVELS`` or an ``equivalent:`` waiver, right after its test has
-passed. A proved row counts as passed. A row whose proof fails, is undecided
+passed. The steps tried for rows that are not proved yet are kept in
+``OPEN_LEVELS``. The runner skips them, and ``prove.py`` runs them when you
+name their rows. A proved row counts as passed. A row whose proof fails, is undecided
 or does not run counts as failed, unless it is listed in
 ``dv/known_failures.txt``.
 
