@@ -35,8 +35,8 @@ Mutant survivors
 ----------------
 
 Of the nineteen rows that survived their catching test at commit ``105fa93``,
-two are killed by other tests and three are proved equivalent from reset by
-``dv/mutants/prove.py``. Two are proposed as waivers, and twelve are still open.
+two are killed by other tests and four are proved equivalent from reset by
+``dv/mutants/prove.py``. Two are proposed as waivers, and eleven are still open.
 Every row that is not proved is listed in ``dv/known_failures.txt`` and reported
 as known by ``make mutants``. The proofs that were tried are kept in
 ``OPEN_LEVELS`` of the script, and the mutant chapter lists their results.
@@ -58,7 +58,7 @@ as known by ``make mutants``. The proofs that were tried are kept in
        event for stream 0. The row still names ``governor_large``, which
        does not check egress, so the row is listed until it names the
        top-level test.
-   * - M21, M38, M53
+   * - M21, M26, M38, M53
      - Proved equivalent from reset (see the mutant chapter).
    * - M39
      - Proposed waiver. The fault changes ``MBIST_STATUS`` bits 7:4 from
@@ -91,11 +91,6 @@ as known by ``make mutants``. The proofs that were tried are kept in
        valid is low. The proof at ``fz_governor`` was undecided after
        300 s, by induction with every flop compared and by property
        directed reachability.
-   * - M26
-     - A flag of the port bridge's merge, used only inside a packet
-       after the head has loaded it. The proof at ``fz_port_merge`` was
-       undecided after 300 s, and induction with every flop compared
-       failed at depth 2.
    * - M30
      - The stream buffer's read row reads 3 from reset while no read is
        made. The proof at ``fz_stream_inject`` was undecided after 300

@@ -227,8 +227,8 @@ M07    undecided at ``fz_regs`` after 300 s, reader steps not run
 M20    undecided at ``fz_governor_weight`` after 300 s
 M22    undecided at ``fz_governor`` after 300 s (induction with every
        flop compared)
-M26    undecided at ``fz_port_merge`` after 300 s, induction failed at
-       depth 2
+M26    proved: ``fz_port_merge`` with every flop compared and
+       ``to_stream_q`` compared inside a packet (18 s)
 M30    undecided at ``fz_stream_inject`` after 300 s, with and without
        every flop compared
 M32    no answer: the AIGER miter of ``fz_governor`` took 160 s and

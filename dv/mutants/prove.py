@@ -76,6 +76,7 @@ RESET_LEVELS = {
                       f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
             Level("fz_router_output", build="small", mutate=False,
                   ignored={"alloc_output_vc": "alloc_output_valid"})],
+    "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
     "M53": [Level("fz_node_regs", build="small",
@@ -97,7 +98,6 @@ OPEN_LEVELS = {
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
     "M30": [exposed("fz_stream_inject", qualified={
                 "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
                 "return_count_q": "return_q", "return_last_q": "return_q"}),
