@@ -124,25 +124,124 @@ test and logs to ``build/checks/mutants.log``. Its totals are counted in
 Proving survivors equivalent
 ----------------------------
 
-``dv/mutants/prove.py`` proves a row equivalent with the Yosys ``equiv``
-passes. It reads the module and its mutated copy with ``read_slang`` at the
-default parameters and the defines of the catching test's build, matches
-their state by name and runs ``equiv_simple`` and ``equiv_induct``. Because
-the state is matched, a fault that changes a reset value is never proved this
-way.
+``dv/mutants/prove.py`` proves a row equivalent in one of two ways. A fault
+that leaves the reset state alone is proved with the Yosys ``equiv`` passes.
+The script reads the module and its mutated copy with ``read_slang`` at the
+default parameters and the defines of the catching test's build, matches their
+state by name and runs ``equiv_simple`` and ``equiv_induct``. M19 and M29 are
+proved this way.
 
-A fault on a reset value is proved from reset instead. The script elaborates
-the original and the mutated sources of a chosen module (its own module or a
-parent that masks the fault), starts every flop at its reset value, builds a
-Yosys ``miter -equiv`` of the two with shared inputs, reset included, and
-proves with SymbiYosys by k-induction at depth 20 that every output bit is
-equal. Flops without a reset start at zero in both copies, and the clock gate
-is held open in both, because the proof has one clock. A counterexample means
-the fault is visible at that module's ports. A proof that fails induction or
-runs past 900 s is undecided and leaves the row a survivor.
+Every other proved row is proved from reset, in one or more steps that the
+table ``RESET_LEVELS`` at the top of the script lists. A step elaborates the
+original and the mutated sources of one module in the small build, starts
+every flop at its reset value and builds a Yosys ``miter -equiv`` of the two
+copies with shared inputs, reset included, so a reset in mid-traffic is
+covered. The miter asserts that every output bit is equal in every cycle.
+Flops without a reset start at zero in both copies, undefined constants are
+zero in both, and the clock gate is held open in both, because the proof has
+one clock. A step passes only when its engine reports a proof within 900 s,
+the limit of the mutant runner. A counterexample, an undecided answer or a
+time-out fails the step.
+
+=====================  ==========================================================
+Option of a step       Effect
+=====================  ==========================================================
+engine ``pdr``         ABC's property directed reachability, the default
+engine ``induction``   k-induction with Yices at the step's depth
+engine ``dprove``      ABC's sequential equivalence flow on an AIGER miter
+exposed                every flop is made an output and compared too, which
+                       makes the claim close to inductive
+qualified output       the output is compared only while a condition holds
+ignored input          the second copy reads a free value of its own on that
+                       input while a condition is false
+environment            both copies see an input only while a condition holds
+invariant              a condition on the original that the proof must show
+                       in every cycle, and that the engine may then use
+reader step            both copies are unchanged, so only the ignored inputs
+                       differ
+assertion step         the immediate assertions of a wrapper from
+                       ``dv/mutants/equiv/`` are proved on the original
+multiclock             every clock is a free input (``multiclock on``)
+=====================  ==========================================================
+
+A qualified output stands for a field that its interface leaves undefined
+while its valid is low, such as a request's address while the request is not
+valid. The fault may change the field then, so the proof compares it only
+while the valid is high. A reader step follows, at the one module that reads
+the field, and shows that the reader's outputs and flops do not depend on the
+field while the valid is low. Together the two steps show that the fault does
+not reach the parent. Which module reads a field was found by reading the
+parent's connections, and the script names it in the step.
+
+An environment condition stands for a property of a neighbour, and an
+assertion step proves that property on the neighbour. M47 uses both: the
+merge is proved with the decoder's valid held low until the merge's first
+start, and ``fz_lz_decoder_idle`` proves that the decoder raises no valid
+before its first start.
+
+A qualified flop of an exposed step only adds a claim. The ports are compared
+in every cycle whatever the condition, so a wrong condition makes the proof
+fail and never hides a difference. A counterexample of a step that is not
+qualified means that the fault is visible at that module's ports.
+
+You run the proofs of some rows with::
+
+   python3 dv/mutants/prove.py M20 M53
+
+and try a step at another module with ``--top``, ``--build``, ``--engine``,
+``--qualify``, ``--ignore``, ``--reader``, ``--expose`` and ``--multiclock``.
+Each step leaves its files in ``build/mutants/proofs/<row>_<module>/``.
+
+The mutant runner proves every survivor that has an entry in
+``RESET_LEVELS`` or an ``equivalent:`` waiver, right after its test has
+passed. The steps tried for rows that are not proved yet are kept in
+``OPEN_LEVELS``. The runner skips them, and ``prove.py`` runs them when you
+name their rows. A proved row counts as passed. A row whose proof fails, is undecided
+or does not run counts as failed, unless it is listed in
+``dv/known_failures.txt``.
 
 Results
 -------
+
+The nineteen survivors of the check at ``ef3b2cf`` were worked at commit
+``105fa93`` and later. Each proof step below was run once with
+``dv/mutants/prove.py`` and a limit of 300 s, in the small build. The
+mutant runner itself was run only on single rows.
+
+=====  ===============================================================
+Row    Result
+=====  ===============================================================
+M17    killed by ``top_stream_reset_state_small`` (130 failed checks)
+M33    killed by ``top_payload_small`` (an error event for stream 0)
+M21    proved: ``fz_router_alloc`` with the output VC compared only
+       while its output is valid (2 s), then the reader
+       ``fz_router_output`` (7 s)
+M38    proved: ``fz_node_mbist_data`` with ``mem_wdata`` compared only
+       while ``mem_read`` or ``mem_write`` is high (7 s)
+M53    proved: ``fz_node_regs`` with the response length compared only
+       for a read request (6 s), then the reader ``fz_node_resp``
+       (3 s)
+M39    not equivalent, waiver proposed (see the known issues chapter)
+M44    timing only, waiver proposed (see the known issues chapter)
+M07    undecided at ``fz_regs`` after 300 s, reader steps not run
+M20    undecided at ``fz_governor_weight`` after 300 s
+M22    undecided at ``fz_governor`` after 300 s (induction with every
+       flop compared)
+M26    proved: ``fz_port_merge`` with every flop compared and
+       ``to_stream_q`` compared inside a packet (18 s)
+M30    undecided at ``fz_stream_inject`` after 300 s, with and without
+       every flop compared
+M32    no answer: the AIGER miter of ``fz_governor`` took 160 s and
+       4 GB to write
+M34    undecided at ``fz_governor`` after 300 s
+M35    undecided at ``fz_governor`` after 300 s
+M42    undecided at ``fz_lz_encoder`` after 300 s
+M46    induction failed at depth 2 at ``fz_fuse_merge``, no answer by
+       property directed reachability
+M47    decoder step proved (3 s), merge step undecided after 300 s
+M49    counterexample at ``fz_tap`` with both clocks free, not
+       analysed
+=====  ===============================================================
 
 The last full check ran at commit ``ef3b2cf`` with ``make mutants`` over the
 50 rows. 29 were killed, M19 and M29 were proved equivalent, and 19 survive.
