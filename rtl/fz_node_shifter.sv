@@ -200,6 +200,7 @@ module fz_node_shifter
   logic                                              resume_take;
   logic                                              engine_resume;
   logic                                              quiet_end_take;
+  logic                                              quiet_abort_take;
   logic                                              engine_abort;
   logic                                              marker_skip;
   logic                                              window_start;
@@ -293,7 +294,10 @@ module fz_node_shifter
   assign quiet_pause = quiet_ready && running && head_is_pause && !pause_report_q && !quiet_finish;
   assign engine_pause = quiet_pause && engine_active;
   assign quiet_end_take = quiet_ready && engine_active && !end_seen_q && (head_is_end || head_is_abort);
-  assign engine_abort = quiet_end_take && head_is_abort;
+
+  // An abort behind the end marker still reaches a running engine
+  assign quiet_abort_take = quiet_ready && engine_active && end_seen_q && head_is_abort;
+  assign engine_abort = (quiet_end_take && head_is_abort) || quiet_abort_take;
 
   // The engine answers a pause at an operation boundary, or by finishing. A finish
   // after the end marker is answered by the done response alone.
@@ -320,7 +324,7 @@ module fz_node_shifter
   assign discard = head_is_data && (idle || quiet);
   assign fetch = running && scan_q && head_is_data && !slot_strobe && (buffer_count_q <= FETCH_ROOM);
   assign marker_consume = setup_apply || finish_consume || scan_pause || quiet_pause || resume_take ||
-                          quiet_end_take || marker_skip;
+                          quiet_end_take || quiet_abort_take || marker_skip;
 
   assign shifter_order_pop = marker_consume || discard || (fetch && fetch_last);
 

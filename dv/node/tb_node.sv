@@ -2499,6 +2499,28 @@ module tb_node;
     check_no_response(RESP_PAUSED, "paused response next to the done response");
     expect_no_responses("MBIST pause after the end marker");
 
+    // Abort behind the end marker: the engine still gets it, and done follows its pulse
+    $display("[%0d] MBIST: abort after the end marker", cycle);
+    stream = 37;
+    starts = mbist_starts;
+    aborts = mbist_aborts;
+    dones = mbist_dones;
+    send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+    send_queue.push_back(marker_packet(MARKER_END, stream));
+    wait_count(mbist_starts, starts + 1, "engine start");
+    repeat ($urandom_range(5, 40)) @(posedge clk);
+    send_queue.push_back(marker_packet(MARKER_ABORT, stream));
+    wait_count(mbist_aborts, aborts + 1, "engine abort after the end marker");
+    repeat ($urandom_range(10, 50)) @(posedge clk);
+    check_no_response(RESP_DONE, "done response before the engine ended its aborted run");
+    counts = '{$urandom_range(0, 16), $urandom_range(0, 16), $urandom_range(0, 16)};
+    script_pulse(1'b1, counts);
+    wait_response(RESP_DONE, response);
+    check(mbist_dones == dones + 1, "done response without the engine's done pulse");
+    expected = '{counts[0], 0, counts[1], counts[2], 0};
+    check_done_words(response, stream, expected, "MBIST stream aborted after its end marker");
+    expect_no_responses("MBIST stream aborted after its end marker");
+
     // Abort a paused engine
     $display("[%0d] MBIST: abort of a paused engine", cycle);
     stream = 36;
