@@ -84,6 +84,7 @@ module fz_node_mbist_engine
 
   fz_engine_state_e                      state_q;
   logic              [     MEMORY_W-1:0] memory_q;
+  logic              [ MEM_SELECT_W-1:0] memory_current_q;
   logic              [    ELEMENT_W-1:0] element_q;
   logic              [         OP_W-1:0] op_q;
   logic              [        ROW_W-1:0] row_last_q;
@@ -238,6 +239,18 @@ module fz_node_mbist_engine
     end
   end
 
+  // Memory under test or last tested. memory_q moves past the last memory before the
+  // search that ends the run, so the status field keeps its own copy.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      memory_current_q <= '0;
+    end else if ((state_q == ENGINE_IDLE) && shifter_mbist_start) begin
+      memory_current_q <= '0;
+    end else if ((state_q == ENGINE_SELECT) && !abort_pending_q && memory_found) begin
+      memory_current_q <= memory_next;
+    end
+  end
+
   // Geometry of the selected memory
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,7 +358,7 @@ module fz_node_mbist_engine
   assign mbist_shifter_paused = paused_pulse_q;
   assign mbist_shifter_done = done_pulse_q;
   assign engine_operations = operations_q;
-  assign engine_memory = memory_q[MEM_SELECT_W-1:0];
+  assign engine_memory = memory_current_q;
   assign engine_paused = (state_q == ENGINE_PAUSED);
   assign engine_ended = ended_q;
   assign engine_aborted = aborted_q;

@@ -987,6 +987,7 @@ module tb_mbist;
 
     expected_ops.delete();
     check_signature(tested, label);
+    check_status(tested, abort_cycle != 0, label);
     reg_read(NODE_REG_MBIST_OPS_LO, word);
     check(word == expected_ops_issued(tested, abort_cycle != 0), $sformatf(
           "%s: operation count %0d", label, word));
@@ -1002,6 +1003,44 @@ module tb_mbist;
     repeat (5) @(posedge clk);
     check(!busy, $sformatf("%s: a resume after done started the engine", label));
     $display("%s: done, tested %h, %0d checks so far", label, tested, checks);
+  endtask
+
+  // Status after done: ended, aborted, and the memory under test or last tested.
+  // An abort that lands between the selection of a memory and its first operation
+  // leaves that memory in the field, so an aborted run may show the next enabled one.
+  task automatic check_status(input bit [MEMS_PER_TILE-1:0] tested, input bit aborted,
+                              input string label);
+    logic [31:0] word;
+    int unsigned last_started;
+    int unsigned next_enabled;
+    bit memory_ok;
+
+    last_started = 0;
+    for (int memory = 0; memory < MEMS_PER_TILE; memory++) begin
+      if (program_control.mem_enable[memory] && (aborted ? (ops_seen[memory] != 0) : 1'b1)) begin
+        last_started = memory;
+      end
+    end
+    next_enabled = last_started;
+    for (int memory = MEMS_PER_TILE - 1; memory > int'(last_started); memory--) begin
+      if (program_control.mem_enable[memory]) next_enabled = memory;
+    end
+    if (aborted && (tested == '0) && (ops_seen[last_started] == 0)) begin
+      next_enabled = last_started;
+      for (int memory = MEMS_PER_TILE - 1; memory >= 0; memory--) begin
+        if (program_control.mem_enable[memory]) next_enabled = memory;
+      end
+    end
+
+    reg_read(NODE_REG_MBIST_STATUS, word);
+    memory_ok = (word[7:4] == 4'(last_started)) || (aborted && (word[7:4] == 4'(next_enabled)));
+    check((word[3:0] == {aborted, 3'b100}) && memory_ok && (word[31:8] == '0), $sformatf(
+          "%s: MBIST_STATUS %h, expected ended%s and memory %0d",
+          label,
+          word,
+          aborted ? ", aborted" : "",
+          last_started
+          ));
   endtask
 
   function automatic int unsigned expected_ops_issued(input bit [MEMS_PER_TILE-1:0] tested,
