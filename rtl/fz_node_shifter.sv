@@ -83,6 +83,7 @@ module fz_node_shifter
   localparam int unsigned TIMER_W = 4;
   localparam logic [BUFFER_COUNT_W-1:0] FETCH_ROOM = BUFFER_COUNT_W'(BUFFER_BITS - FLIT_W);
   localparam logic [BUFFER_COUNT_W-1:0] WORD_BITS = BUFFER_COUNT_W'(FLIT_W);
+  localparam logic [SLOT_W-1:0] SLOT_CONTROL = SLOT_W'(SLOTS - 1);
 
   typedef enum logic [2:0] {
     STREAM_STATE_IDLE   = 3'd0,
@@ -122,6 +123,10 @@ module fz_node_shifter
   logic             [   BUFFER_BITS-1:0]             buffer_q;
   logic             [BUFFER_COUNT_W-1:0]             buffer_count_q;
   logic             [       INDEX_W-1:0]             word_index_q;
+  logic                                              tail_word_q;
+
+  // End marker taken out of the control slot ahead of its turn
+  logic                                              end_latched_q;
 
   // Slot timing
   logic                                              started_q;
@@ -154,6 +159,18 @@ module fz_node_shifter
   /* verilator lint_on UNUSEDSIGNAL */
   fz_stream_word1_t                                  order_word1;
   logic                                              order_ready;
+  logic                                              head_latched;
+  logic                                              head_from_slot;
+  // Only the class, length and kind of the waiting marker are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_header_t                                        control_header;
+  fz_stream_word0_t                                  control_word0;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              control_marker;
+  logic                                              control_behind;
+  logic                                              end_latch;
+  logic                                              abort_behind;
+  logic                                              scan_abort;
   logic                                              head_is_data;
   logic                                              head_is_marker;
   fz_marker_e                                        head_marker;
@@ -182,6 +199,8 @@ module fz_node_shifter
   // Decisions
   logic             [BUFFER_COUNT_W-1:0]             record_bits;
   logic                                              record_available;
+  logic                                              fill_candidate;
+  logic                                              record_ready;
   logic                                              window_last;
   logic                                              slot_point;
   logic                                              slot_strobe;
@@ -230,12 +249,14 @@ module fz_node_shifter
   assign order_word0 = fz_stream_word0_t'(order_words[1]);
   assign order_word1 = fz_stream_word1_t'(order_words[2]);
   assign order_ready = ingress_order_valid && order_full;
-  assign head_is_data = order_ready && (order_header.pkt_class == CLASS_SCAN);
-  assign head_is_marker = order_ready && (order_header.pkt_class == CLASS_STREAM);
+  assign head_latched = ingress_order_valid && (ingress_order_slot == SLOT_CONTROL) && end_latched_q;
+  assign head_from_slot = order_ready && !head_latched;
+  assign head_is_data = head_from_slot && (order_header.pkt_class == CLASS_SCAN);
+  assign head_is_marker = head_from_slot && (order_header.pkt_class == CLASS_STREAM);
   assign head_marker = (order_header.length != '0) ? fz_marker_e'(order_word0.kind) : MARKER_NONE;
   assign head_is_setup = head_is_marker && (head_marker == MARKER_SETUP) &&
                          (order_header.length >= 3'(SETUP_PAYLOAD));
-  assign head_is_end = head_is_marker && (head_marker == MARKER_END);
+  assign head_is_end = (head_is_marker && (head_marker == MARKER_END)) || head_latched;
   assign head_is_abort = head_is_marker && (head_marker == MARKER_ABORT);
   assign head_is_pause = head_is_marker && (head_marker == MARKER_PAUSE);
   assign head_is_resume = head_is_marker && (head_marker == MARKER_RESUME);
@@ -243,6 +264,21 @@ module fz_node_shifter
                            !head_is_pause && !head_is_resume;
   assign fetch_word = order_words[word_index_q];
   assign fetch_last = (word_index_q >= INDEX_W'(order_header.length));
+
+  // Marker waiting in the control slot behind scan data
+  assign control_header = fz_header_t'(ingress_slot_words[SLOT_CONTROL][0]);
+  assign control_word0 = fz_stream_word0_t'(ingress_slot_words[SLOT_CONTROL][1]);
+  assign control_marker = ingress_slot_full[SLOT_CONTROL] && (control_header.pkt_class == CLASS_STREAM) &&
+                          (control_header.length != '0);
+  assign control_behind = !(ingress_order_valid && (ingress_order_slot == SLOT_CONTROL) && !end_latched_q);
+
+  // A scan stream frees the control slot of its end marker at once, so that an abort
+  // marker can still reach the node while the records before the end are shifted
+  assign end_latch = (running || paused) && scan_q && !end_latched_q && control_marker && control_behind &&
+                     (fz_marker_e'(control_word0.kind) == MARKER_END);
+  assign abort_behind = (running || paused) && scan_q && control_marker && control_behind &&
+                        (fz_marker_e'(control_word0.kind) == MARKER_ABORT);
+  assign scan_abort = head_is_abort || abort_behind;
 
   // Stream kind. Harvested and MBIST streams never shift and are called quiet here.
   assign idle = (state_q == STREAM_STATE_IDLE);
@@ -262,6 +298,12 @@ module fz_node_shifter
                                                         BUFFER_COUNT_W'(RECORD_BITS);
   assign record_available = (buffer_count_q >= record_bits);
 
+  // Bits left at a pattern boundary from the last word of a packet may be the fill
+  // after the stream's last record. Shift them only once a data packet follows.
+  assign fill_candidate = tail_word_q && (buffer_count_q < WORD_BITS) && (shift_count_q != '0) &&
+                          (group_count_q == '0) && (pattern_q != '0);
+  assign record_ready = record_available && !(fill_candidate && !head_is_data);
+
   // Slot decision points: the first record, every divisor cycles, and the window end
   assign window_last = window_active_q && (window_index_q == window_length_q - 16'd1);
   assign slot_point = running && scan_q &&
@@ -269,26 +311,25 @@ module fz_node_shifter
                        (!window_active_q && !window_pending_q && (slot_timer_q == '0)));
 
   // A full fail queue holds a slot that would strobe a compared record
-  assign slot_hold = slot_point && record_available && !head_is_abort && compare_q &&
-                     compare_shifter_hold;
-  assign slot_strobe = slot_point && record_available && !head_is_abort && !slot_hold;
+  assign slot_hold = slot_point && record_ready && !scan_abort && compare_q && compare_shifter_hold;
+  assign slot_strobe = slot_point && record_ready && !scan_abort && !slot_hold;
   assign group_last = (shift_count_q != '0) && (group_count_q == shift_count_q - 16'd1);
 
   // A slot without a record ends, pauses or is lost. A pause marker that has to wait
   // for an earlier paused response to leave delays the slot by whole cycles instead.
   assign scan_finish = slot_point &&
-                       (head_is_abort || (!record_available && (head_is_end || head_is_setup)));
-  assign scan_pause = slot_point && !record_available && head_is_pause && !pause_report_q;
-  assign slot_lost = slot_point && started_q && !record_available && !scan_finish && !head_is_pause;
+                       (scan_abort || (!record_ready && (head_is_end || head_is_setup)));
+  assign scan_pause = slot_point && !record_ready && head_is_pause && !pause_report_q;
+  assign slot_lost = slot_point && started_q && !record_ready && !scan_finish && !head_is_pause;
 
   // A paused scan stream ends at once
-  assign paused_finish = paused && scan_q && (head_is_end || head_is_abort || head_is_setup);
+  assign paused_finish = paused && scan_q && (head_is_end || scan_abort || head_is_setup);
 
   // A quiet stream ends once its engine has finished and the end marker was reached
   assign quiet_finish = quiet_ready && !engine_active &&
                         (end_seen_q || head_is_end || head_is_abort || head_is_setup);
   assign stream_finish = scan_finish || paused_finish || quiet_finish;
-  assign finish_consume = stream_finish && !head_is_setup && !(quiet_finish && end_seen_q);
+  assign finish_consume = stream_finish && (head_is_end || head_is_abort) && !(quiet_finish && end_seen_q);
 
   // Quiet streams: pause, end and abort while the engine runs
   assign quiet_pause = quiet_ready && running && head_is_pause && !pause_report_q && !quiet_finish;
@@ -330,7 +371,20 @@ module fz_node_shifter
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
-      shifter_slot_release[slot] = shifter_order_pop && (ingress_order_slot == SLOT_W'(slot));
+      shifter_slot_release[slot] = shifter_order_pop && (ingress_order_slot == SLOT_W'(slot)) &&
+                                   !head_latched;
+    end
+    shifter_slot_release[SLOT_CONTROL] = shifter_slot_release[SLOT_CONTROL] || end_latch;
+  end
+
+  // The latched end marker keeps its place in the arrival order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_latched_q <= 1'b0;
+    end else if (end_latch) begin
+      end_latched_q <= 1'b1;
+    end else if (shifter_order_pop && head_latched) begin
+      end_latched_q <= 1'b0;
     end
   end
 
@@ -479,6 +533,7 @@ module fz_node_shifter
       buffer_q <= '0;
       buffer_count_q <= '0;
       word_index_q <= INDEX_W'(1);
+      tail_word_q <= 1'b0;
     end else begin
       if (setup_apply || stream_finish) begin
         buffer_q <= '0;
@@ -492,6 +547,11 @@ module fz_node_shifter
       end
       if (fetch || discard) begin
         word_index_q <= (fetch_last || discard) ? INDEX_W'(1) : word_index_q + 1'b1;
+      end
+      if (setup_apply || stream_finish) begin
+        tail_word_q <= 1'b0;
+      end else if (fetch && (order_header.length != '0)) begin
+        tail_word_q <= fetch_last;
       end
     end
   end

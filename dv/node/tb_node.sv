@@ -891,7 +891,7 @@ module tb_node;
     fz_stream_word0_t word0 = '0;
     tb_packet packet;
     pause_index = packets.size();
-    pause_records = bits_before / record_bits;
+    pause_records = fill_cut(cfg, bits_before, record_bits);
     word0.kind = MARKER_PAUSE;
     packet = new();
     packet.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
@@ -902,8 +902,20 @@ module tb_node;
     packets.push_back(packet);
   endtask
 
+  // Records shifted from the first bits_sent bits of a stream. At a pattern boundary the
+  // bits left in the last word (fewer than 32) are fill when no data packet follows.
+  function automatic int unsigned fill_cut(input stream_cfg_t cfg, input int unsigned bits_sent,
+                                           input int unsigned record_bits);
+    int unsigned whole = bits_sent / record_bits;
+    if (cfg.shift_count == 0) return whole;
+    for (int unsigned boundary = cfg.shift_count; boundary < whole; boundary += cfg.shift_count) begin
+      if (bits_sent - boundary * record_bits < 32) return boundary;
+    end
+    return whole;
+  endfunction
+
   // Build the stream's packets from its records
-  // Padding to whole words can complete one more record; it is added to the records.
+  // Padding to whole words can complete more records. They are shifted unless fill_cut drops them.
   task automatic build_stream(input stream_cfg_t cfg, inout logic [23:0] records[$],
                               output tb_packet packets[$], output int unsigned pause_index,
                               output int unsigned pause_records);
@@ -932,6 +944,7 @@ module tb_node;
       end
       records.push_back(record);
     end
+    records = records[0:fill_cut(cfg, stream_bits.size(), record_bits)-1];
     for (int unsigned word = 0; word < stream_bits.size() / 32; word++) begin
       logic [31:0] value;
       for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
@@ -1216,7 +1229,7 @@ module tb_node;
     // Strobes carry the records in order
     strobe_count = trace_strobes.size();
     if (cfg.abort) begin
-      check((strobe_count <= cfg.records) && (strobe_count + 2 >= cfg.records), $sformatf(
+      check(strobe_count <= cfg.records, $sformatf(
             "%0d strobes for %0d records before an abort", strobe_count, cfg.records));
     end else begin
       check(strobe_count == cfg.records, $sformatf("%0d strobes for %0d records", strobe_count, cfg.records));
@@ -1968,6 +1981,135 @@ module tb_node;
     end
   endtask
 
+  // Two streams back to back whose last word ends in fill at a pattern boundary:
+  // 114 load-only records leave 16 fill bits, 15 compare records leave 24
+  task automatic test_fill();
+    stream_cfg_t first;
+    stream_cfg_t second;
+    tb_packet packets[$];
+    tb_packet second_packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    logic [23:0] second_records[$];
+    logic [23:0] sent[$];
+
+    $display("[%0d] fill: two streams back to back, fill bits at the last pattern boundary", cycle);
+    first = base_stream(3);
+    first.format = FORMAT_LOAD_ONLY;
+    first.compare_en = 1'b0;
+    first.shift_count = 38;
+    first.records = 114;
+    first.extra_bits = 0;
+    first.fail_limit = 0;
+    second = base_stream(5);
+    second.stream = (first.stream + 1) % 64;
+    second.shift_count = 5;
+    second.records = 15;
+    second.extra_bits = 0;
+    second.offset = first.offset;
+    second.period_log2 = first.period_log2;
+    second.delay = first.delay;
+    second.window = first.window;
+    values_write_capture(first);
+    u_tile.configure_capture(CAPTURE_NORMAL, first.delay);
+    for (int unsigned index = 0; index < first.records; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    for (int unsigned index = 0; index < second.records; index++) begin
+      second_records.push_back(24'($urandom()));
+    end
+    sent = records;
+    foreach (second_records[index]) sent.push_back(second_records[index]);
+    build_stream(first, records, packets, unused_index, unused_records);
+    build_stream(second, second_records, second_packets, unused_index, unused_records);
+    check((records.size() == 114) && (second_records.size() == 15), $sformatf(
+          "fill model keeps %0d and %0d records", records.size(), second_records.size()));
+
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    foreach (packets[index]) send_queue.push_back(packets[index]);
+    foreach (second_packets[index]) send_queue.push_back(second_packets[index]);
+    wait_response(RESP_DONE, response);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(first.stream));
+    check(response.words[1] - response.words[2] == 114, $sformatf(
+          "first done response: %0d slots, %0d lost for 114 records", response.words[1], response.words[2]));
+    wait_response(RESP_DONE, response);
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(second.stream));
+    check(response.words[1] - response.words[2] == 15, $sformatf(
+          "second done response: %0d slots, %0d lost for 15 records", response.words[1], response.words[2]));
+    repeat (20) @(posedge clk);
+    trace_on = 1'b0;
+    check(trace_strobes.size() == 129, $sformatf("%0d strobes for 114 and 15 records", trace_strobes.size()));
+    foreach (trace_strobes[index]) begin
+      if (index < sent.size()) begin
+        check(trace_strobes[index].scan_in == sent[index][7:0], $sformatf("fill: scan-in of strobe %0d", index));
+      end
+    end
+    response_queue.delete();
+    model_status = {1'b0, model_status[3], 3'b000};
+  endtask
+
+  // An abort behind the end marker and queued data stops the stream at the next slot
+  task automatic test_abort_behind_end();
+    stream_cfg_t cfg;
+    tb_packet packets[$];
+    tb_packet response;
+    logic [23:0] records[$];
+    tb_packet abort;
+    int unsigned abort_sent;
+    int unsigned strobes;
+    fz_stream_word0_t word0;
+
+    $display("[%0d] abort: behind the end marker and two data packets", cycle);
+    cfg = base_stream(16);
+    cfg.format = FORMAT_LOAD_ONLY;
+    cfg.compare_en = 1'b0;
+    cfg.shift_count = 0;
+    cfg.window = 0;
+    cfg.records = 28 * 12;
+    cfg.extra_bits = 0;
+    values_write_capture(cfg);
+    for (int unsigned index = 0; index < cfg.records; index++) begin
+      records.push_back(24'($urandom()));
+    end
+    build_stream(cfg, records, packets, unused_index, unused_records);
+    trace_strobes.delete();
+    trace_on = 1'b1;
+    foreach (packets[index]) send_queue.push_back(packets[index]);
+    word0 = '0;
+    word0.kind = MARKER_ABORT;
+    abort = new();
+    abort.words = '{make_header(CLASS_STREAM, 1, multicast_all(), 6'(cfg.stream)), word0};
+    send_queue.push_back(abort);
+
+    // The node holds the last two data packets when the end and abort markers get in
+    drain_sends();
+    abort_sent = cycle;
+    wait_response(RESP_DONE, response);
+    strobes = trace_strobes.size();
+    $display("[%0d] abort: %0d of %0d records shifted, done %0d cycles after the abort got in", cycle, strobes,
+             cfg.records, cycle - abort_sent);
+    check(cycle - abort_sent < 3 * 16 + 40, $sformatf("done response %0d cycles after the abort",
+                                                       cycle - abort_sent));
+    check(strobes + PAYLOAD_WORDS * 4 - 4 < cfg.records, $sformatf(
+          "%0d of %0d records shifted after an abort behind the end marker", strobes, cfg.records));
+    check_response_header(response, RESP_DONE, DONE_PAYLOAD, '0, 6'(cfg.stream));
+    check(response.words[1] - response.words[2] == strobes, $sformatf(
+          "aborted stream: %0d slots, %0d lost for %0d strobes", response.words[1], response.words[2], strobes));
+    foreach (trace_strobes[index]) begin
+      check(trace_strobes[index].scan_in == records[index][7:0], $sformatf("abort: scan-in of strobe %0d", index));
+    end
+
+    // The packets left behind are dropped, and the next stream starts clean
+    repeat (40) @(posedge clk);
+    trace_on = 1'b0;
+    check(trace_strobes.size() == strobes, "strobe after the done response of an aborted stream");
+    expect_no_responses("stream aborted behind its end marker");
+    model_status = {1'b0, model_status[3], 3'b000};
+    cfg = base_stream(4);
+    run_stream(cfg, "after an abort behind the end marker");
+  endtask
+
   // Markers and packets outside the normal sequence
   task automatic test_protocol();
     stream_cfg_t cfg;
@@ -2667,6 +2809,8 @@ module tb_node;
     test_compare();
     test_lag();
     test_lost_strobes();
+    test_fill();
+    test_abort_behind_end();
     test_protocol();
     test_pause();
     test_finished_pause();
