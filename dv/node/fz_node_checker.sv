@@ -25,6 +25,9 @@ module fz_node_checker
     input logic        slot_lost,
     input logic        slot_hold,
     input logic        record_available,
+    input logic        order_valid,
+    input logic        end_latched,
+    input logic        abort_behind,
     input logic        stream_setup,
     input logic        window_active,
     input logic [31:0] shift_slots,
@@ -130,6 +133,14 @@ module fz_node_checker
   // Strobe only with a record
   assert property (@(posedge clk) disable iff (!rst_n) slot_strobe |-> record_available)
   else $error("strobe without a record");
+
+  // An abort waiting behind scan data stops the strobes
+  assert property (@(posedge clk) disable iff (!rst_n) abort_behind |-> !slot_strobe)
+  else $error("strobe while an abort marker waits");
+
+  // A latched end marker keeps its entry in the arrival order
+  assert property (@(posedge clk) disable iff (!rst_n) end_latched |-> order_valid)
+  else $error("latched end marker without an arrival order entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.shift_strobe |-> node_tile_ctl.scan_enable)
   else $error("strobe with scan enable low");
