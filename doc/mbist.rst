@@ -29,8 +29,10 @@ Program registers
    * - 0x31
      - ``MBIST_STATUS``
      - read only: bit 0 busy, bit 1 paused, bit 2 a run has ended since the
-       last start, bit 3 that run ended by an abort, 7:4 the memory under test
-       or last tested
+       last start, bit 3 that run ended by an abort, 7:4 the memory under
+       test. After the run they hold the last memory the run selected, which
+       after an abort is the memory under test when the abort came. From a
+       start until the first memory is selected they read 0.
    * - 0x32
      - ``MBIST_OPERATIONS``
      - read only: test port operations issued since the last start
@@ -246,7 +248,7 @@ a memory with no cover, spares used before the run (both rows used and one new
 fail taking a column, and every spare used), faults inside repaired rows and
 columns, random geometries up to a full 4,096-word memory, a pause and resume
 at a random operation, an abort, the signature read twice and its clearing at
-the next start, pause and resume after done, and reset in mid-run followed by
+the next start, ``MBIST_STATUS`` after every run, pause and resume after done, and reset in mid-run followed by
 a register write in the first cycle after it. The interval table above is
 checked cycle for cycle.
 

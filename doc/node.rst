@@ -63,7 +63,8 @@ cycle after its reset is released.
 
 Scan data and markers keep their arrival order. A marker takes effect only
 when every data packet that arrived before it has been unpacked, and an end
-or pause marker only when every record before it has been shifted. Register packets in
+or pause marker only when every record before it has been shifted. The abort
+marker of a scan stream is the exception (see End of a stream). Register packets in
 the control slot are served one at a time, in arrival order, between the
 packets of a stream.
 
@@ -104,6 +105,18 @@ Records are unpacked continuously across the stream's data packets, least
 significant bit first. Bits that are left over when the stream ends are
 dropped. Scan data that reaches the node while no stream is active is
 consumed and dropped.
+
+The last payload word of a stream is completed with fill bits, and these can
+form whole records (two 8-bit records after 114 load-only records, for
+example). The node carries no record count, so it treats bits as fill by their
+place. With S above 0, the bits left at the start of the second or a later
+pattern are fill when they are fewer than 32 and come from the last word of a
+data packet. The node shifts them only once a whole data packet of the stream
+is at the head of the arrival order, and drops them when the end, abort or
+setup marker comes first. A slot that waits for that packet is a lost strobe.
+A last pattern that is cut short is therefore shifted only when its records
+and the fill after them take at least 32 bits. With S at 0, fill that forms
+whole records is shifted.
 
 Shift slots
 ~~~~~~~~~~~
@@ -200,7 +213,18 @@ and the pattern count is the number of whole groups. A slot before the end
 marker has arrived is a lost strobe.
 
 An abort marker ends the stream at the next slot and drops the records that
-are still buffered. A setup marker that reaches the head of the order during a
+are still buffered. In a scan stream it does so as soon as it is in the
+control slot, even with data packets or the end marker ahead of it in the
+arrival order, because stream control sends it after a completion timeout and
+you expect the tiles to stop. For this the node takes an end marker that
+waits behind scan data out of the control slot at once. The end marker keeps
+its place in the arrival order, and the slot is free for the abort marker or
+for register packets, which can then be served before the stream ends. The
+slot at which the abort takes effect is not counted, the data packets ahead
+of the abort are dropped, and the done response follows as at an end marker.
+A window that has started runs to its end first, and a paused stream ends at
+once. A pause marker still holds the control slot while it waits, so an abort
+behind it takes effect after the pause. A setup marker that reaches the head of the order during a
 stream ends that stream like an end marker, and the new stream starts after
 the done response.
 
@@ -587,6 +611,17 @@ resume and abort markers, a setup marker that ends the stream before it,
 scan data and markers without a stream, response and spare-class packets, a
 multicast write without data and a repair packet at an unknown offset.
 
+Two streams run back to back whose last words end in fill at a pattern
+boundary (114 load-only records with S = 38, then 15 compare records with S =
+5). The test checks that exactly 114 and 15 records are strobed in order and
+that each done response counts that many slots beyond its lost strobes. An
+abort marker is sent behind the end marker of a 336-record load-only stream
+at divisor 16. It gets into the node when the node holds the last two data
+packets, and the test checks that at least 25 records are left unshifted,
+that the strobes carry the first records in order, that the done response
+follows within 88 cycles and counts the strobes, that nothing is strobed or
+answered afterwards and that a new stream then runs as usual.
+
 The pause cases run at every divisor from 2 to 16 with the pause held for 20
 to 200 cycles. At the paused response the test checks that exactly the records
 before the marker have been shifted, that every fail entry of those records
@@ -619,7 +654,8 @@ and resets the node once lag reports are flowing.
 The MBIST cases run against the engine as built (start, done counts taken
 from its done pulse, a pause answered after it finished) and against an
 engine whose outputs the testbench forces: pause answered at a boundary,
-resume, end before done, abort while running, abort while paused, a finish
+resume, end before done, abort while running, abort behind the end marker,
+abort while paused, a finish
 while a pause waits, and a pause after the end marker answered by the done
 response alone. Every hook pulse is checked to last one cycle.
 
