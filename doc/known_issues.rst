@@ -15,12 +15,6 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_budget_utilization_large``
-     - 64 queued groups of mixed weights and tile sets under a budget of 48
-       reach an average admitted weight of 88.5% of the budget from the first
-       admission to the last (seed 1), under the 90% target. The interval
-       includes the start, when weights are computed one stream per 19
-       cycles. This is the first attempt at the target.
    * - ``top_continuity_heavy_large``
      - Four tile types stream at once at divisor 4 and one type fails on 40
        slots of every pattern, so that its fail queues fill and hold
@@ -54,18 +48,6 @@ Failing tests
        other response traffic. The same case without fail entries
        (``top_budget_decrease_quiet_large``) stays within the bound at every
        decrease.
-   * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
-     - An MBIST stream whose completion timeout expires 8,000 cycles after
-       its end marker, inside a 20,480-operation memory, sends its error
-       event, but the engines are not stopped. They test that memory and the
-       next one to the end. Over 5,000 cycles after the error event the state
-       word still reads 0x0003011e (held in error, three done responses
-       expected), the stream is released only when the whole run has ended
-       (about 22,600 cycles after the setup marker), and the
-       signatures, the done sums and ``MBIST_STATUS`` (bit 3 clear) are those
-       of an unaborted run (seeds 1 and 2). Also, after every whole run
-       ``MBIST_STATUS`` bits 7:4 read one more than the last tested memory
-       (4 after memories 0 to 3, 2 after memories 0 and 1).
 
 Mutant survivors
 ----------------
@@ -180,12 +162,15 @@ Targets
        the testbench model every cycle in the governor tests. The proof in
        ``make formal`` is undecided (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Missed. ``top_budget_utilization_large`` in ``make test`` measured
-       88.5% of a budget of 48 over 14,492 cycles from the first admission to
-       the last (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO``. The
-       interval includes the start, when weights are computed one stream per
-       19 cycles. Admitted plus pausing weight never exceeded the live budget
-       in 1,811 register polls over that interval.
+     - Met with little margin. ``top_budget_utilization_large`` in ``make
+       test`` measured 90.9% of a budget of 48 over 13,908 cycles from the
+       first admission to the last (seed 1), read from ``WEIGHT_ACC_LO`` and
+       ``CYCLE_LO``. The interval includes the start, when weights are
+       computed one stream per 19 cycles. Admitted plus pausing weight never
+       exceeded the live budget in 1,738 register polls over that interval.
+       The figure was 88.5% while the nodes still shifted the fill records of
+       the 3-pattern groups (two per tile), which made those streams longer
+       and their slot counts wrong.
    * - Budget decrease within the bound of the stream control chapter
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
@@ -505,9 +490,9 @@ Weaknesses found by reasoning
    * - Test node
      - The MBIST pause, resume and abort paths were run against engine
        outputs forced by the node testbench. At the top level the pause and
-       resume pass (``top_budget_mbist_pause_small``), and the abort of a
-       running engine fails (``top_mbist_abort_small``, see the failing
-       tests).
+       resume pass (``top_budget_mbist_pause_small``), and so does the abort
+       of a running engine behind its end marker (``top_mbist_abort_small``
+       and ``top_mbist_abort_large``).
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle, as
        the single reset synchronizer in ``fz_top`` gives. Nothing checks it.
@@ -645,15 +630,24 @@ Weaknesses found by reasoning
        ``top_budget_decrease_*`` and ``top_mbist_abort_large`` ran with the
        default simulator only, because no large-build model was built.
    * - Test node
-     - The node chapter does not say whether an abort marker that arrives
-       behind a scan stream's end marker cuts the stream. The arrival-order
-       rule lets a marker take effect once the data packets before it are
-       unpacked, while the end marker waits for every record to be shifted.
-       In ``top_scan_abort_small`` every node shifted all 152 records of the
-       stream and the stream was released 314 cycles after its error event,
-       so the test checks the release and not the cut.
-   * - Top-level testbench
-     - ``top_mbist_abort_*`` read ``MBIST_STATUS`` after the cut run with
-       bits 7:4 as the memory that was under test at the abort. The MBIST
-       chapter says "the memory under test or last tested", which could also
-       be read as the last memory that completed.
+     - An abort marker of a scan stream cuts the stream once it is in the
+       control slot, ahead of queued data and of the end marker. A pause
+       marker that waits in the control slot still keeps the abort out, so
+       an abort behind a pause takes effect only after the pause. The cut
+       itself is checked by the node test only. ``top_scan_abort_small``
+       checks the release after the error event and not how many records
+       were shifted.
+   * - Test node
+     - A register packet behind a scan stream's end marker can be served
+       before the stream ends, because the end marker leaves the control slot
+       early. A read of the node counters sent right after the end marker can
+       therefore return counts of a stream still running. Read them after the
+       done event.
+   * - Test node
+     - The node tells fill bits from records by their place only. With S above
+       0 it drops a last pattern that is cut short when its records and the
+       fill after them take fewer than 32 bits, and with S at 0 it shifts fill
+       that forms whole records. At the start of every later pattern whose
+       bits come from the end of a packet's last word it waits for the next
+       data packet before it shifts them, so a packet that arrives late there
+       loses slots that the bits already held could have filled.
