@@ -922,6 +922,7 @@ module tb_node;
     bit stream_bits[$];
     logic [31:0] payload[$];
     int unsigned record_bits = (cfg.format == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
+    int unsigned kept;
     fz_stream_word0_t word0;
     fz_stream_word1_t word1;
     tb_packet packet;
@@ -944,7 +945,8 @@ module tb_node;
       end
       records.push_back(record);
     end
-    records = records[0:fill_cut(cfg, stream_bits.size(), record_bits)-1];
+    kept = fill_cut(cfg, stream_bits.size(), record_bits);
+    while (records.size() > kept) void'(records.pop_back());
     for (int unsigned word = 0; word < stream_bits.size() / 32; word++) begin
       logic [31:0] value;
       for (int unsigned bit_index = 0; bit_index < 32; bit_index++) begin
@@ -2056,7 +2058,7 @@ module tb_node;
     tb_packet response;
     logic [23:0] records[$];
     tb_packet abort;
-    int unsigned abort_sent;
+    longint unsigned abort_sent;
     int unsigned strobes;
     fz_stream_word0_t word0;
 
