@@ -638,6 +638,14 @@ Weaknesses found by reasoning
        checks the release after the error event and not how many records
        were shifted.
    * - Test node
+     - The node test fails on seed 22, which is not one of its five manifest
+       seeds, in the stagger case with fail queue holds: the first run leaves
+       a skew of 19 cycles between the two nodes' windows and the second run,
+       which takes that skew as its offset difference, sees 24. The same
+       seed fails the same way with the node and testbench before the fill
+       and abort changes, so the case assumes a hold pattern that the random
+       response stalls do not repeat. Seeds 6 to 35 otherwise pass.
+   * - Test node
      - A register packet behind a scan stream's end marker can be served
        before the stream ends, because the end marker leaves the control slot
        early. A read of the node counters sent right after the end marker can
