@@ -124,8 +124,6 @@ module fz_governor
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
   logic [STREAMS-1:0]             aged;
-  logic [STREAMS-1:0]             count_candidate;
-  logic [STREAMS-1:0]             count_oldest;
   logic [STREAMS-1:0]             flagged;
 
   logic [31:0]                    now_q;
@@ -243,11 +241,6 @@ module fz_governor
 
   assign target = regs_ctrl_cfg.budget;
 
-  // Only the oldest queued stream below the age limit counts passes. Counting every older
-  // stream ages most of a long queue at once, and admission then falls back to plain age
-  // order with the budget drained before every heavy stream.
-  assign count_candidate = queued & ~aged;
-
   // Stream classes from the state table
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
     assign queued[stream] = (state_q[stream] == STREAM_QUEUED);
@@ -351,8 +344,6 @@ module fz_governor
     .age_resume_oldest     (resume_oldest),
     .admit_age_candidate   (admit_age_candidate),
     .age_admit_pick        (age_admit_pick),
-    .age_count_candidate   (count_candidate),
-    .age_count_oldest      (count_oldest),
     .age_admit_onehot      (admit_onehot_q),
     .age_admit_older       (admit_older)
   );
@@ -649,7 +640,7 @@ module fz_governor
         end
 
         // Passed over by a younger admission
-        if (count_oldest[stream] && admit_older[stream] && (pass_q[stream] != '1)) begin
+        if (queued[stream] && admit_older[stream] && (pass_q[stream] != '1)) begin
           pass_q[stream] <= pass_q[stream] + 1'b1;
         end
         if (admit_hit[stream]) begin

@@ -20,10 +20,6 @@ module fz_governor_age
   input  logic [STREAMS-1:0]       admit_age_candidate,
   output logic [STREAMS-1:0]       age_admit_pick,
 
-  // Oldest queued stream still counting passes
-  input  logic [STREAMS-1:0]       age_count_candidate,
-  output logic [STREAMS-1:0]       age_count_oldest,
-
   // Streams older than an admitted one
   input  logic [STREAMS-1:0]       age_admit_onehot,
   output logic [STREAMS-1:0]       age_admit_older
@@ -59,8 +55,6 @@ module fz_governor_age
                                  && ((column_older & age_resume_candidate) == '0);
     assign age_admit_pick[row] = admit_age_candidate[row]
                               && ((column_older & admit_age_candidate) == '0);
-    assign age_count_oldest[row] = age_count_candidate[row]
-                                && ((column_older & age_count_candidate) == '0);
     assign age_admit_older[row] = ((older_q[row] & age_admit_onehot) != '0);
   end
 

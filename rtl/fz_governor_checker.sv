@@ -29,7 +29,6 @@ module fz_governor_checker
   input logic [STREAMS-1:0]    listed_q,
   input logic [STREAM_W-1:0]   admit_stream,
   input logic [STREAMS-1:0]    age_admit_pick,
-  input logic [STREAMS-1:0]    count_oldest,
   input logic                  dist_gov_repair_done,
   input fz_reg_req_t           regs_gov_req,
   input fz_reg_rsp_t           gov_regs_rsp
@@ -86,11 +85,9 @@ module fz_governor_checker
   a_listed_queued: assert property (@(posedge clk) disable iff (!rst_n)
     (listed_q & ~queued) == '0);
 
-  // One stream picked for the walk and one counting passes at a time
+  // One stream picked for the walk at a time
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(age_admit_pick));
-  a_count_one: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(count_oldest));
 
   // Register window answers once per request
   a_tile_answer: assert property (@(posedge clk) disable iff (!rst_n)
@@ -125,7 +122,6 @@ bind fz_governor fz_governor_checker u_checker (
   .listed_q             (u_admit.listed_q),
   .admit_stream         (admit_stream),
   .age_admit_pick       (age_admit_pick),
-  .count_oldest         (count_oldest),
   .dist_gov_repair_done (dist_gov_repair_done),
   .regs_gov_req         (regs_gov_req),
   .gov_regs_rsp         (gov_regs_rsp)
