@@ -136,6 +136,7 @@ module tb_governor;
   bit                   model_end[STREAMS];
   bit                   model_mbist[STREAMS];
   int unsigned          open_seq[STREAMS];
+  int unsigned          model_pass[STREAMS];
   int unsigned          open_counter;
   int unsigned          model_done_left[STREAMS];
   int unsigned          model_answers[STREAMS];
@@ -183,6 +184,20 @@ module tb_governor;
         && ((addr.tile_type == 4'hf) || (addr.tile_type == tile_type[tile]));
   endfunction
 
+  // An aged stream blocks younger ones unless it is over the live budget or a tile of its set
+  // is held by a pausing or paused stream
+  function automatic bit blocks(input int stream, input int live);
+    if ((cfg.age_limit == '0) || (model_pass[stream] < int'(cfg.age_limit))) return 1'b0;
+    if (model_weight[stream] > live) return 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (in_set(model_addr[stream], tile) && model_busy[tile]
+          && (model_state[model_owner[tile]] != STREAM_ADMITTED)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit pausable(input int stream);
     return model_admitted[stream] && (model_state[stream] == STREAM_ADMITTED)
         && (model_mbist[stream] || !model_end[stream]);
@@ -200,6 +215,18 @@ module tb_governor;
             $sformatf("stream %0d weight %0d fits (charged %0d, pausing %0d, live %0d)", stream,
                       model_weight[stream], model_charged, model_pausing, status.live_budget));
       check(!prev_pending, "no admission while a decrease is pending");
+
+      // Check the older aged streams, then count their passes
+      foreach (model_state[other]) begin
+        if ((other != stream) && model_live[other] && !model_admitted[other]
+            && (model_state[other] == STREAM_QUEUED) && (open_seq[other] < open_seq[stream])) begin
+          check(!blocks(other, prev_live),
+                $sformatf("stream %0d admitted past the aged stream %0d (%0d passes)", stream, other,
+                          model_pass[other]));
+          if (model_pass[other] < 255) model_pass[other]++;
+        end
+      end
+
       foreach (model_state[other]) begin
         if (model_admitted[other] && (model_state[other] == STREAM_PAUSED)
             && (model_weight[other] <= prev_live)) begin
@@ -357,6 +384,7 @@ module tb_governor;
     model_paused_cycles[stream] = 0;
     paused_events[stream] = 0;
     open_seq[stream] = ++open_counter;
+    model_pass[stream] = 0;
     @(negedge clk);
     open_valid = 1'b1;
     open_stream = STREAM_W'(stream);
@@ -483,6 +511,7 @@ module tb_governor;
       model_end[stream] = 1'b0;
       model_done_left[stream] = 0;
       model_answers[stream] = 0;
+      model_pass[stream] = 0;
     end
     model_charged = 0;
     model_pausing = 0;
@@ -1037,14 +1066,15 @@ module tb_governor;
     complete(51);
   endtask
 
-  // Phase 12: passes are counted by the oldest queued stream only, and a release admits the
-  // oldest stream that fits
-  task automatic phase_oldest_passes();
-    $display("phase 12: passes counted by the oldest queued stream, oldest admitted after a release");
+  // Phase 12: a stream aged behind an older one blocks, and a release admits the older of two
+  // streams that fit
+  task automatic phase_aged_behind_older();
+    $display("phase 12: a stream aged behind an older one blocks, the older of two that fit goes first");
     cfg.age_limit = 8'd2;
     set_budget(100);
     wait_cycles(4);
     admit_order.delete();
+
     // X at 60 leaves no room for A or B at 50 each
     open(52, rect(0, 0, 3, 0, 15), 15);
     wait_admitted(52, 100);
@@ -1057,31 +1087,50 @@ module tb_governor;
           "weights 60, 50 and 50");
     check(model_admitted[55] && model_admitted[56] && !model_admitted[53] && !model_admitted[54],
           "two younger streams admitted past A and B");
-    // A has two passes now and is aged, so a younger stream that fits waits
+    check(model_pass[53] == 2 && model_pass[54] == 2,
+          $sformatf("A and B passed over twice each (%0d, %0d)", model_pass[53], model_pass[54]));
+
+    // A and B are aged, so a younger stream that fits waits
     open(57, rect(2, 2, 2, 2, 15), 10);
     wait_cycles(60);
-    check(!model_admitted[57], "aged oldest stream blocks a younger one that fits");
-    // Once A is in, B has no passes of its own and does not block
+    check(!model_admitted[57], "aged streams block a younger one that fits");
+
+    // A goes in once X leaves, and B, aged while A was older, keeps blocking
     complete(52);
-    wait_admitted(57, 100);
-    check(model_admitted[53] && model_admitted[57] && !model_admitted[54],
-          "A admitted, then the younger stream past B");
-    check(admit_cycle[53] < admit_cycle[57], "A admitted before the younger stream");
+    wait_admitted(53, 100);
+    wait_cycles(60);
+    check(model_admitted[53] && !model_admitted[54] && !model_admitted[57],
+          "A admitted, B blocks the younger stream that fits");
     check(!status.stream_flagged, "no stream flagged");
-    // Two streams that fit once C leaves: the older one goes first
+    complete(55);
+    wait_cycles(60);
+    check(!model_admitted[54] && !model_admitted[57],
+          "B waits with 60 admitted and still blocks the younger stream");
+
+    // B fits once D leaves, and the younger stream follows a release
+    complete(56);
+    wait_admitted(54, 100);
+    check(model_admitted[54] && !model_admitted[57], "B admitted, the younger stream waits for room");
+    complete(53);
+    wait_admitted(57, 100);
+    check(model_admitted[57] && (admit_cycle[54] < admit_cycle[57]),
+          "B admitted before the younger stream");
+
+    // Two streams that fit once E leaves: the older one goes first
     cfg.age_limit = '0;
+    set_budget(80);
     open(58, rect(0, 3, 1, 3, 15), 15);
     open(59, rect(2, 3, 3, 3, 15), 15);
     wait_cycles(60);
-    check(!model_admitted[58] && !model_admitted[59], "streams of weight 30 wait with 80 admitted");
-    complete(55);
+    check(!model_admitted[58] && !model_admitted[59],
+          "streams of weight 30 wait with 60 admitted under a budget of 80");
+    complete(57);
     wait_cycles(20);
     check(model_admitted[58] && !model_admitted[59], "the older of two streams that fit admitted");
-    check(admit_cycle[58] == release_cycle[55] + 3,
-          $sformatf("admitted 3 cycles after the release (%0d)", admit_cycle[58] - release_cycle[55]));
+    check(admit_cycle[58] == release_cycle[57] + 3,
+          $sformatf("admitted 3 cycles after the release (%0d)", admit_cycle[58] - release_cycle[57]));
     finish_all();
     wait_admitted(59, 200);
-    wait_admitted(54, 200);
     finish_all();
     check(status.admitted_weight == 0, "nothing charged at the end of phase 12");
   endtask
@@ -1133,7 +1182,7 @@ module tb_governor;
     phase_pause_timeout();
     phase_harvest_change();
     phase_reset_pausing();
-    phase_oldest_passes();
+    phase_aged_behind_older();
 
     wait_cycles(20);
     if (errors == 0) begin
