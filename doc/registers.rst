@@ -71,7 +71,7 @@ zero and ignore writes.
      - ``AGE_LIMIT``
      - RW
      - 0x10
-     - 7:0 admissions the oldest queued stream may be passed over
+     - 7:0 admissions a queued stream may be passed over
    * - 0x0024
      - ``STREAM_TIMEOUT``
      - RW

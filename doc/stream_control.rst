@@ -315,12 +315,11 @@ or under ``LIVE_BUDGET``.
 Aging
 -----
 
-Each time a stream is admitted, the oldest queued stream that is older than it
-and whose count is below ``AGE_LIMIT`` counts one pass. A stream whose count
-has reached ``AGE_LIMIT`` is aged. When the admission walk reaches an aged
-stream that it cannot admit, the walk starts again from the oldest stream, so
-no younger stream is admitted until the aged one fits. Two cases are exempt,
-and the stream is flagged instead of blocking:
+Each time a stream is admitted, every older stream that is still queued counts
+one pass. A stream whose count has reached ``AGE_LIMIT`` is aged. When the
+admission walk reaches an aged stream that it cannot admit, the walk starts
+again from the oldest stream, so no younger stream is admitted until the aged
+one fits. Two cases are exempt, and the stream is flagged instead of blocking:
 
 * its weight is over the live budget,
 * a tile of its set is held by a paused stream.
@@ -330,13 +329,6 @@ at admission. A paused stream whose weight is over the live budget is flagged
 as well. ``STATUS.stream_flagged`` is set while any stream is flagged, and bit
 9 of a stream's state word shows its own flag. ``AGE_LIMIT`` resets to 16, and
 0 turns aging off. The count saturates at 255.
-
-Only one stream counts passes at a time, so a stream at position n of the age
-order waits for at most about n times ``AGE_LIMIT`` younger admissions before it
-blocks. If every older stream counted, most of a long queue would age within a
-few admissions, admission would fall back to plain age order, and the budget
-would drain before every heavy stream. With 64 queued groups this cost the
-utilization target several percent (see the known issues for the figures).
 
 Budget decrease
 ---------------
@@ -672,9 +664,10 @@ run in every test.
        paused stream), aging flags, a scan stream with its end marker out
        never paused, an MBIST pause with a finished and a harvested tile, a
        timeout while pausing, a harvested bit changed for a queued and an
-       admitted stream, a core reset while pausing followed by an OPEN, passes
-       counted by the oldest queued stream only, the older of two streams that
-       fit admitted after a release
+       admitted stream, a core reset while pausing followed by an OPEN, a
+       stream aged while an older one was queued blocking younger streams, the
+       older of two streams that fit admitted after a release, and at every
+       admission no older aged stream passed over unless it is exempt
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,

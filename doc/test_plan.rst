@@ -48,7 +48,9 @@ Unit tests
      - Admission order, weight fit, disjoint tile sets, release on done, the
        completion timeout and the hold after it (S2), admission held until
        repair-done and a stream opened in the first cycle after reset (R9),
-       and the budget properties of ``make formal`` as assertions.
+       aging with a pass counted for every older queued stream, a stream aged
+       behind an older one blocking younger streams, and the budget
+       properties of ``make formal`` as assertions.
    * - ``resp_sink``
      - Egress drops when the buffer is full, reserved read data, internal
        consumers.
