@@ -16,7 +16,7 @@ Failing tests
    * - Test
      - Reason
    * - ``top_budget_utilization_large``
-     - The utilization check passes (90.7%, see the targets below). The test
+     - The utilization check passes (90.0%, see the targets below). The test
        still fails on the stream windows it reads after the run. On 21 of the
        64 streams ``SHIFT_SLOTS`` minus ``LOST_STROBES`` is 1 or 2 slots per
        tile over the records times tiles that the model expects, for example
@@ -183,17 +183,24 @@ Targets
        ``make formal`` is undecided, and the bounded check holds for 18 steps
        (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Met on the test case. ``top_budget_utilization_large`` in ``make
-       test`` measured 90.7% of a budget of 48 over 13,644 cycles from the
-       first admission to the last (seed 1), read from ``WEIGHT_ACC_LO`` and
-       ``CYCLE_LO``. This is the second attempt. The first measured 88.5%,
-       with every older queued stream counting a pass at each admission, one
-       weight computed per 19 cycles and a walk of one stream per cycle. Most
-       of the loss was aging: most of the queue aged within a few admissions,
-       and the budget drained before every heavy stream. The figure depends on
-       the mix. Groups of this case weigh up to the whole budget, and such a
-       group is admitted only once the budget has drained. The test still
-       fails for another reason, see the failing tests.
+     - Met on the test case, with almost no margin.
+       ``top_budget_utilization_large`` in ``make test`` measured 90.0% of a
+       budget of 48 over 14,404 cycles from the first admission to the last
+       (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO`` (622,839 of
+       691,392 budget-cycles). This is the second attempt, under the aging
+       rule of the stream control chapter, in which every older queued stream
+       counts a pass at each admission. The first attempt measured 88.5% under
+       the same rule, with one weight computed per 19 cycles and a walk of one
+       stream per cycle. Counting passes for the oldest queued stream only
+       reached 90.7% in a trial, but it departs from the aging rule and was
+       not kept. A trace of the governor's state in the same run, which is not
+       part of the test, put about 84% of the unused budget-cycles in cycles
+       where an aged stream that does not fit blocks the walk, 12% in cycles
+       where no queued stream fits the budget left, and 4% in the walk between
+       a stream fitting and its admission. The figure depends on the mix.
+       Groups of this case weigh up to the whole budget, and such a group is
+       admitted only once the budget has drained. The test still fails for
+       another reason, see the failing tests.
    * - Budget decrease within the bound of the stream control chapter
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
@@ -481,12 +488,6 @@ Weaknesses found by reasoning
    * - Governor
      - ``fz_governor.sv`` is about 830 lines, of which about 230 are
        declarations, at the limit of the file-size rule.
-   * - Governor
-     - Only the oldest queued stream below ``AGE_LIMIT`` counts passes, so a
-       younger stream can be passed over far more than ``AGE_LIMIT`` times
-       before it blocks (about its place in the age order times
-       ``AGE_LIMIT``). No stream waits for ever, because each becomes the
-       oldest in turn.
    * - Governor
      - The admission walk skips a stream that is over the budget left unless
        it is aged, and a flag changes only when the walk examines the stream.
