@@ -241,14 +241,24 @@ Targets
        ``make formal`` is undecided, and the bounded check holds for 18 steps
        (see below).
    * - Power: 90% average utilization with 64 queued groups
-     - Met with little margin. ``top_budget_utilization_large`` in ``make
-       test`` measured 90.9% of a budget of 48 over 13,908 cycles from the
-       first admission to the last (seed 1), read from ``WEIGHT_ACC_LO`` and
-       ``CYCLE_LO``. Admitted plus pausing weight never
-       exceeded the live budget in 1,738 register polls over that interval.
-       The figure was 88.5% while the nodes still shifted the fill records of
-       the 3-pattern groups (two per tile), which made those streams longer
-       and their slot counts wrong.
+     - Met on the test case, with almost no margin.
+       ``top_budget_utilization_large`` in ``make test`` measured 90.0% of a
+       budget of 48 over 14,404 cycles from the first admission to the last
+       (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO`` (622,839 of
+       691,392 budget-cycles). This is the second attempt, under the aging
+       rule of the stream control chapter, in which every older queued stream
+       counts a pass at each admission. The first attempt measured 88.5% under
+       the same rule, with one weight computed per 19 cycles and a walk of one
+       stream per cycle. Counting passes for the oldest queued stream only
+       reached 90.7% in a trial, but it departs from the aging rule and was
+       not kept. A trace of the governor's state in the same run, which is not
+       part of the test, put about 84% of the unused budget-cycles in cycles
+       where an aged stream that does not fit blocks the walk, 12% in cycles
+       where no queued stream fits the budget left, and 4% in the walk between
+       a stream fitting and its admission. The figure depends on the mix.
+       Groups of this case weigh up to the whole budget, and such a group is
+       admitted only once the budget has drained. The test still fails for
+       another reason, see the failing tests.
    * - Budget decrease within the bound of the stream control chapter
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
@@ -625,12 +635,6 @@ Weaknesses found by reasoning
    * - Governor
      - ``fz_governor.sv`` is about 830 lines, of which about 230 are
        declarations, at the limit of the file-size rule.
-   * - Governor
-     - Only the oldest queued stream below ``AGE_LIMIT`` counts passes, so a
-       younger stream can be passed over far more than ``AGE_LIMIT`` times
-       before it blocks (about its place in the age order times
-       ``AGE_LIMIT``). No stream waits for ever, because each becomes the
-       oldest in turn.
    * - Governor
      - The admission walk skips a stream that is over the budget left unless
        it is aged, and a flag changes only when the walk examines the stream.
