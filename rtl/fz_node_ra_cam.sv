@@ -36,9 +36,30 @@ module fz_node_ra_cam #(
     output logic                                      cam_busy
 );
 
-  // Lowest set bit of a vector, as a one-hot vector
-  function automatic logic [DATA_W-1:0] lowest_bit(input logic [DATA_W-1:0] bits);
-    return bits & (~bits + 1'b1);
+  // Mark the positions with at least one and at least two set bits below
+  // them. The counts form a log-depth prefix tree, because a carry chain
+  // through the vector, taken twice per stage, did not fit the clock.
+  function automatic void count_below(input logic [DATA_W-1:0] bits,
+                                      output logic [DATA_W-1:0] one_below,
+                                      output logic [DATA_W-1:0] two_below);
+    logic [DATA_W-1:0] one;
+    logic [DATA_W-1:0] two;
+    logic [DATA_W-1:0] one_next;
+    logic [DATA_W-1:0] two_next;
+    one = bits;
+    two = '0;
+    for (int span = 1; span < DATA_W; span = span * 2) begin
+      one_next = one;
+      two_next = two;
+      for (int index = span; index < DATA_W; index++) begin
+        one_next[index] = one[index] | one[index-span];
+        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
+      end
+      one = one_next;
+      two = two_next;
+    end
+    one_below = {one[DATA_W-2:0], 1'b0};
+    two_below = {two[DATA_W-2:0], 1'b0};
   endfunction
 
   // Index of a one-hot vector
@@ -80,18 +101,25 @@ module fz_node_ra_cam #(
   logic [        1:0]                        free_cols_q;
   logic                                      unrepairable_q;
 
+  logic [ DATA_W-1:0]                        fail_one_below;
+  logic [ DATA_W-1:0]                        fail_two_below;
+  logic [ DATA_W-1:0]                        rest_one_below;
+  logic [ DATA_W-1:0]                        rest_two_below;
   logic [ DATA_W-1:0]                        first_bit;
   logic [ DATA_W-1:0]                        second_bit;
   logic [ DATA_W-1:0]                        third_bit;
   logic [ DATA_W-1:0]                        fourth_bit;
-  logic [ DATA_W-1:0]                        second_rest;
 
   // Take the two lowest failing columns, then the next two
-  assign first_bit   = lowest_bit(compare_ra_fail_bits);
-  assign second_bit  = lowest_bit(compare_ra_fail_bits & ~first_bit);
-  assign third_bit   = lowest_bit(pick1_rest_q);
-  assign second_rest = pick1_rest_q & ~third_bit;
-  assign fourth_bit  = lowest_bit(second_rest);
+  always_comb begin
+    count_below(compare_ra_fail_bits, fail_one_below, fail_two_below);
+    count_below(pick1_rest_q, rest_one_below, rest_two_below);
+  end
+
+  assign first_bit  = compare_ra_fail_bits & ~fail_one_below;
+  assign second_bit = compare_ra_fail_bits & fail_one_below & ~fail_two_below;
+  assign third_bit  = pick1_rest_q & ~rest_one_below;
+  assign fourth_bit = pick1_rest_q & rest_one_below & ~rest_two_below;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,7 +143,7 @@ module fz_node_ra_cam #(
       pick1_found_q[1] <= |second_bit;
       pick1_index_q[0] <= one_hot_index(first_bit);
       pick1_index_q[1] <= one_hot_index(second_bit);
-      pick1_rest_q     <= compare_ra_fail_bits & ~first_bit & ~second_bit;
+      pick1_rest_q     <= compare_ra_fail_bits & fail_two_below;
     end
   end
 
@@ -134,7 +162,7 @@ module fz_node_ra_cam #(
       pick2_index_q[1]   <= pick1_index_q[1];
       pick2_index_q[2]   <= one_hot_index(third_bit);
       pick2_index_q[3]   <= one_hot_index(fourth_bit);
-      pick2_more_q       <= |(second_rest & ~fourth_bit);
+      pick2_more_q       <= |(pick1_rest_q & rest_two_below);
     end
   end
 
