@@ -23,6 +23,7 @@ module fz_hub_merge
 );
 
   localparam int unsigned ENTRY_W = FLIT_W + 2;
+  localparam int unsigned LENGTHS = 8;
 
   typedef struct packed {
     logic              head;
@@ -37,6 +38,8 @@ module fz_hub_merge
   logic [CREDIT_W-1:0]  credits_q;
   logic                 out_valid_q;
   merge_entry_t         out_entry_q;
+  logic                 stage_valid_q;
+  merge_entry_t         stage_entry_q;
 
   logic [NODES-1:0]     head_request;
   logic [NODES-1:0]     grant;
@@ -45,6 +48,8 @@ module fz_hub_merge
   logic                 any_take;
   merge_entry_t         taken_entry;
   logic [COUNT_W:0]     free_slots;
+  logic [LENGTHS-1:0]   head_room;
+  logic [COUNT_W-1:0]   fifo_count;
 
   // The reserved room keeps the push side ready, and the bound checker
   // asserts that.
@@ -58,7 +63,14 @@ module fz_hub_merge
   // Offer heads that fit whole in the buffer
   // Room for the full packet is reserved at the head because the node sends
   // the rest of it on consecutive cycles and ready may not fall mid-packet.
-  assign free_slots = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count);
+  // The room for each length comes from registers only, so the node's flit
+  // passes through a single select on its way to the arbiter.
+  assign merge_count = fifo_count + COUNT_W'(stage_valid_q);
+  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count);
+
+  for (genvar length = 0; length < LENGTHS; length++) begin : g_room
+    assign head_room[length] = (free_slots > (COUNT_W + 1)'(length));
+  end
 
   for (genvar node = 0; node < NODES; node++) begin : g_request
     logic [2:0] length;
@@ -66,7 +78,7 @@ module fz_hub_merge
     assign length = node_hub_flit[node].data[28:26];
     assign head_request[node] = node_hub_flit[node].valid
                              && node_hub_flit[node].head
-                             && (free_slots > (COUNT_W + 1)'(length));
+                             && head_room[length];
   end
 
   // Pick one node per packet
@@ -123,6 +135,23 @@ module fz_hub_merge
     end
   end
 
+  // Stage the taken flit
+  // The buffer write is registered to keep the node's flit off the write
+  // enables and data of every buffer slot. The staged flit counts as held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= any_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (any_take) begin
+      stage_entry_q <= taken_entry;
+    end
+  end
+
   // Buffer merged flits
   fz_fifo #(
     .WIDTH(ENTRY_W),
@@ -130,13 +159,13 @@ module fz_hub_merge
   ) u_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (any_take),
+    .in_valid (stage_valid_q),
     .in_ready (fifo_in_ready),
-    .in_data  (taken_entry),
+    .in_data  (stage_entry_q),
     .out_valid(fifo_out_valid),
     .out_ready(send),
     .out_data (fifo_out_entry),
-    .count    (merge_count)
+    .count    (fifo_count)
   );
 
   // Send with a router credit

@@ -17,5 +17,7 @@ bind fz_hub fz_hub_checker #(
   .ucast_in_ready   (ucast_in_ready),
   .mcast_count      (mcast_count),
   .merge_count      (merge_count),
-  .merge_credits    (merge_credits)
+  .merge_credits    (merge_credits),
+  .merge_push_valid (u_merge.stage_valid_q),
+  .merge_push_ready (u_merge.fifo_in_ready)
 );

@@ -23,7 +23,9 @@ module fz_hub_checker
   input  logic [1:0]                        ucast_in_ready,
   input  logic [$clog2(MCAST_DEPTH+1)-1:0]  mcast_count,
   input  logic [MERGE_COUNT_W-1:0]          merge_count,
-  input  logic [CREDIT_W-1:0]               merge_credits
+  input  logic [CREDIT_W-1:0]               merge_credits,
+  input  logic                              merge_push_valid,
+  input  logic                              merge_push_ready
 );
 
   localparam int unsigned OCC_W = 5;
@@ -188,6 +190,14 @@ module fz_hub_checker
         |-> ((32)'(merge_count) + (32)'(node_hub_flit[node].data[28:26]) + 1 <= MERGE_DEPTH))
       else $error("hub checker: response head from node %0d taken without room", node);
   end
+
+  a_merge_push_fits: assert property (@(posedge clk) disable iff (!rst_n)
+    merge_push_valid |-> merge_push_ready)
+    else $error("hub checker: staged response flit refused by the merge buffer");
+
+  a_merge_count: assert property (@(posedge clk) disable iff (!rst_n)
+    (32)'(merge_count) <= MERGE_DEPTH)
+    else $error("hub checker: response merge holds more flits than its depth");
 
   a_one_response: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(resp_transfer))
