@@ -172,6 +172,7 @@ module fz_node_ra_cam #(
   logic [      1:0]            new_count_raw;
   logic [      1:0]            fail_col_valid;
   logic [      1:0][COL_W-1:0] fail_col;
+  logic [      1:0][PICKS-1:0] fail_pick;
   logic                        row_is_must;
 
   always_comb begin
@@ -185,6 +186,7 @@ module fz_node_ra_cam #(
     kept_count = '0;
     fail_col_valid = '0;
     fail_col = '0;
+    fail_pick = '0;
     for (int pick = 0; pick < PICKS; pick++) begin
       pick_kept[pick] = pick2_found_q[pick];
       for (int slot = 0; slot < SPARES; slot++) begin
@@ -196,9 +198,11 @@ module fz_node_ra_cam #(
         if (kept_count == 3'd0) begin
           fail_col_valid[0] = 1'b1;
           fail_col[0] = pick2_index_q[pick];
+          fail_pick[0][pick] = 1'b1;
         end else if (kept_count == 3'd1) begin
           fail_col_valid[1] = 1'b1;
           fail_col[1] = pick2_index_q[pick];
+          fail_pick[1][pick] = 1'b1;
         end
         kept_count = kept_count + 1'b1;
       end
@@ -207,26 +211,21 @@ module fz_node_ra_cam #(
   end
 
   // Look up the row
-  logic [ENTRIES-1:0]            entry_hit;
-  logic                          hit;
-  logic [ENTRIES-1:0]            hit_one_hot;
-  logic [ SPARES-1:0]            hit_col_valid;
-  logic [ SPARES-1:0][COL_W-1:0] hit_col;
-  logic [ENTRIES-1:0]            free_one_hot;
-  logic                          any_free;
+  logic [ENTRIES-1:0] entry_hit;
+  logic               hit;
+  logic [ENTRIES-1:0] hit_one_hot;
+  logic [ SPARES-1:0] hit_col_valid;
+  logic [ENTRIES-1:0] free_one_hot;
+  logic               any_free;
 
   always_comb begin
     hit = 1'b0;
     hit_col_valid = '0;
-    hit_col = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
       entry_hit[entry] = entry_valid_q[entry] && (entry_row_q[entry] == pick2_row_q);
       if (entry_hit[entry]) begin
         hit = 1'b1;
         hit_col_valid = hit_col_valid | entry_col_valid_q[entry];
-        for (int slot = 0; slot < SPARES; slot++) begin
-          hit_col[slot] = hit_col[slot] | entry_col_q[entry][slot];
-        end
       end
     end
     hit_one_hot = entry_hit;
@@ -242,6 +241,34 @@ module fz_node_ra_cam #(
     end
   end
 
+  // Compare every pick with every stored column
+  // The compares start from the pick registers and run beside the must-repair
+  // filter. The filter then only selects their results, because comparing the
+  // filtered columns put the filter, the compares and the counts in series.
+  logic [ENTRIES-1:0]                          target_one_hot;
+  logic [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] pick_slot_same;
+  logic [  PICKS-1:0]                          pick_in_hit;
+  logic [  PICKS-1:0][ENTRIES-1:0]             pick_other_entry;
+  logic [  PICKS-1:0][        3:0]             pick_entries;
+
+  always_comb begin
+    target_one_hot = hit ? hit_one_hot : free_one_hot;
+    for (int pick = 0; pick < PICKS; pick++) begin
+      pick_in_hit[pick] = 1'b0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int slot = 0; slot < SPARES; slot++) begin
+          pick_slot_same[pick][entry][slot] = (entry_col_q[entry][slot] == pick2_index_q[pick]);
+        end
+        pick_other_entry[pick][entry] = entry_valid_q[entry] && !target_one_hot[entry]
+                                     && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry]);
+        if (entry_hit[entry] && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry])) begin
+          pick_in_hit[pick] = 1'b1;
+        end
+      end
+      pick_entries[pick] = 4'd1 + 4'($countones(pick_other_entry[pick]));
+    end
+  end
+
   // Union of the entry's columns with the new ones
   logic [1:0] col_is_new;
   logic [2:0] old_count;
@@ -251,32 +278,23 @@ module fz_node_ra_cam #(
   always_comb begin
     old_count = 3'(hit_col_valid[0]) + 3'(hit_col_valid[1]);
     for (int index = 0; index < 2; index++) begin
-      col_is_new[index] = fail_col_valid[index];
-      for (int slot = 0; slot < SPARES; slot++) begin
-        if (hit_col_valid[slot] && (hit_col[slot] == fail_col[index])) begin
-          col_is_new[index] = 1'b0;
-        end
-      end
+      col_is_new[index] = fail_col_valid[index] && !(|(fail_pick[index] & pick_in_hit));
     end
     union_count = old_count + 3'(col_is_new[0]) + 3'(col_is_new[1]);
     union_over  = (new_count_raw == 2'd3) || (union_count > 3'(free_cols_q));
   end
 
   // Count the entries that will hold each new column
-  logic [ENTRIES-1:0]      target_one_hot;
-  logic [        1:0][3:0] col_entries;
-  logic [        1:0]      col_must;
-  logic [        1:0]      col_must_count;
+  logic [1:0][3:0] col_entries;
+  logic [1:0]      col_must;
+  logic [1:0]      col_must_count;
 
   always_comb begin
-    target_one_hot = hit ? hit_one_hot : free_one_hot;
     for (int index = 0; index < 2; index++) begin
-      col_entries[index] = 4'd1;
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (entry_valid_q[entry] && !target_one_hot[entry] &&
-            ((entry_col_valid_q[entry][0] && (entry_col_q[entry][0] == fail_col[index])) ||
-             (entry_col_valid_q[entry][1] && (entry_col_q[entry][1] == fail_col[index])))) begin
-          col_entries[index] = col_entries[index] + 1'b1;
+      col_entries[index] = '0;
+      for (int pick = 0; pick < PICKS; pick++) begin
+        if (fail_pick[index][pick]) begin
+          col_entries[index] = pick_entries[pick];
         end
       end
       col_must[index] = col_is_new[index] && (col_entries[index] > 4'(free_rows_q));
@@ -299,6 +317,10 @@ module fz_node_ra_cam #(
   logic [ SPARES-1:0][ COL_W-1:0]            must_col_next;
   logic [        2:0]                        must_col_total;
   logic                                      append_slot;
+  logic [ENTRIES-1:0][SPARES-1:0]            slot_written;
+  logic [ENTRIES-1:0][SPARES-1:0]            slot_written_index;
+  logic                                      slot_same;
+  logic [  PICKS-1:0]                        slot_picks;
 
   always_comb begin
     fail_apply = pick2_valid_q && !unrepairable_q && !row_is_must && (new_count_raw != 2'd0);
@@ -307,6 +329,10 @@ module fz_node_ra_cam #(
     must_col_total = 3'(must_col_count_q) + 3'(col_must_count);
     append_slot = '0;
     set_unrepairable = 1'b0;
+    slot_written = '0;
+    slot_written_index = '0;
+    slot_same = 1'b0;
+    slot_picks = '0;
 
     entry_valid_next = entry_valid_q;
     entry_row_next = entry_row_q;
@@ -347,6 +373,8 @@ module fz_node_ra_cam #(
                 append_slot = entry_col_valid_next[entry][0];
                 entry_col_valid_next[entry][append_slot] = 1'b1;
                 entry_col_next[entry][append_slot] = fail_col[index];
+                slot_written[entry][append_slot] = 1'b1;
+                slot_written_index[entry][append_slot] = 1'(index);
               end
             end
           end
@@ -359,7 +387,17 @@ module fz_node_ra_cam #(
             must_col_count_next = must_col_count_next + 1'b1;
             for (int entry = 0; entry < ENTRIES; entry++) begin
               for (int slot = 0; slot < SPARES; slot++) begin
-                if (entry_col_next[entry][slot] == fail_col[index]) begin
+                // A slot written by this fail holds its own column, and the
+                // two new columns always differ.
+                if (slot_written[entry][slot]) begin
+                  slot_same = (slot_written_index[entry][slot] == 1'(index));
+                end else begin
+                  for (int pick = 0; pick < PICKS; pick++) begin
+                    slot_picks[pick] = pick_slot_same[pick][entry][slot];
+                  end
+                  slot_same = |(fail_pick[index] & slot_picks);
+                end
+                if (slot_same) begin
                   entry_col_valid_next[entry][slot] = 1'b0;
                 end
               end
