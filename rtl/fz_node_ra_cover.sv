@@ -8,7 +8,6 @@ module fz_node_ra_cover #(
     localparam int unsigned SPARES     = 2,
     localparam int unsigned SLOTS      = ENTRIES * SPARES,
     localparam int unsigned CANDIDATES = 1 + ENTRIES + ENTRIES * (ENTRIES - 1) / 2,
-    localparam int unsigned PICK_W     = $clog2(CANDIDATES),
     localparam int unsigned FIELD_W    = $clog2(DATA_W + 1)
 ) (
     input logic clk,
@@ -76,7 +75,7 @@ module fz_node_ra_cover #(
   logic [CANDIDATES-1:0]              fits_q;
   logic [CANDIDATES-1:0][        2:0] total_q;
   logic                               found_q;
-  logic [    PICK_W-1:0]              pick_q;
+  logic [CANDIDATES-1:0]              pick_q;
   logic                               unrepairable_q;
   logic [    SPARES-1:0]              row_valid_q;
   logic [    SPARES-1:0][  ROW_W-1:0] row_q;
@@ -174,10 +173,13 @@ module fz_node_ra_cover #(
   end
 
   // Take the fitting candidate with the fewest spares, first in order
-  logic [       4:0] total_seen;
-  logic [       2:0] best_total;
-  logic              found;
-  logic [PICK_W-1:0] pick;
+  // The pick is held one-hot so that the record stage selects without a
+  // decoder.
+  logic [           4:0] total_seen;
+  logic [           2:0] best_total;
+  logic                  found;
+  logic [CANDIDATES-1:0] pick;
+  logic                  pick_seen;
 
   always_comb begin
     total_seen = '0;
@@ -193,11 +195,11 @@ module fz_node_ra_cover #(
       end
     end
     found = |total_seen;
-    pick  = '0;
-    for (int candidate = CANDIDATES - 1; candidate >= 0; candidate--) begin
-      if (fits_q[candidate] && (total_q[candidate] == best_total)) begin
-        pick = PICK_W'(candidate);
-      end
+    pick = '0;
+    pick_seen = 1'b0;
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      pick[candidate] = fits_q[candidate] && (total_q[candidate] == best_total) && !pick_seen;
+      pick_seen = pick_seen || pick[candidate];
     end
   end
 
@@ -227,9 +229,9 @@ module fz_node_ra_cover #(
     chosen = '0;
     chosen_first = '0;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (pick_q == PICK_W'(candidate)) begin
-        chosen = CANDIDATE_SETS[candidate];
-        chosen_first = first[candidate];
+      if (pick_q[candidate]) begin
+        chosen = chosen | CANDIDATE_SETS[candidate];
+        chosen_first = chosen_first | first[candidate];
       end
     end
 
