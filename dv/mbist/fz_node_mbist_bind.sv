@@ -1,6 +1,8 @@
 // MBIST checker binding
 
-bind fz_node_mbist fz_node_mbist_checker u_checker (
+bind fz_node_mbist fz_node_mbist_checker #(
+    .ENTRIES(ENTRIES)
+) u_checker (
     .clk                (clk),
     .rst_n              (rst_n),
     .mem_read           (mbist_tile_mem_read),
@@ -8,6 +10,8 @@ bind fz_node_mbist fz_node_mbist_checker u_checker (
     .engine_paused      (engine_paused),
     .data_busy          (data_busy),
     .cam_busy           (cam_busy),
+    .cam_entry_valid    (cam_entry_valid),
+    .cam_entry_row      (cam_entry_row),
     .engine_ra_clear    (engine_ra_clear),
     .engine_ra_free_rows(engine_ra_free_rows),
     .engine_ra_free_cols(engine_ra_free_cols),

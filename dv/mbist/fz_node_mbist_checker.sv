@@ -6,7 +6,8 @@
 module fz_node_mbist_checker
   import fz_pkg::*;
 #(
-    localparam int unsigned ROW_W = $clog2(MEM_ROWS_MAX)
+    parameter  int unsigned ENTRIES = 8,
+    localparam int unsigned ROW_W   = $clog2(MEM_ROWS_MAX)
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -15,6 +16,8 @@ module fz_node_mbist_checker
     input logic                               engine_paused,
     input logic                               data_busy,
     input logic                               cam_busy,
+    input logic              [   ENTRIES-1:0] cam_entry_valid,
+    input logic              [   ENTRIES-1:0][ROW_W-1:0] cam_entry_row,
     input logic                               engine_ra_clear,
     input logic              [           1:0] engine_ra_free_rows,
     input logic              [           1:0] engine_ra_free_cols,
@@ -119,6 +122,22 @@ module fz_node_mbist_checker
   // The fixed drain outlasts the compare and CAM pipeline
   assert property (@(posedge clk) disable iff (!rst_n) cover_start |-> !data_busy && !cam_busy)
   else $error("cover started with fails in flight");
+
+  // Rows stay unique in the CAM, which the column compares of a fail rely on
+  function automatic logic rows_unique(input logic [ENTRIES-1:0] valid,
+                                       input logic [ENTRIES-1:0][ROW_W-1:0] rows);
+    for (int later = 0; later < ENTRIES; later++) begin
+      for (int earlier = 0; earlier < later; earlier++) begin
+        if (valid[later] && valid[earlier] && (rows[later] == rows[earlier])) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n) rows_unique(cam_entry_valid, cam_entry_row))
+  else $error("two CAM entries hold the same row");
 
   // Test port
   assert property (@(posedge clk) disable iff (!rst_n) !(mem_read && mem_write))
