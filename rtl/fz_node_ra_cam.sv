@@ -62,6 +62,28 @@ module fz_node_ra_cam #(
     two_below = {two[DATA_W-2:0], 1'b0};
   endfunction
 
+  // Count set bits up to three with a tree of threshold flags, to keep the
+  // count off an adder chain
+  localparam int unsigned TREE_W = 1 << $clog2(ENTRIES);
+
+  function automatic logic [1:0] count_to_three(input logic [ENTRIES-1:0] bits);
+    logic [TREE_W-1:0] one;
+    logic [TREE_W-1:0] two;
+    logic [TREE_W-1:0] three;
+    one   = TREE_W'(bits);
+    two   = '0;
+    three = '0;
+    for (int span = 1; span < TREE_W; span = span * 2) begin
+      for (int low = 0; low < TREE_W; low = low + 2 * span) begin
+        three[low] = three[low] | three[low+span] | (two[low] & one[low+span])
+                   | (one[low] & two[low+span]);
+        two[low] = two[low] | two[low+span] | (one[low] & one[low+span]);
+        one[low] = one[low] | one[low+span];
+      end
+    end
+    return three[0] ? 2'd3 : two[0] ? 2'd2 : {1'b0, one[0]};
+  endfunction
+
   // Index of a one-hot vector
   function automatic logic [COL_W-1:0] one_hot_index(input logic [DATA_W-1:0] one_hot);
     logic [COL_W-1:0] index;
@@ -249,7 +271,7 @@ module fz_node_ra_cam #(
   logic [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] pick_slot_same;
   logic [  PICKS-1:0]                          pick_in_hit;
   logic [  PICKS-1:0][ENTRIES-1:0]             pick_other_entry;
-  logic [  PICKS-1:0][        3:0]             pick_entries;
+  logic [  PICKS-1:0][        1:0]             pick_others;
 
   always_comb begin
     target_one_hot = hit ? hit_one_hot : free_one_hot;
@@ -265,7 +287,7 @@ module fz_node_ra_cam #(
           pick_in_hit[pick] = 1'b1;
         end
       end
-      pick_entries[pick] = 4'd1 + 4'($countones(pick_other_entry[pick]));
+      pick_others[pick] = count_to_three(pick_other_entry[pick]);
     end
   end
 
@@ -284,20 +306,20 @@ module fz_node_ra_cam #(
     union_over  = (new_count_raw == 2'd3) || (union_count > 3'(free_cols_q));
   end
 
-  // Count the entries that will hold each new column
-  logic [1:0][3:0] col_entries;
+  // Count the other entries that hold each new column
+  logic [1:0][1:0] col_others;
   logic [1:0]      col_must;
   logic [1:0]      col_must_count;
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
-      col_entries[index] = '0;
+      col_others[index] = '0;
       for (int pick = 0; pick < PICKS; pick++) begin
         if (fail_pick[index][pick]) begin
-          col_entries[index] = pick_entries[pick];
+          col_others[index] = pick_others[pick];
         end
       end
-      col_must[index] = col_is_new[index] && (col_entries[index] > 4'(free_rows_q));
+      col_must[index] = col_is_new[index] && (col_others[index] >= free_rows_q);
     end
     col_must_count = 2'(col_must[0]) + 2'(col_must[1]);
   end
