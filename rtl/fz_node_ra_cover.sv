@@ -215,6 +215,7 @@ module fz_node_ra_cover #(
 
   // Build the record from the chosen candidate
   entry_set_t                           chosen;
+  logic       [ SLOTS-1:0]              chosen_outside;
   logic       [ SLOTS-1:0]              chosen_first;
   logic       [SPARES-1:0]              cover_col_valid;
   logic       [SPARES-1:0][  COL_W-1:0] cover_col_index;
@@ -227,12 +228,19 @@ module fz_node_ra_cover #(
 
   always_comb begin
     chosen = '0;
-    chosen_first = '0;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
       if (pick_q[candidate]) begin
         chosen = chosen | CANDIDATE_SETS[candidate];
-        chosen_first = chosen_first | first[candidate];
       end
+    end
+
+    // Find the chosen set's first slots again from its entries, which is
+    // shorter than selecting them among every candidate's
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      chosen_outside[slot] = stage1_slot_valid_q[slot] && !chosen[slot/SPARES];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      chosen_first[slot] = chosen_outside[slot] && ((same_col_q[slot] & chosen_outside) == '0);
     end
 
     cover_col_valid = '0;
