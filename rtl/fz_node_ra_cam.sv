@@ -190,7 +190,9 @@ module fz_node_ra_cam #(
 
   // Filter the failing columns through the must-repair columns
   logic [PICKS-1:0]            pick_kept;
-  logic [      2:0]            kept_count;
+  logic                        kept_one;
+  logic                        kept_two;
+  logic                        kept_three;
   logic [      1:0]            new_count_raw;
   logic [      1:0]            fail_col_valid;
   logic [      1:0][COL_W-1:0] fail_col;
@@ -205,10 +207,11 @@ module fz_node_ra_cam #(
       end
     end
 
-    kept_count = '0;
-    fail_col_valid = '0;
-    fail_col = '0;
-    fail_pick = '0;
+    // Keep the first two columns left, with flags in place of a count
+    kept_one   = 1'b0;
+    kept_two   = 1'b0;
+    kept_three = 1'b0;
+    fail_pick  = '0;
     for (int pick = 0; pick < PICKS; pick++) begin
       pick_kept[pick] = pick2_found_q[pick];
       for (int slot = 0; slot < SPARES; slot++) begin
@@ -216,20 +219,23 @@ module fz_node_ra_cam #(
           pick_kept[pick] = 1'b0;
         end
       end
-      if (pick_kept[pick]) begin
-        if (kept_count == 3'd0) begin
-          fail_col_valid[0] = 1'b1;
-          fail_col[0] = pick2_index_q[pick];
-          fail_pick[0][pick] = 1'b1;
-        end else if (kept_count == 3'd1) begin
-          fail_col_valid[1] = 1'b1;
-          fail_col[1] = pick2_index_q[pick];
-          fail_pick[1][pick] = 1'b1;
+      fail_pick[0][pick] = pick_kept[pick] && !kept_one;
+      fail_pick[1][pick] = pick_kept[pick] && kept_one && !kept_two;
+      kept_three = kept_three || (pick_kept[pick] && kept_two);
+      kept_two = kept_two || (pick_kept[pick] && kept_one);
+      kept_one = kept_one || pick_kept[pick];
+    end
+
+    fail_col = '0;
+    for (int index = 0; index < 2; index++) begin
+      fail_col_valid[index] = |fail_pick[index];
+      for (int pick = 0; pick < PICKS; pick++) begin
+        if (fail_pick[index][pick]) begin
+          fail_col[index] = fail_col[index] | pick2_index_q[pick];
         end
-        kept_count = kept_count + 1'b1;
       end
     end
-    new_count_raw = (pick2_more_q || (kept_count > 3'd2)) ? 2'd3 : kept_count[1:0];
+    new_count_raw = (pick2_more_q || kept_three) ? 2'd3 : {kept_two, kept_one && !kept_two};
   end
 
   // Look up the row
