@@ -276,8 +276,70 @@ Targets
        wire load, register-to-register paths have at least +424 ps, the tile
        link credit +508 ps, a returned credit into the room flags +845 ps,
        and the hub's multicast credit into a multicast request flop +350 ps.
-       The tile has grown by the node and hub work since commit d69dfa4. No
-       layout has been run.
+       No layout has been run.
+       The tile grew from 77,149 to 143,872 cells between commits d69dfa4 and
+       a38ec36 because the MBIST units of the nodes became live. At commit
+       d69dfa4 the node tied the MBIST start marker low, so synthesis removed
+       every node's MBIST engine, data path, signature, redundancy analysis
+       CAM and cover as constant logic. Commit 5c10624 connected the marker.
+       The register bits of the elaborated RTL barely changed (28,883 at
+       d69dfa4, 29,597 at a38ec36), while the synthesized registers rose from
+       18,177 to 29,857. Counted by the registers that each cell drives, in
+       the ``make synth`` netlist of commit 2d7dfc1 the four MBIST units hold
+       62,624 of the tile's 149,640 cells and 11,516 of its registers (the
+       redundancy analysis CAM and cover about 17,700 and 16,500 cells, the
+       signature 8,600, the data path 8,100). The repair loaders hold 20,175
+       cells, the router about 27,000 and the hub about 9,200. Most of the
+       remaining growth is in the router's registered stage 1 flags and the
+       shifter's pause and resume logic, whose elaborated register bits grew
+       by about 270 and 430 between the two commits.
+       ``make synth`` of the cluster tile at commit 9d6aa55, with the
+       redundancy analysis picks found by a prefix count instead of two carry
+       chains per stage, and the response merge's buffer write registered:
+       150,721 cells, 30,428 of them registers. The layout estimate misses
+       1.876 ns by 12 ps in the redundancy analysis cover (``pick_q`` to
+       ``col_q``), and the fan-out estimate by 265.6 ps in the CAM's apply
+       stage (``must_col_q`` through the must-repair filter, the column
+       compares and the entry counts back to ``must_col_q``). The merge path
+       from ``u_resp.flit_index_q`` is no longer among the ten worst paths of
+       either estimate. At commit 651c919, where the apply stage compares
+       every pick with the stored columns beside the filter and the cover
+       holds its pick one-hot, the figures were -35 ps and -137.4 ps, and
+       the response merge path ended at the staged flit with +434 ps at the
+       slow corner without wire load. At commit 2d7dfc1, with the other
+       entries of a new column counted up to three by threshold flags and the
+       cover's chosen slots rebuilt from its entries, they were -13 ps
+       (cover ``pick_q`` to ``col_q``) and -173.6 ps (CAM ``pick2_index_q``
+       through the kept column count and the union count to
+       ``entry_col_q``), with +160.8 ps setup at the slow corner without wire
+       load. The two estimates move by tens of picoseconds between runs
+       with small changes.
+       ``make synth`` of the cluster tile at commit 8c4ef37, where the apply
+       stage also selects its two kept columns with flags in place of a
+       running count: ``fz_cluster_tile`` misses 1.876 ns by 42 ps by the
+       synthesis tool's own layout estimate and by 188.5 ps by the report's
+       fan-out wire estimate (150,018 cells, 30,548 of them registers). The
+       latest path by the layout estimate is still the redundancy analysis
+       cover's record stage, from ``u_ra_cover.pick_q`` through the chosen
+       set's first slots, the column order and the record fields to
+       ``u_ra_cover.col_q``. Its latency is part of the fixed MBIST overhead
+       of 14 cycles, so it was not given another register. The worst paths by
+       the fan-out estimate now lie outside the redundancy analysis and the
+       response merge, from the node's ingress order FIFO read pointer to the
+       lag estimate (``u_lag.growth_q``, -188.5 ps) and from the hub's
+       multicast ``pending_q`` into the ingress slot words (-182.3 ps). No
+       CAM path is among the ten worst. Static timing of the netlist without
+       wire load gives +184.6 ps setup and +37.1 ps hold at the slow corner,
+       and +382.0 ps setup and +17.3 ps hold at the fast corner. No layout
+       has been run.
+       The registered buffer write adds one cycle between a node's response
+       flit and the router, and keeps one flit per cycle and the packet-atomic
+       round robin.
+       The hub still computes ``hub_node_ready`` from the flit that a node
+       offers in the same cycle, through the merge's round robin, and the
+       node's packetizer advances on that ready. This loop crosses the node
+       and the hub and is the path to cut next if the merge path returns,
+       for example by a skid register per node input.
 
 MBIST weaknesses
 ----------------
