@@ -60,6 +60,30 @@ module fz_node_ra_cover #(
 
   localparam entry_set_t [CANDIDATES-1:0] CANDIDATE_SETS = candidate_table();
 
+  // Mark the slots with at least one and at least two set bits below them
+  function automatic void count_below(input logic [SLOTS-1:0] bits,
+                                      output logic [SLOTS-1:0] one_below,
+                                      output logic [SLOTS-1:0] two_below);
+    logic [SLOTS-1:0] one;
+    logic [SLOTS-1:0] two;
+    logic [SLOTS-1:0] one_next;
+    logic [SLOTS-1:0] two_next;
+    one = bits;
+    two = '0;
+    for (int span = 1; span < SLOTS; span = span * 2) begin
+      one_next = one;
+      two_next = two;
+      for (int index = span; index < SLOTS; index++) begin
+        one_next[index] = one[index] | one[index-span];
+        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
+      end
+      one = one_next;
+      two = two_next;
+    end
+    one_below = {one[SLOTS-2:0], 1'b0};
+    two_below = {two[SLOTS-2:0], 1'b0};
+  endfunction
+
   function automatic logic [1:0] candidate_rows(input int unsigned candidate);
     return (candidate == 0) ? 2'd0 : (candidate <= ENTRIES) ? 2'd1 : 2'd2;
   endfunction
@@ -217,6 +241,8 @@ module fz_node_ra_cover #(
   entry_set_t                           chosen;
   logic       [ SLOTS-1:0]              chosen_outside;
   logic       [ SLOTS-1:0]              chosen_first;
+  logic       [ SLOTS-1:0]              one_below;
+  logic       [ SLOTS-1:0]              two_below;
   logic       [SPARES-1:0]              cover_col_valid;
   logic       [SPARES-1:0][  COL_W-1:0] cover_col_index;
   logic       [SPARES-1:0][  COL_W-1:0] cover_col_sorted;
@@ -243,12 +269,18 @@ module fz_node_ra_cover #(
       chosen_first[slot] = chosen_outside[slot] && ((same_col_q[slot] & chosen_outside) == '0);
     end
 
-    cover_col_valid = '0;
+    // Take the columns of the two lowest first slots. Flags from a prefix
+    // tree mark them, because shifting the columns through every slot made
+    // a chain of 16 gates.
+    count_below(chosen_first, one_below, two_below);
+    cover_col_valid = {|(chosen_first & one_below), |chosen_first};
     cover_col_index = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (chosen_first[slot]) begin
-        cover_col_valid = {cover_col_valid[0], 1'b1};
-        cover_col_index = {cover_col_index[0], cam_entry_col[slot/SPARES][slot%SPARES]};
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (chosen_first[slot] && !one_below[slot]) begin
+        cover_col_index[0] = cover_col_index[0] | cam_entry_col[slot/SPARES][slot%SPARES];
+      end
+      if (chosen_first[slot] && one_below[slot] && !two_below[slot]) begin
+        cover_col_index[1] = cover_col_index[1] | cam_entry_col[slot/SPARES][slot%SPARES];
       end
     end
     cover_col_sorted = cover_col_index;
