@@ -332,6 +332,21 @@ Targets
        wire load gives +184.6 ps setup and +37.1 ps hold at the slow corner,
        and +382.0 ps setup and +17.3 ps hold at the fast corner. No layout
        has been run.
+       Commit 9abea07 shortens that record stage, which shifted the columns
+       through all 16 slots in a chain, by marking the two lowest slots with
+       prefix flags. ``make synth`` at commit 9abea07 gives
+       149,838 cells (30,548 registers). The layout estimate misses 1.876 ns
+       by 23 ps, with the latest path now in the cover's first stage
+       (``u_ra_cover.stage1_slot_valid_q`` to ``u_ra_cover.fits_q``). The
+       fan-out estimate misses it by 280.0 ps, from the CAM's
+       ``pick2_index_q`` through the apply stage to ``entry_row_q``, so the
+       apply stage is again the worst path by that estimate. Static timing
+       without wire load gives +122.0 ps setup and +37.1 ps hold at the slow
+       corner, and +382.0 ps setup and +17.3 ps hold at the fast corner.
+       The apply stage reads and writes the CAM state for one fail per cycle
+       in a single stage. Splitting it needs a second stage with forwarding
+       of the state it writes, or one more cycle in the MBIST engine's fixed
+       drain, and neither has been done.
        The registered buffer write adds one cycle between a node's response
        flit and the router, and keeps one flit per cycle and the packet-atomic
        round robin.
