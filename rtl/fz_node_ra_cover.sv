@@ -8,7 +8,6 @@ module fz_node_ra_cover #(
     localparam int unsigned SPARES     = 2,
     localparam int unsigned SLOTS      = ENTRIES * SPARES,
     localparam int unsigned CANDIDATES = 1 + ENTRIES + ENTRIES * (ENTRIES - 1) / 2,
-    localparam int unsigned PICK_W     = $clog2(CANDIDATES),
     localparam int unsigned FIELD_W    = $clog2(DATA_W + 1)
 ) (
     input logic clk,
@@ -61,6 +60,30 @@ module fz_node_ra_cover #(
 
   localparam entry_set_t [CANDIDATES-1:0] CANDIDATE_SETS = candidate_table();
 
+  // Mark the slots with at least one and at least two set bits below them
+  function automatic void count_below(input logic [SLOTS-1:0] bits,
+                                      output logic [SLOTS-1:0] one_below,
+                                      output logic [SLOTS-1:0] two_below);
+    logic [SLOTS-1:0] one;
+    logic [SLOTS-1:0] two;
+    logic [SLOTS-1:0] one_next;
+    logic [SLOTS-1:0] two_next;
+    one = bits;
+    two = '0;
+    for (int span = 1; span < SLOTS; span = span * 2) begin
+      one_next = one;
+      two_next = two;
+      for (int index = span; index < SLOTS; index++) begin
+        one_next[index] = one[index] | one[index-span];
+        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
+      end
+      one = one_next;
+      two = two_next;
+    end
+    one_below = {one[SLOTS-2:0], 1'b0};
+    two_below = {two[SLOTS-2:0], 1'b0};
+  endfunction
+
   function automatic logic [1:0] candidate_rows(input int unsigned candidate);
     return (candidate == 0) ? 2'd0 : (candidate <= ENTRIES) ? 2'd1 : 2'd2;
   endfunction
@@ -76,7 +99,7 @@ module fz_node_ra_cover #(
   logic [CANDIDATES-1:0]              fits_q;
   logic [CANDIDATES-1:0][        2:0] total_q;
   logic                               found_q;
-  logic [    PICK_W-1:0]              pick_q;
+  logic [CANDIDATES-1:0]              pick_q;
   logic                               unrepairable_q;
   logic [    SPARES-1:0]              row_valid_q;
   logic [    SPARES-1:0][  ROW_W-1:0] row_q;
@@ -174,10 +197,13 @@ module fz_node_ra_cover #(
   end
 
   // Take the fitting candidate with the fewest spares, first in order
-  logic [       4:0] total_seen;
-  logic [       2:0] best_total;
-  logic              found;
-  logic [PICK_W-1:0] pick;
+  // The pick is held one-hot so that the record stage selects without a
+  // decoder.
+  logic [           4:0] total_seen;
+  logic [           2:0] best_total;
+  logic                  found;
+  logic [CANDIDATES-1:0] pick;
+  logic                  pick_seen;
 
   always_comb begin
     total_seen = '0;
@@ -193,11 +219,11 @@ module fz_node_ra_cover #(
       end
     end
     found = |total_seen;
-    pick  = '0;
-    for (int candidate = CANDIDATES - 1; candidate >= 0; candidate--) begin
-      if (fits_q[candidate] && (total_q[candidate] == best_total)) begin
-        pick = PICK_W'(candidate);
-      end
+    pick = '0;
+    pick_seen = 1'b0;
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      pick[candidate] = fits_q[candidate] && (total_q[candidate] == best_total) && !pick_seen;
+      pick_seen = pick_seen || pick[candidate];
     end
   end
 
@@ -213,7 +239,10 @@ module fz_node_ra_cover #(
 
   // Build the record from the chosen candidate
   entry_set_t                           chosen;
+  logic       [ SLOTS-1:0]              chosen_outside;
   logic       [ SLOTS-1:0]              chosen_first;
+  logic       [ SLOTS-1:0]              one_below;
+  logic       [ SLOTS-1:0]              two_below;
   logic       [SPARES-1:0]              cover_col_valid;
   logic       [SPARES-1:0][  COL_W-1:0] cover_col_index;
   logic       [SPARES-1:0][  COL_W-1:0] cover_col_sorted;
@@ -225,20 +254,33 @@ module fz_node_ra_cover #(
 
   always_comb begin
     chosen = '0;
-    chosen_first = '0;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (pick_q == PICK_W'(candidate)) begin
-        chosen = CANDIDATE_SETS[candidate];
-        chosen_first = first[candidate];
+      if (pick_q[candidate]) begin
+        chosen = chosen | CANDIDATE_SETS[candidate];
       end
     end
 
-    cover_col_valid = '0;
+    // Find the chosen set's first slots again from its entries, which is
+    // shorter than selecting them among every candidate's
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      chosen_outside[slot] = stage1_slot_valid_q[slot] && !chosen[slot/SPARES];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      chosen_first[slot] = chosen_outside[slot] && ((same_col_q[slot] & chosen_outside) == '0);
+    end
+
+    // Take the columns of the two lowest first slots. Flags from a prefix
+    // tree mark them, because shifting the columns through every slot made
+    // a chain of 16 gates.
+    count_below(chosen_first, one_below, two_below);
+    cover_col_valid = {|(chosen_first & one_below), |chosen_first};
     cover_col_index = '0;
-    for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-      if (chosen_first[slot]) begin
-        cover_col_valid = {cover_col_valid[0], 1'b1};
-        cover_col_index = {cover_col_index[0], cam_entry_col[slot/SPARES][slot%SPARES]};
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (chosen_first[slot] && !one_below[slot]) begin
+        cover_col_index[0] = cover_col_index[0] | cam_entry_col[slot/SPARES][slot%SPARES];
+      end
+      if (chosen_first[slot] && one_below[slot] && !two_below[slot]) begin
+        cover_col_index[1] = cover_col_index[1] | cam_entry_col[slot/SPARES][slot%SPARES];
       end
     end
     cover_col_sorted = cover_col_index;
