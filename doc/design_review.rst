@@ -1,8 +1,9 @@
 Design review
 =============
 
-The plan was reviewed twice before its logic was written, each time by readers
-who had only the requirements and the plan. They worked concrete cases
+The plan was reviewed twice before its logic was written, and a change to
+closed-loop pacing once more, each time by readers who had only the
+requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. The tables below keep each
 failing case, its severity, the fix that went into the plan and the test or run
 that covers it.
@@ -279,3 +280,71 @@ Second review
      - ``fuse_reader_budget_two_large`` (two-session 3% boot in 8,784 cycles),
        and every ``fuse_reader`` test, which starts the merge RAM from random
        contents under ``make test``.
+
+Review of closed-loop pacing
+----------------------------
+
+The change added lag reports from the nodes, each giving the cycles a node's
+slots had been held by its full fail queue, and delayed every stream's pacing
+model by the largest lag reported for it. The cases assume the large build with
+four tile types of 64 tiles, one of each type per hub, compare records at
+divisor 4 (a packet time of 37.3 cycles) and the heavy-fail case of
+``top_continuity_heavy_large``. P3 to P9 were fixed in the change and the
+fixes passed their unit tests. The whole loop was then measured, did not meet
+the target, cost strobes in ``top_budget_aged_small``, and was removed, so
+pacing is open loop again (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 46 8 42
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Outcome
+   * - P1
+     - Half of a type's tiles fail in even patterns and half in odd ones.
+       The second half is starved by the stall for the first half's holds and
+       then held itself, but its lag never passes the largest reported lag,
+       so its packets arrive up to 4,126 cycles early and fill the hubs.
+     - high
+     - Not fixed (hold-level reports were needed). Loop removed.
+   * - P2
+     - A stream's first packet waits 100 cycles on the link. The node counts
+       no hold, so every later packet of the stream waits at the hub's shared
+       input.
+     - high
+     - Not fixed (hub wait reports were needed). Loop removed.
+   * - P3
+     - In the heavy case a node's 16-bit lag saturates during pattern 8.
+     - high
+     - Fixed with 32-bit lags. Loop removed.
+   * - P4
+     - Under the heavy case's fail traffic a report waits behind about 500
+       response flits, so packets leave early before the first report.
+     - high
+     - Reports were sent ahead of fail entries in the node. The mesh part
+       stayed, and ``top_continuity_heavy_large`` still lost about 91% on
+       the other types. Loop removed.
+   * - P5
+     - The lag and the stall carried over a pause, so the model stalled for
+       nodes already back in step after a resume.
+     - high
+     - Fixed with a clear at resume and a resume epoch. Loop removed.
+   * - P6
+     - A tile failing on every slot sends a report per packet for ever.
+     - high
+     - Fixed with reports at half-packet steps. Loop removed.
+   * - P7
+     - The node's estimate carried a packet of holds that never happen.
+     - high
+     - Fixed by reporting the lag itself. Loop removed.
+   * - P8
+     - A late report of a stream released from ERROR sets the lag of the
+       stream number's next life.
+     - low
+     - Fixed with a setup epoch. Loop removed.
+   * - P9
+     - The stated report latency left out three terms.
+     - low
+     - Restated. Loop removed.

@@ -391,11 +391,6 @@ by the controller) and this class field:
      - stream
      - 0
      - none
-   * - 6
-     - lag report
-     - stream
-     - 0
-     - w0 lag estimate in cycles in 15:0
    * - 8
      - tester credit
      - stream
@@ -409,8 +404,7 @@ by the controller) and this class field:
 
 Fail entries, read data, write acknowledges, tester credits and stream events
 leave on egress. Done, paused and repair-loaded responses are consumed inside
-the controller and their counts appear in the per-stream statistics. Lag
-reports are consumed by pacing and never leave on egress.
+the controller and their counts appear in the per-stream statistics.
 
 .. list-table::
    :header-rows: 1

@@ -18,25 +18,27 @@ Failing tests
    * - ``top_continuity_heavy_large``
      - Four tile types stream at once at divisor 4 and one type fails on 40
        slots of every pattern, so that its fail queues fill and hold
-       strobes. With closed-loop pacing, 92.9% of the held type's 137,012
-       shift slots lose their strobe at the tile ports (83.4% by the node
-       counters), and 89.1% of each other type's slots (seed 1), against a
-       target under 3%. The held group's fail entries fill the response
-       network, and the lag reports that close the loop travel on the same
-       network, so they reach stream control late. In a trace of this run
-       the first report arrived about 400 cycles after the streams started,
-       when the held stream's first eight packets had already been sent at
-       the nominal rate. Nodes far from router (0,0) get a small share of the
-       response bandwidth under round-robin arbitration, so their slots free
-       thousands of cycles late and their reports come late as well. Every
-       held packet that waits at a hub also holds the multicast buffers on its
-       path, and the other groups' packets wait behind it. Because the
-       response network fills within a few tens of cycles of the first
-       failing slot, no report can arrive before the packets beyond the
-       nodes' two data slots have been sent, so pacing alone cannot protect
-       the other groups in this case. Fairer response arbitration in the
-       routers, or room in the hubs for the held group's packets, would be
-       needed as well.
+       strobes. About 92% of the shift slots of every type lose their strobe
+       (seed 1), against a target under 3%. The target is missed after two
+       attempts. Pacing is open loop: the held group falls behind the
+       controller's estimate, and its packets wait at the shared hubs and
+       multicast buffers in front of the other groups' packets. The second
+       attempt closed the loop with lag reports from the nodes, which
+       delayed each stream's pacing model by the largest lag reported for
+       it. It lost 92.9% of the held type's slots and 89.1% of each other
+       type's, and 93.4% and 91.0% once the faults of its design review were
+       fixed (see the design review, closed-loop pacing). The held group's
+       fail entries fill the response network within a few tens of cycles,
+       the lag reports travel on the same network, and the first report
+       reached pacing about 400 cycles after the streams started, when the
+       held stream's first eight packets had already left. The loop also
+       cost strobes where open-loop pacing lost none: in
+       ``top_budget_aged_small`` the untroubled nodes of a stream with a few
+       failing tiles lost 7 to 16 slots each while the stream was delayed
+       for its most held node. The loop was therefore not kept. Meeting the
+       target needs a change beyond pacing, such as response arbitration in
+       the routers that gives every hub a fair share of the sink, or room in
+       the hubs for a held group's packets.
    * - ``top_budget_decrease_large``
      - The first of six decreases took 916 cycles from the write of
        ``BUDGET`` to the budget-reached interrupt, against the stream control
@@ -232,8 +234,8 @@ Targets
        ``top_continuity_capture_large`` with a 64-cycle capture window after
        every pattern gave the same figures. With full fail queues the target
        is missed: ``top_continuity_heavy_large`` (one type failing on 40
-       slots of every pattern) loses 92.9% on the held type and 89.1% on each
-       other type with closed-loop pacing, see the failing tests above.
+       slots of every pattern) loses about 92% on every type, see the failing
+       tests above.
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
@@ -656,20 +658,10 @@ Weaknesses found by reasoning
      - ``FUSE_RETRY_LIMIT`` counts verify rounds per word, not pulses per
        bit.
    * - Stream control
-     - Lag reports travel on the response network, so they are late whenever
-       fail entries fill it, and most of all from nodes far from router (0,0).
-       Until a report arrives, pacing sends the held stream's packets at the
-       rate of its last report, and a packet that waits at a hub for a slot
-       holds the multicast buffers of the routers on its path, which stalls
-       every stream behind it (see ``top_continuity_heavy_large``).
-   * - Stream control
-     - A node's lag saturates at 65,535 cycles. A stream held for longer is
-       paced as if its lag had stopped there, and its packets then wait at the
-       hubs as with open-loop pacing.
-   * - Test node
-     - Lost strobes are not counted as lag, so a packet delayed on the link
-       moves the node's schedule without a lag report, and the later packets
-       of that stream reach the node early by the delay.
+     - Pacing is open loop. A node held by a full fail queue or by capture
+       errors falls behind the controller's estimate, and its next packet then
+       waits at the hub's multicast input, where it can delay another stream's
+       packets on that hub.
    * - Stream control
      - At divisor 2 a packet arrives about one packet time (19 cycles) before
        it is needed. A packet that waits on the injection link behind more than

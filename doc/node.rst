@@ -30,8 +30,6 @@ The node is built from these modules:
      - node registers, read data and write acknowledges
    * - ``fz_node_repair``
      - repair field buffer and serial chain loader
-   * - ``fz_node_lag``
-     - lag count, estimate and lag report requests
    * - ``fz_node_resp``
      - response packetizer
 
@@ -403,54 +401,6 @@ flits and one cycle to pick the next response), so with responses taken at
 once a stream is held only while it fails more often than once every four
 cycles.
 
-Lag reports
------------
-
-In a scan stream the node counts its lag, the number of cycles by which its
-slots have fallen behind the stream's schedule. Every cycle in which a slot is
-held by a full fail queue adds one. Lost strobes, capture windows and pauses
-add nothing. A capture window has a fixed length whatever the acknowledge
-does, so a capture error never moves a slot. A lost strobe or a pause comes
-from packets that stream control has not sent yet, which its own model already
-accounts for. The lag is cleared at the setup marker and saturates at 65,535.
-
-The node reports an estimate E of the lag it will have when it next frees a
-data slot. A data slot is freed when the last word of its packet has been
-unpacked. At that point E is raised to the lag plus the smaller of the held
-cycles during this packet and during the previous one, so a lag that grows
-steadily is reported ahead of time and a single burst of holds is not repeated
-in the estimate. Between slot releases E is raised to the lag whenever the lag
-is higher. E never falls within a stream.
-
-A lag report is requested when either of the following holds, and it is sent
-through the response port like any other response:
-
-* a data slot is freed and E is greater than the last E reported in the
-  stream,
-* E is at least 32 greater than the last E reported in the stream.
-
-The node registers each held cycle and each slot release before it counts
-them, and it raises E for a release in the second cycle after it. A request is
-decided from E and the last value reported as they stand in the cycle, and in
-a cycle in which a report's last flit is taken the decision waits for the next
-cycle, so that it always sees the value just sent.
-
-Only one report waits at a time, and it carries E as it stands in the cycle
-the node starts to send it. No report is requested outside a running or paused
-scan stream, and a waiting report is withdrawn when the stream ends, so a lag
-report never follows the done response of its stream. A stream that is never
-held sends no lag report.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Flit
-     - Contents
-   * - header
-     - class 6, length 1, the node's tile, subtype 6, aux 0, stream number
-   * - w0
-     - E in bits 15:0, 0 in bits 31:16
-
 Registers
 ---------
 
@@ -638,18 +588,6 @@ response within 12 cycles, done with zero counts, every packet consumed),
 place a late acknowledge inside the next window in three settings and after a
 timeout, and reset the node in a pause. After each reset a stream runs at the
 reset capture period without writing it.
-
-A model of the lag rule in the testbench counts held cycles and data slot
-releases at the shifter and checks every lag report against it: its value,
-that a request came before it, that its header leaves within 35 cycles of the
-request (counting only the cycles in which the hub takes flits) and that it
-is larger than the last one. The lag cases run compare streams at divisors 2
-to 4 with the response port stalled 92% of the time, so the fail queue holds
-slots, and a stream that is never held, which must send no lag report. The
-checker asserts that the lag counts exactly the held cycles, that the
-estimate covers the lag and never falls, and that no lag report waits
-together with the done response. A further reset case holds the fail queue
-and resets the node once lag reports are flowing.
 
 The MBIST cases run against the engine as built (start, done counts taken
 from its done pulse, a pause answered after it finished) and against an

@@ -186,49 +186,11 @@ hold up another stream's packets there.
 The bound on the lead is two packets: at any time the bits sent but not yet
 consumed by the model are at most the payload of the last two packets.
 
-Closing the loop
-~~~~~~~~~~~~~~~~
-
-A node that is held by a full fail queue falls behind the model. The nodes
-report how far they have fallen behind in lag reports (see the node chapter,
-Lag reports), and the sink hands every lag report to pacing. For each stream
-pacing keeps R, the largest lag reported since the setup marker, and S, the
-cycles for which the stream's model has been stalled. In every cycle in which
-R is greater than S the model is stalled: its divisor count, its capture
-window and its consumption stand still, and S grows by one. The model, and
-with it every later packet of the stream, is therefore delayed by the largest
-lag that any node of the stream has reported, and the rule above again places
-each packet at the nodes no earlier than the most held node frees its slot. A
-report stalls the model from the fifth cycle after its last flit is on the
-link from router (0,0). R and S are cleared at OPEN and at the setup marker,
-and a report for a stream whose model is not running is ignored.
-
-A report is never lost, because the sink takes every response flit and pacing
-takes every report. A report can be late. In the node it waits behind at most
-the packet being sent and one packet of each other response source, so its
-header leaves the node within 35 cycles of the request when the hub takes the
-flits at once. In the mesh it takes 3 cycles per hop to router (0,0), and it
-waits behind the response flits ahead of it, because the sink takes one flit
-per cycle. The node's estimate already includes the growth it expects until
-its next slot release, which covers a lag that grows steadily while a report
-is on its way. A lag that grows faster than the estimate, or is not yet
-reported, lets a packet leave early by up to that amount. The packet then
-waits at the hub's multicast input until the node frees a slot, as it would
-without the loop. While it waits it also holds the multicast buffers of the
-routers on its path, so the packets of every stream behind it wait as well.
-The data is never affected, only strobes.
-
-Pacing delays a stream by the lag of its most held node, so the stream's other
-nodes receive their packets later than they could take them and lose strobes.
-A group whose fail entries are limited by the response bandwidth runs at the
-pace of its most held node for this reason. Lost strobes are not counted as
-lag, because they come from packets that the model has not sent yet, and
-counting them would feed the loop's own delay back into it.
-
-A packet that waits on the link behind other streams' packets arrives
-correspondingly later, and the stream loses strobes when that wait exceeds one
-packet time. The loop does not correct this, since the node does not count
-lost strobes as lag.
+Pacing is open-loop. A node that runs behind the model, because a full fail
+queue holds its strobes, falls behind by that much, and its next packet then
+waits at the hub input for a slot. A packet that waits on the link behind
+other streams' packets arrives correspondingly later, and the fast stream
+loses strobes when that wait exceeds one packet time.
 
 Stream packets, the bridge's register packets (class 2 on VC 2, classes 3 and
 4 on VC 0) and repair packets (class 5 on VC 0) share the link into router
@@ -546,8 +508,6 @@ credit in the next cycle.
      - fills the tile's type, counted for repair-done
    * - paused
      - counted by the governor as the tile's answer to a pause marker
-   * - lag report
-     - to pacing, which delays the stream's model (see Closing the loop)
    * - other subtypes
      - discarded
 
@@ -644,11 +604,7 @@ run in every test.
        held on egress holding the resume, no pause marker for a scan stream
        whose end marker is out, an MBIST stream paused after its end marker,
        a pause chosen before the setup marker could leave and no admitted
-       event until it left, three rejected OPENs giving three events, lag
-       reports for a stream that is not running ignored, and the injection
-       times of a stream against the slot rule moved by the largest lag
-       reported (a smaller report and a report for another stream between
-       two larger ones)
+       event until it left, three rejected OPENs giving three events
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
@@ -671,9 +627,7 @@ run in every test.
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
-       repair-loaded responses, lag reports to pacing two cycles after their
-       last flit and lag reports of the wrong length discarded, one credit
-       per flit
+       repair-loaded responses, one credit per flit
 
 The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router

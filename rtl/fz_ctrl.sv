@@ -184,9 +184,6 @@ module fz_ctrl
   logic                        repair_inject_tail;
   logic                        sink_gov_paused_valid;
   logic [STREAM_W-1:0]         sink_gov_paused_stream;
-  logic                        sink_pace_lag_valid;
-  logic [STREAM_W-1:0]         sink_pace_lag_stream;
-  logic [LAG_W-1:0]            sink_pace_lag_value;
   fz_flit_t                    sink_comp_flit;
   logic                        stream_gov_open_mbist;
   logic                        gov_stream_pause_valid;
@@ -423,9 +420,6 @@ module fz_ctrl
     .sink_stats_stream        (sink_stats_stream),
     .sink_stats_drop          (sink_stats_drop),
     .sink_stats_counts        (sink_stats_counts),
-    .sink_pace_lag_valid      (sink_pace_lag_valid),
-    .sink_pace_lag_stream     (sink_pace_lag_stream),
-    .sink_pace_lag_value      (sink_pace_lag_value),
     .stream_gov_open_valid    (stream_gov_open_valid),
     .stream_gov_open_stream   (stream_gov_open_stream),
     .stream_gov_open_addr     (stream_gov_open_addr),
@@ -541,9 +535,6 @@ module fz_ctrl
     .sink_stats_counts   (sink_stats_counts),
     .sink_gov_paused_valid (sink_gov_paused_valid),
     .sink_gov_paused_stream(sink_gov_paused_stream),
-    .sink_pace_lag_valid   (sink_pace_lag_valid),
-    .sink_pace_lag_stream  (sink_pace_lag_stream),
-    .sink_pace_lag_value   (sink_pace_lag_value),
     .sink_comp_flit        (sink_comp_flit)
   );
 

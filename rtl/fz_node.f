@@ -12,6 +12,5 @@ rtl/fz_node_ra_cover.sv
 rtl/fz_node_mbist_signature.sv
 rtl/fz_node_mbist_engine.sv
 rtl/fz_node_mbist.sv
-rtl/fz_node_lag.sv
 rtl/fz_node_resp.sv
 rtl/fz_node.sv

@@ -62,13 +62,6 @@ module fz_node
   logic                                                    shifter_stream_active;
   logic                                                    shifter_stream_paused;
   logic                                                    shifter_busy;
-  logic                                                    shifter_lag_enable;
-  logic                                                    shifter_slot_held;
-  logic                                                    shifter_packet_unpacked;
-
-  // Lag report
-  logic                                                    lag_resp_request;
-  logic [        LAG_W-1:0]                                lag_resp_estimate;
 
   // Capture
   logic                                                    phase_capture_match_next;
@@ -142,8 +135,6 @@ module fz_node
   logic [              7:0]                                resp_regs_read_addr;
   logic                                                    resp_repair_taken;
   logic                                                    resp_busy;
-  logic                                                    resp_lag_taken;
-  logic [        LAG_W-1:0]                                resp_lag_value;
 
   // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
@@ -240,24 +231,7 @@ module fz_node
       .shifter_capture_error_sticky(shifter_capture_error_sticky),
       .shifter_stream_active       (shifter_stream_active),
       .shifter_stream_paused       (shifter_stream_paused),
-      .shifter_busy                (shifter_busy),
-      .shifter_lag_enable          (shifter_lag_enable),
-      .shifter_slot_held           (shifter_slot_held),
-      .shifter_packet_unpacked     (shifter_packet_unpacked)
-  );
-
-  // Lag behind the stream's schedule
-  fz_node_lag u_lag (
-      .clk                    (gated_clk),
-      .rst_n                  (rst_n),
-      .shifter_stream_setup   (shifter_stream_setup),
-      .shifter_lag_enable     (shifter_lag_enable),
-      .shifter_slot_held      (shifter_slot_held),
-      .shifter_packet_unpacked(shifter_packet_unpacked),
-      .lag_resp_request       (lag_resp_request),
-      .lag_resp_estimate      (lag_resp_estimate),
-      .resp_lag_taken         (resp_lag_taken),
-      .resp_lag_value         (resp_lag_value)
+      .shifter_busy                (shifter_busy)
   );
 
   // The capture phase counter stays on the free-running clock, so every node
@@ -430,10 +404,6 @@ module fz_node
       .repair_resp_request    (repair_resp_request),
       .resp_repair_taken      (resp_repair_taken),
       .tile_type              (tile_node_sts.tile_type),
-      .lag_resp_request       (lag_resp_request),
-      .lag_resp_estimate      (lag_resp_estimate),
-      .resp_lag_taken         (resp_lag_taken),
-      .resp_lag_value         (resp_lag_value),
       .resp_busy              (resp_busy)
   );
 

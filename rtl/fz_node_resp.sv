@@ -43,29 +43,21 @@ module fz_node_resp
     output logic       resp_repair_taken,
     input  logic [3:0] tile_type,
 
-    // Lag report
-    input  logic             lag_resp_request,
-    input  logic [LAG_W-1:0] lag_resp_estimate,
-    output logic             resp_lag_taken,
-    output logic [LAG_W-1:0] resp_lag_value,
-
     output logic resp_busy
 );
 
-  localparam int unsigned SOURCES = 6;
+  localparam int unsigned SOURCES = 5;
   localparam int unsigned SOURCE_FAIL = 0;
   localparam int unsigned SOURCE_DONE = 1;
   localparam int unsigned SOURCE_REGS = 2;
   localparam int unsigned SOURCE_REPAIR = 3;
   localparam int unsigned SOURCE_PAUSED = 4;
-  localparam int unsigned SOURCE_LAG = 5;
 
   logic                         sending_q;
   logic           [SOURCES-1:0] source_q;
   logic           [        2:0] flit_index_q;
   logic           [        2:0] length_q;
   logic           [ FLIT_W-1:0] header_q;
-  logic           [  LAG_W-1:0] lag_value_q;
 
   logic           [SOURCES-1:0] request;
   logic           [SOURCES-1:0] grant;
@@ -84,7 +76,6 @@ module fz_node_resp
   assign request[SOURCE_REGS] = regs_resp_request;
   assign request[SOURCE_REPAIR] = repair_resp_request;
   assign request[SOURCE_PAUSED] = shifter_paused_request;
-  assign request[SOURCE_LAG] = lag_resp_request;
   assign start = !sending_q && (request != '0);
 
   fz_rr_arb #(
@@ -118,9 +109,6 @@ module fz_node_resp
     end else if (grant[SOURCE_PAUSED]) begin
       field_d.subtype = RESP_PAUSED;
       length_d = 3'd0;
-    end else if (grant[SOURCE_LAG]) begin
-      field_d.subtype = RESP_LAG;
-      length_d = 3'(LAG_PAYLOAD);
     end
     address_d.tx = TILE_X;
     address_d.ty = TILE_Y;
@@ -153,15 +141,6 @@ module fz_node_resp
     end
   end
 
-  // Hold the lag estimate of a report for its payload word
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_value_q <= '0;
-    end else if (start && grant[SOURCE_LAG]) begin
-      lag_value_q <= lag_resp_estimate;
-    end
-  end
-
   // Payload words
   assign resp_regs_read_addr = regs_resp_addr + 8'(flit_index_q - 3'd1);
 
@@ -178,8 +157,6 @@ module fz_node_resp
       end
     end else if (source_q[SOURCE_REGS]) begin
       payload_word = regs_resp_read_data;
-    end else if (source_q[SOURCE_LAG]) begin
-      payload_word = FLIT_W'(lag_value_q);
     end
   end
 
@@ -198,8 +175,6 @@ module fz_node_resp
   assign resp_regs_taken = flit_take && last_flit && source_q[SOURCE_REGS];
   assign resp_repair_taken = flit_take && last_flit && source_q[SOURCE_REPAIR];
   assign resp_shifter_paused_taken = flit_take && last_flit && source_q[SOURCE_PAUSED];
-  assign resp_lag_taken = flit_take && last_flit && source_q[SOURCE_LAG];
-  assign resp_lag_value = lag_value_q;
 
   assign resp_busy = sending_q || (request != '0);
 

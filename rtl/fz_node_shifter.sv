@@ -69,12 +69,7 @@ module fz_node_shifter
     output logic        shifter_capture_error_sticky,
     output logic        shifter_stream_active,
     output logic        shifter_stream_paused,
-    output logic        shifter_busy,
-
-    // Lag report events
-    output logic shifter_lag_enable,
-    output logic shifter_slot_held,
-    output logic shifter_packet_unpacked
+    output logic        shifter_busy
 );
 
   localparam int unsigned BUFFER_BITS = 56;
@@ -705,8 +700,5 @@ module fz_node_shifter
   assign shifter_stream_active = !idle;
   assign shifter_stream_paused = paused;
   assign shifter_busy = !idle || shift_strobe_q || mbist_start_q;
-  assign shifter_lag_enable = (running || paused) && scan_q;
-  assign shifter_slot_held = slot_hold;
-  assign shifter_packet_unpacked = fetch && fetch_last;
 
 endmodule

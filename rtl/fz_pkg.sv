@@ -155,7 +155,6 @@ package fz_pkg;
     RESP_DONE          = 4'd3,
     RESP_REPAIR_LOADED = 4'd4,
     RESP_PAUSED        = 4'd5,
-    RESP_LAG           = 4'd6,
     RESP_CREDIT        = 4'd8,
     RESP_EVENT         = 4'd9
   } fz_resp_e;
@@ -219,10 +218,6 @@ package fz_pkg;
 
   localparam int unsigned FAIL_PAYLOAD = 2;
   localparam int unsigned DONE_PAYLOAD = 5;
-  localparam int unsigned LAG_PAYLOAD = 1;
-
-  // Lag of a node behind its stream's schedule, in cycles, saturating
-  localparam int unsigned LAG_W = 16;
 
   // Stream events on egress
   typedef enum logic [7:0] {

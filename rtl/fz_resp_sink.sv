@@ -39,11 +39,6 @@ module fz_resp_sink
   output logic                          sink_gov_paused_valid,
   output logic [STREAM_W-1:0]           sink_gov_paused_stream,
 
-  // Lag reports to pacing
-  output logic                          sink_pace_lag_valid,
-  output logic [STREAM_W-1:0]           sink_pace_lag_stream,
-  output logic [LAG_W-1:0]              sink_pace_lag_value,
-
   // Read data of reads issued inside the controller
   output fz_flit_t                      sink_comp_flit
 );
@@ -55,8 +50,7 @@ module fz_resp_sink
     SINK_LOADED = 3'd3,
     SINK_DROP   = 3'd4,
     SINK_INTERNAL = 3'd5,
-    SINK_PAUSED = 3'd6,
-    SINK_LAG    = 3'd7
+    SINK_PAUSED = 3'd6
   } sink_action_e;
 
   fz_flit_t                 flit_q;
@@ -124,9 +118,6 @@ module fz_resp_sink
         end
         RESP_PAUSED: begin
           head_action = SINK_PAUSED;
-        end
-        RESP_LAG: begin
-          head_action = (header.length == 3'(LAG_PAYLOAD)) ? SINK_LAG : SINK_IGNORE;
         end
         default: begin
           head_action = SINK_IGNORE;
@@ -197,13 +188,7 @@ module fz_resp_sink
       sink_stats_drop <= 1'b0;
       sink_gov_paused_valid <= 1'b0;
       sink_gov_paused_stream <= '0;
-      sink_pace_lag_valid <= 1'b0;
-      sink_pace_lag_stream <= '0;
-      sink_pace_lag_value <= '0;
     end else begin
-      sink_pace_lag_valid <= flit_q.valid && !flit_q.head && flit_q.tail && (action == SINK_LAG);
-      sink_pace_lag_stream <= stream_q;
-      sink_pace_lag_value <= flit_q.data[LAG_W-1:0];
       sink_gov_paused_valid <= flit_q.valid && flit_q.tail && (action == SINK_PAUSED);
       sink_gov_paused_stream <= flit_q.head ? header.stream : stream_q;
       sink_regs_drop <= flit_q.valid && flit_q.head && (head_action == SINK_DROP);

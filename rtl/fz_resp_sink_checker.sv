@@ -14,8 +14,7 @@ module fz_resp_sink_checker
   input logic [FLIT_W-1:0]  sink_egress_data,
   input logic               sink_egress_last,
   input logic               sink_egress_reserved,
-  input logic [6:0]         egress_sink_free,
-  input logic               sink_pace_lag_valid
+  input logic [6:0]         egress_sink_free
 );
 
   logic in_packet_q;
@@ -52,10 +51,6 @@ module fz_resp_sink_checker
   a_reserved_head: assert property (@(posedge clk) disable iff (!rst_n)
     sink_egress_reserved |-> sink_egress_valid && !in_packet_q);
 
-  // A lag report goes to pacing after the payload flit of a two-flit response
-  a_lag_after_tail: assert property (@(posedge clk) disable iff (!rst_n)
-    sink_pace_lag_valid |-> started_q && $past(flit_q.valid && flit_q.tail && !flit_q.head));
-
 endmodule
 
 bind fz_resp_sink fz_resp_sink_checker u_checker (
@@ -68,8 +63,7 @@ bind fz_resp_sink fz_resp_sink_checker u_checker (
   .sink_egress_data    (sink_egress_data),
   .sink_egress_last    (sink_egress_last),
   .sink_egress_reserved(sink_egress_reserved),
-  .egress_sink_free    (egress_sink_free),
-  .sink_pace_lag_valid (sink_pace_lag_valid)
+  .egress_sink_free    (egress_sink_free)
 );
 
 `endif

@@ -47,11 +47,6 @@ module fz_stream_ctrl
   input  logic                           sink_stats_drop,
   input  logic [4:0][31:0]               sink_stats_counts,
 
-  // Lag reports from the response sink
-  input  logic                           sink_pace_lag_valid,
-  input  logic [STREAM_W-1:0]            sink_pace_lag_stream,
-  input  logic [LAG_W-1:0]               sink_pace_lag_value,
-
   // Governor
   output logic                           stream_gov_open_valid,
   output logic [STREAM_W-1:0]            stream_gov_open_stream,
@@ -256,9 +251,6 @@ module fz_stream_ctrl
     .sched_pace_add_valid   (sched_pace_add_valid),
     .sched_pace_add_stream  (sched_pace_add_stream),
     .sched_pace_add_words   (sched_pace_add_words),
-    .sink_pace_lag_valid    (sink_pace_lag_valid),
-    .sink_pace_lag_stream   (sink_pace_lag_stream),
-    .sink_pace_lag_value    (sink_pace_lag_value),
     .pace_sched_ok          (pace_sched_ok)
   );
 

@@ -41,11 +41,7 @@ module fz_stream_ctrl_checker
   input logic [STREAMS-1:0]               sched_pausing,
   input logic [STREAMS-1:0]               sched_pause_sent,
   input logic [STREAMS-1:0]               sched_end_sent_flags,
-  input logic [STREAMS-1:0]               table_mbist,
-  input logic                             sink_pace_lag_valid,
-  input logic [STREAMS-1:0][LAG_W-1:0]    pace_reported,
-  input logic [STREAMS-1:0][LAG_W-1:0]    pace_shift,
-  input logic [STREAMS-1:0]               pace_stall
+  input logic [STREAMS-1:0]               table_mbist
 );
 
   logic       mesh_in_packet_q;
@@ -130,18 +126,6 @@ module fz_stream_ctrl_checker
     sched_pick && (sched_pick_marker == MARKER_PAUSE)
     |-> table_mbist[sched_pick_stream] || !sched_end_sent_flags[sched_pick_stream]);
 
-  // Lag reports arrive at most every second cycle, one per two-flit response
-  a_lag_spacing: assert property (@(posedge clk) disable iff (!rst_n)
-    sink_pace_lag_valid |=> !sink_pace_lag_valid);
-
-  // A model stalls only while it is behind its largest report, and never past it
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_lag
-    a_shift_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      pace_shift[stream] <= pace_reported[stream]);
-    a_stall_behind: assert property (@(posedge clk) disable iff (!rst_n)
-      pace_stall[stream] |-> pace_shift[stream] < pace_reported[stream]);
-  end
-
 endmodule
 
 bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
@@ -181,11 +165,7 @@ bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
   .sched_pausing             (u_sched.pausing_q),
   .sched_pause_sent          (u_sched.pause_sent_q),
   .sched_end_sent_flags      (u_sched.end_sent_q),
-  .table_mbist               (table_mbist),
-  .sink_pace_lag_valid       (sink_pace_lag_valid),
-  .pace_reported             (u_pace.lag_reported),
-  .pace_shift                (u_pace.lag_shift),
-  .pace_stall                (u_pace.lag_stall)
+  .table_mbist               (table_mbist)
 );
 
 `endif

@@ -23,11 +23,6 @@ module fz_stream_pace
     input logic [STREAM_W-1:0] sched_pace_add_stream,
     input logic [         2:0] sched_pace_add_words,
 
-    // Lag reports from the nodes
-    input logic                sink_pace_lag_valid,
-    input logic [STREAM_W-1:0] sink_pace_lag_stream,
-    input logic [   LAG_W-1:0] sink_pace_lag_value,
-
     // Stream may send its next packet
     output logic [STREAMS-1:0] pace_sched_ok
 );
@@ -35,30 +30,14 @@ module fz_stream_pace
   localparam int unsigned DEBT_W = 11;
   localparam int unsigned WORD_BITS_SHIFT = 5;
 
-  logic [        2:0]            add_words_q;
-  logic [  LAG_W-1:0]            lag_value_q;
+  logic [2:0] add_words_q;
 
-  // Per-stream lag state, gathered for the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [STREAMS-1:0][LAG_W-1:0] lag_reported;
-  logic [STREAMS-1:0][LAG_W-1:0] lag_shift;
-  logic [STREAMS-1:0]            lag_stall;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Register the picked packet length and the reported lag
+  // Register the picked packet length
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_words_q <= '0;
     end else if (sched_pace_add_valid) begin
       add_words_q <= sched_pace_add_words;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_value_q <= '0;
-    end else if (sink_pace_lag_valid) begin
-      lag_value_q <= sink_pace_lag_value;
     end
   end
 
@@ -70,14 +49,6 @@ module fz_stream_pace
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_stream
     logic              start_q;
     logic              add_q;
-    logic              lag_q;
-    logic              behind_q;
-    logic [ LAG_W-1:0] reported_q;
-    logic [ LAG_W-1:0] shift_q;
-    logic              stall;
-    logic [ LAG_W-1:0] reported_d;
-    logic [ LAG_W-1:0] shift_d;
-    logic              lag;
     logic              ok_q;
     logic              running_q;
     logic [DEBT_W-1:0] debt_q;
@@ -106,50 +77,17 @@ module fz_stream_pace
     assign start = sched_pace_start_valid && (sched_pace_start_stream == STREAM_W'(stream));
     assign stop  = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
     assign add   = sched_pace_add_valid && (sched_pace_add_stream == STREAM_W'(stream));
-    assign lag   = sink_pace_lag_valid && (sink_pace_lag_stream == STREAM_W'(stream));
 
-    // Register the pick and report enables
+    // Register the pick enables
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         start_q <= 1'b0;
         add_q   <= 1'b0;
-        lag_q   <= 1'b0;
       end else begin
         start_q <= start;
         add_q   <= add;
-        lag_q   <= lag;
       end
     end
-
-    // Delay the model by the largest reported lag
-    // R is the largest report of the running stream and S counts the stalled cycles. R and
-    // the compare are registered one after the other, so the model stalls from the third cycle
-    // after the report's pulse from the sink.
-    assign stall = behind_q && running_q && !start_q;
-    assign shift_d = start_q ? '0 : shift_q + LAG_W'(stall);
-    assign reported_d = start_q ? '0 :
-                        (lag_q && running_q && (lag_value_q > reported_q)) ? lag_value_q :
-                        reported_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        reported_q <= '0;
-        shift_q <= '0;
-        behind_q <= 1'b0;
-      end else if (stop) begin
-        reported_q <= '0;
-        shift_q <= '0;
-        behind_q <= 1'b0;
-      end else begin
-        reported_q <= reported_d;
-        shift_q <= shift_d;
-        behind_q <= !start_q && (reported_q > shift_d);
-      end
-    end
-
-    assign lag_reported[stream] = reported_q;
-    assign lag_shift[stream] = shift_q;
-    assign lag_stall[stream] = stall;
 
     // Apply the registered pick
     // A start clears the model as the open does. An add counts only on a running stream
@@ -166,8 +104,7 @@ module fz_stream_pace
     // One record per slot, a slot every divisor cycles outside the capture window
     assign record_bits = (table_word0[stream].format == FORMAT_LOAD_ONLY) ?
                          DEBT_W'(LOAD_RECORD_BITS) : DEBT_W'(RECORD_BITS);
-    assign slot = running_now && !stall && !capture_now &&
-                  (divide_now == table_word0[stream].divisor - 5'd1);
+    assign slot = running_now && !capture_now && (divide_now == table_word0[stream].divisor - 5'd1);
     assign consume = slot && (debt_now != '0);
     assign debt_less = (debt_now > record_bits) ? debt_now - record_bits : '0;
     assign pattern_end = consume && (table_word1[stream].shift_count != '0)
@@ -194,11 +131,7 @@ module fz_stream_pace
         running_q <= 1'b1;
         debt_q <= consume ? debt_less : debt_now;
         last_bits_q <= last_bits_now;
-        if (stall) begin
-          divide_q  <= divide_now;
-          capture_q <= capture_now;
-          count_q   <= count_now;
-        end else if (capture_now) begin
+        if (capture_now) begin
           divide_q  <= '0;
           capture_q <= !window_end;
           count_q   <= window_end ? '0 : count_now + 16'd1;

@@ -38,13 +38,5 @@ bind fz_node fz_node_checker u_checker (
     .capture_unanswered(u_capture.unanswered_q),
     .timeout_now       (u_capture.timeout_now),
     .fail_push         (u_compare.fail_push),
-    .fail_fifo_ready   (u_compare.fifo_in_ready),
-    .lag_enable        (shifter_lag_enable),
-    .lag_held          (u_lag.held_q),
-    .lag_request       (lag_resp_request),
-    .lag_taken         (resp_lag_taken),
-    .lag_count         (u_lag.lag_q),
-    .lag_estimate      (lag_resp_estimate),
-    .lag_reported      (u_lag.reported_q),
-    .lag_sent          (resp_lag_value)
+    .fail_fifo_ready   (u_compare.fifo_in_ready)
 );

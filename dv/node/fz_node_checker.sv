@@ -48,17 +48,7 @@ module fz_node_checker
     // Capture and compare
     input logic timeout_now,
     input logic fail_push,
-    input logic fail_fifo_ready,
-
-    // Lag report
-    input logic             lag_enable,
-    input logic             lag_held,
-    input logic             lag_request,
-    input logic             lag_taken,
-    input logic [LAG_W-1:0] lag_count,
-    input logic [LAG_W-1:0] lag_estimate,
-    input logic [LAG_W-1:0] lag_reported,
-    input logic [LAG_W-1:0] lag_sent
+    input logic fail_fifo_ready
 );
 
   logic        out_of_reset_q;
@@ -217,52 +207,6 @@ module fz_node_checker
                    node_hub_flit.valid && hub_node_ready && !node_hub_flit.tail |=>
                    node_hub_flit.valid && !node_hub_flit.head)
   else $error("response packet interrupted");
-
-  // Lag counts held slots only, one per held cycle, a cycle after the hold
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !stream_setup |=> lag_held == $past(slot_hold))
-  else $error("held slot not registered for the lag");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !lag_held && !stream_setup |=> lag_count == $past(lag_count))
-  else $error("lag moved without a held slot");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   lag_held && !stream_setup && (lag_count != '1) |=> lag_count == $past(lag_count) + 1'b1)
-  else $error("held slot not counted as lag");
-
-  // The estimate covers the lag of the cycle before and never falls in a stream
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !stream_setup |=> lag_estimate >= $past(lag_count))
-  else $error("lag estimate below the lag");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !stream_setup |=> lag_estimate >= $past(lag_estimate))
-  else $error("lag estimate fell within a stream");
-
-  assert property (@(posedge clk) disable iff (!rst_n) lag_reported <= lag_estimate)
-  else $error("reported lag above the estimate");
-
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   !stream_setup |=> lag_reported >= $past(lag_reported))
-  else $error("reported lag went down within a stream");
-
-  // Lag reports only in a running or paused scan stream, never with the done response
-  assert property (@(posedge clk) disable iff (!rst_n) lag_request |-> lag_enable)
-  else $error("lag report requested outside a scan stream");
-
-  assert property (@(posedge clk) disable iff (!rst_n) done_request |-> !lag_request)
-  else $error("lag report waiting with the done response");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   node_hub_flit.valid && node_hub_flit.head && (node_hub_flit.data[17:14] == RESP_LAG)
-                   |-> node_hub_flit.data[28:26] == 3'(LAG_PAYLOAD))
-  else $error("lag report of the wrong length");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   lag_taken |-> node_hub_flit.valid && node_hub_flit.tail &&
-                   (node_hub_flit.data == FLIT_W'(lag_sent)) && (lag_sent <= lag_estimate))
-  else $error("lag report payload differs from the estimate it was started with");
 
   // Repair chain
   assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.repair_update |-> !node_tile_ctl.repair_shift)

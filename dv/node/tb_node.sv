@@ -36,15 +36,6 @@ module tb_node;
   // and data slots one after the other.
   localparam int unsigned RESUME_GAP_MAX = 40;
 
-  // Cycles from a lag report request to its header on the port, counting only cycles the hub
-  // does not refuse: the packet being sent and one packet of each other response source
-  // (fail entry 3, done 6, register read 8, repair loaded 1, paused 1, 27 flits), one pick
-  // cycle per packet and the cycle of the header itself.
-  localparam int unsigned LAG_REPORT_CYCLES = 35;
-
-  // A lag report is requested when the estimate has risen by this much
-  localparam int unsigned LAG_REPORT_STEP = 32;
-
   class tb_packet;
     logic [31:0] words[$];
     int unsigned gap_after;
@@ -188,28 +179,6 @@ module tb_node;
   int unsigned     unused_index;
   int unsigned     unused_records;
   int unsigned     open_handshake_skips;
-
-  // Lag report model
-  bit               model_held;
-  bit               model_unpacked;
-  bit               model_growth_valid;
-  logic [LAG_W-1:0] model_growth;
-  bit               model_release_seen;
-  logic [LAG_W-1:0] model_lag;
-  logic [LAG_W-1:0] model_packet_hold;
-  logic [LAG_W-1:0] model_previous_hold;
-  logic [LAG_W-1:0] model_estimate;
-  logic [LAG_W-1:0] model_estimate_before;
-  logic [LAG_W-1:0] model_reported;
-  bit               model_pending;
-  bit               model_pending_before;
-  int unsigned      model_pending_age;
-  bit               lag_head_before;
-  bit               lag_in_packet;
-  logic [LAG_W-1:0] lag_expected;
-  int unsigned      lag_reports;
-  int unsigned      lag_requests;
-  int unsigned      peer_lag_reports;
 
   // MBIST hooks seen at the engine's ports, and a scripted engine forced onto them
   int unsigned     mbist_starts;
@@ -384,12 +353,7 @@ module tb_node;
         if (node_hub_flit.tail) begin
           check(receive_packet.words.size() == int'(receive_packet.words[0][28:26]) + 1,
                 "response length field disagrees with its tail");
-          if (response_subtype(receive_packet) == RESP_LAG) begin
-            check_response_header(receive_packet, RESP_LAG, LAG_PAYLOAD, '0, receive_packet.words[0][5:0]);
-            check(receive_packet.words[1][31:LAG_W] == '0, "lag report with high bits set");
-          end else begin
-            response_queue.push_back(receive_packet);
-          end
+          response_queue.push_back(receive_packet);
           receive_packet = null;
         end
       end
@@ -446,127 +410,10 @@ module tb_node;
         end
         peer_receive_packet.words.push_back(peer_resp_flit.data);
         if (peer_resp_flit.tail) begin
-          if (response_subtype(peer_receive_packet) == RESP_LAG) begin
-            peer_lag_reports++;
-          end else begin
-            peer_response_queue.push_back(peer_receive_packet);
-          end
+          peer_response_queue.push_back(peer_receive_packet);
           peer_receive_packet = null;
         end
       end
-    end
-  end
-
-  function automatic fz_resp_e response_field_subtype(input logic [31:0] word);
-    fz_header_t header = fz_header_t'(word);
-    fz_ucast_addr_t address = fz_ucast_addr_t'(header.addressing);
-    fz_resp_field_t field = fz_resp_field_t'(address.field);
-    return field.subtype;
-  endfunction
-
-  function automatic fz_resp_e response_subtype(input tb_packet packet);
-    return response_field_subtype(packet.words[0]);
-  endfunction
-
-  function automatic logic [LAG_W-1:0] lag_add(input logic [LAG_W-1:0] left, input logic [LAG_W-1:0] right);
-    longint unsigned sum = longint'(left) + longint'(right);
-    return (sum > longint'({LAG_W{1'b1}})) ? '1 : LAG_W'(sum);
-  endfunction
-
-  // Lag report model from the rules of the node chapter, with the node's stated latency:
-  // events are registered, the estimate rises in the second cycle after a release, and a
-  // request is raised from the cycle after that. Held cycles and data slot releases are
-  // sampled at the shifter, and every report on the port is checked against the model.
-  always @(posedge clk) begin : lag_model
-    logic [LAG_W-1:0] lag_next;
-    logic [LAG_W-1:0] hold_next;
-    logic [LAG_W-1:0] candidate;
-    logic [LAG_W-1:0] reported_next;
-    logic [LAG_W-1:0] gain;
-    bit head_now;
-    bit taken_now;
-    bit evaluate;
-    bit request;
-    if (!rst_n || u_dut.shifter_stream_setup) begin
-      model_held <= 1'b0;
-      model_unpacked <= 1'b0;
-      model_lag <= '0;
-      model_packet_hold <= '0;
-      model_previous_hold <= '0;
-      model_growth_valid <= 1'b0;
-      model_growth <= '0;
-      model_release_seen <= 1'b0;
-      model_estimate <= '0;
-      model_estimate_before <= '0;
-      model_reported <= '0;
-      model_pending <= 1'b0;
-      model_pending_before <= 1'b0;
-      model_pending_age <= 0;
-      lag_head_before <= 1'b0;
-      lag_in_packet <= !rst_n ? 1'b0 : lag_in_packet;
-    end else begin
-      lag_next = lag_add(model_lag, LAG_W'(model_held));
-      hold_next = lag_add(model_packet_hold, LAG_W'(model_held));
-      candidate = model_growth_valid ? lag_add(model_lag, model_growth) : model_lag;
-
-      // Reports on the port
-      head_now = node_hub_flit.valid && node_hub_flit.head &&
-                 (response_field_subtype(node_hub_flit.data) == RESP_LAG);
-      if (head_now && !lag_head_before) begin
-        check(model_pending_before, "lag report sent without a request");
-        check(model_pending_age <= LAG_REPORT_CYCLES, $sformatf(
-              "lag report header %0d cycles after its request", model_pending_age));
-        lag_expected <= model_estimate_before;
-      end
-      taken_now = lag_in_packet && node_hub_flit.valid && hub_node_ready && node_hub_flit.tail;
-      reported_next = model_reported;
-      if (taken_now) begin
-        check(node_hub_flit.data == FLIT_W'(lag_expected), $sformatf(
-              "lag report of %0d cycles, expected %0d", node_hub_flit.data, lag_expected));
-        check(lag_expected > model_reported, "lag report without a rise");
-        reported_next = lag_expected;
-        lag_reports <= lag_reports + 1;
-      end
-      if (node_hub_flit.valid && hub_node_ready) begin
-        lag_in_packet <= head_now ? !node_hub_flit.tail : (lag_in_packet && !node_hub_flit.tail);
-      end
-      lag_head_before <= head_now;
-
-      // Request rule, compared with the last value sent
-      evaluate = !taken_now;
-      gain = model_estimate - model_reported;
-      request = evaluate && (model_release_seen ? (gain != '0) : (gain >= LAG_W'(LAG_REPORT_STEP)));
-      if (request && !model_pending) begin
-        lag_requests <= lag_requests + 1;
-      end
-      model_pending <= u_dut.shifter_lag_enable && ((model_pending && !taken_now) || request);
-      model_pending_before <= model_pending;
-      if (!model_pending || head_now) begin
-        model_pending_age <= 0;
-      end else if (hub_node_ready || !node_hub_flit.valid) begin
-        model_pending_age <= model_pending_age + 1;
-      end
-      if (model_growth_valid) begin
-        model_release_seen <= 1'b1;
-      end else if (evaluate) begin
-        model_release_seen <= 1'b0;
-      end
-
-      // Lag, hold counts and estimate
-      model_lag <= lag_next;
-      if (model_unpacked) begin
-        model_packet_hold <= '0;
-        model_previous_hold <= hold_next;
-        model_growth <= (hold_next < model_previous_hold) ? hold_next : model_previous_hold;
-      end else begin
-        model_packet_hold <= hold_next;
-      end
-      model_growth_valid <= model_unpacked;
-      model_estimate <= (candidate > model_estimate) ? candidate : model_estimate;
-      model_estimate_before <= model_estimate;
-      model_reported <= reported_next;
-      model_held <= u_dut.u_shifter.slot_hold;
-      model_unpacked <= u_dut.shifter_lag_enable && (u_dut.shifter_slot_release[1:0] != '0);
     end
   end
 
@@ -1935,41 +1782,6 @@ module tb_node;
     run_stream(cfg, "compare disabled");
   endtask
 
-  // Lag reports against the model, with and without fail queue holds
-  task automatic test_lag();
-    stream_cfg_t cfg;
-    int unsigned reports_before;
-    int unsigned requests_before;
-    for (int unsigned divisor = DIVISOR_MIN; divisor <= 4; divisor++) begin
-      cfg = base_stream(divisor);
-      cfg.fail_limit = 32'hffff;
-      cfg.mask_percent = 90;
-      cfg.records = 160;
-      cfg.shift_count = 0;
-      cfg.stall_percent = 92;
-      cfg.check_timing = 1'b0;
-      cfg.expect_hold = 1'b1;
-      reports_before = lag_reports;
-      requests_before = lag_requests;
-      run_stream(cfg, $sformatf("lag/%0d", divisor));
-      check(model_lag == LAG_W'(hold_cycles), $sformatf("lag model at %0d cycles for %0d held cycles",
-                                                          model_lag, hold_cycles));
-      check(lag_reports > reports_before, $sformatf("lag/%0d: no lag report after %0d held cycles",
-                                                    divisor, hold_cycles));
-      $display("[%0d] stream lag/%0d: %0d lag reports for %0d requests, estimate %0d", cycle, divisor,
-               lag_reports - reports_before, lag_requests - requests_before, model_estimate);
-    end
-
-    // A stream that is never held sends none
-    cfg = base_stream(5);
-    cfg.fail_limit = 32'hffff;
-    cfg.records = 120;
-    reports_before = lag_reports;
-    run_stream(cfg, "no lag");
-    check(hold_cycles == 0, "held cycles without a stalled response port");
-    check(lag_reports == reports_before, "lag report from a stream that was never held");
-  endtask
-
   // Starved streams lose strobes
   task automatic test_lost_strobes();
     stream_cfg_t cfg;
@@ -2699,24 +2511,12 @@ module tb_node;
     int unsigned pause_index;
     int unsigned pause_records;
     tb_packet paused_response;
-    for (int unsigned round = 0; round < 5; round++) begin
-      int unsigned reports_before = lag_reports;
+    for (int unsigned round = 0; round < 4; round++) begin
       cfg = base_stream($urandom_range(2, 8));
       cfg.records = 300;
       cfg.pause_after = (round == 3) ? $urandom_range(1, 3) : 0;
       for (int unsigned index = 0; index < cfg.records; index++) begin
         records.push_back(24'($urandom()));
-      end
-
-      // Last round: held by the fail queue, reset once lag reports flow
-      if (round == 4) begin
-        logic [31:0] limit_value[$];
-        limit_value = '{32'hffff};
-        reg_write(NODE_REG_FAIL_LIMIT, limit_value, 1);
-        cfg.divisor = 2;
-        cfg.shift_count = 0;
-        foreach (records[index]) records[index][23:16] = 8'hff;
-        stall_percent = 92;
       end
       build_stream(cfg, records, packets, pause_index, pause_records);
       if (cfg.pause_after != 0) begin
@@ -2726,16 +2526,6 @@ module tb_node;
         wait_response(RESP_PAUSED, paused_response);
         repeat ($urandom_range(0, 30)) @(posedge clk);
         $display("[%0d] reset: in mid-pause after %0d records", cycle, pause_records);
-      end else if (round == 4) begin
-        longint unsigned limit = cycle + 40000;
-        foreach (packets[index]) begin
-          send_queue.push_back(packets[index]);
-        end
-        while ((lag_reports < reports_before + 2) && (cycle < limit)) @(posedge clk);
-        check(lag_reports >= reports_before + 2, "no lag report before the reset");
-        repeat ($urandom_range(0, 40)) @(posedge clk);
-        $display("[%0d] reset: with lag reports flowing, %0d sent", cycle, lag_reports - reports_before);
-        stall_percent = 0;
       end else begin
         foreach (packets[index]) begin
           send_queue.push_back(packets[index]);
@@ -2809,7 +2599,6 @@ module tb_node;
     test_capture();
     test_stagger();
     test_compare();
-    test_lag();
     test_lost_strobes();
     test_fill();
     test_abort_behind_end();

@@ -27,9 +27,6 @@ module tb_resp_sink;
 
   logic                paused_valid;
   logic [STREAM_W-1:0] paused_stream;
-  logic                lag_valid;
-  logic [STREAM_W-1:0] lag_stream;
-  logic [LAG_W-1:0]    lag_value;
   fz_flit_t            comp_flit;
 
   fz_resp_sink u_dut (
@@ -54,9 +51,6 @@ module tb_resp_sink;
     .sink_stats_counts   (stats_counts),
     .sink_gov_paused_valid (paused_valid),
     .sink_gov_paused_stream(paused_stream),
-    .sink_pace_lag_valid   (lag_valid),
-    .sink_pace_lag_stream  (lag_stream),
-    .sink_pace_lag_value   (lag_value),
     .sink_comp_flit        (comp_flit)
   );
 
@@ -77,10 +71,6 @@ module tb_resp_sink;
   packet_t     done_expected[$];
   int unsigned loaded_expected[$];
   int unsigned loaded_type_expected[$];
-  int unsigned lag_expected[$];
-  int unsigned lag_seen;
-  longint      last_tail_cycle;
-  longint      lag_tail_cycle[$];
   bit          egress_in_packet;
 
   initial begin
@@ -142,18 +132,6 @@ module tb_resp_sink;
       if (done_valid) begin
         check(stats_valid && !stats_drop && (stats_stream == done_stream), "done pulse with its sums");
       end
-      if (lag_valid) begin
-        check(lag_expected.size() != 0, "lag report expected");
-        if (lag_expected.size() != 0) begin
-          check(longint'(cycle) == lag_tail_cycle[0] + 2, $sformatf("lag report at cycle %0d, its tail at %0d", cycle,
-                                                          lag_tail_cycle[0]));
-          void'(lag_tail_cycle.pop_front());
-          check(lag_stream == STREAM_W'(lag_expected[0] >> LAG_W), "lag report stream");
-          check(lag_value == LAG_W'(lag_expected[0]), $sformatf("lag report value %0d", lag_value));
-          void'(lag_expected.pop_front());
-        end
-        lag_seen++;
-      end
       if (loaded_valid) begin
         check(loaded_expected.size() != 0, "repair-loaded expected");
         if (loaded_expected.size() != 0) begin
@@ -186,7 +164,6 @@ module tb_resp_sink;
       mesh_flit.tail = (word == words.size() - 1);
       mesh_flit.data = words[word];
       flits_sent++;
-      if (mesh_flit.tail) last_tail_cycle = longint'(cycle);
       if (gaps && ($urandom_range(3) == 0)) begin
         @(negedge clk);
         mesh_flit = '0;
@@ -203,7 +180,7 @@ module tb_resp_sink;
     int      stream;
     int      length;
     stream = $urandom_range(31);
-    kind = $urandom_range(6);
+    kind = $urandom_range(5);
     @(negedge clk);
     egress_free = 7'(free);
     case (kind)
@@ -249,17 +226,6 @@ module tb_resp_sink;
         end
         done_expected.push_back(sums);
       end
-      5: begin
-        // Lag report to pacing, a bad length is discarded
-        int unsigned value;
-        value = $urandom_range((1 << LAG_W) - 1);
-        if ($urandom_range(7) == 0) begin
-          words = '{resp_header(RESP_LAG, 2, 1, 1, 0, stream), value, $urandom()};
-        end else begin
-          words = '{resp_header(RESP_LAG, LAG_PAYLOAD, 1, 1, 0, stream), value};
-          lag_expected.push_back((stream << LAG_W) | value);
-        end
-      end
       default: begin
         int tx;
         int ty;
@@ -273,7 +239,6 @@ module tb_resp_sink;
       end
     endcase
     send_packet(words, gaps);
-    if (lag_expected.size() > lag_tail_cycle.size()) lag_tail_cycle.push_back(last_tail_cycle);
     // Internal reads never reach egress
     if ($urandom_range(7) == 0) begin
       send_packet('{resp_header(RESP_READ_DATA, 1, 0, 0, 0, 32 + $urandom_range(31)), $urandom()}, gaps);
@@ -305,9 +270,6 @@ module tb_resp_sink;
     check(egress_expected.size() == 0, $sformatf("%0d egress words missing", egress_expected.size()));
     check(done_expected.size() == 0, "every done response reported");
     check(loaded_expected.size() == 0, "every repair-loaded response reported");
-    check(lag_expected.size() == 0, $sformatf("%0d lag reports missing", lag_expected.size()));
-    check(lag_seen != 0, "no lag report sent");
-    $display("lag reports handed to pacing: %0d", lag_seen);
     check(credits_seen == flits_sent, $sformatf("credits %0d for %0d flits", credits_seen, flits_sent));
     check(global_drops == expected_global_drops, $sformatf("global drops %0d expected %0d", global_drops,
                                                            expected_global_drops));

@@ -37,9 +37,6 @@ module tb_stream_ctrl;
   logic [STREAM_W-1:0]   sink_stats_stream;
   logic                  sink_stats_drop;
   logic [4:0][31:0]      sink_stats_counts;
-  logic                  sink_pace_lag_valid;
-  logic [STREAM_W-1:0]   sink_pace_lag_stream;
-  logic [LAG_W-1:0]      sink_pace_lag_value;
   logic                  stream_gov_open_valid;
   logic [STREAM_W-1:0]   stream_gov_open_stream;
   fz_mcast_addr_t        stream_gov_open_addr;
@@ -99,9 +96,6 @@ module tb_stream_ctrl;
     .sink_stats_stream        (sink_stats_stream),
     .sink_stats_drop          (sink_stats_drop),
     .sink_stats_counts        (sink_stats_counts),
-    .sink_pace_lag_valid      (sink_pace_lag_valid),
-    .sink_pace_lag_stream     (sink_pace_lag_stream),
-    .sink_pace_lag_value      (sink_pace_lag_value),
     .stream_gov_open_valid    (stream_gov_open_valid),
     .stream_gov_open_stream   (stream_gov_open_stream),
     .stream_gov_open_addr     (stream_gov_open_addr),
@@ -1116,133 +1110,6 @@ module tb_stream_ctrl;
     end
   endtask
 
-  // Pulse one lag report from the sink in the next cycle and return that cycle
-  task automatic report_lag(input int stream, input int value, output int unsigned at);
-    @(negedge clk);
-    sink_pace_lag_valid = 1'b1;
-    sink_pace_lag_stream = STREAM_W'(stream);
-    sink_pace_lag_value = LAG_W'(value);
-    at = cycle;
-    @(negedge clk);
-    sink_pace_lag_valid = 1'b0;
-  endtask
-
-  // Stall of the pacing model before node time t: each report raises the largest lag, and the
-  // model stalls from the third cycle after the report until it has caught up
-  function automatic longint lag_shift_before(input longint t, input int unsigned at[$], input int lag[$]);
-    longint shift = 0;
-    longint largest = 0;
-    foreach (at[index]) begin
-      if ((longint'(lag[index]) > largest) && (t + shift >= longint'(at[index]) + 3)) begin
-        shift += longint'(lag[index]) - largest;
-        largest = longint'(lag[index]);
-      end
-    end
-    return shift;
-  endfunction
-
-  // Phase 12: closed-loop pacing, the model delayed by the largest lag reported
-  task automatic phase_lag_pacing();
-    int          stream;
-    int          other;
-    int          divisor;
-    int          shift_count;
-    int          window;
-    int          packets;
-    int          lags[3];
-    int unsigned report_at[$];
-    int          report_lag_value[$];
-    int unsigned at;
-    longint      first;
-    longint      bits_before[$];
-    longint      total;
-    int          checked;
-    $display("phase 12: lag reports delay a stream's packets by the largest lag, and reports for others are ignored");
-    egress_ready_percent = 100;
-    mesh_credit_delay = 3;
-    stream = 50;
-    other = 51;
-    divisor = $urandom_range(2, 4);
-    shift_count = $urandom_range(8, 60);
-    window = $urandom_range(0, 30);
-    packets = 36;
-    lags = '{$urandom_range(40, 120), 0, 0};
-    lags[1] = lags[0] / 2;
-    lags[2] = lags[0] + $urandom_range(30, 150);
-    $display("  stream %0d: divisor %0d, shift count %0d, window %0d, lags %0d then %0d then %0d", stream, divisor,
-             shift_count, window, lags[0], lags[1], lags[2]);
-
-    // A report for a stream that is not running is ignored
-    report_lag(stream, 4000, at);
-    report_lag(other, 4000, at);
-    send_open(stream, divisor, FORMAT_COMPARE, shift_count, window, 1'b1);
-    report_lag(stream, 4000, at);
-    wait_ingress_empty();
-    admit_q.push_back(stream);
-    fork
-      for (int packet = 0; packet < packets; packet++) send_data(stream, 7, 1'b1);
-      begin
-        // Reports after the 6th, 14th and 22nd packets, the middle one smaller
-        int marks[3] = '{6, 14, 22};
-        for (int index = 0; index < 3; index++) begin
-          while (data_seen[stream] < marks[index]) @(posedge clk);
-          wait_cycles($urandom_range(0, 8));
-          report_lag(stream, lags[index], at);
-          report_at.push_back(at);
-          report_lag_value.push_back(lags[index]);
-          // A report for another stream in between changes nothing here
-          report_lag(other, 5000, at);
-        end
-      end
-    join
-    send_close(stream, 1'b1);
-    finish_stream(stream);
-    check(data_seen[stream] == packets, "lag-paced packets all injected");
-
-    // Injection of packet k against the slot of packet k-2, both moved by the stall before them
-    first = longint'(data_head_cycle[stream][0]);
-    total = 0;
-    foreach (data_bits[stream][packet]) begin
-      bits_before.push_back(total);
-      total += longint'(data_bits[stream][packet]);
-    end
-    checked = 0;
-    for (int packet = 2; packet < data_seen[stream]; packet++) begin
-      longint freed_record;
-      longint needed_record;
-      longint freed;
-      longint needed;
-      longint injected;
-      bit     near_report;
-      freed_record = (bits_before[packet - 1] + longint'(RECORD_BITS) - 1) / longint'(RECORD_BITS) - 1;
-      needed_record = bits_before[packet] / longint'(RECORD_BITS);
-      freed = first + record_slot(freed_record, divisor, shift_count, window);
-      needed = first + record_slot(needed_record, divisor, shift_count, window);
-      freed += lag_shift_before(freed, report_at, report_lag_value);
-      needed += lag_shift_before(needed, report_at, report_lag_value);
-      injected = longint'(data_head_cycle[stream][packet]);
-
-      // Leave out packets whose slot falls right at a report, where the model's phase decides
-      near_report = 1'b0;
-      foreach (report_at[index]) begin
-        longint start = longint'(report_at[index]) + 3;
-        if ((freed > start - 3 * divisor - 8) && (freed < start + longint'(lags[2]) + 3 * divisor + 8)) begin
-          near_report = 1'b1;
-        end
-      end
-      if (near_report) continue;
-      checked++;
-      check(injected >= freed, $sformatf("stream %0d packet %0d injected at %0d, its slot frees at %0d with the lag",
-                                         stream, packet, injected, freed));
-      if (data_bits[stream][packet - 1] == 7 * FLIT_W) begin
-        check(injected + 2 <= needed, $sformatf("stream %0d packet %0d injected at %0d, needed at %0d with the lag",
-                                                stream, packet, injected, needed));
-      end
-    end
-    check(checked >= 10, $sformatf("only %0d packets away from the reports", checked));
-    $display("  stream %0d: %0d packets checked against the slot rule moved by the reported lag", stream, checked);
-  endtask
-
   // Phase 9: register packets from the bridge merged with a running stream
   task automatic phase_bridge();
     int          stream;
@@ -1436,9 +1303,6 @@ module tb_stream_ctrl;
     sink_stats_stream = '0;
     sink_stats_drop = 1'b0;
     sink_stats_counts = '0;
-    sink_pace_lag_valid = 1'b0;
-    sink_pace_lag_stream = '0;
-    sink_pace_lag_value = '0;
     mesh_credit_delay = 2;
     mesh_credit_hold = 1'b0;
     egress_ready_percent = 100;
@@ -1466,7 +1330,6 @@ module tb_stream_ctrl;
     phase_slot_pacing();
     phase_bridge();
     phase_pause();
-    phase_lag_pacing();
 
     wait_cycles(50);
     if (errors == 0) begin
