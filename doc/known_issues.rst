@@ -91,9 +91,13 @@ Mutant survivors
 ----------------
 
 Of the nineteen rows that survived their catching test at commit ``105fa93``,
-two are killed by other tests and four are proved equivalent from reset by
-``dv/mutants/prove.py``. Two are proposed as waivers, and eleven are still open.
-Every row that is not proved is listed in ``dv/known_failures.txt`` and reported
+two are now killed by top-level tests that their rows name, four are proved
+equivalent from reset by ``dv/mutants/prove.py``, and two are waived in the
+table with their reasons (the two the requirement allows). Four rows left the
+table because their lines are gone (M12 and M16 in the router, M20 and M22 in
+the governor's weight unit), and four new rows were drawn from the router and
+the governor (M55 to M58), of which M57 survives. Every surviving row that is
+neither proved nor waived is listed in ``dv/known_failures.txt`` and reported
 as known by ``make mutants``. The proofs that were tried are kept in
 ``OPEN_LEVELS`` of the script, and the mutant chapter lists their results.
 
@@ -106,47 +110,39 @@ as known by ``make mutants``. The proofs that were tried are kept in
    * - M17
      - Killed by ``top_stream_reset_state_small``, which reads bit 4
        (end marker sent) of the state word of every stream never opened
-       since the core reset. The row still names ``stream_ctrl``, which
-       never reads it, so the row is listed until it names the new test.
+       since the core reset.
    * - M33
      - Killed by ``top_payload_small``. The error event register reads 1
        in the first cycle after reset, so stream control sends an error
-       event for stream 0. The row still names ``governor_large``, which
-       does not check egress, so the row is listed until it names the
-       top-level test.
+       event for stream 0.
    * - M21, M26, M38, M53
      - Proved equivalent from reset (see the mutant chapter).
    * - M39
-     - Proposed waiver. The fault changes ``MBIST_STATUS`` bits 7:4 from
+     - Waived. The fault changes ``MBIST_STATUS`` bits 7:4 from
        reset until the first MBIST start, where they read 15 instead of
-       0. The MBIST chapter defines the field as the memory under test
-       or last tested and gives no value before the first run, so no
+       0. The MBIST chapter gives no value before the first run, so no
        test can expect one. The change is visible at the node's register
        port, so the row is not equivalent either.
    * - M44
-     - Proposed waiver. The merge lowers its ready one byte count
+     - Waived. The merge lowers its ready one byte count
        earlier, which stalls the decoder one cycle in six while the
        merge writes the RAM. Words, flags and their order do not change.
        The repair path chapter gives no cycle timing for the merge, and
        the boot time stays inside its limit:
        ``fuse_reader_budget_two_large`` (seed 1) reaches repair-done
        after 9,030 cycles with the fault and 8,784 without it.
+   * - M57
+     - Reset value of the governor's tile table type field (all ones
+       instead of zero). The field is loaded by each tile's
+       repair-loaded response and admission waits for repair-done, so
+       only a read of the tile table before repair-done sees it, and the
+       register chapter gives no value for it. Not proved equivalent.
    * - M07
      - The register file's window request fields read all ones from
        reset while valid is low. The proof at ``fz_regs``, with the
        fields compared only while valid, was undecided after 300 s, so
        its reader steps at ``fz_governor_tiles``, ``fz_stream_stats``,
        ``fz_fuse_regs`` and ``fz_fuse_prog`` were not run.
-   * - M20
-     - A row register of the governor's weight walk, reloaded before
-       use. The proof at ``fz_governor_weight`` was undecided after 300
-       s, by property directed reachability and with every flop
-       compared.
-   * - M22
-     - The weight unit's stream field reads 63 from reset while its
-       valid is low. The proof at ``fz_governor`` was undecided after
-       300 s, by induction with every flop compared and by property
-       directed reachability.
    * - M30
      - The stream buffer's read row reads 3 from reset while no read is
        made. The proof at ``fz_stream_inject`` was undecided after 300
