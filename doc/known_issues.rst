@@ -510,8 +510,13 @@ Checks that do not pass yet
        build were not run. The Verilation of their model was killed by the
        host for lack of memory at 8.4 GB before it wrote any C++, while other
        jobs held most of the machine's 24 GB. A trial with ``-fno-inline``
-       added was killed the same way at 4.7 GB. The model needs a quieter
-       machine with more than 8.4 GB free.
+       added was killed the same way at 4.7 GB. A later build with two
+       Verilation threads, with only one other test job on the machine, was
+       killed at 14.3 GB after 408 s, again before any C++ was written. The
+       model needs more memory than this machine can give it beside other
+       jobs. Hierarchical Verilation does not reduce it directly, because the
+       cluster tiles and nodes take their coordinates as parameters and each
+       instance is a different block.
        The build and run times of each model are listed under Verilator
        models below.
    * - ``make model``
@@ -523,10 +528,6 @@ Checks that do not pass yet
        events (see its chapter).
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
-   * - ``lz_roundtrip``
-     - Fails in this tree because the LZ encoder (``fz_lz_encoder``) is not
-       in it yet, and is listed in ``dv/known_failures.txt``. Run against the
-       encoder it passed on seeds 1 and 2, 3,000 messages each.
    * - ``fz_lz_roundtrip`` proof
      - Outside CI. Not yet decided at its 44-step depth, see the formal
        proofs chapter.
