@@ -240,23 +240,23 @@ Targets
        (see below).
    * - Power: 90% average utilization with 64 queued groups
      - Met on the test case, with almost no margin.
-       ``top_budget_utilization_large`` in ``make test`` measured 90.0% of a
-       budget of 48 over 14,404 cycles from the first admission to the last
-       (seed 1), read from ``WEIGHT_ACC_LO`` and ``CYCLE_LO`` (622,839 of
-       691,392 budget-cycles). This is the second attempt, under the aging
-       rule of the stream control chapter, in which every older queued stream
-       counts a pass at each admission. The first attempt measured 88.5% under
-       the same rule, with one weight computed per 19 cycles and a walk of one
+       ``top_budget_utilization_large`` in ``make test`` measured 90.1% of a
+       budget of 48 over 14,356 cycles from the first admission to the last
+       (seed 1, commit 50c2da6), read from ``WEIGHT_ACC_LO`` and
+       ``CYCLE_LO``. This is the second attempt, under the aging rule of the
+       stream control chapter, in which every older queued stream counts a
+       pass at each admission. The first attempt measured 88.5% under the
+       same rule, with one weight computed per 19 cycles and a walk of one
        stream per cycle. Counting passes for the oldest queued stream only
        reached 90.7% in a trial, but it departs from the aging rule and was
-       not kept. A trace of the governor's state in the same run, which is not
+       not kept. A trace of the governor's state in a run of the same case
+       (90.0%, before the node's fill records were dropped), which is not
        part of the test, put about 84% of the unused budget-cycles in cycles
        where an aged stream that does not fit blocks the walk, 12% in cycles
-       where no queued stream fits the budget left, and 4% in the walk between
-       a stream fitting and its admission. The figure depends on the mix.
-       Groups of this case weigh up to the whole budget, and such a group is
-       admitted only once the budget has drained. The test still fails for
-       another reason, see the failing tests.
+       where no queued stream fits the budget left, and 4% in the walk
+       between a stream fitting and its admission. The figure depends on the
+       mix. Groups of this case weigh up to the whole budget, and such a
+       group is admitted only once the budget has drained.
    * - Budget decrease within the bound of the stream control chapter
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
