@@ -574,6 +574,21 @@ def signatures_twice(case, rect):
         case.out.wait_drain(8000)
 
 
+def program_then_cut(case):
+    # Program one session, then the same repairs again with long pulses, and
+    # cut the second session by a core reset in mid-programming
+    case.fuse_timing(PULSE_WIDTH)
+    case.program_session()
+    start = case.next_free
+    case.fuse_timing(40)
+    case.start_program()
+    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_BUSY, rg.PROG_BUSY, 4000)
+    case.out.idle(2000)
+    case.out.abandon()
+    case.image[start] = fuse.MARKER << 24
+    return start
+
+
 def program_case(build):
     case = RepairScenario(f"program_{build.name}", build, [0] * build.tiles,
                           "two sessions programmed through the repair registers with a core reset between",
@@ -694,17 +709,7 @@ def prog_reset_case(build):
     program = prepare_mbist(case, rect)
     case.run_mbist(45, rect, program)
     signatures_twice(case, rect)
-    case.fuse_timing(PULSE_WIDTH)
-    case.program_session()
-    start = case.next_free
-
-    # Program the same repairs again with long pulses and reset the core in mid-session
-    case.fuse_timing(40)
-    case.start_program()
-    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_BUSY, rg.PROG_BUSY, 4000)
-    case.out.idle(2000)
-    case.out.abandon()
-    case.image[start] = fuse.MARKER << 24
+    program_then_cut(case)
     merged, _, walk = case.boot_image()
     assert walk["truncated"] and len(walk["sessions"]) == 1
     case.finish_boot(check_table=False)

@@ -285,15 +285,7 @@ def core_reset_case(build):
     rc.signatures_twice(case, rect)
 
     # Program a session with long pulses, reset in mid-session and start again at once
-    case.fuse_timing(rc.PULSE_WIDTH)
-    case.program_session()
-    start = case.next_free
-    case.fuse_timing(40)
-    case.start_program()
-    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_BUSY, rg.PROG_BUSY, 4000)
-    case.out.idle(2000)
-    case.out.abandon()
-    case.image[start] = fuse.MARKER << 24
+    start = rc.program_then_cut(case)
     merged, _, walk = case.boot_image(reset_flags=cf.RESET_APB_FIRST | cf.RESET_APB_WRITE,
                                       apb_addr=rg.PROG_CONTROL, apb_value=rg.PROG_START)
     assert walk["truncated"] and len(walk["sessions"]) == 1
