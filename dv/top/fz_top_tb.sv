@@ -319,6 +319,20 @@ module fz_top_tb;
       $fatal(1, "no case file");
     end
 
+    // Put the run's seed in place of {seed}, for suites with one case file per seed
+    for (int i = 0; i + 6 <= case_path.len(); i++) begin
+      if (case_path.substr(i, i + 5) == "{seed}") begin
+        int seed;
+        if (!$value$plusargs("seed=%d", seed)) begin
+          $display("RESULT: FAIL (case file %s needs +seed=)", case_path);
+          $fatal(1, "no seed for the case file");
+        end
+        case_path = $sformatf("%s%0d%s", case_path.substr(0, i - 1), seed,
+                              case_path.substr(i + 6, case_path.len() - 1));
+        break;
+      end
+    end
+
     // Find the case file from the repository root or from a run folder below it
     prefixes[0] = "";
     prefixes[1] = "../../";
