@@ -9,6 +9,7 @@ import budget_cases
 import casefile as cf
 import network as nw
 import packets as pk
+import random_cases
 import registers as rg
 import repair_cases
 import reset_cases
@@ -515,6 +516,8 @@ CASES.update(reset_cases.CASES)
 BUILD_LIST.update(reset_cases.BUILD_LIST)
 CASES.update(reset_state_cases.CASES)
 BUILD_LIST.update(reset_state_cases.BUILD_LIST)
+CASES.update(random_cases.CASES)
+BUILD_LIST.update(random_cases.BUILD_LIST)
 
 
 def generate_all():
