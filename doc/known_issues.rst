@@ -87,6 +87,21 @@ Failing tests
        ``dv/known_failures.txt``, because that list applies to both
        simulators.
 
+   * - ``top_random_mix_small`` (seed 8)
+     - The last round of the case opens three streams at once. One of them,
+       a load-only stream at divisor 13 over the four tiles of type 3, has
+       data packets of two and three payload words. Its tiles shift eight
+       records of the first packet and then stop, and from the cycle the
+       three admitted events leave, unknown values fill the stream
+       controller's message and link arbiters and its descriptor FIFO, whose
+       bound checkers fire. A directed case with this stream alone fails at
+       the first strobe of every tile, which carries the first record of the
+       second packet, when every data packet has one or two payload words or
+       the sizes alternate two and three, in both record formats. It passes
+       with packets of three, four or seven words, and with two-word packets
+       behind a seven-word first one. The interface chapters allow data
+       packets of one to seven payload words, so the fault is the design's.
+
 Mutant survivors
 ----------------
 
@@ -926,7 +941,14 @@ Weaknesses found by reasoning
        an abort behind a pause takes effect only after the pause. The cut
        itself is checked by the node test only. ``top_scan_abort_small``
        checks the release after the error event and not how many records
-       were shifted.
+       were shifted. The count cannot be predicted at the top level from the
+       interface chapters. The error is raised between 1 and 70 cycles after
+       the timeout expires, and the chapters give the wait of the abort
+       marker on the link and its mesh latency only as terms of the decrease
+       bound, not as exact figures, so the slot at which the abort lands, and
+       with it the count, can only be bounded. A bounded check would need a
+       tile monitor mode that accepts a prefix of a sequence, which the
+       testbench does not have.
    * - Test node
      - The node test fails on seed 22, which is not one of its five manifest
        seeds, in the stagger case with fail queue holds: the first run leaves
@@ -949,3 +971,15 @@ Weaknesses found by reasoning
        bits come from the end of a packet's last word it waits for the next
        data packet before it shifts them, so a packet that arrives late there
        loses slots that the bits already held could have filled.
+   * - Top-level testbench
+     - ``top_random_mix_small`` checks only what is free of order. It opens a
+       group that overlaps others after them and keeps overlapping later
+       groups apart, so it never lets two queued streams race for one tile,
+       and the admission order of such a race is left unchecked. While egress
+       is stalled it checks the total of dropped fail entries against
+       ``ERR_EGRESS_DROP`` but not each stream's own drop word, and requests
+       no write acknowledge, because an acknowledge may be dropped without a
+       count that tells it apart from a fail entry. It reads a node's
+       scratch register only in a round that does not write it, and reads
+       the node counters only after the round. It makes no core reset, no
+       harvesting and no TAP reset, which the directed tests cover.

@@ -313,6 +313,16 @@ requests, repair chains and register values against it.
        programmed session, each followed by a TAP read and write in the first
        usable cycle, with the boot chains, stream results, signatures and
        session words equal to the model's.
+   * - ``top_random_mix_small``
+     - Constrained-random traffic on eight seeds, one case file each: scan
+       streams over disjoint and overlapping groups with random formats,
+       divisors, shift and pattern counts, compare enables, capture windows
+       and failing slots, fail-log overflow, an MBIST stream with random
+       faults, a budget decrease that pauses the youngest streams and a raise
+       that resumes them, multicast and unicast register writes with and
+       without acknowledge, node reads, TAP register accesses and injected
+       reads, egress backpressure and malformed ingress packets. The checks
+       are the order-free ones listed in ``dv/top/README.rst``.
 
 Budget decrease measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
