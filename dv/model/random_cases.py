@@ -11,6 +11,7 @@ import repair_cases as rc
 from tile import CHAIN_LENGTH
 
 SEEDS = range(1, 9)
+LARGE_SEEDS = range(1, 3)
 FULL_BUDGET = 0xFFFF
 STATE_MASK = 0x7
 STATE_ADMITTED = 2
@@ -215,8 +216,11 @@ class RegisterTraffic:
 
 def bad_packet(case, kind):
     """One malformed ingress packet as raw words, counted in the model."""
-    case.stats[f"bad_{kind}"] += 1
     grid = case.build.grid
+    if kind == "coord" and grid == 16:
+        # Coordinates are four bits wide, so the large build has none outside it
+        kind = "rect"
+    case.stats[f"bad_{kind}"] += 1
     tx, ty = case.pick(0, grid - 1), case.pick(0, grid - 1)
     if kind == "early":
         words = pk.unicast_write(tx, ty, nw.NODE_SCRATCH, [1, 2, 3]).words[:case.pick(1, 3)]
@@ -401,7 +405,8 @@ def mix_round(case, with_mbist):
         case.errors[rg.ERR_NO_STREAM] += 1
         case.stats["no_stream"] += 1
 
-    case.drops_possible = egress_pattern(case)
+    # In the large build a whole group logs in one slot, so entries may drop with TREADY high
+    case.drops_possible = egress_pattern(case) or case.build.name == "large"
     case.stats["backpressure" if case.drops_possible else "egress_open"] += 1
     case.stats["overlapping"] += len(second_rects)
     case.stats["mbist"] += int(mbist_rect is not None)
@@ -474,7 +479,8 @@ def mix_round(case, with_mbist):
 def budget_round(case):
     """Disjoint long streams, the budget lowered under the youngest and raised again."""
     configure_round(case)
-    case.drops_possible = False
+    case.drops_possible = case.build.name == "large"
+    flags = cf.EGRESS_MAY_DROP if case.drops_possible else 0
     case.out.egress_ready(1, 0)
     taken = set()
     rects = disjoint_groups(case, case.pick(2, 4), taken)
@@ -490,7 +496,7 @@ def budget_round(case):
     streams = []
     for spec in specs:
         sequence, results = case.expect_stream(spec)
-        case.expect_fails(spec, results)
+        case.expect_fails(spec, results, flags)
         streams.append((spec, results))
     for spec in paused:
         case.out.expect_egress(pk.stream_event(spec.number, pk.EVENT_PAUSED))
@@ -564,4 +570,5 @@ def builder(seed):
 
 
 CASES = {f"random_mix_{seed}": builder(seed) for seed in SEEDS}
-BUILD_LIST = {name: ["small"] for name in CASES}
+BUILD_LIST = {f"random_mix_{seed}": ["small", "large"] if seed in LARGE_SEEDS else ["small"]
+              for seed in SEEDS}
