@@ -313,8 +313,9 @@ requests, repair chains and register values against it.
        programmed session, each followed by a TAP read and write in the first
        usable cycle, with the boot chains, stream results, signatures and
        session words equal to the model's.
-   * - ``top_random_mix_small``
-     - Constrained-random traffic on eight seeds, one case file each: scan
+   * - ``top_random_mix_small``, ``top_random_mix_large``
+     - Constrained-random traffic on eight seeds in the small build and two
+       in the large build, one case file each: scan
        streams over disjoint and overlapping groups with random formats,
        divisors, shift and pattern counts, compare enables, capture windows
        and failing slots, fail-log overflow, an MBIST stream with random
