@@ -565,6 +565,32 @@ def random_mix_case(build, seed):
     return case
 
 
+def short_packets_case(build):
+    """Streams whose data packets carry one to three payload words, each run alone."""
+    case = MixScenario(f"short_packets_{build.name}", build, 0)
+    case.out.description = "scan streams of short data packets, each alone"
+    case.boot_fields({})
+    case.finish_boot()
+    case.budget(FULL_BUDGET)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+    case.out.wait_drain(4000)
+    rect = pk.Rect(0, 0, case.build.grid - 1, case.build.grid - 1, 3)
+    setups = [(pk.FORMAT_LOAD_ONLY, [3]), (pk.FORMAT_COMPARE, [7, 2]), (pk.FORMAT_LOAD_ONLY, [2]),
+              (pk.FORMAT_LOAD_ONLY, [1]), (pk.FORMAT_COMPARE, [2, 3])]
+    for number, (fmt, sizes) in enumerate(setups):
+        case.out.note(number)
+        spec = case.make_stream(11 + number, rect, patterns=8, shift_count=41, divisor=13,
+                                window=116, weight=2, fails=3, fmt=fmt, compare=1,
+                                packet_sizes=sizes)
+        sequence, results = case.expect_stream(spec)
+        case.expect_fails(spec, results)
+        for packet, flags in stream_items(spec):
+            case.out.packet(packet, flags)
+        case.out.wait_drain(case.stream_cycles(spec) * 2)
+        check_window(case, spec, results)
+    return case
+
+
 def builder(seed):
     return lambda build: random_mix_case(build, seed)
 
@@ -572,3 +598,5 @@ def builder(seed):
 CASES = {f"random_mix_{seed}": builder(seed) for seed in SEEDS}
 BUILD_LIST = {f"random_mix_{seed}": ["small", "large"] if seed in LARGE_SEEDS else ["small"]
               for seed in SEEDS}
+CASES["short_packets"] = short_packets_case
+BUILD_LIST["short_packets"] = ["small"]
