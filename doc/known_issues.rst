@@ -101,6 +101,18 @@ Failing tests
        with packets of three, four or seven words, and with two-word packets
        behind a seven-word first one. The interface chapters allow data
        packets of one to seven payload words, so the fault is the design's.
+       Other seeds pass with streams whose first packet has one or two
+       words, so the fault also depends on timing.
+   * - ``top_short_packets_small``
+     - The directed case for the fault above runs five streams of 328
+       records at divisor 13 over the tiles of type 3, one after another.
+       The streams with three-word packets and with a seven-word packet
+       followed by two-word ones pass. The third, with two-word packets,
+       shifts the first record of its second packet at the first strobe of
+       every tile. The log stops listing errors after 200, so the two
+       streams after it (one-word packets, and two- and three-word packets
+       with compare records) are not told apart there. Each of them failed
+       the same way when run alone in a case of its own.
 
 Mutant survivors
 ----------------

@@ -324,6 +324,11 @@ requests, repair chains and register values against it.
        without acknowledge, node reads, TAP register accesses and injected
        reads, egress backpressure and malformed ingress packets. The checks
        are the order-free ones listed in ``dv/top/README.rst``.
+   * - ``top_short_packets_small``
+     - Five scan streams run one after another over one tile type, with data
+       packets of three words, of seven and then two words, of two words, of
+       one word, and of two and three words with compare records. Scan data,
+       fail entries, events and each stream's window against the model.
 
 Budget decrease measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
