@@ -271,7 +271,7 @@ def side_traffic(case, steps):
         elif choice == 3:
             case.out.tap_reg(0, rg.ID, expected=chip_id)
         elif choice == 4:
-            # A read injected through the TAP, of a node that no round writes to
+            # Read a node ID through the TAP injection path
             index = case.pick(0, case.build.tiles - 1)
             tx, ty = case.coords(index)
             tag = case.next_tag()
