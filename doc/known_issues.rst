@@ -984,14 +984,16 @@ Weaknesses found by reasoning
        data packet before it shifts them, so a packet that arrives late there
        loses slots that the bits already held could have filled.
    * - Top-level testbench
-     - ``top_random_mix_small`` checks only what is free of order. It opens a
-       group that overlaps others after them and keeps overlapping later
-       groups apart, so it never lets two queued streams race for one tile,
-       and the admission order of such a race is left unchecked. While egress
-       is stalled it checks the total of dropped fail entries against
-       ``ERR_EGRESS_DROP`` but not each stream's own drop word, and requests
-       no write acknowledge, because an acknowledge may be dropped without a
-       count that tells it apart from a fail entry. It reads a node's
-       scratch register only in a round that does not write it, and reads
-       the node counters only after the round. It makes no core reset, no
-       harvesting and no TAP reset, which the directed tests cover.
+     - ``top_random_mix_small`` and ``top_random_mix_large`` check only what
+       is free of order. They open a
+       group that overlaps others after them and keep overlapping later
+       groups apart, so two queued streams never race for one tile, and the
+       admission order of such a race is left unchecked. While egress is
+       stalled (in the large build, always) they check the total of dropped
+       fail entries against ``ERR_EGRESS_DROP`` but not each stream's own
+       drop word, and request no write acknowledge, because an acknowledge
+       may be dropped without a count that tells it apart from a fail entry.
+       They read a node's scratch register only in a round that does not
+       write it, and read the node counters only after the round. They make
+       no core reset, no harvesting and no TAP reset, which the directed
+       tests cover.
