@@ -644,6 +644,11 @@ was tried and taken back.
      - 31 s to 36 s each
      - 34
      - at most 8.1 s
+   * - ``fz_top_tb``, small (``top_random_mix_small``,
+       ``top_short_packets_small``)
+     - not built with the testbench's ``{seed}`` case path yet
+     - none
+     - none
    * - ``tb_regs``, ``tb_resp_sink``, ``tb_lz_decoder``, ``tb_lz_roundtrip``,
        ``fz_sram_tb`` and the five primitive testbenches
      - 11 s to 27 s each
