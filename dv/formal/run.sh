@@ -6,67 +6,112 @@ set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 formal_dir="$root/dv/formal"
 build_dir="$root/build/formal"
-time_limit=${FORMAL_TIMEOUT:-3600}
-failures=0
+time_limit=${FORMAL_TIMEOUT:-300}
+jobs=${FORMAL_JOBS:-2}
+# Optional command put in front of every proof, such as a job slot wrapper
+read -r -a wrapper <<< "${FORMAL_WRAPPER:-}"
 
 mkdir -p "$build_dir"
 
 # Check the tools first, so a missing one fails rather than skips
-for tool in sby yosys yosys-smtbmc; do
+for tool in sby yosys yosys-smtbmc timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL  (all)  $tool not found"
+    echo "0 passed, 1 failed"
     exit 1
   fi
 done
 
 shopt -s nullglob
-proofs=("$formal_dir"/*.sby)
+proofs=()
+for sby_file in "$formal_dir"/*.sby; do
+  name=$(basename "$sby_file" .sby)
+  if [ -n "${FORMAL_ONLY:-}" ] && [[ ! " $FORMAL_ONLY " =~ " $name " ]]; then
+    continue
+  fi
+  proofs+=("$name")
+done
 if [ ${#proofs[@]} -eq 0 ]; then
   echo "FAIL  (all)  no .sby files in dv/formal"
+  echo "0 passed, 1 failed"
   exit 1
 fi
 
-for sby_file in "${proofs[@]}"; do
-  name=$(basename "$sby_file" .sby)
-  work="$build_dir/$name"
+# Describe a proof by its mode, engine and depth
+scope_of() {
+  local sby_file=$1 mode depth
   mode=$(awk '$1 == "mode" { print $2; exit }' "$sby_file")
   depth=$(awk '$1 == "depth" { print $2; exit }' "$sby_file")
   depth=${depth:-20}
   if [ "$mode" = "prove" ] && grep -q '^abc pdr' "$sby_file"; then
-    scope="unbounded, property directed reachability"
+    echo "unbounded, pdr"
   elif [ "$mode" = "prove" ]; then
-    scope="k-induction depth $depth"
+    echo "unbounded, k-induction length $depth"
   else
-    scope="bounded depth $depth"
+    echo "bounded, depth $depth"
   fi
+}
 
-  # Run the proof from its own folder, since the file lists are relative to it
-  echo "running $name ($scope)"
+# Run one proof and write its result line
+run_proof() {
+  local name=$1 work="$build_dir/$1" start code seconds verdict note scope
+  scope=$(scope_of "$formal_dir/$name.sby")
   start=$(date +%s)
-  (cd "$formal_dir" && timeout "$time_limit" sby -f -d "$work" "$name.sby" > "$build_dir/$name.out" 2>&1)
+  (cd "$formal_dir" \
+    && "${wrapper[@]}" timeout "$time_limit" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
 
-  # Read the verdict SymbiYosys writes, and treat anything else as undecided
+  # Read the verdict SymbiYosys writes, and treat anything else as a failure
   verdict=UNKNOWN
   if [ $code -eq 124 ]; then
     note="time-out after ${time_limit} s"
   elif [ -f "$work/status" ]; then
     verdict=$(awk '{ print $1; exit }' "$work/status")
-    note="see build/formal/$name.out"
+    note="log build/formal/$name.out"
   else
-    note="no status written (exit $code), see build/formal/$name.out"
+    note="no status written (exit $code), log build/formal/$name.out"
   fi
   case "$verdict" in
     PASS | FAIL) ;;
     *) verdict=UNKNOWN ;;
   esac
+  printf '%-7s %-26s %-36s %5d s  %s\n' "$verdict" "$name" "$scope" "$seconds" "$note" \
+    > "$build_dir/$name.result"
+}
 
-  echo "$verdict  $name  $scope  ${seconds} s  $note"
-  if [ "$verdict" != "PASS" ]; then
-    failures=$((failures + 1))
+echo "running ${#proofs[@]} proofs, $jobs at a time, ${time_limit} s each at most"
+start_all=$(date +%s)
+rm -f "$build_dir"/*.result
+
+# Run the proofs in parallel and print each line as it ends
+running=0
+for name in "${proofs[@]}"; do
+  run_proof "$name" &
+  running=$((running + 1))
+  if [ $running -ge "$jobs" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
+
+passed=0
+failed=0
+for name in "${proofs[@]}"; do
+  if [ -f "$build_dir/$name.result" ]; then
+    line=$(cat "$build_dir/$name.result")
+  else
+    line="UNKNOWN $name  no result written"
+  fi
+  echo "$line"
+  if [[ $line == PASS* ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
   fi
 done
 
-echo "formal: $(( ${#proofs[@]} - failures )) of ${#proofs[@]} proofs passed"
-[ $failures -eq 0 ]
+echo "wall time $(( $(date +%s) - start_all )) s"
+echo "$passed passed, $failed failed"
+[ $failed -eq 0 ]
