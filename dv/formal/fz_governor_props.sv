@@ -37,7 +37,16 @@ module fz_governor_props
   input logic [STREAM_W-1:0]              queue_storage_q [STREAMS],
   input logic [QUEUE_PTR_W-1:0]           queue_write_ptr_q,
   input logic [QUEUE_PTR_W-1:0]           queue_read_ptr_q,
-  input logic [STREAM_W:0]                queue_count_q
+  input logic [STREAM_W:0]                queue_count_q,
+  input logic [STREAMS-1:0][STREAMS-1:0]  older_q,
+  input logic [STREAMS-1:0]               pause_pick_q,
+  input logic [BUDGET_W-1:0]              pause_weight_q,
+  input logic [STREAMS-1:0]               paused_pick_q,
+  input logic [BUDGET_W-1:0]              paused_weight_q,
+  input logic [STREAMS-1:0]               resume_pick_q,
+  input logic [BUDGET_W-1:0]              resume_weight_q,
+  input logic [STREAM_W-1:0]              timeout_stream,
+  input logic [BUDGET_W-1:0]              scan_weight_q
 );
 
   logic [STREAMS-1:0] charged;
@@ -56,6 +65,12 @@ module fz_governor_props
   logic               check_weight_current;
   logic               queue_pointers;
   logic               streams_placed;
+  logic               state_known;
+  logic               age_order;
+  logic               pick_weights;
+  logic [STREAMS-1:0] opened;
+  logic [STREAMS-1:0] known;
+  logic [STREAMS-1:0] in_error;
 
   // Count charged and pausing streams
   always_comb begin
@@ -73,10 +88,65 @@ module fz_governor_props
     end
   end
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pause_class
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
     assign paused_or_pausing[stream] = (state_q[stream] == STREAM_PAUSING)
                                     || (state_q[stream] == STREAM_PAUSED);
+    assign in_error[stream] = (state_q[stream] == STREAM_ERROR);
   end
+
+  // Valid state codes and streams opened since reset
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_known
+    assign known[stream] = (state_q[stream] inside {STREAM_FREE, STREAM_QUEUED, STREAM_ADMITTED,
+                                                    STREAM_PAUSING, STREAM_PAUSED, STREAM_DONE,
+                                                    STREAM_ERROR});
+    assign opened[stream] = (state_q[stream] != STREAM_FREE);
+  end
+
+  // Age matrix is a strict order over opened streams, so age picks are one-hot
+  always_comb begin
+    age_order = 1'b1;
+    for (int row = 0; row < STREAMS; row++) begin
+      if (older_q[row][row]) begin
+        age_order = 1'b0;
+      end
+      for (int column = 0; column < STREAMS; column++) begin
+        if ((row != column) && older_q[row][column] && older_q[column][row]) begin
+          age_order = 1'b0;
+        end
+        if ((row != column) && opened[row] && opened[column]
+            && !older_q[row][column] && !older_q[column][row]) begin
+          age_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Registered picks carry the weight of the stream they apply to
+  always_comb begin
+    pick_weights = ((pause_pick_q & (pause_pick_q - 1'b1)) == '0)
+                && ((paused_pick_q & (paused_pick_q - 1'b1)) == '0)
+                && ((resume_pick_q & (resume_pick_q - 1'b1)) == '0);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (pause_pick_q[stream] && (state_q[stream] == STREAM_ADMITTED)
+          && (pause_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+      if (paused_pick_q[stream] && (state_q[stream] == STREAM_PAUSING)
+          && (paused_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+      if (resume_pick_q[stream] && (state_q[stream] == STREAM_PAUSED)
+          && (resume_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+    end
+    if (((state_q[timeout_stream] == STREAM_ADMITTED) || (state_q[timeout_stream] == STREAM_PAUSING))
+        && (scan_weight_q != weight_q[timeout_stream])) begin
+      pick_weights = 1'b0;
+    end
+  end
+
+  assign state_known = &known;
 
   // Mark live entries of the weight queue
   logic [STREAMS-1:0] queue_live;
@@ -131,7 +201,7 @@ module fz_governor_props
                                  && (state_q[clear_pick_stream_q] == STREAM_ERROR)
                                  && held_q[clear_pick_stream_q]
                                  && (clear_pick_weight_q == weight_q[clear_pick_stream_q])));
-  assign held_in_error = (held_q & ~charged) == '0;
+  assign held_in_error = ((held_q & ~in_error) == '0);
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
   assign queue_pointers = (queue_count_q <= (STREAM_W + 1)'(STREAMS))
@@ -139,19 +209,37 @@ module fz_governor_props
   assign streams_placed = (&placed_once) && (&placed_queued);
 
 `ifdef FORMAL
-  // Check the current state, so the induction step assumes the invariants on it
+  // Check the current state, so the induction step assumes the invariants on it. The
+  // budget proof takes the structural invariants as assumptions once their own proof,
+  // which does not rely on the budget invariants, has passed.
   always @* begin
     if (rst_n) begin
+`ifndef FZ_GOVERNOR_STRUCTURE
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
       f_total_is_sum: assert (total_is_sum);
       f_pausing_is_sum: assert (pausing_is_sum);
       f_total_is_both: assert (total_is_both);
+`endif
+`ifdef FZ_GOVERNOR_BUDGET
+      a_complete_charged: assume (complete_charged);
+      a_streams_placed: assume (streams_placed);
+      a_held_in_error: assume (held_in_error);
+      a_check_weight: assume (check_weight_current);
+      a_queue_pointers: assume (queue_pointers);
+      a_state_known: assume (state_known);
+      a_age_order: assume (age_order);
+      a_pick_weights: assume (pick_weights);
+`else
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
       f_held_in_error: assert (held_in_error);
       f_check_weight: assert (check_weight_current);
       f_queue_pointers: assert (queue_pointers);
+      f_state_known: assert (state_known);
+      f_age_order: assert (age_order);
+      f_pick_weights: assert (pick_weights);
+`endif
     end
   end
 `else
@@ -165,6 +253,9 @@ module fz_governor_props
   p_held_in_error: assert property (@(posedge clk) disable iff (!rst_n) held_in_error);
   p_check_weight: assert property (@(posedge clk) disable iff (!rst_n) check_weight_current);
   p_queue_pointers: assert property (@(posedge clk) disable iff (!rst_n) queue_pointers);
+  p_state_known: assert property (@(posedge clk) disable iff (!rst_n) state_known);
+  p_age_order: assert property (@(posedge clk) disable iff (!rst_n) age_order);
+  p_pick_weights: assert property (@(posedge clk) disable iff (!rst_n) pick_weights);
 `endif
 
 endmodule
@@ -195,7 +286,16 @@ bind fz_governor fz_governor_props u_props (
   .queue_storage_q       (u_weight.u_queue.storage_q),
   .queue_write_ptr_q     (u_weight.u_queue.write_ptr_q),
   .queue_read_ptr_q      (u_weight.u_queue.read_ptr_q),
-  .queue_count_q         (u_weight.u_queue.count_q)
+  .queue_count_q         (u_weight.u_queue.count_q),
+  .older_q               (u_age.older_q),
+  .pause_pick_q          (pause_pick_q),
+  .pause_weight_q        (pause_weight_q),
+  .paused_pick_q         (paused_pick_q),
+  .paused_weight_q       (paused_weight_q),
+  .resume_pick_q         (resume_pick_q),
+  .resume_weight_q       (resume_weight_q),
+  .timeout_stream        (timeout_stream),
+  .scan_weight_q         (scan_weight_q)
 );
 
 `endif
