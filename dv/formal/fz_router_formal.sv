@@ -177,6 +177,46 @@ module fz_router_formal
     end
   end
 
+  // Flits held by each input VC buffer
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][31:0] buffered;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][31:0] owed;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]       room_shape;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count
+    assign buffered[p][VC_UNICAST] = 32'(u_router.g_input[p].u_input.u_unicast.count_q);
+    assign buffered[p][VC_ESCAPE] = 32'(u_router.g_input[p].u_input.u_escape.count_q);
+    assign buffered[p][VC_MCAST] = 32'(u_router.g_input[p].u_input.u_mcast.count_q);
+    assign buffered[p][VC_RESP] = 32'(u_router.g_input[p].u_input.u_resp.count_q);
+
+    // Credits the output owes downstream: flits in its two stages and in the sink
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      logic [MCAST_DEPTH-1:0] room;
+      logic                   staged;
+      logic                   sent;
+
+      assign room = u_router.g_output[p].u_output.room_q[v];
+      assign staged = u_router.g_output[p].u_output.valid_s2_q
+                   && (u_router.g_output[p].u_output.vc_s2_q == VC_W'(v));
+      assign sent = router_link_flit[p].valid && (router_link_flit[p].vc == VC_W'(v));
+      assign owed[p][v] = 32'($countones(room)) + 32'(staged) + 32'(sent) + 32'(sink_held_q[p][v]);
+      assign room_shape[p][v] = ((room & (room + 1'b1)) == '0)
+                             && ((room & ~MCAST_DEPTH'((1 << vc_depth(v)) - 1)) == '0);
+    end
+  end
+
+  // Credits plus flits in flight equal the depth, at both ends of the router
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          assert (32'(source_credits_q[p][v]) + buffered[p][v] == vc_depth(v));
+          assert (owed[p][v] == vc_depth(v));
+          assert (room_shape[p][v]);
+        end
+      end
+    end
+  end
+
   // Check every output link
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -193,6 +233,8 @@ module fz_router_formal
           assert (32'(sink_held_q[p][v]) <= vc_depth(v));
           assert (32'(source_credits_q[p][v]) <= vc_depth(v));
 
+`ifndef FZ_ROUTER_INDUCTION
+
           // Heads only between packets, body flits only inside one
           assert (!arrived || (router_link_flit[p].head == !sink_open_q[p][v]));
 
@@ -204,6 +246,7 @@ module fz_router_formal
                   (router_link_flit[p].tail == (sink_seq_q[p][v] == sink_last_q[p][v])));
           assert (!arrived || !router_link_flit[p].head ||
                   (router_link_flit[p].tail == (header.length == '0)));
+`endif
         end
       end
     end
