@@ -4,6 +4,7 @@ depth 1
 
 [engines]
 smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define -DFZ_SMALL -DFZ_PROOF -DFORMAL -DFZ_GOVERNOR_BUDGET fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal

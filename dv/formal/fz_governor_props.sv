@@ -46,8 +46,12 @@ module fz_governor_props
   input logic [STREAMS-1:0]               resume_pick_q,
   input logic [BUDGET_W-1:0]              resume_weight_q,
   input logic [STREAM_W-1:0]              timeout_stream,
-  input logic [BUDGET_W-1:0]              scan_weight_q
+  input logic [BUDGET_W-1:0]              scan_weight_q,
+  input logic [BUDGET_W-1:0]              weight_result_q
 );
+
+  // Largest weight the weight unit can give: an 8-bit tile weight times every tile
+  localparam int unsigned WEIGHT_LIMIT = ((1 << WEIGHT_W) - 1) * NUM_TILES;
 
   logic [STREAMS-1:0] charged;
   logic [STREAMS-1:0] paused_or_pausing;
@@ -68,6 +72,7 @@ module fz_governor_props
   logic               state_known;
   logic               age_order;
   logic               pick_weights;
+  logic               weights_in_range;
   logic [STREAMS-1:0] opened;
   logic [STREAMS-1:0] known;
   logic [STREAMS-1:0] in_error;
@@ -148,6 +153,16 @@ module fz_governor_props
 
   assign state_known = &known;
 
+  // Weights within the range of the weight unit
+  always_comb begin
+    weights_in_range = 1'b1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (32'(weight_q[stream]) > WEIGHT_LIMIT) begin
+        weights_in_range = 1'b0;
+      end
+    end
+  end
+
   // Mark live entries of the weight queue
   logic [STREAMS-1:0] queue_live;
 
@@ -209,19 +224,52 @@ module fz_governor_props
   assign streams_placed = (&placed_once) && (&placed_queued);
 
 `ifdef FORMAL
+  // The totals are proved in four parts, each taking all four as held in the cycle before
+  // and showing its own for the cycle after. Together the parts show that the four hold
+  // after any cycle in which they held, which is induction of length 1. The status part
+  // then reads the budget off two of them in the same cycle.
+  logic totals_before_q;
+  logic total_at_most_live;
+
+  assign total_at_most_live = (32'(total_q) <= 32'(live_q));
+
+  initial totals_before_q = 1'b1;
+
+  always @(posedge clk) begin
+    totals_before_q <= !rst_n || (total_is_sum && pausing_is_sum && total_is_both
+                                  && total_at_most_live);
+  end
+
   // Check the current state, so the induction step assumes the invariants on it. The
-  // budget proof takes the structural invariants as assumptions once their own proof,
-  // which does not rely on the budget invariants, has passed.
+  // total proofs take the structural invariants as assumptions once their own proof,
+  // which does not rely on the totals, has passed.
   always @* begin
     if (rst_n) begin
-`ifndef FZ_GOVERNOR_STRUCTURE
+`ifdef FZ_GOVERNOR_CHARGED
+      f_total_is_sum: assert (total_is_sum);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_PAUSING
+      f_pausing_is_sum: assert (pausing_is_sum);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_BOTH
+      f_total_is_both: assert (total_is_both);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_LIVE
+      f_total_at_most_live: assert (total_at_most_live);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_BUDGET
+      f_budget: assert (budget_held);
+      f_total_in_live: assert (total_in_live);
+      a_total_is_both: assume (total_is_both);
+      a_total_at_most_live: assume (total_at_most_live);
+`elsif FZ_GOVERNOR_ALL
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
       f_total_is_sum: assert (total_is_sum);
       f_pausing_is_sum: assert (pausing_is_sum);
       f_total_is_both: assert (total_is_both);
 `endif
-`ifdef FZ_GOVERNOR_BUDGET
+`ifndef FZ_GOVERNOR_STRUCTURE
       a_complete_charged: assume (complete_charged);
       a_streams_placed: assume (streams_placed);
       a_held_in_error: assume (held_in_error);
@@ -230,6 +278,7 @@ module fz_governor_props
       a_state_known: assume (state_known);
       a_age_order: assume (age_order);
       a_pick_weights: assume (pick_weights);
+      a_weights_in_range: assume (weights_in_range);
 `else
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
@@ -239,7 +288,10 @@ module fz_governor_props
       f_state_known: assert (state_known);
       f_age_order: assert (age_order);
       f_pick_weights: assert (pick_weights);
+      f_weights_in_range: assert (weights_in_range);
 `endif
+      // The weight unit's result is cut free in the proofs, within the unit's range
+      a_weight_result: assume (32'(weight_result_q) <= WEIGHT_LIMIT);
     end
   end
 `else
@@ -256,6 +308,9 @@ module fz_governor_props
   p_state_known: assert property (@(posedge clk) disable iff (!rst_n) state_known);
   p_age_order: assert property (@(posedge clk) disable iff (!rst_n) age_order);
   p_pick_weights: assert property (@(posedge clk) disable iff (!rst_n) pick_weights);
+  p_weights_in_range: assert property (@(posedge clk) disable iff (!rst_n) weights_in_range);
+  p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
+                                    32'(weight_result_q) <= WEIGHT_LIMIT);
 `endif
 
 endmodule
@@ -295,7 +350,8 @@ bind fz_governor fz_governor_props u_props (
   .resume_pick_q         (resume_pick_q),
   .resume_weight_q       (resume_weight_q),
   .timeout_stream        (timeout_stream),
-  .scan_weight_q         (scan_weight_q)
+  .scan_weight_q         (scan_weight_q),
+  .weight_result_q       (u_weight.result_weight_q)
 );
 
 `endif

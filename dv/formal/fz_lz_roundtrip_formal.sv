@@ -159,6 +159,14 @@ module fz_lz_roundtrip_formal
       assume (rst_n);
       assume (message == message_q || cycle_q == '0);
     end
+
+    // Keep the high half of every byte at zero. The encoder and decoder only copy bytes
+    // and compare them for equality (the window compare is gated by its valid flags), so
+    // any message maps onto one with bytes of 0 to 15 by renaming its nonzero values, and
+    // the round trip of one gives the round trip of the other.
+    for (int index = 0; index < BYTES; index++) begin
+      assume (message[8*index+4+:4] == '0);
+    end
   end
 
   // The decoded bytes equal the message, and decoding ends within the bound

@@ -182,7 +182,18 @@ module fz_router_formal
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][31:0] owed;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]       room_shape;
 
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]       request_held;
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_count
+    // A wormhole VC requests only with a flit in its buffer
+    assign request_held[p][VC_UNICAST] = (u_router.g_input[p].u_input.u_unicast.request_q == '0)
+                                      || (u_router.g_input[p].u_input.u_unicast.count_q != '0);
+    assign request_held[p][VC_ESCAPE] = (u_router.g_input[p].u_input.u_escape.request_q == '0)
+                                     || (u_router.g_input[p].u_input.u_escape.count_q != '0);
+    assign request_held[p][VC_MCAST] = 1'b1;
+    assign request_held[p][VC_RESP] = (u_router.g_input[p].u_input.u_resp.request_q == '0)
+                                   || (u_router.g_input[p].u_input.u_resp.count_q != '0);
+
     assign buffered[p][VC_UNICAST] = 32'(u_router.g_input[p].u_input.u_unicast.count_q);
     assign buffered[p][VC_ESCAPE] = 32'(u_router.g_input[p].u_input.u_escape.count_q);
     assign buffered[p][VC_MCAST] = 32'(u_router.g_input[p].u_input.u_mcast.count_q);
@@ -212,6 +223,7 @@ module fz_router_formal
           assert (32'(source_credits_q[p][v]) + buffered[p][v] == vc_depth(v));
           assert (owed[p][v] == vc_depth(v));
           assert (room_shape[p][v]);
+          assert (request_held[p][v]);
         end
       end
     end
