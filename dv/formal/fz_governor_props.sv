@@ -73,6 +73,9 @@ module fz_governor_props
   logic               age_order;
   logic               pick_weights;
   logic               weights_in_range;
+  logic               charged_wraps_sum;
+  logic               pausing_wraps_sum;
+  logic               total_wraps_both;
   logic [STREAMS-1:0] opened;
   logic [STREAMS-1:0] known;
   logic [STREAMS-1:0] in_error;
@@ -208,6 +211,13 @@ module fz_governor_props
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
   assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
   assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
+
+  // The same three modulo the width of the totals, which the induction proves more easily.
+  // With every weight in range the sums stay far below that width, so each modular form
+  // gives the exact one in the same cycle.
+  assign charged_wraps_sum = (charged_q == (BUDGET_W + 1)'(charged_sum));
+  assign pausing_wraps_sum = (pausing_q == (BUDGET_W + 1)'(pausing_sum));
+  assign total_wraps_both = (total_q == (BUDGET_W + 1)'(charged_q + pausing_q));
   assign complete_charged = (!complete_pick_valid_q
                           || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
                               && (complete_pick_weight_q == weight_q[complete_pick_stream_q])))
@@ -236,7 +246,7 @@ module fz_governor_props
   initial totals_before_q = 1'b1;
 
   always @(posedge clk) begin
-    totals_before_q <= !rst_n || (total_is_sum && pausing_is_sum && total_is_both
+    totals_before_q <= !rst_n || (charged_wraps_sum && pausing_wraps_sum && total_wraps_both
                                   && total_at_most_live);
   end
 
@@ -246,13 +256,13 @@ module fz_governor_props
   always @* begin
     if (rst_n) begin
 `ifdef FZ_GOVERNOR_CHARGED
-      f_total_is_sum: assert (total_is_sum);
+      f_charged_wraps_sum: assert (charged_wraps_sum);
       a_totals_before: assume (totals_before_q);
 `elsif FZ_GOVERNOR_PAUSING
-      f_pausing_is_sum: assert (pausing_is_sum);
+      f_pausing_wraps_sum: assert (pausing_wraps_sum);
       a_totals_before: assume (totals_before_q);
 `elsif FZ_GOVERNOR_BOTH
-      f_total_is_both: assert (total_is_both);
+      f_total_wraps_both: assert (total_wraps_both);
       a_totals_before: assume (totals_before_q);
 `elsif FZ_GOVERNOR_LIVE
       f_total_at_most_live: assert (total_at_most_live);
@@ -260,7 +270,12 @@ module fz_governor_props
 `elsif FZ_GOVERNOR_BUDGET
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
-      a_total_is_both: assume (total_is_both);
+      f_total_is_sum: assert (total_is_sum);
+      f_pausing_is_sum: assert (pausing_is_sum);
+      f_total_is_both: assert (total_is_both);
+      a_charged_wraps_sum: assume (charged_wraps_sum);
+      a_pausing_wraps_sum: assume (pausing_wraps_sum);
+      a_total_wraps_both: assume (total_wraps_both);
       a_total_at_most_live: assume (total_at_most_live);
 `elsif FZ_GOVERNOR_ALL
       f_budget: assert (budget_held);
@@ -308,6 +323,11 @@ module fz_governor_props
   p_state_known: assert property (@(posedge clk) disable iff (!rst_n) state_known);
   p_age_order: assert property (@(posedge clk) disable iff (!rst_n) age_order);
   p_pick_weights: assert property (@(posedge clk) disable iff (!rst_n) pick_weights);
+  p_charged_wraps_sum: assert property (@(posedge clk) disable iff (!rst_n) charged_wraps_sum);
+  p_pausing_wraps_sum: assert property (@(posedge clk) disable iff (!rst_n) pausing_wraps_sum);
+  p_total_wraps_both: assert property (@(posedge clk) disable iff (!rst_n) total_wraps_both);
+  p_total_at_most_live: assert property (@(posedge clk) disable iff (!rst_n)
+                                         32'(total_q) <= 32'(live_q));
   p_weights_in_range: assert property (@(posedge clk) disable iff (!rst_n) weights_in_range);
   p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
                                     32'(weight_result_q) <= WEIGHT_LIMIT);
