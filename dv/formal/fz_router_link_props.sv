@@ -49,7 +49,10 @@ module fz_router_link_props
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][LENGTH_W-1:0] length_q;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0]  buffered;
+  // Only the length and the addressing field of an output header are checked.
+  /* verilator lint_off UNUSEDSIGNAL */
   fz_header_t [NUM_PORTS-1:0]                      out_header;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               credits_exact;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               buffers_exact;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               framing_ok;
@@ -144,16 +147,18 @@ module fz_router_link_props
   assign edge_quiet[PORT_LOCAL] = 1'b1;
 
   // A head leaves the Local port only at a router it is addressed to, and responses
-  // leave only toward the controller
+  // leave only toward the controller. The lower bounds are 0 on the edge routers, where
+  // these compares are constant.
+  /* verilator lint_off UNSIGNED */
+  /* verilator lint_off CMPCONST */
+  /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    fz_header_t     header;
     fz_ucast_addr_t target;
     fz_mcast_addr_t rect;
     int unsigned    target_x;
     int unsigned    target_y;
-    header = fz_header_t'(router_link_flit[PORT_LOCAL].data);
-    target = fz_ucast_addr_t'(header.addressing);
-    rect = fz_mcast_addr_t'(header.addressing);
+    target = fz_ucast_addr_t'(out_header[PORT_LOCAL].addressing);
+    rect = fz_mcast_addr_t'(out_header[PORT_LOCAL].addressing);
     target_x = (32'(target.tx) > LAST_X) ? LAST_X : 32'(target.tx);
     target_y = (32'(target.ty) > LAST_Y) ? LAST_Y : 32'(target.ty);
     exit_ok = 1'b1;
@@ -171,6 +176,9 @@ module fz_router_link_props
       exit_ok = 1'b0;
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on CMPCONST */
+  /* verilator lint_on UNSIGNED */
 
 `ifdef FORMAL
   always @* begin
