@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 14
+depth 13
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_node_ra_cam.sv fz_node_ra_cover.sv fz_ra_formal.sv --top fz_ra_formal

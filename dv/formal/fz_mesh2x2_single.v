@@ -1,6 +1,8 @@
-// Formal clock for the mesh harness
+// Single-clock wrapper for the mesh harness
 
-module fz_mesh2x2_clock (
+module fz_mesh2x2_single (
+  input         clk,
+  input         rst_n,
   input [3:0]   inject_valid,
   input [7:0]   inject_vc,
   input [127:0] inject_data
@@ -11,13 +13,12 @@ module fz_mesh2x2_clock (
   (* anyconst *) reg [1:0] watch_exit;
   (* anyconst *) reg [2:0] watch_index;
 
-  reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg started_q = 1'b0;
 
-  always @($global_clock) clk <= !clk;
+  always @(posedge clk) started_q <= 1'b1;
 
-  // Release reset at the second rising edge
-  always @(posedge clk) rst_n <= 1'b1;
+  // Reset in the first cycle only
+  always @* assume (rst_n == started_q);
 
   fz_mesh2x2_formal u_mesh (
     .clk         (clk),
