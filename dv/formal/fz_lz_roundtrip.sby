@@ -3,13 +3,12 @@ mode bmc
 depth 44
 
 [engines]
-abc bmc3
+smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_fifo.sv fz_lz_encoder.sv fz_lz_decoder.sv fz_lz_roundtrip_formal.sv --top fz_lz_roundtrip_formal
 prep -top fz_lz_roundtrip_formal
-# Give the undefined bits of the model any value, as the abc engines need
-setundef -anyseq
 
 [files]
 ../../rtl/fz_pkg.sv

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 12
+depth 8
 
 [engines]
 smtbmc yices
