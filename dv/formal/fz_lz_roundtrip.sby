@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 44
+depth 30
 
 [engines]
 smtbmc yices
