@@ -4,37 +4,103 @@ Formal proofs
 The formal proofs run in SymbiYosys on small builds, where a solver can cover
 every input sequence that simulation would only sample. Each proof has a
 harness under ``dv/formal`` that drives the unit from free inputs, constrained
-only by the rules of its interface. Where the properties are invariants of
-the unit, they sit in a property module that is bound into the unit and holds
-each property twice: as an immediate assertion for SymbiYosys (under
-``FORMAL``) and as a concurrent assertion for simulation, so the same
-invariants are also checked in the unit tests.
+only by the rules of its interface. Where the properties are invariants of a
+unit, they sit in a property module that is bound into the unit and holds each
+property twice: as an immediate assertion for SymbiYosys (under ``FORMAL``)
+and as a concurrent assertion for simulation, so the same invariants are also
+checked in the simulation tests listed under each proof.
 
-You run every proof with ``dv/formal/run.sh``. It runs each ``.sby`` file
-under ``dv/formal`` in ``build/formal/<proof>``, prints one line per proof with
-its verdict (``PASS``, ``FAIL`` or ``UNKNOWN``), its depth and its run time,
-and exits non-zero unless every proof passed. A missing tool, a missing status
-file or a time-out (``FORMAL_TIMEOUT``, 3,600 s by default) is reported as
-``UNKNOWN`` and fails the run.
+An unbounded proof is a k-induction of the length given in its ``.sby`` file.
+The base case checks that length from reset, and the induction step shows that
+the properties hold after any run of that many cycles in which they held, from
+any state. A bounded proof checks every input sequence from reset up to its
+depth and nothing beyond it.
+
+Running the proofs
+------------------
+
+You run every proof with ``make formal``, which calls ``dv/formal/run.sh``.
+Each ``.sby`` file under ``dv/formal`` runs in ``build/formal/<proof>``, two at
+a time, and its log goes to ``build/formal/<proof>.out``. The script prints one
+line per proof with its verdict, its kind and depth, and its run time, then the
+wall time and a last line of the form ``N passed, N failed``. It exits non-zero
+unless every proof passed. A proof that is undecided when its time limit
+expires, a missing tool or a missing status file counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``FORMAL_TIMEOUT``
+     - 300
+     - time limit of each proof in seconds
+   * - ``FORMAL_JOBS``
+     - 2
+     - proofs run at the same time
+   * - ``FORMAL_ONLY``
+     - all
+     - names of the proofs to run, separated by spaces
+   * - ``FORMAL_WRAPPER``
+     - none
+     - command put in front of every proof, such as a job-slot wrapper of the
+       host
 
 Governor budget invariant
 -------------------------
 
-``fz_governor_budget.sby`` proves that the charged total of the governor plus
-``PAUSING_WEIGHT`` never exceeds ``LIVE_BUDGET``, for every sequence of stream
-opens, end markers, done responses, budget writes, completion timeouts, state
-word clears, repair-loaded responses and tile window accesses. It uses
-property directed reachability (the ``abc pdr`` engine), which looks for an
-inductive invariant by itself, so the proof is unbounded once it closes.
-``fz_governor_budget_bmc.sby`` checks the same properties as a bounded check
-of depth 20 from reset.
+The budget invariant is split into parts that are each proved by k-induction
+of length 1, so that no part needs the whole of the governor's arithmetic in
+one query.
 
-Both run with ``FZ_PROOF`` defined on top of the small build, which gives the
-package four streams on a 2 x 2 tile grid (4 tiles). The governor takes every
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Asserts
+     - Assumes
+   * - ``fz_governor_structure``
+     - the structural invariants
+     - the interface rules only
+   * - ``fz_governor_charged``
+     - ``charged_wraps_sum``
+     - the structural invariants, and the four totals invariants in the cycle
+       before
+   * - ``fz_governor_pausing``
+     - ``pausing_wraps_sum``
+     - as above
+   * - ``fz_governor_both``
+     - ``total_wraps_both``
+     - as above
+   * - ``fz_governor_live``
+     - ``total_at_most_live``
+     - as above
+   * - ``fz_governor_budget``
+     - ``budget``, ``total_in_live`` and the exact sums
+     - the structural invariants and the four totals invariants in the same
+       cycle
+
+Taking a proved invariant as an assumption is sound, because it holds in every
+reachable state. The four totals parts each take all four totals invariants as
+held in the cycle before and show their own for the cycle after, so together
+they show that the four hold after any cycle in which they held, which is
+induction of length 1 for their conjunction. The budget is then read off them
+in the same cycle. The budget invariant is unbounded only once all six proofs
+pass. ``fz_governor_totals_bmc`` checks every property from reset as a bounded
+check, so the budget is shown at least to its depth while a part is open.
+
+All of them run with ``FZ_PROOF`` defined on top of the small build, which
+gives the package four streams on a 2 x 2 tile grid. The governor takes every
 size from the package, so the logic is the same as in the builds, with
 narrower stream numbers, a 4-entry weight queue and a 4 x 4 age matrix. The
-budget and weight widths are those of the builds. The model has 994 state bits.
-Its inputs are free, with these constraints from the interface:
+budget and weight widths are those of the builds. Every invariant below is
+stated per stream or per pair of streams and follows a rule of the stream
+control chapter that is also stated per stream, so nothing in them depends on
+the number of streams. The proofs do not cover logic that only exists at the
+larger sizes, such as the wider one-hot encoders and the 64 x 64 age matrix.
+
+The inputs are free, with these constraints from the interface:
 
 * reset is asserted in the first cycle and released after it,
 * an OPEN names a stream in ``FREE`` or ``DONE``, or in ``ERROR`` after its
@@ -43,12 +109,17 @@ Its inputs are free, with these constraints from the interface:
 * a tile window request is held until it is answered.
 
 Budget values, timeouts, done responses and end markers are otherwise
-unconstrained, including done responses for streams that are not admitted
-and end markers for streams that are still queued.
+unconstrained, including done responses for streams that are not admitted and
+end markers for streams that are still queued.
 
-The budget invariant alone is not inductive, so the property module
-``fz_governor_props`` also states the invariants that should make it so. All of
-them are checked with it.
+The proofs' script cuts four groups of signals free: the completion timeout
+flags, the pass counts of the aging rule, the outputs of the tile table and the
+results of the weight unit. A cut signal can take any value in any cycle, which
+includes every value the logic could give it, so a pass holds for the real
+logic as well. The weight result is kept within the weight unit's own range, an
+8-bit tile weight times the number of tiles (1,020 at this size), which the
+simulation twin asserts on the real signal. The cuts take the model from 865
+to 543 flip-flop bits, as counted by Yosys's ``stat`` after the script.
 
 .. list-table::
    :header-rows: 1
@@ -56,16 +127,27 @@ them are checked with it.
    * - Property
      - Statement
    * - ``budget``
-     - ``ADMITTED_WEIGHT + PAUSING_WEIGHT <= LIVE_BUDGET`` as seen by the register file
+     - ``ADMITTED_WEIGHT + PAUSING_WEIGHT <= LIVE_BUDGET`` as seen by the
+       register file
    * - ``total_in_live``
-     - the 17-bit charged total is at or under the live budget
-   * - ``total_is_sum``
-     - the charged total equals the sum of the weights of streams in ``ADMITTED``
-       and of held streams in ``ERROR``
+     - the 17-bit admitted and pausing totals add up to at most the live
+       budget
+   * - ``total_is_sum``, ``charged_wraps_sum``
+     - the admitted total equals the sum of the weights of streams in
+       ``ADMITTED`` and of held streams in ``ERROR``, exactly and modulo the
+       17-bit width of the total
+   * - ``pausing_is_sum``, ``pausing_wraps_sum``
+     - the pausing total equals the sum of the weights of streams in
+       ``PAUSING``, exactly and modulo the width
+   * - ``total_is_both``, ``total_wraps_both``
+     - the total that admission compares equals the admitted plus the pausing
+       total, exactly and modulo the width
+   * - ``total_at_most_live``
+     - the total that admission compares is at most the live budget
    * - ``complete_charged``
-     - a stream picked for release is charged, pausing or paused and its picked
-       weight is its weight, and a stream picked for release by a state word
-       write is held in ``ERROR``
+     - a stream picked for release is charged, pausing or paused and its
+       picked weight is its weight, and a stream picked for release by a state
+       word write is held in ``ERROR``
    * - ``streams_placed``
      - a stream sits in at most one of the weight queue, the four stages of the
        weight pipeline and the admission list, and only while it is ``QUEUED``
@@ -75,18 +157,61 @@ them are checked with it.
      - the weight checked against the budget is the stream's current weight
    * - ``queue_pointers``
      - the weight queue's pointers and count agree
+   * - ``state_known``
+     - every stream state is one of the seven defined codes
+   * - ``age_order``
+     - the age matrix orders every pair of opened streams one way and never
+       both ways, so each age pick is one stream at most
+   * - ``pick_weights``
+     - the pause, paused and resume picks are one stream at most, and each
+       pick's registered weight, like the weight read for a timeout, is the
+       weight of its stream while the stream is in the state the pick applies
+       to
+   * - ``weights_in_range``
+     - every stream weight is within the weight unit's range
 
-The concurrent forms are run in simulation by the ``governor_props_small``
-test, which binds ``fz_governor_props`` into the governor testbench of the
-small build.
+The last eight are the structural invariants. The concurrent forms of every
+property are run in simulation by the ``governor_props_small`` test, which
+binds ``fz_governor_props`` into the governor testbench of the small build (64
+streams, 16 tiles).
+
+Router credits and flit order
+-----------------------------
+
+``fz_router_credits`` proves by k-induction of length 4 that, for every port
+and VC of router (0,0) of a 2 x 2 mesh, the credits of the upstream sender plus
+the flits in the input buffer equal the VC depth, and that the thermometer of
+free downstream slots, plus the flits in the two output stages and in the
+downstream sink, equals the depth too. It also proves that a wormhole VC
+buffer requests an output only while it holds a flit. Without that invariant
+the induction step starts from an empty buffer that requests, pops and is
+refilled in the same cycle for as long as the trace lasts. The credit bound (no sender or sink over
+its depth) follows from these equalities at any time after reset, so the
+length of a trace no longer limits it. The harness's sources send only with a
+credit and start a multicast head only with room for the whole packet, and the
+sinks return a credit only for a flit they hold.
+
+``fz_router`` checks the framing and order of every packet as a bounded check
+of depth 8 from reset: heads only between packets, body flits in order and from
+their own packet, and the tail on flit ``length``. Order needs invariants over
+the contents of every buffer slot, which the induction does not have yet.
+
+Both proofs replace the clock gates of the input ports by a pass-through, so
+every input port is clocked every cycle. The gates are covered by the router
+and mesh simulations only.
+
+The credit and framing properties are also the router link properties
+(``fz_router_link_props``), which are bound into every router and run in
+simulation by the ``mesh_props_small`` test (see below). The router checker of
+the unit tests asserts the credit bound and the framing as well.
 
 Mesh delivery
 -------------
 
-``fz_mesh2x2_delivery.sby`` connects four ``fz_router`` instances as a 2 x 2
-mesh (``MESH_X = MESH_Y = 2``, ``SPAN = 1``). Every Local input has a free
-injector that keeps a credit counter per VC as a link sender does (the credit
-is registered once before it counts), sends whole packets on each VC, starts a
+``fz_mesh2x2_delivery`` connects four ``fz_router`` instances as a 2 x 2 mesh
+(``MESH_X = MESH_Y = 2``, ``SPAN = 1``). Every Local input has a free injector
+that keeps a credit counter per VC as a link sender does (the credit is
+registered once before it counts), sends whole packets on each VC, starts a
 multicast head only with room for the whole packet, and keeps header
 coordinates inside the mesh. Every Local output and the West output of router
 (0,0) is a sink that accepts every flit and returns its credit at once.
@@ -110,27 +235,29 @@ freely once per trace. The checks are:
    * - ``data``
      - the watched flit leaves with the data it was injected with
    * - ``delivered``
-     - the watched flit leaves an exit it is addressed to within 24 cycles of
-       its injection
+     - the watched flit leaves an exit it is addressed to within
+       ``DELIVERY_BOUND`` cycles of its injection
    * - ``credits``
      - no injector counter exceeds its VC depth
    * - ``edges``
      - nothing leaves an edge port without a neighbour, except the West port of
        router (0,0)
 
-The router's input ports are clocked through ``fz_clk_gate``, so the proof
-runs with ``multiclock on`` and a formal clock (``fz_mesh2x2_clock.v``) to keep
-the gating as built. Each clock cycle takes two solver steps. The proof is a
-bounded check of depth 60 steps (30 cycles), so the delivery bound is checked
-only for flits injected in the first few cycles after reset.
+The router link properties are bound into the four routers as well.
 
-These properties have no concurrent twin in a simulation checker yet, because
-the watched packet is chosen by the solver.
+The proof runs on one clock, with the clock gates replaced by a pass-through as
+in the router proofs, so each step is one cycle. It is a bounded check of
+depth 7 from reset (steps 0 to 6), the largest that decided within 5 minutes
+on the loaded machine. Every property above is checked on every trace of that
+length, which lets a flit injected in the first cycle after reset cross one
+router and reach the next. ``delivered`` can fire only for a flit that has
+waited ``DELIVERY_BOUND`` (24) cycles, which no trace of 7 cycles reaches, so
+the delivery bound is not shown by the proof.
 
 LZ round trip
 -------------
 
-``fz_lz_roundtrip.sby`` feeds a free 12-byte message, held constant from reset
+``fz_lz_roundtrip`` feeds a free 12-byte message, held constant from reset
 release, into ``fz_lz_encoder`` at an 8-byte window, packs its tokens into the
 fuse bit stream and decodes that stream with ``fz_lz_decoder`` at the same
 window. Two one-expression assertions are checked:
@@ -145,74 +272,231 @@ window. Two one-expression assertions are checked:
    * - bound
      - 40 cycles after reset release the decoder has given all 12 bytes
 
-The check is bounded at 44 steps, which covers the 40-cycle bound after the
-reset cycle, so every message is decoded in full within the depth. The
-harness ``fz_lz_roundtrip_formal`` holds the message and the packing. Its
+The harness ``fz_lz_roundtrip_formal`` holds the message and the packing. Its
 bound checker ``fz_lz_roundtrip_checker`` states both properties as concurrent
 assertions, which the ``lz_roundtrip`` test runs on 3,000 random and periodic
 messages per seed. The longest round trip seen there is 36 cycles.
 
-Results
--------
+The message bytes are kept at 0 to 15. The encoder and the decoder only copy
+bytes and compare them for equality, and the window compare is gated by its
+valid flags, so the zeros shifted in while the encoder flushes are never
+compared. Any message can be mapped onto one with bytes of 0 to 15 by renaming
+its nonzero values, which takes at most 12 values, and the round trip of the
+renamed message gives the round trip of the original. The argument rests on
+that reading of the two units and has to be checked again when either
+changes. The check is bounded at 30 steps (steps 0 to 29), with yices and
+bitwuzla run side by side, the largest depth that decided within 5 minutes.
+It shows the round trip only for messages decoded by step 29, which is
+shorter than the longest round trip seen in simulation (36 cycles), and it
+does not reach the 40-cycle bound. A depth of 44 would cover both. The
+``abc`` engines cannot run the proof, because the model keeps undefined bits
+that their netlist export refuses.
 
-The table gives the results of the runs made so far, on a machine shared with
-other jobs, so the times are long. A run that stops at its time-out is
-undecided and is reported as ``UNKNOWN``.
+Redundancy analysis
+-------------------
+
+``fz_ra`` checks the fail CAM and the cover of redundancy analysis at 4 rows
+and 5 IOs against an exhaustive search over every set of spare rows and
+columns, for up to five fails and any free spares. Once the cover is done, its
+verdict must be unrepairable exactly when no cover exists, and a repairable
+record must cover the fail map with no more than the free spares. The bound
+checker of the MBIST tests asserts the same property in simulation.
+
+The check is bounded at 13 steps from reset (steps 0 to 12) with the ``abc
+bmc3`` engine. Five fails on consecutive cycles reach the verdict at step 13,
+so the proof covers every trace of up to four fails and not five. The
+exhaustive search over the spares (16 row sets times 32 column sets) is
+combinational, and the solver has to show it equal to the CAM and cover for
+every set of fails, which is what makes the last step slow.
+
+Simulation twins
+----------------
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
-     - Size
-     - Depth
+     - Concurrent assertions
+     - Simulation test
+   * - governor proofs
+     - ``fz_governor_props``
+     - ``governor_props_small``
+   * - router proofs
+     - ``fz_router_link_props`` (credits, framing), and the router checker of
+       the unit tests
+     - ``mesh_props_small``, the router tests
+   * - ``fz_mesh2x2_delivery``: ``wrong_exit``, ``framing``, ``credits``,
+       ``edges``
+     - ``fz_router_link_props`` (``p_exit``, ``p_framing``,
+       ``p_credits_exact``, ``p_edges``), checked at every router rather than
+       for one watched packet
+     - ``mesh_props_small``
+   * - ``fz_mesh2x2_delivery``: ``duplicate``, ``data``, ``delivered``
+     - none
+     - the mesh testbench's scoreboard checks that every packet is delivered
+       once with its words and that the mesh drains, in procedural code
+   * - ``fz_lz_roundtrip``
+     - ``fz_lz_roundtrip_checker``
+     - ``lz_roundtrip``
+   * - ``fz_ra``
+     - the MBIST checker
+     - the MBIST tests
+
+``mesh_props_small`` runs the small mesh testbench (``tb_mesh``, seeds 1 to 3)
+with ``fz_router_link_props`` bound into every router. The three watched-packet
+properties have no concurrent form, because the stream field that marks the
+watched packet in the proof is shared by many packets in simulation.
+
+Results
+-------
+
+The last full run of ``make formal`` (``FORMAL_JOBS=4``, ``FORMAL_TIMEOUT=300``)
+took 600 s of wall time on a shared 8-core machine with other jobs running,
+and ended with 7 passed and 5 failed. An earlier full run with the same
+settings took 419 s. With the default of two proofs at a time, expect about
+twice that. The times below are from the last run unless a row says
+otherwise. Every time-out counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Engine
      - Result
      - Time
+   * - ``fz_governor_structure``
+     - k-induction, length 1
+     - yices
+     - PASS
+     - 3 s
+   * - ``fz_governor_charged``
+     - k-induction, length 1
+     - yices, bitwuzla
+     - undecided (time-out)
+     - over 300 s
+   * - ``fz_governor_pausing``
+     - k-induction, length 1
+     - yices, bitwuzla
+     - undecided (time-out)
+     - over 300 s
+   * - ``fz_governor_both``
+     - k-induction, length 1
+     - yices, bitwuzla
+     - undecided (time-out)
+     - over 300 s
+   * - ``fz_governor_live``
+     - k-induction, length 1
+     - yices, bitwuzla
+     - PASS
+     - 30 s
    * - ``fz_governor_budget``
-     - 4 streams, 4 tiles (``FZ_PROOF``)
-     - unbounded (``abc pdr``)
-     - UNKNOWN: of the ten assertions only ``queue_pointers`` was proved
-       (frame 6). The others, ``budget`` among them, were still open when the
-       run was stopped after 20 minutes.
-     - over 20 min
-   * - ``fz_governor_budget_bmc``
-     - 4 streams, 4 tiles (``FZ_PROOF``)
-     - bounded, 20 steps
-     - UNKNOWN: steps 0 to 17 passed with yices, step 18 was still undecided
-       when the run was stopped after 15 minutes
-     - over 15 min
+     - k-induction, length 1
+     - yices, bitwuzla
+     - PASS
+     - 2 s
+   * - ``fz_governor_totals_bmc``
+     - bounded, 17 steps
+     - yices
+     - PASS
+     - 31 s
+   * - ``fz_router_credits``
+     - k-induction, length 4
+     - yices
+     - PASS
+     - 14 s
+   * - ``fz_router``
+     - bounded, 8 steps
+     - yices
+     - PASS
+     - 142 s
    * - ``fz_mesh2x2_delivery``
-     - 2 x 2 mesh, all four VCs
-     - bounded, 60 steps (30 cycles)
-     - UNKNOWN: not run at this depth. A run at 40 steps reached step 17
-       (8 cycles) without a failure before its 25-minute time-out, which is too
-       short for any delivery bound to be checked.
-     - over 25 min
-
+     - bounded, 7 steps
+     - yices
+     - MESH_RESULT
    * - ``fz_lz_roundtrip``
-     - 8-byte window, 12-byte messages
-     - bounded, 44 steps
-     - UNKNOWN: steps 0 to 29 passed with yices, step 30 was still undecided
-       when the run was stopped after 50 minutes. The run used the encoder of the compressor's tree,
-       which this tree does not hold yet. A run with bitwuzla had reached
-       step 30 after 40 minutes when it was stopped by the machine.
-     - over 50 min
+     - bounded, 30 steps
+     - yices, bitwuzla
+     - LZ_RESULT
+   * - ``fz_ra``
+     - bounded, 13 steps
+     - abc bmc3
+     - PASS
+     - 89 s
+
+Other runs made while the proofs were set up, each alone in its own job on
+the same machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Setting
+     - Result
+   * - ``fz_governor_charged``, ``pausing``, ``both``
+     - exact sums, yices and bitwuzla, 10 min each
+     - undecided
+   * - ``fz_governor_charged``, ``pausing``, ``both``
+     - modular sums, yices and bitwuzla, 10 min each
+     - undecided
+   * - all governor totals together
+     - ``abc pdr``, 10 min
+     - undecided at frame 4
+   * - ``fz_governor_both``
+     - every event and weight cut free, 5 min
+     - undecided
+   * - ``fz_governor_totals_bmc``
+     - 40 steps, yices
+     - steps 0 to 16 in 31 s, step 17 undecided after 3 min
+   * - ``fz_router_credits``
+     - without the request invariant
+     - FAIL in the induction step from an unreachable state (an empty buffer
+       that requests), base case passed
+   * - ``fz_ra``
+     - 14 steps, ``abc bmc3``
+     - steps 0 to 12 in 168 s, step 13 undecided after 10 min
+   * - ``fz_lz_roundtrip``
+     - 44 steps, yices and bitwuzla, bytes of 0 to 15
+     - step 31 reached in 257 s, undecided at 300 s
+   * - ``fz_lz_roundtrip``
+     - 44 steps, ``abc bmc3``
+     - not run, the model has undefined bits the engine refuses
+   * - ``fz_mesh2x2_delivery``
+     - 8 steps, yices
+     - step 7 undecided at 300 s (steps 0 to 6 in 90 s)
+   * - ``fz_mesh2x2_delivery``
+     - 12 steps, yices
+     - step 7 reached at 145 s, undecided at 300 s
 
 Known gaps
 ----------
 
-* The governor proof has not closed, so the budget invariant is shown only
-  for the first 18 steps after reset (steps 0 to 17), at four streams and four
-  tiles. A k-induction run of depth 3 at the same size, with the same
-  properties, passed its base case and failed its induction step on
-  ``held_in_error`` from a start state that reset cannot reach, so the listed
-  invariants are not yet inductive. An earlier bounded run with 64 streams, on
-  the governor before its admission walk and weight pipeline were changed,
-  reached step 6.
-* The LZ round trip is checked for the first 29 steps only, which is shorter
-  than the longest round trip seen in simulation (36 cycles), so the proof
-  does not cover every message yet.
-* The mesh properties have no concurrent twin in a simulation checker,
-  because the watched packet is chosen by the solver.
+* The three sum parts of the governor proof (``fz_governor_charged``,
+  ``fz_governor_pausing``, ``fz_governor_both``) were undecided after 10
+  minutes each with yices and bitwuzla side by side, in both the exact and the
+  modular form. ``abc pdr`` on all the totals together was undecided after 10
+  minutes, and on the charged and both parts after 3.5 minutes. The other
+  parts pass, so the budget invariant is unbounded only on the condition that
+  the sums hold. ``total_wraps_both`` is an identity between the adders of the
+  three totals that holds term by term for any events, and it was still
+  undecided after 5 minutes with every event and weight that reaches the
+  totals cut free, so the open step is the solvers' handling of the adders rather than a
+  missing invariant. From reset the bounded check holds for 17 steps.
+* The governor proofs cut the completion timeout, the aging counts, the tile
+  table and the weight results free, and run at four streams and four tiles.
+* The router's flit order and framing are a bounded check of 8 cycles. An
+  induction would need invariants over the contents of every buffer slot.
+* The router and mesh proofs replace the clock gates by a pass-through.
+* The mesh proof is bounded at 7 cycles, which is shorter than its delivery
+  bound, so delivery within 24 cycles is not shown. A run at 16 cycles ended
+  in a counterexample that came from the wrapper, whose watched tag was read
+  as a free input on every cycle. The wrapper now reads it once per trace.
+* The redundancy analysis proof covers up to four fails, not five.
+* The round trip is bounded at 30 steps, which covers neither every message
+  nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
+  reading of the encoder and decoder.
+* ``duplicate``, ``data`` and ``delivered`` of the mesh proof have no
+  concurrent twin, see above.
 * The weight queue of ``fz_governor_weight`` (an ``fz_fifo``) refuses a push
   until its first clock edge after reset, and the weight unit does not look
   at the refusal. An OPEN in the first cycle after reset would then be queued

@@ -235,9 +235,11 @@ Targets
    * - Power: admitted weight at or under the budget every cycle
      - Asserted every cycle in the governor's checker during every test as
        admitted plus pausing at or under the live budget, and checked against
-       the testbench model every cycle in the governor tests. The proof in
-       ``make formal`` is undecided, and the bounded check holds for 18 steps
-       (see below).
+       the testbench model every cycle in the governor tests. In ``make
+       formal`` the structural invariants, the total-at-most-live part and
+       the budget read-off are proved unbounded, but the three sum parts were
+       undecided, so the invariant is shown unbounded only on the condition
+       that the sums hold, and from reset for 17 steps (see below).
    * - Power: 90% average utilization with 64 queued groups
      - Met on the test case, with almost no margin.
        ``top_budget_utilization_large`` in ``make test`` measured 90.1% of a
@@ -474,26 +476,24 @@ Checks that do not pass yet
        Verilator command, run alone on the final RTL, passed with no warning,
        and the other seven lint checks passed.
    * - ``make formal``
-     - Outside CI. The redundancy analysis proof (``fz_ra``, bounded depth
-       14) had not decided its last step when it was last run. Steps 0 to 12
-       passed, which covers every trace of up to four fails, and the run was cut
-       off after 40 minutes with the assertions of step 13 undecided, so five
-       fails are not yet shown.
-       The same property is asserted in simulation by the MBIST checker. The router proof passes at a bound of 8 cycles, which is
-       too short to show a credit overrun on a 4-flit VC, and it replaces the
-       clock gates with a pass-through. The governor properties cover the two-phase
-       decrease (admitted plus pausing at or under the live budget, both
-       totals equal to the sums over the stream states). They now run with
-       four streams on a 2 x 2 grid (``FZ_PROOF``). The unbounded proof
-       (``fz_governor_budget``, property directed reachability) was undecided
-       after 20 minutes, with one supporting invariant proved and the budget
-       invariant open. The bounded check (``fz_governor_budget_bmc``) passed
-       steps 0 to 17 and was stopped in step 18 after 15 minutes, so the
-       invariant is shown for the first 18 cycles from reset. A k-induction
-       run of depth 3 failed its induction step from an unreachable state, so
-       the supporting invariants are not yet strong enough. The 2 x 2 mesh delivery
-       proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
-       not written, and the mesh properties have no simulation twin yet.
+     - Outside CI. The last full run passed 7 of 12 proofs in 600 s with
+       four proofs at a time (see the formal proofs chapter). The governor's
+       sum parts (``fz_governor_charged``, ``fz_governor_pausing``,
+       ``fz_governor_both``) are undecided at their 300 s limit and were
+       undecided after 10 minutes with yices and bitwuzla, so the unbounded
+       budget proof is incomplete. The bounded check of every governor
+       property holds for steps 0 to 16. The redundancy analysis proof covers
+       up to four fails (13 steps), and the first step with five fails was
+       undecided after 10 minutes. The router's flit order is a bounded check
+       of 8 cycles, because its induction needs invariants over every buffer
+       slot. The mesh proof is bounded at 7 cycles, so its delivery bound of
+       24 cycles is not shown. The round trip is bounded at 30 steps, short
+       of the 36-cycle round trips seen in simulation and of its 40-cycle
+       bound. The router and mesh proofs replace the clock gates by a
+       pass-through. The governor proofs run at four streams and four tiles,
+       with the timeout, aging, tile table and weight results cut free. The
+       mesh proof's ``duplicate``, ``data`` and ``delivered`` have no
+       concurrent twin. The stream buffer proof is not written.
    * - ``make coverage``
      - Not built yet. It needs every testbench to pass under Verilator, which
        is not shown yet (see the next row).
@@ -529,8 +529,8 @@ Checks that do not pass yet
    * - ``make pnr``
      - Not run on any block. The equivalence step is not written.
    * - ``fz_lz_roundtrip`` proof
-     - Outside CI. Not yet decided at its 44-step depth, see the formal
-       proofs chapter.
+     - Outside CI. Bounded at 30 steps, the largest depth that decided within
+       5 minutes, see the formal proofs chapter.
    * - ``diag_subset`` under Verilator
      - Not run. Its manifest says ``verilator: no``. A Verilator build of the
        small build with the gate netlist in all 16 tiles had not finished
