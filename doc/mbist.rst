@@ -257,6 +257,6 @@ that every verdict equals an exhaustive search of the memory's fail map and
 that every record covers that map with the free spares. The same property is
 checked with SymbiYosys (``dv/formal/fz_ra.sby``, run by ``make formal``) on
 the fail CAM and cover at 4 rows and 5 IOs for up to five fails with any free
-spares, as a bounded check of depth 14 from reset. That depth reaches the
-verdict for five fails on consecutive cycles, the tightest spacing the
-pipeline sees, and for fewer fails with gaps.
+spares, as a bounded check of depth 13 from reset. That depth reaches the
+verdict for up to four fails, and the proof does not yet cover five (see the
+formal proofs chapter).
