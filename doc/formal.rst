@@ -185,11 +185,11 @@ free downstream slots, plus the flits in the two output stages and in the
 downstream sink, equals the depth too. It also proves that a wormhole VC
 buffer requests an output only while it holds a flit. Without that invariant
 the induction step starts from an empty buffer that requests, pops and is
-refilled in the same cycle for as long as the trace lasts. The credit bound (no sender or sink over
-its depth) follows from these equalities at any time after reset, so the
-length of a trace no longer limits it. The harness's sources send only with a
-credit and start a multicast head only with room for the whole packet, and the
-sinks return a credit only for a flit they hold.
+refilled in the same cycle for as long as the trace lasts. The credit bound
+(no sender or sink over its depth) follows from these equalities at any time
+after reset, so the length of a trace no longer limits it. The harness's
+sources send only with a credit and start a multicast head only with room for
+the whole packet, and the sinks return a credit only for a flit they hold.
 
 ``fz_router`` checks the framing and order of every packet as a bounded check
 of depth 8 from reset: heads only between packets, body flits in order and from
@@ -413,11 +413,13 @@ otherwise. Every time-out counts as a failure.
    * - ``fz_mesh2x2_delivery``
      - bounded, 7 steps
      - yices
-     - MESH_RESULT
+     - PASS (run alone after the full run, which had it at 8 steps)
+     - 127 s
    * - ``fz_lz_roundtrip``
      - bounded, 30 steps
      - yices, bitwuzla
-     - LZ_RESULT
+     - PASS (run alone after the full run, which had it at 44 steps)
+     - 36 s
    * - ``fz_ra``
      - bounded, 13 steps
      - abc bmc3
@@ -480,8 +482,9 @@ Known gaps
   the sums hold. ``total_wraps_both`` is an identity between the adders of the
   three totals that holds term by term for any events, and it was still
   undecided after 5 minutes with every event and weight that reaches the
-  totals cut free, so the open step is the solvers' handling of the adders rather than a
-  missing invariant. From reset the bounded check holds for 17 steps.
+  totals cut free, so the open step is the solvers' handling of the adders
+  rather than a missing invariant. From reset the bounded check holds for 17
+  steps.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
 * The router's flit order and framing are a bounded check of 8 cycles. An
