@@ -352,8 +352,11 @@ Results
 
 The last full run of ``make formal`` (``FORMAL_JOBS=4``, ``FORMAL_TIMEOUT=300``)
 took 600 s of wall time on a shared 8-core machine with other jobs running,
-and ended with 7 passed and 5 failed. An earlier full run with the same
-settings took 419 s. With the default of two proofs at a time, expect about
+and ended with 7 passed and 5 failed. That run still had the round trip at
+44 steps and the mesh proof at 8, and both timed out. At the depths now in
+their files they passed when run alone, so a full run should end with 9
+passed and 3 failed, which has not been run as a whole. An earlier full run
+with the same settings took 419 s. With the default of two proofs at a time, expect about
 twice that. The times below are from the last run unless a row says
 otherwise. Every time-out counts as a failure.
 

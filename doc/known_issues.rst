@@ -477,7 +477,8 @@ Checks that do not pass yet
        and the other seven lint checks passed.
    * - ``make formal``
      - Outside CI. The last full run passed 7 of 12 proofs in 600 s with
-       four proofs at a time (see the formal proofs chapter). The governor's
+       four proofs at a time, and the round trip and mesh proofs passed
+       alone afterwards at their new depths (see the formal proofs chapter). The governor's
        sum parts (``fz_governor_charged``, ``fz_governor_pausing``,
        ``fz_governor_both``) are undecided at their 300 s limit and were
        undecided after 10 minutes with yices and bitwuzla, so the unbounded
