@@ -462,7 +462,8 @@ the same machine:
      - steps 0 to 12 in 168 s, step 13 undecided after 10 min
    * - ``fz_lz_roundtrip``
      - 44 steps, yices and bitwuzla, bytes of 0 to 15
-     - step 31 reached in 257 s, undecided at 300 s
+     - step 31 reached in 257 s in the full run and in 156 s alone, and
+       undecided at 300 s both times
    * - ``fz_lz_roundtrip``
      - 44 steps, ``abc bmc3``
      - not run, the model has undefined bits the engine refuses
