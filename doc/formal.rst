@@ -503,7 +503,8 @@ Known gaps
   nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
   reading of the encoder and decoder.
 * ``duplicate``, ``data`` and ``delivered`` of the mesh proof have no
-  concurrent twin, see above.
+  concurrent twin, see above. Neither has the router proof's invariant that a
+  wormhole VC buffer requests only while it holds a flit.
 * The weight queue of ``fz_governor_weight`` (an ``fz_fifo``) refuses a push
   until its first clock edge after reset, and the weight unit does not look
   at the refusal. An OPEN in the first cycle after reset would then be queued
