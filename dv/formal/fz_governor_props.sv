@@ -37,8 +37,21 @@ module fz_governor_props
   input logic [STREAM_W-1:0]              queue_storage_q [STREAMS],
   input logic [QUEUE_PTR_W-1:0]           queue_write_ptr_q,
   input logic [QUEUE_PTR_W-1:0]           queue_read_ptr_q,
-  input logic [STREAM_W:0]                queue_count_q
+  input logic [STREAM_W:0]                queue_count_q,
+  input logic [STREAMS-1:0][STREAMS-1:0]  older_q,
+  input logic [STREAMS-1:0]               pause_pick_q,
+  input logic [BUDGET_W-1:0]              pause_weight_q,
+  input logic [STREAMS-1:0]               paused_pick_q,
+  input logic [BUDGET_W-1:0]              paused_weight_q,
+  input logic [STREAMS-1:0]               resume_pick_q,
+  input logic [BUDGET_W-1:0]              resume_weight_q,
+  input logic [STREAM_W-1:0]              timeout_stream,
+  input logic [BUDGET_W-1:0]              scan_weight_q,
+  input logic [BUDGET_W-1:0]              weight_result_q
 );
+
+  // Largest weight the weight unit can give: an 8-bit tile weight times every tile
+  localparam int unsigned WEIGHT_LIMIT = ((1 << WEIGHT_W) - 1) * NUM_TILES;
 
   logic [STREAMS-1:0] charged;
   logic [STREAMS-1:0] paused_or_pausing;
@@ -56,6 +69,16 @@ module fz_governor_props
   logic               check_weight_current;
   logic               queue_pointers;
   logic               streams_placed;
+  logic               state_known;
+  logic               age_order;
+  logic               pick_weights;
+  logic               weights_in_range;
+  logic               charged_wraps_sum;
+  logic               pausing_wraps_sum;
+  logic               total_wraps_both;
+  logic [STREAMS-1:0] opened;
+  logic [STREAMS-1:0] known;
+  logic [STREAMS-1:0] in_error;
 
   // Count charged and pausing streams
   always_comb begin
@@ -73,9 +96,74 @@ module fz_governor_props
     end
   end
 
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pause_class
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
     assign paused_or_pausing[stream] = (state_q[stream] == STREAM_PAUSING)
                                     || (state_q[stream] == STREAM_PAUSED);
+    assign in_error[stream] = (state_q[stream] == STREAM_ERROR);
+  end
+
+  // Valid state codes and streams opened since reset
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_known
+    assign known[stream] = (state_q[stream] inside {STREAM_FREE, STREAM_QUEUED, STREAM_ADMITTED,
+                                                    STREAM_PAUSING, STREAM_PAUSED, STREAM_DONE,
+                                                    STREAM_ERROR});
+    assign opened[stream] = (state_q[stream] != STREAM_FREE);
+  end
+
+  // Age matrix is a strict order over opened streams, so age picks are one-hot
+  always_comb begin
+    age_order = 1'b1;
+    for (int row = 0; row < STREAMS; row++) begin
+      if (older_q[row][row]) begin
+        age_order = 1'b0;
+      end
+      for (int column = 0; column < STREAMS; column++) begin
+        if ((row != column) && older_q[row][column] && older_q[column][row]) begin
+          age_order = 1'b0;
+        end
+        if ((row != column) && opened[row] && opened[column]
+            && !older_q[row][column] && !older_q[column][row]) begin
+          age_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Registered picks carry the weight of the stream they apply to
+  always_comb begin
+    pick_weights = ((pause_pick_q & (pause_pick_q - 1'b1)) == '0)
+                && ((paused_pick_q & (paused_pick_q - 1'b1)) == '0)
+                && ((resume_pick_q & (resume_pick_q - 1'b1)) == '0);
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (pause_pick_q[stream] && (state_q[stream] == STREAM_ADMITTED)
+          && (pause_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+      if (paused_pick_q[stream] && (state_q[stream] == STREAM_PAUSING)
+          && (paused_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+      if (resume_pick_q[stream] && (state_q[stream] == STREAM_PAUSED)
+          && (resume_weight_q != weight_q[stream])) begin
+        pick_weights = 1'b0;
+      end
+    end
+    if (((state_q[timeout_stream] == STREAM_ADMITTED) || (state_q[timeout_stream] == STREAM_PAUSING))
+        && (scan_weight_q != weight_q[timeout_stream])) begin
+      pick_weights = 1'b0;
+    end
+  end
+
+  assign state_known = &known;
+
+  // Weights within the range of the weight unit
+  always_comb begin
+    weights_in_range = 1'b1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (32'(weight_q[stream]) > WEIGHT_LIMIT) begin
+        weights_in_range = 1'b0;
+      end
+    end
   end
 
   // Mark live entries of the weight queue
@@ -123,6 +211,13 @@ module fz_governor_props
   assign total_is_sum = (SUM_W'(charged_q) == charged_sum);
   assign pausing_is_sum = (SUM_W'(pausing_q) == pausing_sum);
   assign total_is_both = (32'(total_q) == 32'(charged_q) + 32'(pausing_q));
+
+  // The same three modulo the width of the totals, which the induction proves more easily.
+  // With every weight in range the sums stay far below that width, so each modular form
+  // gives the exact one in the same cycle.
+  assign charged_wraps_sum = (charged_q == (BUDGET_W + 1)'(charged_sum));
+  assign pausing_wraps_sum = (pausing_q == (BUDGET_W + 1)'(pausing_sum));
+  assign total_wraps_both = (total_q == (BUDGET_W + 1)'(charged_q + pausing_q));
   assign complete_charged = (!complete_pick_valid_q
                           || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
                               && (complete_pick_weight_q == weight_q[complete_pick_stream_q])))
@@ -131,7 +226,7 @@ module fz_governor_props
                                  && (state_q[clear_pick_stream_q] == STREAM_ERROR)
                                  && held_q[clear_pick_stream_q]
                                  && (clear_pick_weight_q == weight_q[clear_pick_stream_q])));
-  assign held_in_error = (held_q & ~charged) == '0;
+  assign held_in_error = ((held_q & ~in_error) == '0);
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
   assign queue_pointers = (queue_count_q <= (STREAM_W + 1)'(STREAMS))
@@ -139,19 +234,79 @@ module fz_governor_props
   assign streams_placed = (&placed_once) && (&placed_queued);
 
 `ifdef FORMAL
-  // Check the current state, so the induction step assumes the invariants on it
+  // The totals are proved in four parts, each taking all four as held in the cycle before
+  // and showing its own for the cycle after. Together the parts show that the four hold
+  // after any cycle in which they held, which is induction of length 1. The status part
+  // then reads the budget off two of them in the same cycle.
+  logic totals_before_q;
+  logic total_at_most_live;
+
+  assign total_at_most_live = (32'(total_q) <= 32'(live_q));
+
+  initial totals_before_q = 1'b1;
+
+  always @(posedge clk) begin
+    totals_before_q <= !rst_n || (charged_wraps_sum && pausing_wraps_sum && total_wraps_both
+                                  && total_at_most_live);
+  end
+
+  // Check the current state, so the induction step assumes the invariants on it. The
+  // total proofs take the structural invariants as assumptions once their own proof,
+  // which does not rely on the totals, has passed.
   always @* begin
     if (rst_n) begin
+`ifdef FZ_GOVERNOR_CHARGED
+      f_charged_wraps_sum: assert (charged_wraps_sum);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_PAUSING
+      f_pausing_wraps_sum: assert (pausing_wraps_sum);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_BOTH
+      f_total_wraps_both: assert (total_wraps_both);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_LIVE
+      f_total_at_most_live: assert (total_at_most_live);
+      a_totals_before: assume (totals_before_q);
+`elsif FZ_GOVERNOR_BUDGET
       f_budget: assert (budget_held);
       f_total_in_live: assert (total_in_live);
       f_total_is_sum: assert (total_is_sum);
       f_pausing_is_sum: assert (pausing_is_sum);
       f_total_is_both: assert (total_is_both);
+      a_charged_wraps_sum: assume (charged_wraps_sum);
+      a_pausing_wraps_sum: assume (pausing_wraps_sum);
+      a_total_wraps_both: assume (total_wraps_both);
+      a_total_at_most_live: assume (total_at_most_live);
+`elsif FZ_GOVERNOR_ALL
+      f_budget: assert (budget_held);
+      f_total_in_live: assert (total_in_live);
+      f_total_is_sum: assert (total_is_sum);
+      f_pausing_is_sum: assert (pausing_is_sum);
+      f_total_is_both: assert (total_is_both);
+`endif
+`ifndef FZ_GOVERNOR_STRUCTURE
+      a_complete_charged: assume (complete_charged);
+      a_streams_placed: assume (streams_placed);
+      a_held_in_error: assume (held_in_error);
+      a_check_weight: assume (check_weight_current);
+      a_queue_pointers: assume (queue_pointers);
+      a_state_known: assume (state_known);
+      a_age_order: assume (age_order);
+      a_pick_weights: assume (pick_weights);
+      a_weights_in_range: assume (weights_in_range);
+`else
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
       f_held_in_error: assert (held_in_error);
       f_check_weight: assert (check_weight_current);
       f_queue_pointers: assert (queue_pointers);
+      f_state_known: assert (state_known);
+      f_age_order: assert (age_order);
+      f_pick_weights: assert (pick_weights);
+      f_weights_in_range: assert (weights_in_range);
+`endif
+      // The weight unit's result is cut free in the proofs, within the unit's range
+      a_weight_result: assume (32'(weight_result_q) <= WEIGHT_LIMIT);
     end
   end
 `else
@@ -165,6 +320,17 @@ module fz_governor_props
   p_held_in_error: assert property (@(posedge clk) disable iff (!rst_n) held_in_error);
   p_check_weight: assert property (@(posedge clk) disable iff (!rst_n) check_weight_current);
   p_queue_pointers: assert property (@(posedge clk) disable iff (!rst_n) queue_pointers);
+  p_state_known: assert property (@(posedge clk) disable iff (!rst_n) state_known);
+  p_age_order: assert property (@(posedge clk) disable iff (!rst_n) age_order);
+  p_pick_weights: assert property (@(posedge clk) disable iff (!rst_n) pick_weights);
+  p_charged_wraps_sum: assert property (@(posedge clk) disable iff (!rst_n) charged_wraps_sum);
+  p_pausing_wraps_sum: assert property (@(posedge clk) disable iff (!rst_n) pausing_wraps_sum);
+  p_total_wraps_both: assert property (@(posedge clk) disable iff (!rst_n) total_wraps_both);
+  p_total_at_most_live: assert property (@(posedge clk) disable iff (!rst_n)
+                                         32'(total_q) <= 32'(live_q));
+  p_weights_in_range: assert property (@(posedge clk) disable iff (!rst_n) weights_in_range);
+  p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
+                                    32'(weight_result_q) <= WEIGHT_LIMIT);
 `endif
 
 endmodule
@@ -195,7 +361,17 @@ bind fz_governor fz_governor_props u_props (
   .queue_storage_q       (u_weight.u_queue.storage_q),
   .queue_write_ptr_q     (u_weight.u_queue.write_ptr_q),
   .queue_read_ptr_q      (u_weight.u_queue.read_ptr_q),
-  .queue_count_q         (u_weight.u_queue.count_q)
+  .queue_count_q         (u_weight.u_queue.count_q),
+  .older_q               (u_age.older_q),
+  .pause_pick_q          (pause_pick_q),
+  .pause_weight_q        (pause_weight_q),
+  .paused_pick_q         (paused_pick_q),
+  .paused_weight_q       (paused_weight_q),
+  .resume_pick_q         (resume_pick_q),
+  .resume_weight_q       (resume_weight_q),
+  .timeout_stream        (timeout_stream),
+  .scan_weight_q         (scan_weight_q),
+  .weight_result_q       (u_weight.result_weight_q)
 );
 
 `endif
