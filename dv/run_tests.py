@@ -17,6 +17,10 @@ simulator exits with 0 and its log has a line starting with "RESULT: PASS".
 The simulator command comes from FZ_SIM_CMD (set by the Makefile), or
 Verilator is used with --sim verilator. Tests listed in dv/known_failures.txt
 are reported as known failures and do not fail the run.
+
+With --coverage, each Verilator model is built a second time with line and
+user coverage in a folder of its own, and each run writes coverage.dat in its
+run folder.
 """
 
 import argparse
@@ -201,9 +205,10 @@ def verilator_key(manifest):
     return (manifest["top"], manifest["files"], manifest["build"])
 
 
-def verilator_folder(manifest):
+def verilator_folder(manifest, coverage=False):
     stem = Path(manifest["files"]).stem
-    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}"
+    suffix = "_coverage" if coverage else ""
+    return f"verilator_{manifest['top']}_{stem}_{manifest['build']}{suffix}"
 
 
 def verilator_build(manifest, file_list, directory, options):
@@ -220,8 +225,13 @@ def verilator_build(manifest, file_list, directory, options):
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
     for variable in VERILATOR_MAKE_FLAGS:
         command += ["-MAKEFLAGS", variable]
+    if options.coverage:
+        command += ["--coverage-line", "--coverage-user"]
+        for config in options.coverage_config:
+            command.append(str(Path(config).resolve()))
     command += ["-f", str(file_list), "--top-module", manifest["top"],
                 "-Mdir", str(obj), "-o", "sim"]
+    command = shlex.split(options.build_wrapper) + command
     log = directory / "verilator_build.log"
     start = time.monotonic()
     try:
@@ -260,6 +270,8 @@ def execute(run, options, builds):
             start = time.monotonic()
             command = [str(binary), f"+verilator+seed+{run.seed}",
                        "+verilator+rand+reset+2"] + args
+            if options.coverage:
+                command.append("+verilator+coverage+file+coverage.dat")
         else:
             command = simulator_command(run, file_list, options.sim_cmd,
                                         options.random_cmd) + args
@@ -267,7 +279,7 @@ def execute(run, options, builds):
         with open(log_path, "w") as out:
             result = subprocess.run(command, cwd=run.directory, stdout=out,
                                     stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=run.manifest["timeout"])
+                                    timeout=run.manifest["timeout"] * options.timeout_factor)
         text = log_path.read_text(errors="replace")
         has_pass = any(line.startswith("RESULT: PASS") for line in text.splitlines())
         if result.returncode == 0 and has_pass:
@@ -277,7 +289,7 @@ def execute(run, options, builds):
             run.detail = f"exit {result.returncode}" + ("" if has_pass else ", no RESULT: PASS")
     except subprocess.TimeoutExpired:
         run.status = "fail"
-        run.detail = f"timed out after {run.manifest['timeout']} s"
+        run.detail = f"timed out after {run.manifest['timeout'] * options.timeout_factor} s"
     except (ManifestError, RuntimeError, OSError, subprocess.SubprocessError) as error:
         run.status = "fail"
         run.detail = str(error)
@@ -345,7 +357,17 @@ def main():
                         help="seconds allowed for each Verilator build")
     parser.add_argument("--out", default=str(BUILD),
                         help="folder of the run folders (default build/tests)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build Verilator models with line and user coverage")
+    parser.add_argument("--coverage-config", action="append", default=[],
+                        help="Verilator configuration file added to each coverage build")
+    parser.add_argument("--build-wrapper", default="",
+                        help="command that each Verilator build runs under")
+    parser.add_argument("--timeout-factor", type=int, default=1,
+                        help="multiply each manifest's run timeout by this")
     options = parser.parse_args()
+    if options.coverage and options.sim != "verilator":
+        parser.error("--coverage needs --sim verilator")
     set_build_folder(Path(options.out).resolve())
 
     manifests = sorted((ROOT / "dv").rglob("*.test"))
@@ -429,7 +451,7 @@ def main():
             for run in runs:
                 key = verilator_key(run.manifest)
                 if key not in shared:
-                    directory = BUILD / verilator_folder(run.manifest)
+                    directory = BUILD / verilator_folder(run.manifest, options.coverage)
                     directory.mkdir(parents=True, exist_ok=True)
 
                     def build(run=run, directory=directory):
