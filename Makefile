@@ -48,7 +48,7 @@ define close_checks
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 endef
 
-.PHONY: all lint elab test mutants model formal ci clean
+.PHONY: all lint elab test mutants model formal coverage ci clean
 
 all: ci
 
@@ -106,6 +106,22 @@ mutants:
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/mutants.log | tail -n 1); \
 	if [ -z "$$summary" ]; then echo "FAIL mutant runner gave no totals" > $(CHECK_DIR)/mutants.txt; exit 1; fi; \
 	echo "$$summary" > $(CHECK_DIR)/mutants.txt; \
+	exit $$status
+
+# Line, branch and cover point coverage under Verilator, outside CI. Add top_large to
+# COVERAGE_PARTS to include the large build's top-level tests.
+COVERAGE_PARTS ?= units mesh top_small
+COVERAGE_JOBS ?= 2
+COVERAGE_BUILD_WRAPPER ?=
+
+coverage:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/coverage.txt
+	@python3 dv/coverage/run.py --parts "$(COVERAGE_PARTS)" -j $(COVERAGE_JOBS) \
+	  --build-wrapper "$(COVERAGE_BUILD_WRAPPER)" | tee $(CHECK_DIR)/coverage.log; \
+	status=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/coverage.log | tail -n 1); \
+	if [ -z "$$summary" ]; then echo "FAIL coverage gave no totals" > $(CHECK_DIR)/coverage.txt; exit 1; fi; \
+	echo "$$summary" > $(CHECK_DIR)/coverage.txt; \
 	exit $$status
 
 # Murphi models, outside CI. The generated checker is compiled with -mcx16 for its

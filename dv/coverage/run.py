@@ -1,0 +1,389 @@
+#!/usr/bin/env python3
+"""Measure line, branch and cover point coverage under Verilator."""
+
+import argparse
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+OUT = ROOT / "build" / "coverage"
+RTL = ROOT / "rtl"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
+PARTS = ("units", "mesh", "top_small", "top_large")
+DEFAULT_PARTS = "units mesh top_small"
+TARGET = 90.0
+TOOLS = ("verilator", "verilator_coverage", "lcov")
+
+# Coverage runs are slower than plain ones
+TIMEOUT_FACTOR = 3
+
+RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+):(\d+)")
+TOTALS = re.compile(r"^(\d+) passed, (\d+) failed$")
+SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\)")
+LCOV_LINES = re.compile(r"^\s*lines\.+:\s*([\d.]+)% \((\d+) of (\d+) lines?\)")
+
+
+class Checks:
+    def __init__(self):
+        self.results = []
+
+    def record(self, passed, name, detail=""):
+        self.results.append((passed, name))
+        state = "PASS " if passed else "FAIL "
+        print(f"{state} {name}" + (f": {detail}" if detail else ""), flush=True)
+
+    def close(self):
+        passed = sum(1 for ok, _ in self.results if ok)
+        failed = len(self.results) - passed
+        print(f"{passed} passed, {failed} failed", flush=True)
+        return 0 if failed == 0 and passed > 0 else 1
+
+
+def part_of(name, manifest):
+    if manifest["top"] == "fz_top_tb":
+        return f"top_{manifest['build']}"
+    if name.startswith("mesh_"):
+        return "mesh"
+    return "units"
+
+
+def select_manifests():
+    """Return {part: [test names]} for every manifest that runs under Verilator."""
+    parts = {part: [] for part in PARTS}
+    for path in sorted((ROOT / "dv").rglob("*.test")):
+        manifest = run_tests.parse_manifest(path)
+        if manifest["verilator"] == "no":
+            print(f"SKIP  {path.stem}: manifest says verilator: no", flush=True)
+            continue
+        parts[part_of(path.stem, manifest)].append(path.stem)
+    return parts
+
+
+def run_part(part, names, options, checks):
+    """Run one part's manifests through the test runner and return its passing runs."""
+    folder = OUT / part
+    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", "verilator",
+               "--coverage", "--exact", "--no-model", "-j", str(options.jobs),
+               "--timeout-factor", str(TIMEOUT_FACTOR), "--out", str(folder)]
+    if options.build_wrapper and part != "units":
+        command += ["--build-wrapper", options.build_wrapper]
+    command += names
+    print(f"part {part}: {len(names)} manifests", flush=True)
+    start = time.monotonic()
+    passing = []
+    totals = None
+    with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          stdin=subprocess.DEVNULL, text=True) as process:
+        for line in process.stdout:
+            line = line.rstrip("\n")
+            print(f"  {line}", flush=True)
+            match = RUN_LINE.match(line)
+            if match and match.group(1) == "PASS":
+                passing.append(folder / f"{match.group(2)}_{match.group(3)}")
+            match = TOTALS.match(line)
+            if match:
+                totals = line
+    seconds = time.monotonic() - start
+    options.times.append((part, seconds))
+    ok = process.returncode == 0 and totals is not None
+    checks.record(ok, f"runs_{part}", f"{totals or 'no totals'}, {seconds:.0f} s")
+    return passing
+
+
+def coverage_files(runs, checks):
+    files = []
+    for run in runs:
+        data = run / "coverage.dat"
+        if data.is_file():
+            files.append(data)
+        else:
+            checks.record(False, f"data_{run.name}", "passing run wrote no coverage.dat")
+    return files
+
+
+def tool(command, log):
+    """Run one coverage tool, append its output to the log and return the output."""
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
+                            stdin=subprocess.DEVNULL)
+    with open(log, "a") as out:
+        out.write("$ " + shlex.join(command) + "\n" + result.stdout + result.stderr + "\n")
+    if result.returncode != 0:
+        raise RuntimeError(f"{command[0]} exited {result.returncode}, see {log.relative_to(ROOT)}")
+    return result.stdout + result.stderr
+
+
+def read_exclusions():
+    """Return {(file, line): reason} from the exclusion file, resolved in the current RTL."""
+    entries = []
+    current = {}
+    for number, raw in enumerate(EXCLUSIONS.read_text().splitlines(), start=1):
+        line = raw.rstrip()
+        if line.startswith("#"):
+            continue
+        if not line.strip():
+            if current:
+                entries.append(current)
+                current = {}
+            continue
+        key, _, value = line.partition(":")
+        if key not in ("file", "match", "reason"):
+            raise ValueError(f"exclusions.txt:{number}: unknown key {key!r}")
+        current[key] = value.strip()
+        current.setdefault("number", number)
+    if current:
+        entries.append(current)
+
+    excluded = {}
+    for entry in entries:
+        where = f"exclusions.txt:{entry['number']}"
+        if set(entry) != {"file", "match", "reason", "number"} or not entry["reason"]:
+            raise ValueError(f"{where}: needs file, match and reason")
+        source = ROOT / entry["file"]
+        if not source.is_file():
+            raise ValueError(f"{where}: no file {entry['file']}")
+        lines = [index for index, text in enumerate(source.read_text().splitlines(), start=1)
+                 if text.strip() == entry["match"]]
+        if len(lines) != 1:
+            raise ValueError(f"{where}: {entry['match']!r} matches {len(lines)} lines of "
+                             f"{entry['file']}, not one")
+        excluded[(str(source), lines[0])] = entry["reason"]
+    return excluded
+
+
+def split_key(key):
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+def join_key(fields):
+    return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+
+
+def split_points(merged, rtl_data, user_data, excluded):
+    """Write the RTL points merged over instances and the cover points of the checkers.
+
+    Each RTL point keeps its file, line, column, type and arm. Its hierarchy is
+    replaced by the module name and the parameter suffix is taken off its page,
+    so that the coverage tool merges every instance of a module into one point.
+    """
+    rtl_lines = []
+    user_lines = []
+    used = set()
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = split_key(match.group(1))
+        kind = fields.get("t", "")
+        if kind == "user":
+            user_lines.append(line)
+            continue
+        path = fields.get("f", "")
+        if kind not in ("line", "branch") or not path.startswith(str(RTL) + "/"):
+            continue
+        where = (path, int(fields.get("l", "0")))
+        if where in excluded:
+            used.add(where)
+            continue
+        page = fields.get("page", "")
+        prefix, _, module = page.partition("/")
+        module = module.split("__", 1)[0]
+        fields["page"] = f"{prefix}/{module}"
+        fields["h"] = module
+        rtl_lines.append(f"C '{join_key(fields)}' {match.group(2)}")
+    header = "# SystemC::Coverage-3\n"
+    rtl_data.write_text(header + "\n".join(rtl_lines) + "\n")
+    user_data.write_text(header + "\n".join(user_lines) + "\n")
+    return used
+
+
+def read_cover_points():
+    """Return [(group, [labels])] from the cover point list."""
+    groups = []
+    for number, raw in enumerate(COVER_POINTS.read_text().splitlines(), start=1):
+        line = raw.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 2:
+            raise ValueError(f"cover_points.txt:{number}: a group needs at least one label")
+        groups.append((words[0], words[1:]))
+    return groups
+
+
+def check_cover_points(user_data, checks, report):
+    hits = {}
+    for line in user_data.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if match:
+            label = split_key(match.group(1)).get("o", "")
+            hits[label] = hits.get(label, 0) + int(match.group(2))
+    report.append("")
+    report.append("cover point                                    hits")
+    for group, labels in read_cover_points():
+        missing = []
+        for label in labels:
+            count = hits.get(label)
+            report.append(f"{group + '.' + label:46} {'not built' if count is None else count}")
+            if not count:
+                missing.append(label + (" (not built)" if count is None else ""))
+        detail = f"{len(labels) - len(missing)} of {len(labels)} hit"
+        if missing:
+            detail += ", missed " + ", ".join(missing)
+        checks.record(not missing, f"cover_{group}", detail)
+
+
+def measure(files, checks, options):
+    log = OUT / "tools.log"
+    log.unlink(missing_ok=True)
+    merged = OUT / "merged.dat"
+    rtl_data = OUT / "rtl_points.dat"
+    rtl_merged = OUT / "rtl.dat"
+    user_data = OUT / "cover_points.dat"
+    info = OUT / "rtl.info"
+    report = []
+
+    # Merge every run
+    tool(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files], log)
+
+    # Keep the RTL points and merge instances
+    try:
+        excluded = read_exclusions()
+    except (OSError, ValueError) as error:
+        checks.record(False, "exclusions", str(error))
+        excluded = {}
+    else:
+        checks.record(True, "exclusions", f"{len(excluded)} lines excluded, each with its reason")
+    used = split_points(merged, rtl_data, user_data, excluded)
+    for (path, number) in sorted(set(excluded) - used):
+        print(f"note  exclusion of {Path(path).relative_to(ROOT)}:{number} held no point",
+              flush=True)
+    tool(["verilator_coverage", "--write", str(rtl_merged), str(rtl_data)], log)
+    tool(["verilator_coverage", "--write-info", str(info), str(rtl_merged)], log)
+
+    # Lines from lcov, branches from the coverage tool's summary
+    summary = tool(["lcov", "--summary", str(info)], log)
+    lines = [LCOV_LINES.match(text) for text in summary.splitlines()]
+    lines = [match for match in lines if match]
+    figures = tool(["verilator_coverage", "--report", "summary", str(rtl_merged)], log)
+    branches = [SUMMARY.match(text) for text in figures.splitlines()]
+    branches = [match for match in branches if match and match.group(1) == "branch"]
+    if not lines:
+        checks.record(False, "line_coverage", "no line figure in the lcov summary")
+    else:
+        percent, hit, total = lines[0].groups()
+        checks.record(float(percent) >= TARGET, "line_coverage",
+                      f"{percent}% ({hit} of {total} lines), target {TARGET:.0f}%")
+    if not branches:
+        checks.record(False, "branch_coverage", "no branch figure in the coverage summary")
+    else:
+        _, percent, hit, total = branches[0].groups()
+        checks.record(float(percent) >= TARGET, "branch_coverage",
+                      f"{percent}% ({hit} of {total} branch arms), target {TARGET:.0f}%")
+
+    # Figures per file
+    listing = tool(["lcov", "--list", str(info)], log)
+    hierarchy = tool(["verilator_coverage", "--report", "hier", str(rtl_merged)], log)
+    report.append("file                                   lines                branches")
+    per_branch = {}
+    module = None
+    for text in hierarchy.splitlines():
+        if text.startswith("  ") and not text.startswith("    "):
+            module = text.strip()
+        match = SUMMARY.match(text)
+        if match and module and match.group(1) == "branch":
+            per_branch[module] = f"{match.group(2)}% ({match.group(3)}/{match.group(4)})"
+    for text in listing.splitlines():
+        match = re.match(r"^(\S+\.s?v)\s*\|\s*([\d.]+%)\s+(\d+)\|", text)
+        if match:
+            name = Path(match.group(1)).stem
+            report.append(f"{match.group(1):38} {match.group(2):>6} of {match.group(3):>5}    "
+                          f"{per_branch.get(name, 'none')}")
+
+    # Cover points and annotated sources
+    try:
+        check_cover_points(user_data, checks, report)
+    except (OSError, ValueError) as error:
+        checks.record(False, "cover_points", str(error))
+    annotate = OUT / "annotate"
+    shutil.rmtree(annotate, ignore_errors=True)
+    tool(["verilator_coverage", "--annotate-all", "--annotate", str(annotate), str(rtl_merged)],
+         log)
+    (OUT / "report.txt").write_text("\n".join(report) + "\n")
+    print("\n".join(report), flush=True)
+    print(f"report: {(OUT / 'report.txt').relative_to(ROOT)}, "
+          f"annotated sources: {annotate.relative_to(ROOT)}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--parts", default=DEFAULT_PARTS,
+                        help=f"parts to run, of {', '.join(PARTS)} (default {DEFAULT_PARTS})")
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--build-wrapper", default="",
+                        help="command that the mesh and top-level model builds run under")
+    parser.add_argument("--measure-only", action="store_true",
+                        help="measure the runs already in the build folder")
+    options = parser.parse_args()
+    options.times = []
+    start = time.monotonic()
+    checks = Checks()
+
+    parts = options.parts.split()
+    unknown = [part for part in parts if part not in PARTS]
+    if unknown or not parts:
+        print(f"error: unknown parts {unknown}, choose from {', '.join(PARTS)}")
+        print("0 passed, 1 failed")
+        return 1
+    missing = [name for name in TOOLS if shutil.which(name) is None]
+    for name in missing:
+        checks.record(False, f"tool_{name}", "not on PATH (lcov is the Debian package lcov)")
+    if missing:
+        return checks.close()
+
+    OUT.mkdir(parents=True, exist_ok=True)
+    manifests = select_manifests()
+    runs = []
+    for part in parts:
+        if not manifests[part]:
+            checks.record(False, f"runs_{part}", "no manifests")
+            continue
+        if options.measure_only:
+            folder = OUT / part
+            runs += [path.parent for path in sorted(folder.glob("*/coverage.dat"))
+                     if (path.parent / "sim.log").is_file()
+                     and "RESULT: PASS" in (path.parent / "sim.log").read_text(errors="replace")]
+            continue
+        runs += run_part(part, manifests[part], options, checks)
+
+    files = coverage_files(runs, checks)
+    if not files:
+        checks.record(False, "coverage_data", "no run wrote coverage")
+    else:
+        measure_start = time.monotonic()
+        try:
+            measure(files, checks, options)
+        except RuntimeError as error:
+            checks.record(False, "measure", str(error))
+        options.times.append(("merge and report", time.monotonic() - measure_start))
+
+    options.times.append(("total", time.monotonic() - start))
+    print("wall time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in options.times))
+    return checks.close()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
