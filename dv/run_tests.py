@@ -225,12 +225,12 @@ def verilator_build(manifest, file_list, directory, options):
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
     for variable in VERILATOR_MAKE_FLAGS:
         command += ["-MAKEFLAGS", variable]
+    command += ["-f", str(file_list)]
     if options.coverage:
         command += ["--coverage-line", "--coverage-user"]
-        for config in options.coverage_config:
-            command.append(str(Path(config).resolve()))
-    command += ["-f", str(file_list), "--top-module", manifest["top"],
-                "-Mdir", str(obj), "-o", "sim"]
+        for extra in options.coverage_list:
+            command += flatten_file_list(Path(extra).resolve())
+    command += ["--top-module", manifest["top"], "-Mdir", str(obj), "-o", "sim"]
     command = shlex.split(options.build_wrapper) + command
     log = directory / "verilator_build.log"
     start = time.monotonic()
@@ -359,8 +359,8 @@ def main():
                         help="folder of the run folders (default build/tests)")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator models with line and user coverage")
-    parser.add_argument("--coverage-config", action="append", default=[],
-                        help="Verilator configuration file added to each coverage build")
+    parser.add_argument("--coverage-list", action="append", default=[],
+                        help="file list added to each coverage build, such as bound cover modules")
     parser.add_argument("--build-wrapper", default="",
                         help="command that each Verilator build runs under")
     parser.add_argument("--timeout-factor", type=int, default=1,
