@@ -18,6 +18,7 @@ OUT = ROOT / "build" / "coverage"
 RTL = ROOT / "rtl"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
+COVER_LIST = ROOT / "dv" / "coverage" / "cover.f"
 PARTS = ("units", "mesh", "top_small", "top_large")
 DEFAULT_PARTS = "units mesh top_small"
 TARGET = 90.0
@@ -73,7 +74,8 @@ def run_part(part, names, options, checks):
     folder = OUT / part
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", "verilator",
                "--coverage", "--exact", "--no-model", "-j", str(options.jobs),
-               "--timeout-factor", str(TIMEOUT_FACTOR), "--out", str(folder)]
+               "--timeout-factor", str(TIMEOUT_FACTOR), "--out", str(folder),
+               "--coverage-list", str(COVER_LIST)]
     if options.build_wrapper and part != "units":
         command += ["--build-wrapper", options.build_wrapper]
     command += names
