@@ -449,10 +449,78 @@ outputs.
 Cover points
 ------------
 
-The coverage target, when it is built, counts these points in the top-level
-and unit tests: every packet class at ingress and egress, every ingress error
-cause, every response subtype, every divisor from 2 to 16, both record
-formats, a lost strobe, a fail queue hold, a fail log overflow, a capture
-timeout, every repair packet arrival order, a packet held without credit, an
-egress drop, an OPEN rejected, a completion timeout, and a reset in
-mid-packet on each port.
+Each cover point is a ``cover property`` in a cover module under
+``dv/coverage``, bound to the unit that sees the event. Only the coverage
+builds of ``make coverage`` contain these modules, so they add nothing to the
+plain test runs. ``dv/coverage/cover_points.txt`` groups the properties, and
+a group passes when every one of its properties is built into at least one
+model and is hit in at least one passing run. The coverage chapter gives the
+counts of the last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Group
+     - Sampled in
+     - Hit when
+   * - ``ingress_class``
+     - port bridge
+     - A header of each class 0 to 7 is taken on ``s_axis``. Classes 5 to 7
+       are sent only as malformed packets.
+   * - ``egress_class``
+     - port bridge
+     - A header of class 6 leaves on ``m_axis``, the only class that egress
+       carries.
+   * - ``ingress_error``
+     - port bridge, stream intake
+     - Each drop cause of AXI4-Stream ingress fires (bad length, class,
+       coordinate, rectangle and tag), a TAP packet is abandoned, and stream
+       control drops a bad command and data for a stream that is not open.
+   * - ``response_subtype``
+     - response sink, port bridge
+     - A response of each node subtype (fail, read data, write acknowledge,
+       done, repair loaded, paused) arrives from the mesh, and each subtype
+       that egress carries (fail, read data, write acknowledge, tester credit,
+       event) leaves on ``m_axis``.
+   * - ``divisor``
+     - node shifter
+     - A scan setup marker is applied with each divisor from 2 to 16.
+   * - ``record_format``
+     - node shifter
+     - A scan setup marker is applied with the compare format and with the
+       load-only format.
+   * - ``lost_strobe``
+     - node shifter
+     - A shift slot finds no record and loses its strobe.
+   * - ``fail_queue_hold``
+     - node shifter
+     - A full fail queue holds a slot.
+   * - ``fail_log_overflow``
+     - node compare
+     - A fail arrives after the fail log limit.
+   * - ``capture_timeout``
+     - node capture
+     - A capture request times out.
+   * - ``repair_order``
+     - node repair loader
+     - The three repair packets of a tile complete in each of the six
+       orders.
+   * - ``held_without_credit``
+     - stream intake
+     - A data packet of an open stream waits at the head of intake because
+       its stream has no free slot.
+   * - ``egress_drop``
+     - response sink
+     - A fail entry or write acknowledge is dropped for lack of egress room.
+   * - ``open_rejected``
+     - stream intake
+     - An OPEN is rejected.
+   * - ``completion_timeout``
+     - governor
+     - The completion timeout of a stream expires.
+   * - ``reset_in_packet``
+     - port bridge, TAP injection
+     - ``rst_n`` falls inside an ingress packet on ``s_axis``, inside an
+       egress packet on ``m_axis`` and inside a TAP packet at the bridge, and
+       ``trst_n`` falls inside a packet being injected through the TAP.
