@@ -33,6 +33,11 @@ SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+
 LCOV_LINES = re.compile(r"^\s*lines\.+:\s*([\d.]+)% \((\d+) of (\d+) lines?\)")
 
 
+def set_output_folder(path):
+    global OUT
+    OUT = path
+
+
 class Checks:
     def __init__(self):
         self.results = []
@@ -149,6 +154,16 @@ def read_exclusions():
         where = f"exclusions.txt:{entry['number']}"
         if set(entry) != {"file", "match", "reason", "number"} or not entry["reason"]:
             raise ValueError(f"{where}: needs file, match and reason")
+
+        # A match of * leaves out every file that the pattern names
+        if entry["match"] == "*":
+            sources = sorted(ROOT.glob(entry["file"]))
+            if not sources:
+                raise ValueError(f"{where}: no file matches {entry['file']}")
+            for source in sources:
+                excluded[(str(source), None)] = entry["reason"]
+            continue
+
         source = ROOT / entry["file"]
         if not source.is_file():
             raise ValueError(f"{where}: no file {entry['file']}")
@@ -195,6 +210,9 @@ def split_points(merged, rtl_data, user_data, excluded):
             continue
         path = fields.get("f", "")
         if kind not in ("line", "branch") or not path.startswith(str(RTL) + "/"):
+            continue
+        if (path, None) in excluded:
+            used.add((path, None))
             continue
         where = (path, int(fields.get("l", "0")))
         if where in excluded:
@@ -268,11 +286,14 @@ def measure(files, checks, options):
         checks.record(False, "exclusions", str(error))
         excluded = {}
     else:
-        checks.record(True, "exclusions", f"{len(excluded)} lines excluded, each with its reason")
+        lines = sum(1 for _, number in excluded if number is not None)
+        files = len(excluded) - lines
+        checks.record(True, "exclusions", f"{lines} lines and {files} files excluded, each with its reason")
     used = split_points(merged, rtl_data, user_data, excluded)
-    for (path, number) in sorted(set(excluded) - used):
-        print(f"note  exclusion of {Path(path).relative_to(ROOT)}:{number} held no point",
-              flush=True)
+    for (path, number) in sorted(set(excluded) - used, key=str):
+        if number is not None:
+            print(f"note  exclusion of {Path(path).relative_to(ROOT)}:{number} held no point",
+                  flush=True)
     tool(["verilator_coverage", "--write", str(rtl_merged), str(rtl_data)], log)
     tool(["verilator_coverage", "--write-info", str(info), str(rtl_merged)], log)
 
@@ -322,8 +343,8 @@ def measure(files, checks, options):
         checks.record(False, "cover_points", str(error))
     annotate = OUT / "annotate"
     shutil.rmtree(annotate, ignore_errors=True)
-    tool(["verilator_coverage", "--annotate-all", "--annotate", str(annotate), str(rtl_merged)],
-         log)
+    tool(["verilator_coverage", "--annotate-all", "--annotate-min", "1", "--annotate",
+          str(annotate), str(rtl_merged)], log)
     (OUT / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report), flush=True)
     print(f"report: {(OUT / 'report.txt').relative_to(ROOT)}, "
@@ -338,8 +359,10 @@ def main():
     parser.add_argument("--build-wrapper", default="",
                         help="command that the mesh and top-level model builds run under")
     parser.add_argument("--measure-only", action="store_true",
-                        help="measure the runs already in the build folder")
+                        help="measure the runs already in the output folder")
+    parser.add_argument("--out", default=str(OUT), help="output folder (default build/coverage)")
     options = parser.parse_args()
+    set_output_folder(Path(options.out).resolve())
     options.times = []
     start = time.monotonic()
     checks = Checks()
