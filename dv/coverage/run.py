@@ -142,7 +142,7 @@ def read_exclusions():
                 current = {}
             continue
         key, _, value = line.partition(":")
-        if key not in ("file", "match", "reason"):
+        if key not in ("file", "after", "match", "reason"):
             raise ValueError(f"exclusions.txt:{number}: unknown key {key!r}")
         current[key] = value.strip()
         current.setdefault("number", number)
@@ -152,7 +152,7 @@ def read_exclusions():
     excluded = {}
     for entry in entries:
         where = f"exclusions.txt:{entry['number']}"
-        if set(entry) != {"file", "match", "reason", "number"} or not entry["reason"]:
+        if not {"file", "match", "reason"} <= set(entry) or not entry["reason"]:
             raise ValueError(f"{where}: needs file, match and reason")
 
         # A match of * leaves out every file that the pattern names
@@ -167,12 +167,24 @@ def read_exclusions():
         source = ROOT / entry["file"]
         if not source.is_file():
             raise ValueError(f"{where}: no file {entry['file']}")
-        lines = [index for index, text in enumerate(source.read_text().splitlines(), start=1)
-                 if text.strip() == entry["match"]]
+        text = [line.strip() for line in source.read_text().splitlines()]
+        start = 0
+
+        # Start the search below the one line that the optional after key names
+        if "after" in entry:
+            anchors = [index for index, line in enumerate(text) if line == entry["after"]]
+            if len(anchors) != 1:
+                raise ValueError(f"{where}: {entry['after']!r} matches {len(anchors)} lines of "
+                                 f"{entry['file']}, not one")
+            start = anchors[0] + 1
+            following = [index for index in range(start, len(text)) if text[index] == entry["match"]]
+            lines = following[:1]
+        else:
+            lines = [index for index, line in enumerate(text) if line == entry["match"]]
         if len(lines) != 1:
             raise ValueError(f"{where}: {entry['match']!r} matches {len(lines)} lines of "
                              f"{entry['file']}, not one")
-        excluded[(str(source), lines[0])] = entry["reason"]
+        excluded[(str(source), lines[0] + 1)] = entry["reason"]
     return excluded
 
 
