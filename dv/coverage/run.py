@@ -348,6 +348,14 @@ def measure(files, checks, options):
             report.append(f"{match.group(1):38} {match.group(2):>6} of {match.group(3):>5}    "
                           f"{per_branch.get(name, 'none')}")
 
+    # Name the RTL files that hold no point
+    measured = {text[3:].strip() for text in info.read_text().splitlines() if text.startswith("SF:")}
+    silent = [path.relative_to(ROOT).as_posix() for path in sorted(RTL.rglob("*.sv"))
+              if str(path) not in measured and (str(path), None) not in excluded]
+    report.append("")
+    report.append("files without a point (no procedural code, or in no model): "
+                  + (", ".join(silent) if silent else "none"))
+
     # Cover points and annotated sources
     try:
         check_cover_points(user_data, checks, report)
