@@ -495,8 +495,33 @@ Checks that do not pass yet
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
-     - Not built yet. It needs every testbench to pass under Verilator, which
-       is not shown yet (see the next row).
+     - Outside CI, and not yet run end to end. The unit and small top-level
+       parts give 99.3% of lines and 98.6% of branch arms, and every cover
+       point group is hit (see the coverage chapter). The mesh part's builds
+       waited for a build slot and were not measured, and the large build's
+       top-level part needs its model to fit in memory. The ``top_small``
+       part fails its run check on seeds 3 and 4 of
+       ``top_random_state_small``, listed under failing tests, which
+       ``dv/known_failures.txt`` does not name because they pass under the
+       default simulator. The wall time of a whole run is not known, so the
+       half-hour aim is not shown. These reachable lines are never reached:
+       the token count saturation of ``fz_compressor.sv``; in
+       ``fz_fuse_prog.sv`` a failed word in five of the programming states
+       (both causes) and a read of ``PROG_NEXT_FREE`` without a valid walk;
+       in ``fz_fuse_walk.sv`` an array end with no good session, a done
+       marker seen before the load ends, and the else arm of the FIFO wait;
+       a pulse width of 0 in ``fz_fuse_word.sv``; a saturated product in
+       ``fz_governor_weight.sv``; the abort of a paused engine in
+       ``fz_node_mbist_engine.sv``; three or more fails in one row or column
+       group of ``fz_node_ra_cam.sv``; a header-only data packet for a closed
+       stream and a header-only command in ``fz_stream_ingress.sv``; and a
+       read of word 3 (admitted cycles) of the stream window in
+       ``fz_stream_stats.sv``. Two holes are likely artifacts of Verilator.
+       The arms of ``decode_target`` in ``fz_regs.sv`` end in ``return`` and
+       count 0, while its fall-through arm counts every call, although the
+       register tests access every window. The else arm of the tile bound in
+       the mask loop of ``fz_fuse_merge.sv`` counts 0 in the small build,
+       where half of each mask word lies past the last tile.
    * - Tests under Verilator
      - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
        model is built with warnings made non-fatal. The last runs used the

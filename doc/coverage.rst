@@ -1,0 +1,212 @@
+Coverage
+========
+
+Line, branch and cover point coverage is measured with Verilator. ``make
+coverage`` builds every testbench again with coverage, runs it on the seeds of
+its manifests, merges the coverage data of every passing run and checks three
+targets: 90% of the RTL's lines, 90% of its branches, and every cover point of
+the test plan hit at least once. Only files under ``rtl/`` count. Testbenches,
+checkers and Verilator's own library are left out.
+
+Running it
+----------
+
+You run the whole measurement with::
+
+   make coverage
+
+It prints a ``PASS`` or ``FAIL`` line for each check and ends with
+``N passed, N failed``. It exits with an error when any check fails. The
+target is not part of ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Variable
+     - Meaning
+   * - ``COVERAGE_PARTS``
+     - The parts to run, in this order: ``units`` (every unit manifest),
+       ``mesh`` (``mesh_small`` and ``mesh_large``), ``top_small`` and
+       ``top_large`` (the top-level manifests of each build). The default is
+       ``units mesh top_small``. Add ``top_large`` once the large build's
+       top-level model fits in memory.
+   * - ``COVERAGE_JOBS``
+     - Runs and model builds at once, 2 unless given.
+   * - ``COVERAGE_BUILD_WRAPPER``
+     - A command that the mesh and top-level model builds run under, such as
+       a job-slot limiter on a shared machine. Empty unless given.
+
+These are the checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Passes when
+   * - ``runs_<part>``
+     - The test runner ends the part with every run passed or listed in
+       ``dv/known_failures.txt``. A build that fails or a run that fails or
+       times out fails the part.
+   * - ``exclusions``
+     - Every entry of ``dv/coverage/exclusions.txt`` names exactly one line
+       of the current RTL.
+   * - ``line_coverage``
+     - The line figure is at least 90%.
+   * - ``branch_coverage``
+     - The branch figure is at least 90%.
+   * - ``cover_<group>``
+     - Every cover point of the group is built into a model and hit (see the
+       test plan's cover points).
+
+``verilator``, ``verilator_coverage`` and ``lcov`` (Debian package ``lcov``)
+must be on the path, and a missing one fails the target. The results go to
+``build/coverage``. Each part has its own folder of runs and models,
+``report.txt`` holds the figures of every file and every cover point, and
+``annotate`` holds the RTL sources with the count of each point, where a line
+marked ``%000000`` was never reached.
+
+How it is measured
+------------------
+
+The test runner builds each coverage model with ``--coverage`` in a folder of
+its own, one for each testbench, file list and build, with the build options
+of the test plan's Verilator chapter plus ``--coverage-line`` and
+``--coverage-user``. The cover modules of ``dv/coverage/cover.f`` are added to
+these builds only. The mesh and top-level builds run under the build wrapper.
+Each run writes ``coverage.dat`` in its run folder, and its timeout is three
+times the manifest's, because coverage slows the model down. Only passing runs
+are merged, so a failing run and a listed known failure add nothing.
+
+Verilator places a line point on every block of statements and on every
+``case`` item, and a branch point on each arm of every ``if`` and ``?:``,
+with the ``else`` arm counted even where the source has none. The data is
+merged with ``verilator_coverage --write``. Each RTL point then has its
+instance path replaced by its module name, and the parameter suffix is taken
+off, so that a second ``verilator_coverage --write`` merges every instance
+of a module in every testbench into one point. A line or branch is therefore
+covered when any instance of its module reaches it.
+
+The line figure is that of ``lcov --summary`` on the tracefile that
+``verilator_coverage --write-info`` writes, in which a source line counts as
+reached when a point on it was reached. A file of instances and plain
+assignments holds no point and is not counted, and ``report.txt`` names
+such files. The branch figure is the ``branch``
+figure of ``verilator_coverage --report summary``. lcov's own branch count is
+not used, because the tracefile repeats an arm's point on every line of the
+arm.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions.txt`` lists the lines that cannot be reached by
+design, each with its reason. An entry gives the file, the exact text of the
+line without its indentation, and the reason. Every point on that line is
+left out of both figures. Because the entry names the text and not the line
+number, it follows the line when the file changes. An entry whose text matches
+no line, or more than one, fails the ``exclusions`` check. Reachable code is
+never excluded. A line that the tests miss but could reach is listed as a hole
+in the known issues chapter instead.
+
+Results
+-------
+
+The last measurement used the RTL and tests of commit ``94b4988`` with the
+coverage flow of commit ``9e7db2d``. It covers the unit manifests and the
+small build's top-level manifests. Their figures are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Result
+     - Target
+   * - Lines
+     - 99.3% (5,133 of 5,171)
+     - 90%
+   * - Branch arms
+     - 98.6% (1,636 of 1,660)
+     - 90%
+   * - Cover point groups
+     - 17 of 17 hit
+     - every group
+
+Every file not listed below is at 100% for both figures. ``fz_node.sv`` and
+``fz_router_route.sv`` hold line points only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fz_compressor.sv``
+     - 98.6% of 74
+     - 29 of 30
+   * - ``fz_fuse_merge.sv``
+     - 100% of 185
+     - 75 of 76
+   * - ``fz_fuse_prog.sv``
+     - 91.7% of 288
+     - 71 of 84
+   * - ``fz_fuse_walk.sv``
+     - 100% of 176
+     - 49 of 52
+   * - ``fz_fuse_word.sv``
+     - 100% of 59
+     - 17 of 18
+   * - ``fz_governor_weight.sv``
+     - 100% of 62
+     - 17 of 18
+   * - ``fz_node_mbist_engine.sv``
+     - 98.5% of 136
+     - 46 of 46
+   * - ``fz_node_ra_cam.sv``
+     - 100% of 242
+     - 53 of 54
+   * - ``fz_regs.sv``
+     - 96.4% of 249
+     - 51 of 52
+   * - ``fz_stream_ingress.sv``
+     - 99.1% of 114
+     - 48 of 50
+   * - ``fz_stream_stats.sv``
+     - 99.2% of 130
+     - 38 of 38
+
+The lines that no test reaches are listed in the known issues chapter. The
+parts took these times on a machine shared with other jobs and loaded far
+beyond its eight cores, with two jobs at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Part
+     - Result
+     - Wall time
+   * - ``units``
+     - 31 models, 169 runs passed
+     - 2,082 s, of which the largest builds took 842 s (``tb_node``),
+       767 s and 699 s (``tb_governor``) and 403 s (``tb_router_4x4``)
+   * - ``top_small``
+     - 61 runs, 59 passed, seeds 3 and 4 of ``top_random_state_small``
+       failed as under plain Verilator (see the known issues)
+     - 1,424 s for the model, most of it spent waiting for a build slot
+       (Verilation 175 s, C++ 470 s), and 282 s for the runs
+   * - ``mesh``
+     - not measured, its builds were still waiting for a build slot
+     - none
+   * - merge and report
+     - figures, report and annotated sources
+     - 6 s
+
+The ``units`` part ran inside ``make coverage``. The target was then stopped
+while its mesh builds waited for a build slot, and the ``top_small`` part was
+run by the test runner with the same options on a model built earlier with
+them. The figures above were taken with ``dv/coverage/run.py --measure-only
+--parts "units top_small"``. A full run of the target has not been timed, so
+the half-hour aim of the requirements is not shown.
