@@ -506,8 +506,9 @@ Checks that do not pass yet
        default simulator. The wall time of a whole run is not known, so the
        half-hour aim is not shown. These reachable lines are never reached:
        the token count saturation of ``fz_compressor.sv``; in
-       ``fz_fuse_prog.sv`` a failed word in five of the programming states
-       (both causes) and a read of ``PROG_NEXT_FREE`` without a valid walk;
+       ``fz_fuse_prog.sv`` a failed word while the marker, the mask, the
+       CRC, the length, the commit word or the length of an aborted session
+       is programmed, and a read of ``PROG_NEXT_FREE`` without a valid walk;
        in ``fz_fuse_walk.sv`` an array end with no good session, a done
        marker seen before the load ends, and the else arm of the FIFO wait;
        a pulse width of 0 in ``fz_fuse_word.sv``; a saturated product in
