@@ -6,8 +6,18 @@ module fz_governor_cover (
     input logic timeout_valid
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   // Completion timeout
-  cover_completion_timeout: cover property (@(posedge clk) disable iff (!rst_n) timeout_valid);
+  cover_completion_timeout: cover property (@(posedge clk) disable iff (!rst_n || !reset_done) timeout_valid);
 
 endmodule
 

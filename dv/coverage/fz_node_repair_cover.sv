@@ -12,6 +12,16 @@ module fz_node_repair_cover #(
     input logic [PARTS-1:0] received_q
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   // States that take a part, as the loader numbers them
   localparam logic [2:0] STATE_COLLECT = 3'd0;
   localparam logic [2:0] STATE_READBACK = 3'd5;
@@ -49,17 +59,17 @@ module fz_node_repair_cover #(
   end
 
   // Arrival orders of the three repair packets
-  cover_repair_order_012: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_012: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_0 && second_q == PART_1);
-  cover_repair_order_021: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_021: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_0 && second_q == PART_2);
-  cover_repair_order_102: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_102: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_1 && second_q == PART_0);
-  cover_repair_order_120: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_120: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_1 && second_q == PART_2);
-  cover_repair_order_201: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_201: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_2 && second_q == PART_0);
-  cover_repair_order_210: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_repair_order_210: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     part_third && first_q == PART_2 && second_q == PART_1);
 
 endmodule

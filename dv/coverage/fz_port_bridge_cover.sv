@@ -23,6 +23,16 @@ module fz_port_bridge_cover
     input fz_bridge_errors_t bridge_regs_errors
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   logic           ingress_packet_q;
   logic           egress_packet_q;
   logic           tap_packet_q;
@@ -66,55 +76,55 @@ module fz_port_bridge_cover
   end
 
   // Packet classes at ingress
-  cover_ingress_class_stream: cover property (@(posedge clk)
+  cover_ingress_class_stream: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_STREAM);
-  cover_ingress_class_scan: cover property (@(posedge clk)
+  cover_ingress_class_scan: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_SCAN);
-  cover_ingress_class_mc_write: cover property (@(posedge clk)
+  cover_ingress_class_mc_write: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_MC_WRITE);
-  cover_ingress_class_uc_write: cover property (@(posedge clk)
+  cover_ingress_class_uc_write: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_UC_WRITE);
-  cover_ingress_class_uc_read: cover property (@(posedge clk)
+  cover_ingress_class_uc_read: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_UC_READ);
-  cover_ingress_class_repair: cover property (@(posedge clk)
+  cover_ingress_class_repair: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_REPAIR);
-  cover_ingress_class_response: cover property (@(posedge clk)
+  cover_ingress_class_response: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_RESPONSE);
-  cover_ingress_class_spare: cover property (@(posedge clk)
+  cover_ingress_class_spare: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_head && ingress_header.pkt_class == CLASS_SPARE);
 
   // Packet classes and response subtypes at egress
-  cover_egress_class_response: cover property (@(posedge clk)
+  cover_egress_class_response: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_header.pkt_class == CLASS_RESPONSE);
-  cover_egress_fail: cover property (@(posedge clk)
+  cover_egress_fail: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_field.subtype == RESP_FAIL);
-  cover_egress_read_data: cover property (@(posedge clk)
+  cover_egress_read_data: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_field.subtype == RESP_READ_DATA);
-  cover_egress_write_ack: cover property (@(posedge clk)
+  cover_egress_write_ack: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_field.subtype == RESP_WRITE_ACK);
-  cover_egress_credit: cover property (@(posedge clk)
+  cover_egress_credit: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_field.subtype == RESP_CREDIT);
-  cover_egress_event: cover property (@(posedge clk)
+  cover_egress_event: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     egress_head && egress_field.subtype == RESP_EVENT);
 
   // Ingress error causes of the bridge
-  cover_error_bad_length: cover property (@(posedge clk)
+  cover_error_bad_length: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.axi.bad_length);
-  cover_error_bad_class: cover property (@(posedge clk)
+  cover_error_bad_class: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.axi.bad_class);
-  cover_error_bad_coord: cover property (@(posedge clk)
+  cover_error_bad_coord: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.axi.bad_coord);
-  cover_error_bad_rect: cover property (@(posedge clk)
+  cover_error_bad_rect: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.axi.bad_rect);
-  cover_error_bad_tag: cover property (@(posedge clk)
+  cover_error_bad_tag: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.axi.bad_tag);
-  cover_error_tap_abandon: cover property (@(posedge clk)
+  cover_error_tap_abandon: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     bridge_regs_errors.tap.tap_abandon);
 
   // Core reset inside a packet
-  cover_reset_ingress_packet: cover property (@(negedge rst_n) ingress_packet_q);
-  cover_reset_egress_packet: cover property (@(negedge rst_n) egress_packet_q);
-  cover_reset_tap_packet: cover property (@(negedge rst_n) tap_packet_q);
+  cover_reset_ingress_packet: cover property (@(negedge rst_n) reset_done && ingress_packet_q);
+  cover_reset_egress_packet: cover property (@(negedge rst_n) reset_done && egress_packet_q);
+  cover_reset_tap_packet: cover property (@(negedge rst_n) reset_done && tap_packet_q);
 
 endmodule
 

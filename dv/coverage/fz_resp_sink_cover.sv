@@ -9,6 +9,16 @@ module fz_resp_sink_cover
     input logic     sink_regs_drop
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   fz_header_t     header;
   fz_ucast_addr_t source;
   fz_resp_field_t field;
@@ -20,21 +30,21 @@ module fz_resp_sink_cover
   assign response_head = flit_q.valid && flit_q.head && (header.pkt_class == CLASS_RESPONSE);
 
   // Response subtypes from the mesh
-  cover_response_fail: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_fail: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_FAIL);
-  cover_response_read_data: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_read_data: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_READ_DATA);
-  cover_response_write_ack: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_write_ack: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_WRITE_ACK);
-  cover_response_done: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_done: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_DONE);
-  cover_response_repair_loaded: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_repair_loaded: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_REPAIR_LOADED);
-  cover_response_paused: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_response_paused: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     response_head && field.subtype == RESP_PAUSED);
 
   // Egress drop
-  cover_egress_drop: cover property (@(posedge clk) disable iff (!rst_n) sink_regs_drop);
+  cover_egress_drop: cover property (@(posedge clk) disable iff (!rst_n || !reset_done) sink_regs_drop);
 
 endmodule
 

@@ -16,6 +16,16 @@ module fz_stream_ingress_cover
     input fz_stream_errors_t  stream_regs_errors
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   // Idle intake state, as the intake numbers it
   localparam logic [1:0] INTAKE_IDLE = 2'd0;
 
@@ -27,17 +37,17 @@ module fz_stream_ingress_cover
   assign stream_open = allocated_q[flit_header.stream] && !closed_q[flit_header.stream];
 
   // Data packet held without a credit
-  cover_held_without_credit: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_held_without_credit: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     data_head_waiting && stream_open && !slots_ingress_room[flit_header.stream]);
 
   // OPEN rejected
-  cover_open_rejected: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_open_rejected: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     ingress_reject_valid);
 
   // Ingress error causes of stream control
-  cover_error_bad_command: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_error_bad_command: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     stream_regs_errors.bad_command);
-  cover_error_no_stream: cover property (@(posedge clk) disable iff (!rst_n)
+  cover_error_no_stream: cover property (@(posedge clk) disable iff (!rst_n || !reset_done)
     stream_regs_errors.no_stream);
 
 endmodule

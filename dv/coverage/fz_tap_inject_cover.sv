@@ -5,8 +5,18 @@ module fz_tap_inject_cover (
     input logic open_q
 );
 
+  logic reset_done;
+
+  // Count nothing before the first reset ends, because every flop starts from a random value
+  initial reset_done = 1'b0;
+  always @(posedge tap_rst_n) begin
+    if ($time > 0) begin
+      reset_done <= 1'b1;
+    end
+  end
+
   // TAP reset inside an injected packet
-  cover_reset_tap_inject_packet: cover property (@(negedge tap_rst_n) open_q);
+  cover_reset_tap_inject_packet: cover property (@(negedge tap_rst_n) reset_done && open_q);
 
 endmodule
 
