@@ -454,7 +454,9 @@ Each cover point is a ``cover property`` in a cover module under
 builds of ``make coverage`` contain these modules, so they add nothing to the
 plain test runs. ``dv/coverage/cover_points.txt`` groups the properties, and
 a group passes when every one of its properties is built into at least one
-model and is hit in at least one passing run. The coverage chapter gives the
+model and is hit in at least one passing run. A property counts only after the
+first reset of its unit has ended, because every flop starts from a random
+value in these runs. The coverage chapter gives the
 counts of the last run.
 
 .. list-table::
