@@ -112,29 +112,43 @@ in the known issues chapter instead.
 Results
 -------
 
-The last measurement used the RTL and tests of commit ``94b4988`` with the
-coverage flow of commit ``9e7db2d``. It covers the unit manifests and the
-small build's top-level manifests. Their figures are these.
+Two measurements were made on the RTL and tests of commit ``94b4988``. The
+first ran ``make coverage COVERAGE_PARTS=units`` end to end with the coverage
+flow of commit ``a4bff88``. The second added the small build's top-level
+manifests, run by the test runner with the same options, and was measured
+with ``dv/coverage/run.py --measure-only --parts "units top_small"`` and the
+exclusions of commit ``9e7db2d``. Its cover modules still counted from time
+0, before the change that counts only after the first reset, so only its
+line and branch figures are given here.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 24 24 24
 
    * - Figure
-     - Result
+     - Units
+     - Units and small top level
      - Target
    * - Lines
+     - 98.9% (5,070 of 5,125)
      - 99.3% (5,133 of 5,171)
      - 90%
    * - Branch arms
+     - 97.7% (1,601 of 1,638)
      - 98.6% (1,636 of 1,660)
      - 90%
    * - Cover point groups
-     - 17 of 17 hit
+     - 16 of 17 hit
+     - not counted
      - every group
 
-Every file not listed below is at 100% for both figures. ``fz_node.sv`` and
-``fz_router_route.sv`` hold line points only.
+In the units measurement the ``response_subtype`` group misses a paused
+response from the mesh and a write acknowledge at egress, which only the
+top-level tests send. The target therefore ended with ``19 passed, 1 failed``.
+
+The file figures of the second measurement follow. Every file not listed is
+at 100% for both figures, and ``fz_node.sv`` and ``fz_router_route.sv`` hold
+line points only.
 
 .. list-table::
    :header-rows: 1
@@ -178,8 +192,8 @@ Every file not listed below is at 100% for both figures. ``fz_node.sv`` and
      - 38 of 38
 
 The lines that no test reaches are listed in the known issues chapter. The
-parts took these times on a machine shared with other jobs and loaded far
-beyond its eight cores, with two jobs at once.
+parts took these times on a machine shared with other jobs, with two jobs at
+once.
 
 .. list-table::
    :header-rows: 1
@@ -190,23 +204,22 @@ beyond its eight cores, with two jobs at once.
      - Wall time
    * - ``units``
      - 31 models, 169 runs passed
-     - 2,082 s, of which the largest builds took 842 s (``tb_node``),
-       767 s and 699 s (``tb_governor``) and 403 s (``tb_router_4x4``)
+     - 1,603 s in the first measurement, of which the largest builds took
+       1,039 s (``tb_node``), 393 s (``tb_router_4x4``), 226 s and 213 s
+       (``tb_governor``). The same part took 2,082 s earlier under a heavier
+       load.
    * - ``top_small``
      - 61 runs, 59 passed, seeds 3 and 4 of ``top_random_state_small``
        failed as under plain Verilator (see the known issues)
      - 1,424 s for the model, most of it spent waiting for a build slot
        (Verilation 175 s, C++ 470 s), and 282 s for the runs
    * - ``mesh``
-     - not measured, its builds were still waiting for a build slot
+     - not measured, its builds waited for a build slot until they were
+       stopped
      - none
    * - merge and report
      - figures, report and annotated sources
-     - 6 s
+     - 3 s to 6 s
 
-The ``units`` part ran inside ``make coverage``. The target was then stopped
-while its mesh builds waited for a build slot, and the ``top_small`` part was
-run by the test runner with the same options on a model built earlier with
-them. The figures above were taken with ``dv/coverage/run.py --measure-only
---parts "units top_small"``. A full run of the target has not been timed, so
+A whole run of the target over every default part has not been timed, so
 the half-hour aim of the requirements is not shown.

@@ -495,11 +495,16 @@ Checks that do not pass yet
        proof reached 8 cycles of its 30-cycle bound. The stream buffer proof is
        not written, and the mesh properties have no simulation twin yet.
    * - ``make coverage``
-     - Outside CI, and not yet run end to end. The unit and small top-level
-       parts give 99.3% of lines and 98.6% of branch arms, and every cover
-       point group is hit (see the coverage chapter). The mesh part's builds
-       waited for a build slot and were not measured, and the large build's
-       top-level part needs its model to fit in memory. The ``top_small``
+     - Outside CI, and run end to end only over the unit part, which gives
+       98.9% of lines, 97.7% of branch arms and 16 of 17 cover point groups
+       (see the coverage chapter). With the small top-level part added the
+       figures are 99.3% and 98.6%, but the cover points of that measurement
+       were counted by cover modules that still counted from time 0, and
+       the top-level model was not rebuilt with the corrected modules in
+       time. The ``response_subtype`` group therefore has no valid hit of a
+       paused response or of a write acknowledge at egress yet. The mesh
+       part's builds waited for a build slot and were not measured, and the
+       large build's top-level part needs its model to fit in memory. The ``top_small``
        part fails its run check on seeds 3 and 4 of
        ``top_random_state_small``, listed under failing tests, which
        ``dv/known_failures.txt`` does not name because they pass under the
