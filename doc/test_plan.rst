@@ -385,6 +385,8 @@ and one test with ``python3 dv/run_tests.py --sim verilator NAME``. With
 sets the folder of the runs, and ``--build-jobs`` and ``--build-timeout`` set
 the jobs and the time allowed for each model build (4 jobs and 3,600 s unless
 given). A manifest that says ``verilator: no`` is skipped and reported.
+``--coverage`` builds separate models with coverage for ``make coverage``,
+which ``doc/coverage.rst`` describes.
 
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
