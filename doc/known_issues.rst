@@ -500,8 +500,8 @@ Checks that do not pass yet
        (see the coverage chapter). With the small top-level part added the
        figures are 99.3% and 98.6%, but the cover points of that measurement
        were counted by cover modules that still counted from time 0, and
-       the top-level model was not rebuilt with the corrected modules in
-       time. The ``response_subtype`` group therefore has no valid hit of a
+       the rebuild of the top-level model with the corrected modules waited
+       55 minutes for a build slot and was stopped. The ``response_subtype`` group therefore has no valid hit of a
        paused response or of a write acknowledge at egress yet. The mesh
        part's builds waited for a build slot and were not measured, and the
        large build's top-level part needs its model to fit in memory. The ``top_small``
