@@ -523,8 +523,39 @@ Checks that do not pass yet
        mesh proof's ``duplicate``, ``data`` and ``delivered`` have no
        concurrent twin. The stream buffer proof is not written.
    * - ``make coverage``
-     - Not built yet. It needs every testbench to pass under Verilator, which
-       is not shown yet (see the next row).
+     - Outside CI, and run end to end only over the unit part, which gives
+       98.9% of lines, 97.7% of branch arms and 16 of 17 cover point groups
+       (see the coverage chapter). With the small top-level part added the
+       figures are 99.3% and 98.6%, but the cover points of that measurement
+       were counted by cover modules that still counted from time 0, and
+       the rebuild of the top-level model with the corrected modules waited
+       55 minutes for a build slot and was stopped. The ``response_subtype`` group therefore has no valid hit of a
+       paused response or of a write acknowledge at egress yet. The mesh
+       part's builds waited for a build slot and were not measured, and the
+       large build's top-level part needs its model to fit in memory. The ``top_small``
+       part fails its run check on seeds 3 and 4 of
+       ``top_random_state_small``, listed under failing tests, which
+       ``dv/known_failures.txt`` does not name because they pass under the
+       default simulator. The wall time of a whole run is not known, so the
+       half-hour aim is not shown. These reachable lines are never reached:
+       the token count saturation of ``fz_compressor.sv``; in
+       ``fz_fuse_prog.sv`` a failed word while the marker, the mask, the
+       CRC, the length, the commit word or the length of an aborted session
+       is programmed, and a read of ``PROG_NEXT_FREE`` without a valid walk;
+       in ``fz_fuse_walk.sv`` an array end with no good session, a done
+       marker seen before the load ends, and the else arm of the FIFO wait;
+       a pulse width of 0 in ``fz_fuse_word.sv``; a saturated product in
+       ``fz_governor_weight.sv``; the abort of a paused engine in
+       ``fz_node_mbist_engine.sv``; three or more fails in one row or column
+       group of ``fz_node_ra_cam.sv``; a header-only data packet for a closed
+       stream and a header-only command in ``fz_stream_ingress.sv``; and a
+       read of word 3 (admitted cycles) of the stream window in
+       ``fz_stream_stats.sv``. Two holes are likely artifacts of Verilator.
+       The arms of ``decode_target`` in ``fz_regs.sv`` end in ``return`` and
+       count 0, while its fall-through arm counts every call, although the
+       register tests access every window. The else arm of the tile bound in
+       the mask loop of ``fz_fuse_merge.sv`` counts 0 in the small build,
+       where half of each mask word lies past the last tile.
    * - Tests under Verilator
      - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
        model is built with warnings made non-fatal. The last runs used the
