@@ -48,6 +48,23 @@ VERILATOR_SPLIT_CFUNCS = 2000
 VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
 
+# Modules that a testbench links as Verilator libraries of their own. Each library
+# is Verilated and compiled once and serves every instance, which keeps the large
+# build's model within the machine's memory. The files and file lists name the
+# module, its submodules and its bound checkers, which the testbench's own build
+# leaves out.
+VERILATOR_LIBRARIES = {
+    "fz_node": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
+    "fz_tile_core": ["dv/tile/fz_tile_prefix_cell.sv", "dv/tile/fz_tile_mux2.sv",
+                     "dv/tile/fz_tile_compressor42.sv", "dv/tile/fz_tile_compressor42_row.sv",
+                     "dv/tile/fz_tile_booth_encoder.sv", "dv/tile/fz_tile_booth_select.sv",
+                     "dv/tile/fz_tile_hc_adder.sv", "dv/tile/fz_tile_barrel_shifter.sv",
+                     "dv/tile/fz_tile_booth_multiplier.sv", "dv/tile/fz_tile_core.sv"],
+}
+VERILATOR_LIBRARY_USERS = {
+    "fz_top_tb": ["fz_node", "fz_tile_core"],
+}
+
 
 class ManifestError(Exception):
     pass
@@ -206,10 +223,9 @@ def verilator_folder(manifest):
     return f"verilator_{manifest['top']}_{stem}_{manifest['build']}"
 
 
-def verilator_build(manifest, file_list, directory, options):
-    """Build the Verilator model of one test once for all of its seeds."""
-    obj = directory / "obj"
-    command = ["verilator", "--binary", "--timing", "--assert",
+def verilator_options(options):
+    """Options shared by the model and library builds."""
+    command = ["--timing", "--assert",
                # Give every file the time unit of the testbenches that declare one
                "--timescale", "1ns/1ps",
                # Keep every variable's start value random, set by +verilator+rand+reset
@@ -220,9 +236,11 @@ def verilator_build(manifest, file_list, directory, options):
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
     for variable in VERILATOR_MAKE_FLAGS:
         command += ["-MAKEFLAGS", variable]
-    command += ["-f", str(file_list), "--top-module", manifest["top"],
-                "-Mdir", str(obj), "-o", "sim"]
-    log = directory / "verilator_build.log"
+    return command
+
+
+def run_verilator(command, directory, log, label, options):
+    """Run one Verilator build, fail on any error and print its times."""
     start = time.monotonic()
     try:
         with open(log, "w") as out:
@@ -241,7 +259,43 @@ def verilator_build(manifest, file_list, directory, options):
         if match:
             verilate = float(match.group(1)) + float(match.group(2))
             report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
-    print(f"BUILD {directory.name} ({seconds:.0f} s{report})", flush=True)
+    print(f"BUILD {label} ({seconds:.0f} s{report})", flush=True)
+
+
+def verilator_library(module, file_list, directory, options):
+    """Build one module as a library and return the test build's file list without it."""
+    obj = directory / f"lib_{module}"
+    command = ["verilator", "--cc", "--build"] + verilator_options(options)
+    command += ["--lib-create", module, "-f", str(file_list), "--top-module", module,
+                "-Mdir", str(obj)]
+    run_verilator(command, directory, directory / f"verilator_{module}.log",
+                  f"{directory.name} {module}", options)
+
+    # Replace the module's own files with the library's wrapper and archive
+    owned = set()
+    for path in VERILATOR_LIBRARIES[module]:
+        if path.endswith(".f"):
+            owned.update(flatten_file_list(ROOT / path))
+        else:
+            owned.add(str(ROOT / path))
+    lines = [line for line in file_list.read_text().splitlines() if line not in owned]
+    lines += [str(obj / f"{module}.sv"), str(obj / f"lib{module}.a")]
+    model_list = directory / f"files_without_{module}.f"
+    model_list.write_text("\n".join(lines) + "\n")
+    return model_list
+
+
+def verilator_build(manifest, file_list, directory, options):
+    """Build the Verilator model of one test once for all of its seeds."""
+    if not options.flat:
+        for module in VERILATOR_LIBRARY_USERS.get(manifest["top"], []):
+            file_list = verilator_library(module, file_list, directory, options)
+    obj = directory / "obj"
+    command = ["verilator", "--binary"] + verilator_options(options)
+    command += ["-f", str(file_list), "--top-module", manifest["top"],
+                "-Mdir", str(obj), "-o", "sim"]
+    run_verilator(command, directory, directory / "verilator_build.log", directory.name,
+                  options)
     return obj / "sim"
 
 
@@ -343,6 +397,8 @@ def main():
                         help="Verilation threads and C++ compile jobs of each Verilator build")
     parser.add_argument("--build-timeout", type=int, default=VERILATOR_BUILD_TIMEOUT,
                         help="seconds allowed for each Verilator build")
+    parser.add_argument("--flat", action="store_true",
+                        help="build every Verilator model whole, without module libraries")
     parser.add_argument("--out", default=str(BUILD),
                         help="folder of the run folders (default build/tests)")
     options = parser.parse_args()
