@@ -27,6 +27,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -240,26 +241,39 @@ def verilator_options(options):
 
 
 def run_verilator(command, directory, log, label, options):
-    """Run one Verilator build, fail on any error and print its times."""
+    """Run one Verilator build, fail on any error and print its times and peak memory."""
     start = time.monotonic()
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(command, cwd=directory, stdout=out,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=options.build_timeout)
-    except subprocess.TimeoutExpired as error:
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=directory, stdout=out,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            process.kill()
+
+        timer = threading.Timer(options.build_timeout, expire)
+        timer.start()
+        try:
+            # Reap the build here to read the peak memory of its largest process
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
         raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
-                           f"see {log.relative_to(ROOT)}") from error
-    if result.returncode != 0:
+                           f"see {log.relative_to(ROOT)}")
+    if process.returncode != 0:
         raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
     seconds = time.monotonic() - start
+    peak = usage.ru_maxrss / 1e6
     report = ""
     for line in log.read_text(errors="replace").splitlines():
         match = VERILATOR_REPORT.search(line)
         if match:
             verilate = float(match.group(1)) + float(match.group(2))
             report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
-    print(f"BUILD {label} ({seconds:.0f} s{report})", flush=True)
+    print(f"BUILD {label} ({seconds:.0f} s{report}, peak {peak:.1f} GB)", flush=True)
 
 
 def verilator_library(module, file_list, directory, options):
