@@ -51,16 +51,24 @@ VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+),
 
 # Modules that a testbench links as Verilator libraries of their own. Each library
 # is Verilated and compiled once and serves every instance, which keeps the large
-# build's model within the machine's memory. The files and file lists name the
-# module, its submodules and its bound checkers, which the testbench's own build
-# leaves out.
+# build's model within the machine's memory. "owns" names the module, its
+# submodules and its bound checkers, which the testbench's own build leaves out,
+# and "needs" the shared files the library is built with besides. The library
+# build takes no testbench file, because Verilator refuses a library with --timing
+# when any file it reads holds a delay.
 VERILATOR_LIBRARIES = {
-    "fz_node": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
-    "fz_tile_core": ["dv/tile/fz_tile_prefix_cell.sv", "dv/tile/fz_tile_mux2.sv",
-                     "dv/tile/fz_tile_compressor42.sv", "dv/tile/fz_tile_compressor42_row.sv",
-                     "dv/tile/fz_tile_booth_encoder.sv", "dv/tile/fz_tile_booth_select.sv",
-                     "dv/tile/fz_tile_hc_adder.sv", "dv/tile/fz_tile_barrel_shifter.sv",
-                     "dv/tile/fz_tile_booth_multiplier.sv", "dv/tile/fz_tile_core.sv"],
+    "fz_node": {
+        "needs": ["rtl/fz_common.f", "dv/checkers.f"],
+        "owns": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
+    },
+    "fz_tile_core": {
+        "needs": ["rtl/fz_pkg.sv", "dv/tile/fz_tile_pkg.sv"],
+        "owns": ["dv/tile/fz_tile_prefix_cell.sv", "dv/tile/fz_tile_mux2.sv",
+                 "dv/tile/fz_tile_compressor42.sv", "dv/tile/fz_tile_compressor42_row.sv",
+                 "dv/tile/fz_tile_booth_encoder.sv", "dv/tile/fz_tile_booth_select.sv",
+                 "dv/tile/fz_tile_hc_adder.sv", "dv/tile/fz_tile_barrel_shifter.sv",
+                 "dv/tile/fz_tile_booth_multiplier.sv", "dv/tile/fz_tile_core.sv"],
+    },
 }
 VERILATOR_LIBRARY_USERS = {
     "fz_top_tb": ["fz_node", "fz_tile_core"],
@@ -276,23 +284,35 @@ def run_verilator(command, directory, log, label, options):
     print(f"BUILD {label} ({seconds:.0f} s{report}, peak {peak:.1f} GB)", flush=True)
 
 
+def library_files(paths):
+    lines = []
+    for path in paths:
+        if path.endswith(".f"):
+            lines += flatten_file_list(ROOT / path)
+        else:
+            lines.append(str(ROOT / path))
+    return lines
+
+
 def verilator_library(module, file_list, directory, options):
     """Build one module as a library and return the test build's file list without it."""
     obj = directory / f"lib_{module}"
+    model_lines = file_list.read_text().splitlines()
+    owned = library_files(VERILATOR_LIBRARIES[module]["owns"])
+
+    # Build with the model's defines and the library's own files
+    defines = [line for line in model_lines if line.startswith("+")]
+    library_list = directory / f"files_{module}.f"
+    library_list.write_text("\n".join(
+        defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned) + "\n")
     command = ["verilator", "--cc", "--build"] + verilator_options(options)
-    command += ["--lib-create", module, "-f", str(file_list), "--top-module", module,
+    command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
                 "-Mdir", str(obj)]
     run_verilator(command, directory, directory / f"verilator_{module}.log",
                   f"{directory.name} {module}", options)
 
     # Replace the module's own files with the library's wrapper and archive
-    owned = set()
-    for path in VERILATOR_LIBRARIES[module]:
-        if path.endswith(".f"):
-            owned.update(flatten_file_list(ROOT / path))
-        else:
-            owned.add(str(ROOT / path))
-    lines = [line for line in file_list.read_text().splitlines() if line not in owned]
+    lines = [line for line in model_lines if line not in set(owned)]
     lines += [str(obj / f"{module}.sv"), str(obj / f"lib{module}.a")]
     model_list = directory / f"files_without_{module}.f"
     model_list.write_text("\n".join(lines) + "\n")
