@@ -73,6 +73,7 @@ VERILATOR_LIBRARIES = {
 VERILATOR_LIBRARY_USERS = {
     "fz_top_tb": ["fz_node", "fz_tile_core"],
 }
+VERILATOR_LIBRARY_WAIVERS = "dv/verilator_libraries.vlt"
 
 
 class ManifestError(Exception):
@@ -321,9 +322,11 @@ def verilator_library(module, file_list, directory, options):
 
 def verilator_build(manifest, file_list, directory, options):
     """Build the Verilator model of one test once for all of its seeds."""
-    if not options.flat:
-        for module in VERILATOR_LIBRARY_USERS.get(manifest["top"], []):
-            file_list = verilator_library(module, file_list, directory, options)
+    libraries = [] if options.flat else VERILATOR_LIBRARY_USERS.get(manifest["top"], [])
+    for module in libraries:
+        file_list = verilator_library(module, file_list, directory, options)
+    if libraries:
+        file_list.write_text(str(ROOT / VERILATOR_LIBRARY_WAIVERS) + "\n" + file_list.read_text())
     obj = directory / "obj"
     command = ["verilator", "--binary"] + verilator_options(options)
     command += ["-f", str(file_list), "--top-module", manifest["top"],
