@@ -53,12 +53,14 @@ VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+),
 # is Verilated and compiled once and serves every instance, which keeps the large
 # build's model within the machine's memory. "owns" names the module, its
 # submodules and its bound checkers, which the testbench's own build leaves out,
-# and "needs" the shared files the library is built with besides. The library
+# and "needs" the shared files the library is built with besides. "top", where
+# given, is a testbench shell Verilated in the module's place. The library
 # build takes no testbench file, because Verilator refuses a library with --timing
 # when any file it reads holds a delay.
 VERILATOR_LIBRARIES = {
     "fz_node": {
-        "needs": ["rtl/fz_common.f", "dv/checkers.f"],
+        "top": "fz_node_library_top",
+        "needs": ["rtl/fz_common.f", "dv/checkers.f", "dv/node/fz_node_library_top.sv"],
         "owns": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
     },
     "fz_tile_core": {
@@ -307,7 +309,8 @@ def verilator_library(module, file_list, directory, options):
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned) + "\n")
     command = ["verilator", "--cc", "--build"] + verilator_options(options)
-    command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
+    top = VERILATOR_LIBRARIES[module].get("top", module)
+    command += ["--lib-create", module, "-f", str(library_list), "--top-module", top,
                 "-Mdir", str(obj)]
     run_verilator(command, directory, directory / f"verilator_{module}.log",
                   f"{directory.name} {module}", options)
