@@ -53,14 +53,12 @@ VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+),
 # is Verilated and compiled once and serves every instance, which keeps the large
 # build's model within the machine's memory. "owns" names the module, its
 # submodules and its bound checkers, which the testbench's own build leaves out,
-# and "needs" the shared files the library is built with besides. "top", where
-# given, is a testbench shell Verilated in the module's place. The library
+# and "needs" the shared files the library is built with besides. The library
 # build takes no testbench file, because Verilator refuses a library with --timing
 # when any file it reads holds a delay.
 VERILATOR_LIBRARIES = {
     "fz_node": {
-        "top": "fz_node_library_top",
-        "needs": ["rtl/fz_common.f", "dv/checkers.f", "dv/node/fz_node_library_top.sv"],
+        "needs": ["rtl/fz_common.f", "dv/checkers.f"],
         "owns": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
     },
     "fz_tile_core": {
@@ -309,8 +307,7 @@ def verilator_library(module, file_list, directory, options):
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned) + "\n")
     command = ["verilator", "--cc", "--build"] + verilator_options(options)
-    top = VERILATOR_LIBRARIES[module].get("top", module)
-    command += ["--lib-create", module, "-f", str(library_list), "--top-module", top,
+    command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
                 "-Mdir", str(obj)]
     run_verilator(command, directory, directory / f"verilator_{module}.log",
                   f"{directory.name} {module}", options)
