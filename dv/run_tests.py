@@ -53,13 +53,15 @@ VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+),
 # is Verilated and compiled once and serves every instance, which keeps the large
 # build's model within the machine's memory. "owns" names the module, its
 # submodules and its bound checkers, which the testbench's own build leaves out,
-# and "needs" the shared files the library is built with besides. The library
+# and "needs" the shared files the library is built with besides. "start" sets
+# the library's --x-initial where the random start is not kept. The library
 # build takes no testbench file, because Verilator refuses a library with --timing
 # when any file it reads holds a delay.
 VERILATOR_LIBRARIES = {
     "fz_node": {
         "needs": ["rtl/fz_common.f", "dv/checkers.f"],
         "owns": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
+        "start": "fast",
     },
     "fz_tile_core": {
         "needs": ["rtl/fz_pkg.sv", "dv/tile/fz_tile_pkg.sv"],
@@ -307,6 +309,8 @@ def verilator_library(module, file_list, directory, options):
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned) + "\n")
     command = ["verilator", "--cc", "--build"] + verilator_options(options)
+    if "start" in VERILATOR_LIBRARIES[module]:
+        command[command.index("--x-initial") + 1] = VERILATOR_LIBRARIES[module]["start"]
     command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
                 "-Mdir", str(obj)]
     run_verilator(command, directory, directory / f"verilator_{module}.log",
