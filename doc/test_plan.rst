@@ -388,7 +388,8 @@ given). A manifest that says ``verilator: no`` is skipped and reported.
 
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
-the time of each model's Verilation and C++ compile. Every warning is fatal,
+the time of each model's Verilation and C++ compile and the peak memory of the
+build's largest process. Every warning is fatal,
 and the model is built with these options:
 
 .. list-table::
@@ -418,6 +419,54 @@ and the model is built with these options:
      - A lower C++ optimization than the default ``-Os``, for a shorter
        compile. Its share of the gain was not measured alone. No run of the
        small build's top-level model takes a minute.
+
+The top-level testbench (``fz_top_tb``) links the test node (``fz_node``) and
+the tile model's arithmetic core (``fz_tile_core``) as Verilator libraries of
+their own. The runner Verilates and compiles each of them once with
+``--lib-create`` and the options above, from the module's own files and the
+shared files it needs (both listed in ``dv/run_tests.py``), and prints a
+``BUILD`` line for each. The testbench's own build then reads the library's
+wrapper in place of the module's files, and the node's bound checker is
+compiled into its library. Every node and core instance runs the same compiled
+model, so the large build takes far less memory than one flat model. ``--flat``
+builds every model whole.
+
+A library's wrapper presents every output as combinational from every input.
+The node and the tile core therefore appear to close combinational loops with
+the hub and the tile model, and Verilator reports them as ``UNOPTFLAT``.
+``dv/verilator_libraries.vlt`` waives that warning on the wrappers and on the
+nets next to them, only in the builds that link the libraries. The model
+settles such a loop by evaluating it again. Real loops in the RTL are refused
+by ``make elab``, and a build with ``--flat`` reports every loop.
+
+A module built as a library must follow these rules:
+
+* It holds no delay, because Verilator refuses a library built with
+  ``--timing`` that has one.
+* Nothing outside it reaches inside by a hierarchical name, because only its
+  ports cross the library's boundary. Checkers are bound inside the library.
+* Clocks that it derives inside (the node's gated clock) must not rise in its
+  first evaluation, which runs before the testbench has driven its ports.
+
+A library runs in the testbench's simulation context, so its assertions stop
+the run and it takes ``+verilator+seed+N`` and ``+verilator+rand+reset+2``
+from the command line. The tile core starts from random values as in a flat
+model. The node library is built with ``--x-initial fast`` and starts from
+zero. With random values its gated clock could rise in that first evaluation
+while its reset input was still high, and the node's checkers then failed on
+the random state (seed 2 of every small top-level manifest). The node's random
+start is exercised by its own unit testbench, which builds it flat.
+
+Coverage points inside a library land in the testbench's coverage file with
+the instance names of the testbench. This was seen on a small example with
+``--coverage``, not yet on the coverage flow. A coverage build must give
+``--coverage`` to the library builds too, which an option added to the
+runner's shared Verilator options does.
+
+Verilator's own hierarchical Verilation (``--hierarchical``) is not used. It
+binds the node's checker into the block's wrapper in the testbench's build,
+where the checked signals do not exist, and it refuses a checker that reaches
+into the block from a submodule.
 
 A testbench may waive one warning kind where the warning is part of the test,
 with its reason written beside the waiver. A warning that Verilator reports on
