@@ -499,26 +499,26 @@ Checks that do not pass yet
        is not shown yet (see the next row).
    * - Tests under Verilator
      - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
-       model is built with warnings made non-fatal. The last runs used the
-       build options in the test plan's Verilator chapter, through
-       ``python3 dv/run_tests.py --sim verilator -j 2``, on a machine loaded
-       far beyond its cores. Every seed of the 61 unit manifests passed (169
-       runs), and so did ``mesh_small`` and ``mesh_large`` (5 runs).
-       The 30 top-level manifests of the small build passed on every seed
-       (49 runs) except ``top_random_state_small`` seeds 3 and 4, which are
-       listed under failing tests. The 23 top-level manifests of the large
-       build were not run. The Verilation of their model was killed by the
-       host for lack of memory at 8.4 GB before it wrote any C++, while other
-       jobs held most of the machine's 24 GB. A trial with ``-fno-inline``
-       added was killed the same way at 4.7 GB. A later build with two
-       Verilation threads, with only one other test job on the machine, was
-       killed at 14.3 GB after 408 s, again before any C++ was written. The
-       model needs more memory than this machine can give it beside other
-       jobs. Hierarchical Verilation does not reduce it directly, because the
-       cluster tiles and nodes take their coordinates as parameters and each
-       instance is a different block.
-       The build and run times of each model are listed under Verilator
-       models below.
+       model is built with warnings made non-fatal. The top-level models link
+       the test node and the tile core as Verilator libraries (see the test
+       plan's Verilator chapter), and the UNOPTFLAT waivers of those builds
+       are listed there. The last runs used
+       ``python3 dv/run_tests.py --sim verilator -j 2`` on a loaded machine.
+       The 26 top-level manifests of the large build ran for the first time
+       (26 runs, seed 1). 24 passed, and ``top_budget_decrease_large`` and
+       ``top_continuity_heavy_large`` failed as listed under failing tests
+       (the first decrease took 890 cycles here against the bound of 567).
+       The model built in 676 s with a peak of 2.7 GB, where the flat build
+       had been killed at 14.3 GB before it wrote any C++. The 35 top-level
+       manifests of the small build passed on every seed (59 runs) except
+       ``top_random_state_small`` seeds 3 and 4, which failed as listed
+       under failing tests. A first run with the node library started from
+       random values failed seed 2 of every small manifest at time 0, which
+       the test plan's Verilator chapter explains.
+       ``mesh_small`` and ``mesh_large`` passed on every seed (5 runs), and
+       so did ``node`` (5 runs), after the node's coordinates became ports.
+       The other unit manifests were not run again in this round. None of
+       them instantiates the node or the mesh stand-in.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
@@ -540,86 +540,107 @@ Checks that do not pass yet
 Verilator models
 ----------------
 
-These are the build and run times of each Verilator model in the last run,
-as the runner printed them, on a machine loaded far beyond its cores. Build
-time is Verilation plus C++ compile, and run time is the range over the
-model's runs. Every run listed passed unless its row says otherwise. The
-figures of the small top-level model come from a run of the same testbench
-and build options before the ``trst_n`` change described under failing tests
-was tried and taken back.
+These are the build and run times of each Verilator model, as the runner
+printed them, on a loaded machine. Build time is Verilation plus C++ compile,
+and the library builds of a top-level model are listed beside it. Peak memory
+is that of the build's largest process. Rows without it come from earlier runs,
+before the node's coordinates became ports and the runner reported it. Run
+time is the range over the model's runs. Every run listed passed unless its
+row says otherwise.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 26 22 18
+   :widths: 30 24 12 18 16
 
    * - Model (manifests)
      - Build
+     - Peak memory
      - Runs
      - Run time
-   * - ``fz_top_tb``, small (30 ``top_*_small``)
-     - 303 s (112 s + 183 s)
-     - 51, of which 49 passed
-     - 1.1 to 29.6 s
-   * - ``fz_top_tb``, large (23 ``top_*_large``)
-     - not built, killed for lack of memory at 8.4 GB
-     - none
-     - none
+   * - ``fz_top_tb``, large (26 ``top_*_large``)
+     - 676 s (216 s + 429 s), node
+       library 16 s, tile core
+       library 12 s
+     - 2.7 GB
+     - 26, of which 24 passed
+     - 21 to 621 s
+   * - ``fz_top_tb``, small (35 ``top_*_small``)
+     - 104 s (47 s + 54 s), node
+       library 9 s, tile core
+       library 9 s
+     - 0.7 GB
+     - 61, of which 59 passed
+     - 0.7 to 15.4 s
    * - ``tb_mesh``, large (``mesh_large``)
-     - 669 s (250 s + 379 s)
+     - 843 s (366 s + 442 s)
+     - 3.5 GB
      - 2
-     - 3.2 to 3.8 s
+     - 3.0 to 3.4 s
    * - ``tb_mesh``, small (``mesh_small``)
-     - 99 s (40 s + 57 s)
+     - 223 s (57 s + 160 s)
+     - 0.8 GB
      - 3
      - 0.5 to 0.6 s
    * - ``tb_node`` (``node``)
-     - 832 s (571 s + 257 s)
+     - 947 s (613 s + 331 s)
+     - 0.3 GB
      - 5
-     - 3.2 to 5.4 s
+     - 2.3 to 3.4 s
    * - ``tb_router_4x4`` (3 ``router_*``)
      - 114 s (42 s + 70 s)
+     - not measured
      - 8
      - 0.1 to 3.1 s
    * - ``tb_router_2x2`` (6 ``router_*``)
      - 37 s (5 s + 31 s)
+     - not measured
      - 17
      - at most 0.5 s
    * - ``tb_router_chain`` (2 ``router_*``)
      - 37 s (5 s + 31 s)
+     - not measured
      - 4
      - at most 0.1 s
    * - ``tb_governor`` (``governor_small``)
      - 107 s (25 s + 80 s)
+     - not measured
      - 5
      - 1.0 to 2.4 s
    * - ``tb_governor`` (``governor_props_small``)
      - 86 s (31 s + 53 s)
+     - not measured
      - 2
      - 0.9 to 2.3 s
    * - ``tb_governor`` (``governor_large``)
      - 77 s (31 s + 44 s)
+     - not measured
      - 3
      - 3.1 to 6.2 s
    * - ``tb_mbist`` (``mbist``)
      - 63 s (7 s + 55 s)
+     - not measured
      - 3
      - 5.2 to 8.9 s
    * - ``tb_fuse_prog`` (``fuse_prog_small``, ``fuse_prog_large``)
      - 58 s and 49 s
+     - not measured
      - 6
      - 0.3 to 2.9 s
    * - ``tb_fuse_reader`` (24 ``fuse_reader_*``)
      - 47 s for each build
+     - not measured
      - 48
      - at most 0.1 s
    * - ``tb_stream_ctrl``, ``tb_tap``, ``tb_lz_encoder``, ``tb_hub``,
        ``tb_port_bridge``, ``fz_tile_model_tb``
      - 31 s to 36 s each
+     - not measured
      - 34
      - at most 8.1 s
    * - ``tb_regs``, ``tb_resp_sink``, ``tb_lz_decoder``, ``tb_lz_roundtrip``,
        ``fz_sram_tb`` and the five primitive testbenches
      - 11 s to 27 s each
+     - not measured
      - 34
      - at most 0.6 s
 
@@ -632,6 +653,17 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Top-level Verilator models
+     - The node and the tile core run as Verilator libraries behind wrappers
+       that treat every output as combinational from every input. The
+       UNOPTFLAT waivers that this needs would also hide a real loop through
+       a node or a core in these builds, which ``make elab`` and a
+       ``--flat`` build still catch. The node library starts from zero, so
+       these runs never start a node from random values (its unit testbench
+       does). Nothing inside a node or a core can be reached by a
+       hierarchical name from the top-level testbench under Verilator.
+       Coverage through a library was seen on a small example only, not on
+       the project's coverage flow.
    * - Fuse programmer
      - A core reset cuts a pulse in flight short. On a bit of the session
        length this can leave a wrong length that the next walk follows.
