@@ -31,6 +31,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -51,6 +52,34 @@ VERILATOR_SPLIT = 20000
 VERILATOR_SPLIT_CFUNCS = 2000
 VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
+
+# Modules that a testbench links as Verilator libraries of their own. Each library
+# is Verilated and compiled once and serves every instance, which keeps the large
+# build's model within the machine's memory. "owns" names the module, its
+# submodules and its bound checkers, which the testbench's own build leaves out,
+# and "needs" the shared files the library is built with besides. "start" sets
+# the library's --x-initial where the random start is not kept. The library
+# build takes no testbench file, because Verilator refuses a library with --timing
+# when any file it reads holds a delay.
+VERILATOR_LIBRARIES = {
+    "fz_node": {
+        "needs": ["rtl/fz_common.f", "dv/checkers.f"],
+        "owns": ["rtl/fz_node.f", "dv/node/fz_node_checker.f"],
+        "start": "fast",
+    },
+    "fz_tile_core": {
+        "needs": ["rtl/fz_pkg.sv", "dv/tile/fz_tile_pkg.sv"],
+        "owns": ["dv/tile/fz_tile_prefix_cell.sv", "dv/tile/fz_tile_mux2.sv",
+                 "dv/tile/fz_tile_compressor42.sv", "dv/tile/fz_tile_compressor42_row.sv",
+                 "dv/tile/fz_tile_booth_encoder.sv", "dv/tile/fz_tile_booth_select.sv",
+                 "dv/tile/fz_tile_hc_adder.sv", "dv/tile/fz_tile_barrel_shifter.sv",
+                 "dv/tile/fz_tile_booth_multiplier.sv", "dv/tile/fz_tile_core.sv"],
+    },
+}
+VERILATOR_LIBRARY_USERS = {
+    "fz_top_tb": ["fz_node", "fz_tile_core"],
+}
+VERILATOR_LIBRARY_WAIVERS = "dv/verilator_libraries.vlt"
 
 
 class ManifestError(Exception):
@@ -211,10 +240,9 @@ def verilator_folder(manifest, coverage=False):
     return f"verilator_{manifest['top']}_{stem}_{manifest['build']}{suffix}"
 
 
-def verilator_build(manifest, file_list, directory, options):
-    """Build the Verilator model of one test once for all of its seeds."""
-    obj = directory / "obj"
-    command = ["verilator", "--binary", "--timing", "--assert",
+def verilator_options(options):
+    """Options shared by the model and library builds."""
+    command = ["--timing", "--assert",
                # Give every file the time unit of the testbenches that declare one
                "--timescale", "1ns/1ps",
                # Keep every variable's start value random, set by +verilator+rand+reset
@@ -225,33 +253,110 @@ def verilator_build(manifest, file_list, directory, options):
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
     for variable in VERILATOR_MAKE_FLAGS:
         command += ["-MAKEFLAGS", variable]
-    command += ["-f", str(file_list)]
     if options.coverage:
         command += ["--coverage-line", "--coverage-user"]
+    return command
+
+
+def coverage_files(options):
+    """Bound cover modules of a coverage build. A bind whose target module is not in
+    the build is ignored, so every build of a model takes the whole list."""
+    lines = []
+    if options.coverage:
         for extra in options.coverage_list:
-            command += flatten_file_list(Path(extra).resolve())
-    command += ["--top-module", manifest["top"], "-Mdir", str(obj), "-o", "sim"]
+            lines += flatten_file_list(Path(extra).resolve())
+    return lines
+
+
+def run_verilator(command, directory, log, label, options):
+    """Run one Verilator build, fail on any error and print its times and peak memory."""
     command = shlex.split(options.build_wrapper) + command
-    log = directory / "verilator_build.log"
     start = time.monotonic()
-    try:
-        with open(log, "w") as out:
-            result = subprocess.run(command, cwd=directory, stdout=out,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=options.build_timeout)
-    except subprocess.TimeoutExpired as error:
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=directory, stdout=out,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            process.kill()
+
+        timer = threading.Timer(options.build_timeout, expire)
+        timer.start()
+        try:
+            # Reap the build here to read the peak memory of its largest process
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
         raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
-                           f"see {log.relative_to(ROOT)}") from error
-    if result.returncode != 0:
+                           f"see {log.relative_to(ROOT)}")
+    if process.returncode != 0:
         raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
     seconds = time.monotonic() - start
+    peak = usage.ru_maxrss / 1e6
     report = ""
     for line in log.read_text(errors="replace").splitlines():
         match = VERILATOR_REPORT.search(line)
         if match:
             verilate = float(match.group(1)) + float(match.group(2))
             report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
-    print(f"BUILD {directory.name} ({seconds:.0f} s{report})", flush=True)
+    print(f"BUILD {label} ({seconds:.0f} s{report}, peak {peak:.1f} GB)", flush=True)
+
+
+def library_files(paths):
+    lines = []
+    for path in paths:
+        if path.endswith(".f"):
+            lines += flatten_file_list(ROOT / path)
+        else:
+            lines.append(str(ROOT / path))
+    return lines
+
+
+def verilator_library(module, file_list, directory, options):
+    """Build one module as a library and return the test build's file list without it."""
+    obj = directory / f"lib_{module}"
+    model_lines = file_list.read_text().splitlines()
+    owned = library_files(VERILATOR_LIBRARIES[module]["owns"])
+
+    # Build with the model's defines and the library's own files
+    defines = [line for line in model_lines if line.startswith("+")]
+    library_list = directory / f"files_{module}.f"
+    library_list.write_text("\n".join(
+        defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned
+        + coverage_files(options)) + "\n")
+    command = ["verilator", "--cc", "--build"] + verilator_options(options)
+    if "start" in VERILATOR_LIBRARIES[module]:
+        command[command.index("--x-initial") + 1] = VERILATOR_LIBRARIES[module]["start"]
+    command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
+                "-Mdir", str(obj)]
+    run_verilator(command, directory, directory / f"verilator_{module}.log",
+                  f"{directory.name} {module}", options)
+
+    # Replace the module's own files with the library's wrapper and archive
+    lines = [line for line in model_lines if line not in set(owned)]
+    lines += [str(obj / f"{module}.sv"), str(obj / f"lib{module}.a")]
+    model_list = directory / f"files_without_{module}.f"
+    model_list.write_text("\n".join(lines) + "\n")
+    return model_list
+
+
+def verilator_build(manifest, file_list, directory, options):
+    """Build the Verilator model of one test once for all of its seeds."""
+    libraries = [] if options.flat else VERILATOR_LIBRARY_USERS.get(manifest["top"], [])
+    for module in libraries:
+        file_list = verilator_library(module, file_list, directory, options)
+    if libraries:
+        file_list.write_text(str(ROOT / VERILATOR_LIBRARY_WAIVERS) + "\n" + file_list.read_text())
+    obj = directory / "obj"
+    command = ["verilator", "--binary"] + verilator_options(options)
+    command += ["-f", str(file_list)] + coverage_files(options)
+    command += ["--top-module", manifest["top"],
+                "-Mdir", str(obj), "-o", "sim"]
+    run_verilator(command, directory, directory / "verilator_build.log", directory.name,
+                  options)
     return obj / "sim"
 
 
@@ -355,6 +460,8 @@ def main():
                         help="Verilation threads and C++ compile jobs of each Verilator build")
     parser.add_argument("--build-timeout", type=int, default=VERILATOR_BUILD_TIMEOUT,
                         help="seconds allowed for each Verilator build")
+    parser.add_argument("--flat", action="store_true",
+                        help="build every Verilator model whole, without module libraries")
     parser.add_argument("--out", default=str(BUILD),
                         help="folder of the run folders (default build/tests)")
     parser.add_argument("--coverage", action="store_true",
