@@ -286,8 +286,13 @@ path chapter.
 Access rules
 ------------
 
-A register access on APB takes no wait state. The register file samples the
-request in the setup phase, and ``pready`` is high in the first access cycle.
+A register access on APB takes no wait state. The register file samples and
+decodes the request in the setup phase and acts on it in the access phase.
+``pready`` is high in the first access cycle, and a write takes effect at the
+end of the cycle after the one in which it was served (for APB, the access
+cycle). A read served in that cycle, which can only come from the other
+requester, already returns the written value, so the order of service is
+kept.
 A window access holds ``pready`` low until the owning unit answers, and
 completes in the cycle after that answer. While the core is in reset
 ``pready`` is low. An access whose setup phase falls in the first cycle after
@@ -321,9 +326,10 @@ word first: that read latches the high word of the same cycle, and the next
 read of the high word returns it. APB and TAP each have their own latch.
 
 The error counters saturate at 0xffffffff. A write of any value clears a
-counter. Events in the same cycle as the clearing write are kept, so the
-counter then reads 1 or 2. An ingress packet that fails several checks is counted once, under the
-first failing check in this order: class, coordinates, rectangle, tag, length.
+counter. Events from the setup cycle of the clearing write on are kept, so a
+counter read right after the clear holds only those. An ingress packet that
+fails several checks is counted once, under the first failing check in this
+order: class, coordinates, rectangle, tag, length.
 A tester read whose count field is 7 asks for eight words, which no response
 packet can carry, and is counted in ``ERR_BAD_LENGTH``.
 
@@ -362,9 +368,9 @@ bit is set. It follows a change of either one cycle later.
      - budget reached
      - ``STATUS.budget_pending`` falls
 
-Write a one to a bit to clear it. A cause that arrives in the same cycle as
-the clearing write sets the bit again. A level that stays high does not set its
-bit again after it has been cleared.
+Write a one to a bit to clear it. A cause that arrives in the setup or access
+cycle of the clearing write sets the bit again. A level that stays high does
+not set its bit again after it has been cleared.
 
 Checking the register file
 --------------------------
@@ -373,7 +379,8 @@ The unit tests ``dv/regs/regs_large.test`` and ``dv/regs/regs_small.test``
 check every value in this document against a model written in the testbench,
 in both builds and from a random start state. They cover the reset values,
 read and write of every register, every ``pslverr`` case, window forwarding
-with a stretched ``ready``, APB and TAP in the same cycle, both counter
+with a stretched ``ready``, APB and TAP in the same cycle, a read by one
+requester in the cycle after a write by the other, both counter
 carries, counter saturation and clear, one error cause from both ingress
 sources in consecutive cycles, the interrupt causes, a reset during a
 window access and an access in the first cycle after reset. Saturation and the

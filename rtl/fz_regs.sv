@@ -9,8 +9,9 @@ module fz_regs
     input logic rst_n,
     /* verilator lint_on SYNCASYNCNET */
 
-    // APB4 slave. A request is served from its setup phase, so penable is not
-    // needed, and protection attributes are not checked.
+    // APB4 slave. A request is decoded in its setup phase and acted on in its
+    // access phase, so penable is not needed. Protection attributes are not
+    // checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  psel,
     input  logic                  penable,
@@ -83,10 +84,41 @@ module fz_regs
   localparam logic [APB_ADDR_W-1:0] STREAM_WINDOW_BYTES = APB_ADDR_W'(STREAMS * STREAM_WINDOW_STRIDE);
 
   localparam int unsigned ERROR_COUNTERS = 9;
-  localparam int unsigned ERROR_INDEX_W = $clog2(ERROR_COUNTERS);
   localparam int unsigned REQUESTERS = 2;
   localparam int unsigned REQUESTER_APB = 0;
   localparam int unsigned REQUESTER_TAP = 1;
+
+  // Local registers, one select bit each
+  localparam int unsigned LOCAL_ID = 0;
+  localparam int unsigned LOCAL_CONTROL = 1;
+  localparam int unsigned LOCAL_STATUS = 2;
+  localparam int unsigned LOCAL_IRQ_STATUS = 3;
+  localparam int unsigned LOCAL_BUDGET = 4;
+  localparam int unsigned LOCAL_LIVE_BUDGET = 5;
+  localparam int unsigned LOCAL_ADMITTED_WEIGHT = 6;
+  localparam int unsigned LOCAL_PAUSING_WEIGHT = 7;
+  localparam int unsigned LOCAL_AGE_LIMIT = 8;
+  localparam int unsigned LOCAL_STREAM_TIMEOUT = 9;
+  localparam int unsigned LOCAL_CYCLE_LO = 10;
+  localparam int unsigned LOCAL_CYCLE_HI = 11;
+  localparam int unsigned LOCAL_WEIGHT_ACC_LO = 12;
+  localparam int unsigned LOCAL_WEIGHT_ACC_HI = 13;
+  localparam int unsigned LOCAL_FUSE_READ_LATENCY = 14;
+  localparam int unsigned LOCAL_FUSE_PULSE_WIDTH = 15;
+  localparam int unsigned LOCAL_FUSE_RETRY_LIMIT = 16;
+  localparam int unsigned LOCAL_ERROR_FIRST = 17;
+  localparam int unsigned LOCAL_REGS = LOCAL_ERROR_FIRST + ERROR_COUNTERS;
+
+  localparam logic [LOCAL_REGS-1:0] LOCAL_WRITABLE =
+      (LOCAL_REGS'(1) << LOCAL_CONTROL) |
+      (LOCAL_REGS'(1) << LOCAL_IRQ_STATUS) |
+      (LOCAL_REGS'(1) << LOCAL_BUDGET) |
+      (LOCAL_REGS'(1) << LOCAL_AGE_LIMIT) |
+      (LOCAL_REGS'(1) << LOCAL_STREAM_TIMEOUT) |
+      (LOCAL_REGS'(1) << LOCAL_FUSE_READ_LATENCY) |
+      (LOCAL_REGS'(1) << LOCAL_FUSE_PULSE_WIDTH) |
+      (LOCAL_REGS'(1) << LOCAL_FUSE_RETRY_LIMIT) |
+      (LOCAL_REGS'({ERROR_COUNTERS{1'b1}}) << LOCAL_ERROR_FIRST);
 
   typedef enum logic [2:0] {
     TARGET_LOCAL  = 3'd0,
@@ -96,68 +128,85 @@ module fz_regs
     TARGET_NONE   = 3'd4
   } target_e;
 
+  // Requests of both sides, decoded side by side
+  logic        [APB_ADDR_W-1:0] request_addr          [    REQUESTERS];
+  logic                         request_write         [    REQUESTERS];
+  logic        [          31:0] request_wdata         [    REQUESTERS];
+  logic                         request_full_strobe   [    REQUESTERS];
+  target_e                      request_target        [    REQUESTERS];
+  logic        [LOCAL_REGS-1:0] request_select        [    REQUESTERS];
+  logic                         request_local_error   [    REQUESTERS];
+  logic        [          31:0] request_rdata         [    REQUESTERS];
+  logic        [          31:0] local_value           [    LOCAL_REGS];
+
   // Access engine
-  logic                             apb_served_q;
-  logic                             tap_served_q;
-  logic                             window_busy_q;
-  logic                             window_owner_q;
-  target_e                          window_target_q;
+  logic                         apb_served_q;
+  logic                         tap_served_q;
+  logic                         window_busy_q;
+  logic                         window_owner_q;
+  target_e                      window_target_q;
 
-  logic                             apb_request;
-  logic                             tap_request;
-  logic                             serve;
-  logic                             serve_owner;
-  logic                             serve_write;
-  logic        [    APB_ADDR_W-1:0] serve_addr;
-  logic        [              31:0] serve_wdata;
-  logic                             serve_full_strobe;
-  target_e                          serve_target;
-  logic                             local_known;
-  logic                             local_writable;
-  logic        [              31:0] local_rdata;
-  logic                             local_error;
-  logic                             local_write;
-  logic                             window_start;
-  fz_reg_rsp_t                      window_rsp;
-  logic                             window_done;
+  logic                         apb_request;
+  logic                         tap_request;
+  logic                         serve;
+  logic                         serve_owner;
+  logic                         serve_write;
+  logic        [          31:0] serve_wdata;
+  logic                         serve_full_strobe;
+  target_e                      serve_target;
+  logic        [LOCAL_REGS-1:0] serve_select;
+  logic                         serve_local_error;
+  logic                         local_write;
+  logic                         window_start;
+  fz_reg_rsp_t                  window_rsp;
+  logic                         window_done;
 
-  logic                             apb_ready_q;
-  logic        [              31:0] apb_rdata_q;
-  logic                             apb_error_q;
-  fz_reg_rsp_t                      tap_rsp_q;
-  fz_reg_req_t                      window_req_q;
+  logic                         apb_ready_q;
+  logic        [          31:0] apb_rdata_q;
+  logic                         apb_error_q;
+  fz_reg_rsp_t                  tap_rsp_q;
+  fz_reg_req_t                  window_req_q;
+
+  // Access phase strobes
+  logic        [LOCAL_REGS-1:0] write_select_q;
+  logic        [          31:0] write_data_q;
+  logic        [REQUESTERS-1:0] cycle_latch_q;
+  logic        [REQUESTERS-1:0] weight_latch_q;
 
   // Registers
-  logic                             irq_enable_q;
-  logic        [      BUDGET_W-1:0] budget_q;
-  logic        [               7:0] age_limit_q;
-  logic        [              31:0] stream_timeout_q;
-  logic        [               3:0] fuse_read_latency_q;
-  logic        [              15:0] fuse_pulse_width_q;
-  logic        [               3:0] fuse_retry_limit_q;
-  logic        [    IRQ_CAUSES-1:0] irq_status_q;
-  logic        [    IRQ_CAUSES-1:0] irq_set;
-  logic                             irq_q;
-  logic                             stream_error_prev_q;
-  logic                             stream_flagged_prev_q;
-  logic                             repair_done_prev_q;
-  logic                             budget_pending_prev_q;
+  logic                         irq_enable_q;
+  logic        [  BUDGET_W-1:0] budget_q;
+  logic        [           7:0] age_limit_q;
+  logic        [          31:0] stream_timeout_q;
+  logic        [           3:0] fuse_read_latency_q;
+  logic        [          15:0] fuse_pulse_width_q;
+  logic        [           3:0] fuse_retry_limit_q;
+  logic        [IRQ_CAUSES-1:0] irq_status_q;
+  logic        [IRQ_CAUSES-1:0] irq_status_written;
+  logic        [IRQ_CAUSES-1:0] irq_set;
+  logic        [IRQ_CAUSES-1:0] irq_set_prev_q;
+  logic                         irq_q;
+  logic                         stream_error_prev_q;
+  logic                         stream_flagged_prev_q;
+  logic                         repair_done_prev_q;
+  logic                         budget_pending_prev_q;
 
-  logic        [              31:0] cycle_lo_q;
-  logic        [              31:0] cycle_hi_q;
-  logic                             cycle_lo_full_q;
-  logic        [              32:0] weight_lo_sum;
-  logic        [              31:0] weight_lo_q;
-  logic        [              31:0] weight_hi_q;
-  logic        [              31:0] cycle_hi_shadow_q     [    REQUESTERS];
-  logic        [              31:0] weight_hi_shadow_q    [    REQUESTERS];
+  logic        [          31:0] cycle_lo_q;
+  logic        [          31:0] cycle_hi_q;
+  logic        [          31:0] cycle_hi_prev_q;
+  logic                         cycle_lo_full_q;
+  logic        [          32:0] weight_lo_sum;
+  logic        [          31:0] weight_lo_q;
+  logic        [          31:0] weight_hi_q;
+  logic        [          31:0] weight_hi_prev_q;
+  logic        [          31:0] cycle_hi_shadow_q     [    REQUESTERS];
+  logic        [          31:0] weight_hi_shadow_q    [    REQUESTERS];
 
-  logic        [              31:0] error_count_q         [ERROR_COUNTERS];
-  logic        [               1:0] error_step            [ERROR_COUNTERS];
-  logic        [ERROR_COUNTERS-1:0] error_clear;
+  logic        [          31:0] error_count_q         [ERROR_COUNTERS];
+  logic        [           1:0] error_step            [ERROR_COUNTERS];
+  logic        [           1:0] error_step_prev_q     [ERROR_COUNTERS];
 
-  logic        [              31:0] status_word;
-  logic        [              31:0] irq_status_word;
+  logic        [          31:0] status_word;
 
   // Find the target of an address
   function automatic target_e decode_target(input logic [APB_ADDR_W-1:0] addr);
@@ -175,9 +224,52 @@ module fz_regs
     return TARGET_NONE;
   endfunction
 
-  function automatic logic [ERROR_INDEX_W-1:0] error_index(input logic [APB_ADDR_W-1:0] addr);
-    return ERROR_INDEX_W'((addr - REG_ERR_BAD_LENGTH) >> 2);
+  // Select the local register of an address, none for an unmapped one
+  function automatic logic [LOCAL_REGS-1:0] decode_local(input logic [APB_ADDR_W-1:0] addr);
+    logic [LOCAL_REGS-1:0] select;
+    select = '0;
+    select[LOCAL_ID] = (addr == REG_ID);
+    select[LOCAL_CONTROL] = (addr == REG_CONTROL);
+    select[LOCAL_STATUS] = (addr == REG_STATUS);
+    select[LOCAL_IRQ_STATUS] = (addr == REG_IRQ_STATUS);
+    select[LOCAL_BUDGET] = (addr == REG_BUDGET);
+    select[LOCAL_LIVE_BUDGET] = (addr == REG_LIVE_BUDGET);
+    select[LOCAL_ADMITTED_WEIGHT] = (addr == REG_ADMITTED_WEIGHT);
+    select[LOCAL_PAUSING_WEIGHT] = (addr == REG_PAUSING_WEIGHT);
+    select[LOCAL_AGE_LIMIT] = (addr == REG_AGE_LIMIT);
+    select[LOCAL_STREAM_TIMEOUT] = (addr == REG_STREAM_TIMEOUT);
+    select[LOCAL_CYCLE_LO] = (addr == REG_CYCLE_LO);
+    select[LOCAL_CYCLE_HI] = (addr == REG_CYCLE_HI);
+    select[LOCAL_WEIGHT_ACC_LO] = (addr == REG_WEIGHT_ACC_LO);
+    select[LOCAL_WEIGHT_ACC_HI] = (addr == REG_WEIGHT_ACC_HI);
+    select[LOCAL_FUSE_READ_LATENCY] = (addr == REG_FUSE_READ_LATENCY);
+    select[LOCAL_FUSE_PULSE_WIDTH] = (addr == REG_FUSE_PULSE_WIDTH);
+    select[LOCAL_FUSE_RETRY_LIMIT] = (addr == REG_FUSE_RETRY_LIMIT);
+    for (int i = 0; i < ERROR_COUNTERS; i++) begin
+      select[LOCAL_ERROR_FIRST+i] = (addr == (REG_ERR_BAD_LENGTH + APB_ADDR_W'(4 * i)));
+    end
+    return select;
   endfunction
+
+  // Decode both requests
+  assign request_addr[REQUESTER_APB] = paddr;
+  assign request_write[REQUESTER_APB] = pwrite;
+  assign request_wdata[REQUESTER_APB] = pwdata;
+  assign request_full_strobe[REQUESTER_APB] = (pstrb == 4'b1111);
+  assign request_addr[REQUESTER_TAP] = tap_regs_req.addr;
+  assign request_write[REQUESTER_TAP] = tap_regs_req.write;
+  assign request_wdata[REQUESTER_TAP] = tap_regs_req.wdata;
+  assign request_full_strobe[REQUESTER_TAP] = 1'b1;
+
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      request_target[r] = decode_target(request_addr[r]);
+      request_select[r] = decode_local(request_addr[r]);
+      request_local_error[r] = (request_select[r] == '0) ||
+          (request_write[r] && (((request_select[r] & LOCAL_WRITABLE) == '0) ||
+          !request_full_strobe[r]));
+    end
+  end
 
   // Serve APB ahead of the TAP
   assign apb_request = psel && !apb_served_q;
@@ -185,23 +277,14 @@ module fz_regs
   assign serve = !window_busy_q && (apb_request || tap_request);
   assign serve_owner = apb_request ? 1'(REQUESTER_APB) : 1'(REQUESTER_TAP);
 
-  always_comb begin
-    if (apb_request) begin
-      serve_write = pwrite;
-      serve_addr = paddr;
-      serve_wdata = pwdata;
-      serve_full_strobe = (pstrb == 4'b1111);
-    end else begin
-      serve_write = tap_regs_req.write;
-      serve_addr = tap_regs_req.addr;
-      serve_wdata = tap_regs_req.wdata;
-      serve_full_strobe = 1'b1;
-    end
-  end
+  assign serve_write = request_write[serve_owner];
+  assign serve_wdata = request_wdata[serve_owner];
+  assign serve_full_strobe = request_full_strobe[serve_owner];
+  assign serve_target = request_target[serve_owner];
+  assign serve_select = request_select[serve_owner];
+  assign serve_local_error = request_local_error[serve_owner];
 
-  assign serve_target = decode_target(serve_addr);
-
-  // Status and interrupt words
+  // Status word
   always_comb begin
     status_word = '0;
     status_word[STATUS_REPAIR_DONE_BIT] = ctrl_regs_status.repair_done;
@@ -213,72 +296,66 @@ module fz_regs
     status_word[STATUS_BOOT_TRUNCATED_BIT] = ctrl_regs_status.boot_truncated;
     status_word[STATUS_MERGE_FLAGGED_BIT] = ctrl_regs_status.merge_flagged;
     status_word[STATUS_PROG_BUSY_BIT] = ctrl_regs_status.prog_busy;
-    irq_status_word = 32'(irq_status_q);
   end
 
-  // Read and check a local register
-  always_comb begin
-    local_known = 1'b1;
-    local_writable = 1'b0;
-    local_rdata = '0;
+  // Interrupt status after a pending write, as the next cycle will hold it
+  assign irq_status_written = (irq_status_q & ~write_data_q[IRQ_CAUSES-1:0]) | irq_set_prev_q;
 
-    if ((serve_addr >= REG_ERR_BAD_LENGTH) && (serve_addr <= REG_ERR_EGRESS_DROP)) begin
-      local_writable = 1'b1;
-      for (int i = 0; i < ERROR_COUNTERS; i++) begin
-        if (error_index(serve_addr) == ERROR_INDEX_W'(i)) begin
-          local_rdata = error_count_q[i];
-        end
-      end
-    end else begin
-      case (serve_addr)
-        REG_ID: local_rdata = ID_VALUE;
-        REG_CONTROL: begin
-          local_writable = 1'b1;
-          local_rdata[CONTROL_IRQ_ENABLE_BIT] = irq_enable_q;
-        end
-        REG_STATUS: local_rdata = status_word;
-        REG_IRQ_STATUS: begin
-          local_writable = 1'b1;
-          local_rdata = irq_status_word;
-        end
-        REG_BUDGET: begin
-          local_writable = 1'b1;
-          local_rdata = 32'(budget_q);
-        end
-        REG_LIVE_BUDGET: local_rdata = 32'(ctrl_regs_status.live_budget);
-        REG_ADMITTED_WEIGHT: local_rdata = 32'(ctrl_regs_status.admitted_weight);
-        REG_PAUSING_WEIGHT: local_rdata = 32'(ctrl_regs_status.pausing_weight);
-        REG_AGE_LIMIT: begin
-          local_writable = 1'b1;
-          local_rdata = 32'(age_limit_q);
-        end
-        REG_STREAM_TIMEOUT: begin
-          local_writable = 1'b1;
-          local_rdata = stream_timeout_q;
-        end
-        REG_CYCLE_LO: local_rdata = cycle_lo_q;
-        REG_CYCLE_HI: local_rdata = cycle_hi_shadow_q[serve_owner];
-        REG_WEIGHT_ACC_LO: local_rdata = weight_lo_q;
-        REG_WEIGHT_ACC_HI: local_rdata = weight_hi_shadow_q[serve_owner];
-        REG_FUSE_READ_LATENCY: begin
-          local_writable = 1'b1;
-          local_rdata = 32'(fuse_read_latency_q);
-        end
-        REG_FUSE_PULSE_WIDTH: begin
-          local_writable = 1'b1;
-          local_rdata = 32'(fuse_pulse_width_q);
-        end
-        REG_FUSE_RETRY_LIMIT: begin
-          local_writable = 1'b1;
-          local_rdata = 32'(fuse_retry_limit_q);
-        end
-        default: local_known = 1'b0;
-      endcase
+  // Local register values. A write lands at the end of its access phase, when
+  // the other requester may already read. Those reads take the written value,
+  // so the order of service stays visible.
+  always_comb begin
+    for (int i = 0; i < LOCAL_REGS; i++) begin
+      local_value[i] = '0;
+    end
+    local_value[LOCAL_ID] = ID_VALUE;
+    local_value[LOCAL_CONTROL][CONTROL_IRQ_ENABLE_BIT] =
+        write_select_q[LOCAL_CONTROL] ? write_data_q[CONTROL_IRQ_ENABLE_BIT] : irq_enable_q;
+    local_value[LOCAL_STATUS] = status_word;
+    local_value[LOCAL_IRQ_STATUS] =
+        32'(write_select_q[LOCAL_IRQ_STATUS] ? irq_status_written : irq_status_q);
+    local_value[LOCAL_BUDGET] =
+        32'(write_select_q[LOCAL_BUDGET] ? write_data_q[BUDGET_W-1:0] : budget_q);
+    local_value[LOCAL_LIVE_BUDGET] = 32'(ctrl_regs_status.live_budget);
+    local_value[LOCAL_ADMITTED_WEIGHT] = 32'(ctrl_regs_status.admitted_weight);
+    local_value[LOCAL_PAUSING_WEIGHT] = 32'(ctrl_regs_status.pausing_weight);
+    local_value[LOCAL_AGE_LIMIT] =
+        32'(write_select_q[LOCAL_AGE_LIMIT] ? write_data_q[7:0] : age_limit_q);
+    local_value[LOCAL_STREAM_TIMEOUT] =
+        write_select_q[LOCAL_STREAM_TIMEOUT] ? write_data_q : stream_timeout_q;
+    local_value[LOCAL_CYCLE_LO] = cycle_lo_q;
+    local_value[LOCAL_WEIGHT_ACC_LO] = weight_lo_q;
+    local_value[LOCAL_FUSE_READ_LATENCY] =
+        32'(write_select_q[LOCAL_FUSE_READ_LATENCY] ? write_data_q[3:0] : fuse_read_latency_q);
+    local_value[LOCAL_FUSE_PULSE_WIDTH] =
+        32'(write_select_q[LOCAL_FUSE_PULSE_WIDTH] ? write_data_q[15:0] : fuse_pulse_width_q);
+    local_value[LOCAL_FUSE_RETRY_LIMIT] =
+        32'(write_select_q[LOCAL_FUSE_RETRY_LIMIT] ? write_data_q[3:0] : fuse_retry_limit_q);
+    for (int i = 0; i < ERROR_COUNTERS; i++) begin
+      local_value[LOCAL_ERROR_FIRST+i] =
+          write_select_q[LOCAL_ERROR_FIRST+i] ? 32'(error_step_prev_q[i]) : error_count_q[i];
     end
   end
 
-  assign local_error = !local_known || (serve_write && (!local_writable || !serve_full_strobe));
-  assign local_write = serve && (serve_target == TARGET_LOCAL) && serve_write && !local_error;
+  // Read for each requester, the high word latches being its own
+  always_comb begin
+    for (int r = 0; r < REQUESTERS; r++) begin
+      request_rdata[r] = '0;
+      for (int i = 0; i < LOCAL_REGS; i++) begin
+        if (request_select[r][i]) begin
+          request_rdata[r] = request_rdata[r] | local_value[i];
+        end
+      end
+      if (request_select[r][LOCAL_CYCLE_HI]) begin
+        request_rdata[r] = request_rdata[r] | cycle_hi_shadow_q[r];
+      end
+      if (request_select[r][LOCAL_WEIGHT_ACC_HI]) begin
+        request_rdata[r] = request_rdata[r] | weight_hi_shadow_q[r];
+      end
+    end
+  end
+
+  assign local_write = serve && (serve_target == TARGET_LOCAL) && serve_write && !serve_local_error;
 
   // A partial write cannot be forwarded, so it is refused before the window
   assign window_start = serve && (serve_target inside {TARGET_REPAIR, TARGET_TILE, TARGET_STREAM}) &&
@@ -321,7 +398,7 @@ module fz_regs
         window_target_q <= serve_target;
         window_req_q.valid <= 1'b1;
         window_req_q.write <= serve_write;
-        window_req_q.addr <= serve_addr;
+        window_req_q.addr <= request_addr[serve_owner];
         window_req_q.wdata <= serve_wdata;
       end else if (window_done) begin
         window_busy_q <= 1'b0;
@@ -353,12 +430,14 @@ module fz_regs
       if (serve && !window_start) begin
         if (serve_owner == 1'(REQUESTER_APB)) begin
           apb_ready_q <= 1'b1;
-          apb_error_q <= local_error || (serve_target != TARGET_LOCAL);
-          apb_rdata_q <= local_rdata;
+          apb_error_q <= request_local_error[REQUESTER_APB] ||
+              (request_target[REQUESTER_APB] != TARGET_LOCAL);
+          apb_rdata_q <= request_rdata[REQUESTER_APB];
         end else begin
           tap_rsp_q.ready <= 1'b1;
-          tap_rsp_q.error <= local_error || (serve_target != TARGET_LOCAL);
-          tap_rsp_q.rdata <= local_rdata;
+          tap_rsp_q.error <= request_local_error[REQUESTER_TAP] ||
+              (request_target[REQUESTER_TAP] != TARGET_LOCAL);
+          tap_rsp_q.rdata <= request_rdata[REQUESTER_TAP];
         end
       end
 
@@ -381,6 +460,27 @@ module fz_regs
   assign pslverr = apb_ready_q && apb_error_q;
   assign regs_tap_rsp = tap_rsp_q;
 
+  // Register the decoded write and the low word reads for the access phase
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_select_q <= '0;
+      write_data_q   <= '0;
+      cycle_latch_q  <= '0;
+      weight_latch_q <= '0;
+    end else begin
+      write_select_q <= local_write ? (serve_select & LOCAL_WRITABLE) : '0;
+      if (local_write) begin
+        write_data_q <= serve_wdata;
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        cycle_latch_q[r] <= serve && (serve_owner == 1'(r)) && !serve_write &&
+            serve_select[LOCAL_CYCLE_LO];
+        weight_latch_q[r] <= serve && (serve_owner == 1'(r)) && !serve_write &&
+            serve_select[LOCAL_WEIGHT_ACC_LO];
+      end
+    end
+  end
+
   // Configuration registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -391,17 +491,28 @@ module fz_regs
       fuse_read_latency_q <= FUSE_READ_LATENCY_RESET;
       fuse_pulse_width_q <= FUSE_PULSE_WIDTH_RESET;
       fuse_retry_limit_q <= FUSE_RETRY_LIMIT_RESET;
-    end else if (local_write) begin
-      case (serve_addr)
-        REG_CONTROL: irq_enable_q <= serve_wdata[CONTROL_IRQ_ENABLE_BIT];
-        REG_BUDGET: budget_q <= serve_wdata[BUDGET_W-1:0];
-        REG_AGE_LIMIT: age_limit_q <= serve_wdata[7:0];
-        REG_STREAM_TIMEOUT: stream_timeout_q <= serve_wdata;
-        REG_FUSE_READ_LATENCY: fuse_read_latency_q <= serve_wdata[3:0];
-        REG_FUSE_PULSE_WIDTH: fuse_pulse_width_q <= serve_wdata[15:0];
-        REG_FUSE_RETRY_LIMIT: fuse_retry_limit_q <= serve_wdata[3:0];
-        default: ;
-      endcase
+    end else begin
+      if (write_select_q[LOCAL_CONTROL]) begin
+        irq_enable_q <= write_data_q[CONTROL_IRQ_ENABLE_BIT];
+      end
+      if (write_select_q[LOCAL_BUDGET]) begin
+        budget_q <= write_data_q[BUDGET_W-1:0];
+      end
+      if (write_select_q[LOCAL_AGE_LIMIT]) begin
+        age_limit_q <= write_data_q[7:0];
+      end
+      if (write_select_q[LOCAL_STREAM_TIMEOUT]) begin
+        stream_timeout_q <= write_data_q;
+      end
+      if (write_select_q[LOCAL_FUSE_READ_LATENCY]) begin
+        fuse_read_latency_q <= write_data_q[3:0];
+      end
+      if (write_select_q[LOCAL_FUSE_PULSE_WIDTH]) begin
+        fuse_pulse_width_q <= write_data_q[15:0];
+      end
+      if (write_select_q[LOCAL_FUSE_RETRY_LIMIT]) begin
+        fuse_retry_limit_q <= write_data_q[3:0];
+      end
     end
   end
 
@@ -424,12 +535,15 @@ module fz_regs
     irq_set[IRQ_BUDGET_REACHED_BIT] = !ctrl_regs_status.budget_pending && budget_pending_prev_q;
   end
 
+  // The clearing write acts a cycle after its setup phase. The causes of the
+  // setup cycle are set again with it, as a clear in that cycle would keep them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_error_prev_q <= 1'b0;
       stream_flagged_prev_q <= 1'b0;
       repair_done_prev_q <= 1'b0;
       budget_pending_prev_q <= 1'b0;
+      irq_set_prev_q <= '0;
       irq_status_q <= '0;
       irq_q <= 1'b0;
     end else begin
@@ -437,8 +551,9 @@ module fz_regs
       stream_flagged_prev_q <= ctrl_regs_status.stream_flagged;
       repair_done_prev_q <= ctrl_regs_status.repair_done;
       budget_pending_prev_q <= ctrl_regs_status.budget_pending;
-      if (local_write && (serve_addr == REG_IRQ_STATUS)) begin
-        irq_status_q <= (irq_status_q & ~serve_wdata[IRQ_CAUSES-1:0]) | irq_set;
+      irq_set_prev_q <= irq_set;
+      if (write_select_q[LOCAL_IRQ_STATUS]) begin
+        irq_status_q <= irq_status_written | irq_set;
       end else begin
         irq_status_q <= irq_status_q | irq_set;
       end
@@ -478,19 +593,26 @@ module fz_regs
     end
   end
 
-  // Latch the high words when the low word is read
+  // Latch the high words when the low word is read. The latch acts in the
+  // access phase, so it takes the high word of the setup cycle, a cycle old.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cycle_hi_prev_q  <= '0;
+      weight_hi_prev_q <= '0;
       for (int i = 0; i < REQUESTERS; i++) begin
         cycle_hi_shadow_q[i]  <= '0;
         weight_hi_shadow_q[i] <= '0;
       end
-    end else if (serve && !serve_write) begin
-      if (serve_addr == REG_CYCLE_LO) begin
-        cycle_hi_shadow_q[serve_owner] <= cycle_hi_q;
-      end
-      if (serve_addr == REG_WEIGHT_ACC_LO) begin
-        weight_hi_shadow_q[serve_owner] <= weight_hi_q;
+    end else begin
+      cycle_hi_prev_q  <= cycle_hi_q;
+      weight_hi_prev_q <= weight_hi_q;
+      for (int i = 0; i < REQUESTERS; i++) begin
+        if (cycle_latch_q[i]) begin
+          cycle_hi_shadow_q[i] <= cycle_hi_prev_q;
+        end
+        if (weight_latch_q[i]) begin
+          weight_hi_shadow_q[i] <= weight_hi_prev_q;
+        end
       end
     end
   end
@@ -509,22 +631,19 @@ module fz_regs
     error_step[8] = 2'(sink_regs_drop);
   end
 
-  always_comb begin
-    error_clear = '0;
-    if (local_write && (serve_addr >= REG_ERR_BAD_LENGTH) && (serve_addr <= REG_ERR_EGRESS_DROP)) begin
-      error_clear[error_index(serve_addr)] = 1'b1;
-    end
-  end
-
+  // The clear acts in the access phase and keeps the events of the setup
+  // cycle, which a clear in that cycle would have kept
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < ERROR_COUNTERS; i++) begin
+        error_step_prev_q[i] <= '0;
         error_count_q[i] <= '0;
       end
     end else begin
       for (int i = 0; i < ERROR_COUNTERS; i++) begin
-        if (error_clear[i]) begin
-          error_count_q[i] <= 32'(error_step[i]);
+        error_step_prev_q[i] <= error_step[i];
+        if (write_select_q[LOCAL_ERROR_FIRST+i]) begin
+          error_count_q[i] <= 32'(error_step_prev_q[i]) + 32'(error_step[i]);
         end else if (error_count_q[i] > (32'hffff_ffff - 32'(error_step[i]))) begin
           error_count_q[i] <= 32'hffff_ffff;
         end else begin

@@ -565,6 +565,105 @@ module tb_regs;
     end
   endtask
 
+  // A write lands a cycle after it is served, while the other requester may already read
+  task automatic phase_write_then_read();
+    logic [31:0] apb_data;
+    logic [31:0] tap_data;
+    logic [31:0] expected;
+    bit apb_error;
+    bit tap_error;
+    int unsigned waits;
+    longint unsigned apb_cycle;
+    longint unsigned tap_cycle;
+    $display("[%0d] a read in the cycle after a write by the other requester", cycle);
+
+    // APB writes while the TAP reads the same register a cycle later
+    foreach (reg_table[i]) begin
+      if (reg_table[i].writable) begin
+        expected = $urandom();
+        fork
+          apb_access(1'b1, reg_table[i].addr, expected, 4'b1111, apb_data, apb_error, waits,
+                     apb_cycle);
+          tap_access(1'b0, reg_table[i].addr, 0, tap_data, tap_error, tap_cycle);
+        join
+        shadow[reg_table[i].addr] = expected & reg_table[i].mask;
+        check(!apb_error && !tap_error, $sformatf("%s write and read answer", reg_table[i].name));
+        check(tap_data == shadow[reg_table[i].addr], $sformatf(
+              "TAP read of %s after the APB write gave %08h, expected %08h", reg_table[i].name,
+              tap_data, shadow[reg_table[i].addr]));
+      end
+    end
+
+    // The TAP writes and APB reads in the cycle after
+    foreach (reg_table[i]) begin
+      if (reg_table[i].writable) begin
+        expected = $urandom();
+        fork
+          tap_access(1'b1, reg_table[i].addr, expected, tap_data, tap_error, tap_cycle);
+          begin
+            @(negedge clk);
+            apb_access(1'b0, reg_table[i].addr, 0, 4'b0000, apb_data, apb_error, waits,
+                       apb_cycle);
+          end
+        join
+        shadow[reg_table[i].addr] = expected & reg_table[i].mask;
+        check(apb_cycle == tap_cycle + 1, "APB setup one cycle after the TAP request");
+        check(!apb_error && !tap_error, $sformatf("%s write and read answer", reg_table[i].name));
+        check(apb_data == shadow[reg_table[i].addr], $sformatf(
+              "APB read of %s after the TAP write gave %08h, expected %08h", reg_table[i].name,
+              apb_data, shadow[reg_table[i].addr]));
+      end
+    end
+
+    // Clear a counter of three with two events in the setup cycle, and read it over the TAP
+    apb_write(16'h0088, 0, 4'b1111, apb_error);
+    @(negedge clk);
+    manual_bridge_errors.axi.bad_coord = 1'b1;
+    repeat (3) @(negedge clk);
+    manual_bridge_errors.axi.bad_coord = 1'b0;
+    apb_read(16'h0088, apb_data, apb_error);
+    check(!apb_error && (apb_data == 3), $sformatf("error counter at 3 before the clear, read %0d",
+                                                   apb_data));
+    fork
+      apb_access(1'b1, 16'h0088, 0, 4'b1111, apb_data, apb_error, waits, apb_cycle);
+      tap_access(1'b0, 16'h0088, 0, tap_data, tap_error, tap_cycle);
+      begin
+        @(negedge clk);
+        manual_bridge_errors.axi.bad_coord = 1'b1;
+        manual_bridge_errors.tap.bad_coord = 1'b1;
+        @(negedge clk);
+        manual_bridge_errors.axi.bad_coord = 1'b0;
+        manual_bridge_errors.tap.bad_coord = 1'b0;
+      end
+    join
+    check(!tap_error && (tap_data == 2), $sformatf(
+          "TAP read after a clearing write gave %0d, expected the 2 events of the setup cycle",
+          tap_data));
+    apb_write(16'h0088, 0, 4'b1111, apb_error);
+    error_expected[2] = 0;
+
+    // Clear interrupt causes over the TAP and read them over APB in the cycle after
+    apb_write(16'h0004, 32'h0, 4'b1111, apb_error);
+    manual_drop = 1'b1;
+    manual_bridge_errors.axi.bad_tag = 1'b1;
+    @(negedge clk);
+    manual_drop = 1'b0;
+    manual_bridge_errors.axi.bad_tag = 1'b0;
+    apb_read(16'h000c, apb_data, apb_error);
+    check(!apb_error && ((apb_data & 32'hc) == 32'hc), $sformatf(
+          "IRQ_STATUS %08h has the drop and ingress causes", apb_data));
+    fork
+      tap_access(1'b1, 16'h000c, 32'h8, tap_data, tap_error, tap_cycle);
+      begin
+        @(negedge clk);
+        apb_access(1'b0, 16'h000c, 0, 4'b0000, apb_data, apb_error, waits, apb_cycle);
+      end
+    join
+    check(!apb_error && !tap_error && ((apb_data & 32'hc) == 32'h4), $sformatf(
+          "APB read after the TAP clear of bit 3 gave %08h", apb_data));
+    apb_write(16'h000c, 32'hffff_ffff, 4'b1111, apb_error);
+  endtask
+
   task automatic phase_counters();
     logic [31:0] low;
     logic [31:0] high;
@@ -1044,6 +1143,7 @@ module tb_regs;
     phase_errors();
     phase_windows();
     phase_same_cycle();
+    phase_write_then_read();
     phase_counters();
     phase_latch_hold();
     phase_window_edges();
