@@ -95,6 +95,18 @@ if {$design eq "fz_top"} {
   }
 }
 
+# Cut each reset port from the flops of the other clock. trst_n reaches the
+# core clock, and rst_n the test clock, only at the asynchronous reset pins of
+# fz_reset_sync instances, which assert at once and release after their own
+# stages. Neither edge has a timing relation to that clock, and the later
+# stages take up a metastable release, so these are not timed paths. The
+# release from stage to stage inside the synchronizer stays timed, and so does
+# each reset into the flops of its own clock.
+if {$design ne "fz_top" && $have_tck && [llength [get_ports -quiet trst_n]] > 0} {
+  set_false_path -from [get_ports trst_n] -to [get_clocks clk]
+  set_false_path -from [get_ports -quiet rst_n] -to [get_clocks tck]
+}
+
 # The capture acknowledge comes from the tile clock controller with no
 # timing relation to clk and enters the two-flop fz_sync of its node, so its
 # port bits are not timed. Each node holds its request until the acknowledge
