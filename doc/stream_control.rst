@@ -431,8 +431,11 @@ and an abort marker follows its last marker. A pausing stream that times out
 moves its weight back to ``ADMITTED_WEIGHT``, so a pending decrease waits for
 its tiles to answer the abort. Streams are checked one per cycle in turn and
 the check is pipelined over five cycles, so the error is raised between 1 and
-70 cycles after the timeout expires. A ``STREAM_TIMEOUT`` of 0 disables the
-check.
+70 cycles after the timeout expires. The check takes the stream's state a
+cycle before it acts. If the stream is picked to pause, to become paused or to
+resume in that cycle, or is released, or its end marker or OPEN arrives, the
+check is put off to the stream's next turn, 64 cycles later (4 in the small
+build). A ``STREAM_TIMEOUT`` of 0 disables the check.
 
 A node that receives the abort marker stops the stream and answers with its
 done response, and a node that had already finished ignores the marker. The

@@ -210,6 +210,10 @@ module fz_governor
   logic                           scan_high_equal_q;
   logic                           scan_low_greater_q;
   logic [BUDGET_W-1:0]            scan_weight_q;
+  logic                           scan_touched;
+  logic                           scan_eligible_q;
+  logic                           scan_pausing_q;
+  logic [STREAMS-1:0]             scan_onehot_q;
   logic                           timeout_valid;
   logic [STREAM_W-1:0]            timeout_stream;
   logic                           timeout_pausing;
@@ -522,6 +526,9 @@ module fz_governor
       scan_high_equal_q <= 1'b0;
       scan_low_greater_q <= 1'b0;
       scan_weight_q <= '0;
+      scan_onehot_q <= '0;
+      scan_eligible_q <= 1'b0;
+      scan_pausing_q <= 1'b0;
       for (int stage = 0; stage < SCAN_STAGES; stage++) begin
         scan_stream_q[stage] <= '0;
       end
@@ -552,18 +559,31 @@ module fz_governor
       scan_high_equal_q <= (scan_age_q[31:16] == regs_ctrl_cfg.stream_timeout[31:16]);
       scan_low_greater_q <= (scan_age_q[15:0] > regs_ctrl_cfg.stream_timeout[15:0]);
 
-      // Join
+      // Join, and take the stream's state for the next cycle
       scan_valid_q[4] <= scan_valid_q[3]
                       && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
       scan_stream_q[4] <= scan_stream_q[3];
+      scan_onehot_q <= STREAMS'(1) << scan_stream_q[3];
       scan_weight_q <= weight_q[scan_stream_q[3]];
+      scan_eligible_q <= ((admitted[scan_stream_q[3]] && end_injected_q[scan_stream_q[3]])
+                          || pausing[scan_stream_q[3]])
+                      && !scan_touched;
+      scan_pausing_q <= pausing[scan_stream_q[3]];
     end
   end
 
+  // The state taken in the join stage holds in the next cycle unless an event of that cycle
+  // may move the stream. Such a stream is left to the next scan, when its stamp has been
+  // renewed or its state check sees the move. Every pick is counted, applied or not, because
+  // the apply decisions come late in the cycle.
+  assign scan_touched = pause_pick_q[scan_stream_q[3]] || paused_pick_q[scan_stream_q[3]]
+                     || resume_pick_q[scan_stream_q[3]] || release_hit[scan_stream_q[3]]
+                     || end_hit[scan_stream_q[3]] || open_hit[scan_stream_q[3]];
+
+  // A timed-out stream is decided from registers, apart from its own release in this cycle
   assign timeout_stream = scan_stream_q[4];
-  assign timeout_pausing = pausing[timeout_stream];
-  assign timeout_valid = scan_valid_q[4]
-                      && ((admitted[timeout_stream] && end_injected_q[timeout_stream]) || timeout_pausing)
+  assign timeout_pausing = scan_pausing_q;
+  assign timeout_valid = scan_valid_q[4] && scan_eligible_q
                       && !(release_valid && (release_stream == timeout_stream));
 
   // Per-stream events of this cycle
@@ -575,7 +595,7 @@ module fz_governor
     assign pause_hit[stream] = pause_apply && pause_pick_q[stream];
     assign paused_hit[stream] = paused_apply && paused_pick_q[stream];
     assign resume_hit[stream] = resume_apply && resume_pick_q[stream];
-    assign timeout_hit[stream] = timeout_valid && (timeout_stream == STREAM_W'(stream));
+    assign timeout_hit[stream] = timeout_valid && scan_onehot_q[stream];
     assign release_hit[stream] = release_valid && (release_stream == STREAM_W'(stream));
     assign done_hit[stream] = sink_gov_done_valid && (sink_gov_done_stream == STREAM_W'(stream))
                            && (done_left_q[stream] != '0)
