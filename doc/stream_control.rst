@@ -296,9 +296,10 @@ Budget decrease
 ---------------
 
 The ``BUDGET`` register holds the target, and ``LIVE_BUDGET`` the budget that
-admission and the invariant use. A target at or over the live budget is taken
-at once, in the cycle after the write. A lower target is taken in two phases,
-and ``STATUS.budget_pending`` is set until it is taken.
+admission and the invariant use. The governor reads ``BUDGET`` a cycle after
+it changes. A target at or over the live budget is then taken at once, in the
+next cycle. A lower target is taken in two phases, and
+``STATUS.budget_pending`` is set until it is taken.
 
 In the first phase, admission and resumes stop. While ``ADMITTED_WEIGHT`` is
 over the target, the youngest admitted stream that may pause moves to
@@ -306,7 +307,7 @@ over the target, the youngest admitted stream that may pause moves to
 ``PAUSING_WEIGHT``. A scan stream whose end marker has been sent may not pause
 and stays charged until it is done. An MBIST stream may pause at any time
 before it is done. Streams in error are never paused. The first stream moves
-at most 4 cycles after the write.
+at most 4 cycles after ``BUDGET`` changes.
 
 The scheduler sends no more data of a pausing stream and sends its pause
 marker after its last data packet. If the setup marker has not left yet, the
@@ -356,8 +357,8 @@ The table lists what you observe at the ports and registers when you lower
    * - Step
      - Ports and registers
    * - write of the lower target
-     - ``STATUS.budget_pending`` set from the next cycle, ``LIVE_BUDGET``
-       unchanged, no stream admitted
+     - ``STATUS.budget_pending`` set from the second cycle after ``BUDGET``
+       changes, ``LIVE_BUDGET`` unchanged, no stream admitted
    * - streams chosen
      - ``ADMITTED_WEIGHT`` falls and ``PAUSING_WEIGHT`` rises by each chosen
        stream's weight, youngest first, one stream per cycle; their state
@@ -408,10 +409,10 @@ tiles of the large build between them, with a shift count of 100 and no
 capture window, give T = 7 + 46 + 42 + 76 + 42 + 256 + 4 = 473 cycles.
 
 The governor's own terms were measured by ``make test`` (``governor_small``
-and ``governor_large``, phase 6): the first stream moved to pausing 2 cycles
-after the write and the second in the next cycle, and the live budget took the
-target 3 cycles after the last paused response reached the governor. The
-whole bound is measured by the top-level budget tests.
+and ``governor_large``, phase 6): the first stream moved to pausing 3 cycles
+after ``BUDGET`` changed and the second in the next cycle, and the live budget
+took the target 3 cycles after the last paused response reached the governor.
+The whole bound is measured by the top-level budget tests.
 
 Done and timeout
 ----------------

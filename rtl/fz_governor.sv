@@ -131,6 +131,10 @@ module fz_governor
   logic [BUDGET_W:0]              pausing_q;
   logic [BUDGET_W:0]              total_q;
   logic [BUDGET_W-1:0]            live_q;
+  logic [BUDGET_W-1:0]            live_next;
+  logic                           live_update;
+  logic [BUDGET_W-1:0]            target_q;
+  logic                           budget_pending_q;
   logic [BUDGET_W-1:0]            target;
   logic                           budget_pending;
   logic                           resume_block;
@@ -243,7 +247,7 @@ module fz_governor
   logic [BUDGET_W-1:0]            release_weight;
   fz_stream_state_e               release_state;
 
-  assign target = regs_ctrl_cfg.budget;
+  assign target = target_q;
 
   // Stream classes from the state table
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
@@ -259,7 +263,7 @@ module fz_governor
   end
 
   // Admission waits for repair-done, for a lower budget to take effect and for paused streams
-  assign budget_pending = (target < live_q);
+  assign budget_pending = budget_pending_q;
   assign resume_block = ((paused & weight_ok) != '0);
   assign admit_hold = !dist_gov_repair_done || budget_pending || resume_block;
 
@@ -761,6 +765,9 @@ module fz_governor
   assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
 
   // The live budget follows a raise at once and a lower target once the totals fit
+  assign live_update = !budget_pending || (total_q <= (BUDGET_W + 1)'(target));
+  assign live_next = live_update ? target : live_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charged_q <= '0;
@@ -771,9 +778,22 @@ module fz_governor
       total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
       charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
       pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
-      if (!budget_pending || (total_q <= (BUDGET_W + 1)'(target))) begin
+      if (live_update) begin
         live_q <= target;
       end
+    end
+  end
+
+  // Take the target a cycle after the register file, so that the pending flag is a register
+  // set from the next target and live budget. The pause, resume and admission decisions read
+  // it late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+      budget_pending_q <= 1'b0;
+    end else begin
+      target_q <= regs_ctrl_cfg.budget;
+      budget_pending_q <= (regs_ctrl_cfg.budget < live_next);
     end
   end
 

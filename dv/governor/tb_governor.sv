@@ -149,6 +149,7 @@ module tb_governor;
   int unsigned          prev_live;
   bit                   prev_pending;
   int unsigned          prev_target;
+  int unsigned          gov_target;
   int unsigned          admit_order_after[$];
   int unsigned          prev_total;
   bit                   prev_run;
@@ -337,7 +338,7 @@ module tb_governor;
             $sformatf("admitted weight %0d matches the model %0d", status.admitted_weight, model_charged));
       check(status.pausing_weight == 16'(model_pausing),
             $sformatf("pausing weight %0d matches the model %0d", status.pausing_weight, model_pausing));
-      check(status.budget_pending == (cfg.budget < status.live_budget), "pending bit");
+      check(status.budget_pending == (gov_target < status.live_budget), "pending bit");
       // The live budget follows a raise at once and a lower target once the totals fit
       if (!prev_run) begin
         check(status.live_budget == '0, "live budget 0 in the first cycle after reset");
@@ -349,7 +350,9 @@ module tb_governor;
     end
     prev_live = int'(status.live_budget);
     prev_pending = status.budget_pending;
-    prev_target = int'(cfg.budget);
+    // The governor takes the target a cycle after the register file
+    prev_target = gov_target;
+    gov_target = rst_n ? int'(cfg.budget) : 0;
     prev_total = model_charged + model_pausing;
     prev_run = rst_n;
   end
