@@ -99,5 +99,21 @@ foreach {key pattern} {
   }
   puts $summary "$key $value"
 }
+
+# Take the worst slack of the layout estimate
+set channel [open $out_dir/synth_estimate.txt r]
+set estimate [read $channel]
+close $channel
+set layout_slacks [regexp -all -line -inline {^Path from .*, slack (-?[0-9.]+)$} $estimate]
+if {[llength $layout_slacks] == 0} {
+  error "synth: no path slack in synth_estimate.txt"
+}
+set layout_worst {}
+foreach {line value} $layout_slacks {
+  if {$layout_worst eq {} || $value < $layout_worst} {
+    set layout_worst $value
+  }
+}
+puts $summary "setup_slack_layout $layout_worst"
 close $summary
 puts "synth: wrote $out_dir/$top.v and its reports"
