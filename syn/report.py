@@ -8,7 +8,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-SYNTH_KEYS = ("cells", "registers", "area", "setup_slack_synth")
+SYNTH_KEYS = ("cells", "registers", "area", "setup_slack_layout", "setup_slack_synth")
 TIMING_KEYS = tuple(f"{kind}_slack {corner}" for corner in CORNERS for kind in ("setup", "hold"))
 
 
@@ -103,13 +103,14 @@ def main():
             if args.layout:
                 row["layout"] = read_layout(block_dir, block_dir.name)
             rows.append(row)
-            if min(timing["setup_slack WC"], synth["setup_slack_synth"]) < 0:
+            if min(timing["setup_slack WC"], synth["setup_slack_synth"], synth["setup_slack_layout"]) < 0:
                 failing.append((block_dir.name, read_paths(block_dir / "timing_paths_wc.txt", args.paths)))
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
 
-    header = ("block", "commit", "cells", "area (um2)", "setup synth", "setup WC", "setup BC", "hold WC", "hold BC")
+    header = ("block", "commit", "cells", "area (um2)", "setup layout", "setup synth", "setup WC", "setup BC",
+              "hold WC", "hold BC")
     print(" | ".join(header))
     for row in rows:
         print(" | ".join([
@@ -117,6 +118,7 @@ def main():
             row["commit"],
             f"{row['cells']:.0f}",
             f"{row['area']:.1f}",
+            f"{row['setup_slack_layout']:.1f}",
             f"{row['setup_slack_synth']:.1f}",
             f"{row['setup_slack WC']:.1f}",
             f"{row['setup_slack BC']:.1f}",
@@ -126,14 +128,16 @@ def main():
         if "layout" in row:
             layout = row["layout"]
             print(f"  layout: setup {layout['setup WC']}, hold {layout['hold']}, DRC {layout['DRC']}")
-    print("Slacks in ps with ideal clocks. Setup synth has wires by fan-out at the slow corner, the corner columns have none.")
+    print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate, setup synth has")
+    print("wires by fan-out at the slow corner, and the corner columns have no wires.")
 
     for name, paths in failing:
         print(f"\n{name}: worst setup paths at WC")
         for slack, start, end in paths:
             print(f"  {slack:8.1f}  {start} -> {end}")
 
-    misses = [row["block"] for row in rows if min(row[key] for key in TIMING_KEYS + ("setup_slack_synth",)) < 0]
+    estimates = ("setup_slack_synth", "setup_slack_layout")
+    misses = [row["block"] for row in rows if min(row[key] for key in TIMING_KEYS + estimates) < 0]
     if misses:
         print(f"report: negative slack in {', '.join(misses)}")
         return 1
