@@ -105,6 +105,12 @@ if {$design eq "fz_top"} {
 if {$design ne "fz_top" && $have_tck && [llength [get_ports -quiet trst_n]] > 0} {
   set_false_path -from [get_ports trst_n] -to [get_clocks clk]
   set_false_path -from [get_ports -quiet rst_n] -to [get_clocks tck]
+
+  # The layout estimate of synthesis still times trst_n into the core clock
+  # synchronizers of the dual-clock FIFOs, through the AND of both resets,
+  # as if the clock groups and the exceptions above were not there. Cut that
+  # AND as a net as well, since it feeds only those synchronizers.
+  set_false_path -through [get_nets -quiet *both_rst_n]
 }
 
 # The capture acknowledge comes from the tile clock controller with no
