@@ -205,6 +205,9 @@ module fz_regs
   logic        [          31:0] error_count_q         [ERROR_COUNTERS];
   logic        [           1:0] error_step            [ERROR_COUNTERS];
   logic        [           1:0] error_step_prev_q     [ERROR_COUNTERS];
+  logic        [          32:0] error_sum             [ERROR_COUNTERS];
+  logic        [          31:0] error_counted         [ERROR_COUNTERS];
+  logic        [           2:0] error_restart         [ERROR_COUNTERS];
 
   logic        [          31:0] status_word;
 
@@ -631,8 +634,17 @@ module fz_regs
     error_step[8] = 2'(sink_regs_drop);
   end
 
-  // The clear acts in the access phase and keeps the events of the setup
-  // cycle, which a clear in that cycle would have kept
+  // Count with saturation, and restart a cleared counter from the events of
+  // the setup and access cycles of its clearing write
+  always_comb begin
+    for (int i = 0; i < ERROR_COUNTERS; i++) begin
+      error_sum[i] = {1'b0, error_count_q[i]} + 33'(error_step[i]);
+      error_counted[i] = error_sum[i][32] ? 32'hffff_ffff : error_sum[i][31:0];
+      error_restart[i] = 3'(error_step_prev_q[i]) + 3'(error_step[i]);
+    end
+  end
+
+  // Select the restart last, so that the registered clear stays off the adder
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < ERROR_COUNTERS; i++) begin
@@ -642,13 +654,8 @@ module fz_regs
     end else begin
       for (int i = 0; i < ERROR_COUNTERS; i++) begin
         error_step_prev_q[i] <= error_step[i];
-        if (write_select_q[LOCAL_ERROR_FIRST+i]) begin
-          error_count_q[i] <= 32'(error_step_prev_q[i]) + 32'(error_step[i]);
-        end else if (error_count_q[i] > (32'hffff_ffff - 32'(error_step[i]))) begin
-          error_count_q[i] <= 32'hffff_ffff;
-        end else begin
-          error_count_q[i] <= error_count_q[i] + 32'(error_step[i]);
-        end
+        error_count_q[i] <= write_select_q[LOCAL_ERROR_FIRST+i] ? 32'(error_restart[i]) :
+            error_counted[i];
       end
     end
   end
