@@ -123,6 +123,7 @@ module fz_governor
   logic [STREAMS-1:0]             paused;
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
+  logic [STREAMS-1:0]             weight_ok_q;
   logic [STREAMS-1:0]             aged;
   logic [STREAMS-1:0]             flagged;
 
@@ -256,7 +257,7 @@ module fz_governor
     assign pausing[stream] = (state_q[stream] == STREAM_PAUSING);
     assign paused[stream] = (state_q[stream] == STREAM_PAUSED);
     assign error_state[stream] = (state_q[stream] == STREAM_ERROR);
-    assign weight_ok[stream] = (weight_q[stream] <= live_q);
+    assign weight_ok[stream] = weight_ok_q[stream];
     assign aged[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
                        && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
     assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
@@ -794,6 +795,22 @@ module fz_governor
     end else begin
       target_q <= regs_ctrl_cfg.budget;
       budget_pending_q <= (regs_ctrl_cfg.budget < live_next);
+    end
+  end
+
+  // Compare each stream's next weight with the next live budget, so that the resume pick and
+  // the admission hold start from registers
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_weight_ok
+    logic [BUDGET_W-1:0] weight_next;
+
+    assign weight_next = open_hit[stream] ? '0 : (weight_hit[stream] ? weight_value : weight_q[stream]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_ok_q[stream] <= 1'b1;
+      end else begin
+        weight_ok_q[stream] <= (weight_next <= live_next);
+      end
     end
   end
 

@@ -16,6 +16,15 @@ module fz_governor_checker
   input logic                  resume_apply,
   input logic                  paused_apply,
   input logic [BUDGET_W-1:0]   live_q,
+  input logic [BUDGET_W-1:0]   target_q,
+  input logic [STREAMS-1:0]    weight_ok_q,
+  input logic [STREAMS-1:0][BUDGET_W-1:0] weight_q,
+  input logic                  timeout_valid,
+  input logic [STREAM_W-1:0]   timeout_stream,
+  input logic                  timeout_pausing,
+  input logic [STREAMS-1:0]    admitted,
+  input logic [STREAMS-1:0]    pausing,
+  input logic [STREAMS-1:0]    end_injected_q,
   input logic                  admit_hold,
   input logic                  admit_valid,
   input logic [NUM_TILES-1:0]  admit_set,
@@ -60,6 +69,20 @@ module fz_governor_checker
     resume_apply |-> !admit_valid);
   a_one_move: assert property (@(posedge clk) disable iff (!rst_n)
     !(pause_apply && resume_apply));
+
+  // Registered compares match the registers they were set from
+  a_pending_registered: assert property (@(posedge clk) disable iff (!rst_n)
+    budget_pending == (target_q < live_q));
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_weight_ok
+    a_weight_ok_registered: assert property (@(posedge clk) disable iff (!rst_n)
+      weight_ok_q[stream] == (weight_q[stream] <= live_q));
+  end
+
+  // A timeout decided from the registered state meets the stream in that state
+  a_timeout_state: assert property (@(posedge clk) disable iff (!rst_n)
+    timeout_valid |-> ((admitted[timeout_stream] && end_injected_q[timeout_stream])
+                       || pausing[timeout_stream])
+                      && (timeout_pausing == pausing[timeout_stream]));
 
   // Admission only when allowed, and only onto free tiles
   a_admit_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,6 +132,15 @@ bind fz_governor fz_governor_checker u_checker (
   .resume_apply         (resume_apply),
   .paused_apply         (paused_apply),
   .live_q               (live_q),
+  .target_q             (target_q),
+  .weight_ok_q          (weight_ok_q),
+  .weight_q             (weight_q),
+  .timeout_valid        (timeout_valid),
+  .timeout_stream       (timeout_stream),
+  .timeout_pausing      (timeout_pausing),
+  .admitted             (admitted),
+  .pausing              (pausing),
+  .end_injected_q       (end_injected_q),
   .admit_hold           (admit_hold),
   .admit_valid          (admit_valid),
   .admit_set            (admit_set),
