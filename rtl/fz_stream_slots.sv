@@ -52,6 +52,8 @@ module fz_stream_slots
     logic complete;
     logic grant;
     logic free;
+    logic [COUNT_W-1:0] ready_kept;
+    logic [COUNT_W-1:0] ready_granted;
 
     assign open = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
     assign alloc = ingress_slots_alloc_valid && (ingress_slots_alloc_stream == STREAM_W'(stream));
@@ -59,6 +61,11 @@ module fz_stream_slots
                    && (buffer_slots_complete_stream == STREAM_W'(stream));
     assign grant = sched_slots_grant_valid && (sched_slots_grant_stream == STREAM_W'(stream));
     assign free = inject_slots_free_valid && (inject_slots_free_stream == STREAM_W'(stream));
+
+    // Ready count with and without a grant. The grant comes late from the
+    // scheduler, so it only selects between the two.
+    assign ready_kept = complete ? ready_q[stream] + 1'b1 : ready_q[stream];
+    assign ready_granted = complete ? ready_q[stream] : ready_q[stream] - 1'b1;
 
     // Pointers and counts
     always_ff @(posedge clk or negedge rst_n) begin
@@ -82,9 +89,7 @@ module fz_stream_slots
         if (alloc != free) begin
           used_q[stream] <= alloc ? used_q[stream] + 1'b1 : used_q[stream] - 1'b1;
         end
-        if (complete != grant) begin
-          ready_q[stream] <= complete ? ready_q[stream] + 1'b1 : ready_q[stream] - 1'b1;
-        end
+        ready_q[stream] <= grant ? ready_granted : ready_kept;
       end
     end
 
