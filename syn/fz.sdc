@@ -100,17 +100,17 @@ if {$design eq "fz_top"} {
 # fz_reset_sync instances, which assert at once and release after their own
 # stages. Neither edge has a timing relation to that clock, and the later
 # stages take up a metastable release, so these are not timed paths. The
-# release from stage to stage inside the synchronizer stays timed, and so does
-# each reset into the flops of its own clock.
+# release from stage to stage inside the synchronizer stays timed.
+#
+# The layout estimate of synthesis still timed trst_n into those
+# synchronizers under the clock groups and under an exception to the core
+# clock, and an exception through the joined reset of the dual-clock FIFOs
+# left their second stages timed. Only an exception from the port alone
+# holds, so trst_n is cut whole. The rest of trst_n is its release into the
+# TAP's own flops, which the chip top times from its tck synchronizer.
 if {$design ne "fz_top" && $have_tck && [llength [get_ports -quiet trst_n]] > 0} {
-  set_false_path -from [get_ports trst_n] -to [get_clocks clk]
+  set_false_path -from [get_ports trst_n]
   set_false_path -from [get_ports -quiet rst_n] -to [get_clocks tck]
-
-  # The layout estimate of synthesis still times trst_n into the core clock
-  # synchronizers of the dual-clock FIFOs, through the AND of both resets,
-  # as if the clock groups and the exceptions above were not there. Cut that
-  # AND as a net as well, since it feeds only those synchronizers.
-  set_false_path -through [get_nets -quiet *both_rst_n]
 }
 
 # The capture acknowledge comes from the tile clock controller with no
