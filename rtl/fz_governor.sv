@@ -115,6 +115,7 @@ module fz_governor
   logic [STREAMS-1:0]             complete_first;
   logic                           complete_pick_valid_q;
   logic [STREAM_W-1:0]            complete_pick_stream_q;
+  logic [STREAMS-1:0]             complete_pick_onehot_q;
   logic [BUDGET_W-1:0]            complete_pick_weight_q;
 
   logic [STREAMS-1:0]             queued;
@@ -174,6 +175,7 @@ module fz_governor
   logic                           clear_ready;
   logic                           clear_pick_valid_q;
   logic [STREAM_W-1:0]            clear_pick_stream_q;
+  logic [STREAMS-1:0]             clear_pick_onehot_q;
   logic [BUDGET_W-1:0]            clear_pick_weight_q;
 
   logic [STREAMS-1:0]             pause_candidate;
@@ -246,7 +248,10 @@ module fz_governor
   logic [BUDGET_W:0]              total_admitted;
   logic [BUDGET_W:0]              charged_admitted;
   logic [BUDGET_W-1:0]            release_weight;
-  fz_stream_state_e               release_state;
+  logic [STREAMS-1:0]             release_onehot;
+  logic                           release_charged;
+  logic                           release_pausing;
+  logic                           release_error;
 
   assign target = target_q;
 
@@ -470,10 +475,12 @@ module fz_governor
     if (!rst_n) begin
       complete_pick_valid_q <= 1'b0;
       complete_pick_stream_q <= '0;
+      complete_pick_onehot_q <= '0;
       complete_pick_weight_q <= '0;
     end else begin
       complete_pick_valid_q <= (complete_ready != '0);
       complete_pick_stream_q <= encode(complete_first);
+      complete_pick_onehot_q <= complete_first;
       complete_pick_weight_q <= pick_weight(complete_first, weight_q);
     end
   end
@@ -489,10 +496,12 @@ module fz_governor
     if (!rst_n) begin
       clear_pick_valid_q <= 1'b0;
       clear_pick_stream_q <= '0;
+      clear_pick_onehot_q <= '0;
       clear_pick_weight_q <= '0;
     end else begin
       clear_pick_valid_q <= clear_ready;
       clear_pick_stream_q <= clear_stream_q;
+      clear_pick_onehot_q <= STREAMS'(1) << clear_stream_q;
       clear_pick_weight_q <= weight_q[clear_stream_q];
     end
   end
@@ -501,6 +510,7 @@ module fz_governor
     release_valid = complete_pick_valid_q || clear_pick_valid_q;
     release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
     release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
+    release_onehot = release_by_clear ? clear_pick_onehot_q : complete_pick_onehot_q;
     release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
   end
 
@@ -589,7 +599,7 @@ module fz_governor
   assign timeout_stream = scan_stream_q[4];
   assign timeout_pausing = scan_pausing_q;
   assign timeout_valid = scan_valid_q[4] && scan_eligible_q
-                      && !(release_valid && (release_stream == timeout_stream));
+                      && !(release_valid && ((release_onehot & scan_onehot_q) != '0));
 
   // Per-stream events of this cycle
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
@@ -601,7 +611,7 @@ module fz_governor
     assign paused_hit[stream] = paused_apply && paused_pick_q[stream];
     assign resume_hit[stream] = resume_apply && resume_pick_q[stream];
     assign timeout_hit[stream] = timeout_valid && scan_onehot_q[stream];
-    assign release_hit[stream] = release_valid && (release_stream == STREAM_W'(stream));
+    assign release_hit[stream] = release_valid && release_onehot[stream];
     assign done_hit[stream] = sink_gov_done_valid && (sink_gov_done_stream == STREAM_W'(stream))
                            && (done_left_q[stream] != '0)
                            && (admitted[stream] || pausing[stream]
@@ -722,7 +732,11 @@ module fz_governor
   end
 
   // Totals: admitted and error streams that hold their tiles, and pausing streams
-  assign release_state = state_q[release_stream];
+  // Class of the released stream, from its registered one-hot rather than a read of the state
+  // table by number
+  assign release_charged = ((release_onehot & (admitted | error_state)) != '0);
+  assign release_pausing = ((release_onehot & pausing) != '0);
+  assign release_error = ((release_onehot & error_state) != '0);
 
   always_comb begin
     charged_add = '0;
@@ -748,10 +762,10 @@ module fz_governor
       pausing_sub += TOTAL_W'(scan_weight_q);
     end
     if (release_valid) begin
-      if ((release_state == STREAM_ADMITTED) || (release_state == STREAM_ERROR)) begin
+      if (release_charged) begin
         charged_sub += TOTAL_W'(release_weight);
         total_sub += TOTAL_W'(release_weight);
-      end else if (release_state == STREAM_PAUSING) begin
+      end else if (release_pausing) begin
         pausing_sub += TOTAL_W'(release_weight);
         total_sub += TOTAL_W'(release_weight);
       end
@@ -840,7 +854,7 @@ module fz_governor
       gov_stream_abort_stream <= timeout_stream;
       gov_stream_release_valid <= release_valid;
       gov_stream_release_stream <= release_stream;
-      gov_done_valid <= release_valid && (release_state != STREAM_ERROR);
+      gov_done_valid <= release_valid && !release_error;
       gov_done_stream <= release_stream;
       gov_error_valid <= timeout_valid;
       gov_error_stream <= timeout_stream;

@@ -25,6 +25,9 @@ module fz_governor_checker
   input logic [STREAMS-1:0]    admitted,
   input logic [STREAMS-1:0]    pausing,
   input logic [STREAMS-1:0]    end_injected_q,
+  input logic                  release_valid,
+  input logic [STREAM_W-1:0]   release_stream,
+  input logic [STREAMS-1:0]    release_onehot,
   input logic                  admit_hold,
   input logic                  admit_valid,
   input logic [NUM_TILES-1:0]  admit_set,
@@ -84,6 +87,10 @@ module fz_governor_checker
                        || pausing[timeout_stream])
                       && (timeout_pausing == pausing[timeout_stream]));
 
+  // The released stream's one-hot matches its number
+  a_release_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> (release_onehot == (STREAMS'(1) << release_stream)));
+
   // Admission only when allowed, and only onto free tiles
   a_admit_hold: assert property (@(posedge clk) disable iff (!rst_n)
     admit_valid |-> !admit_hold && dist_gov_repair_done);
@@ -141,6 +148,9 @@ bind fz_governor fz_governor_checker u_checker (
   .admitted             (admitted),
   .pausing              (pausing),
   .end_injected_q       (end_injected_q),
+  .release_valid        (release_valid),
+  .release_stream       (release_stream),
+  .release_onehot       (release_onehot),
   .admit_hold           (admit_hold),
   .admit_valid          (admit_valid),
   .admit_set            (admit_set),
