@@ -267,7 +267,11 @@ Targets
        streams pausing (224 tiles). ``top_budget_decrease_large``, the same
        with three failing slots per stream, measured 916, 299, 546, 315 and
        433 against 567 and 449 against 733, see the failing tests. The
-       counts include up to two cycles of interrupt latency.
+       counts include up to two cycles of interrupt latency. They were
+       measured before commit d7610f7. Since then a count also includes the
+       APB access phase, in which the write lands, and the cycle in which the
+       governor takes the target, and the large decrease tests have not been
+       run again.
    * - Encoder at one byte per cycle
      - Met. ``top_program_small`` and ``top_program_large`` run a dry run
        before their first session, and ``top_target_prog_one_large`` and
@@ -325,6 +329,53 @@ Targets
        totals and into the aged flag. Each now starts at a register. The cell
        count rose from 181,023 at commit a34985f, and the synthesis tool puts
        about 39% of the gates in ``fz_stream_ingress``.
+       ``make synth SYNTH_BLOCKS=ctrl`` at commit 94b4988, before the
+       changes below: 282,609 cells (60,347 registers). The layout estimate
+       misses 1.876 ns by 21.4 ps on the same ``trst_n`` path. The fan-out
+       estimate misses it by 367.9 ps, now in the governor, from the live
+       budget (``live_q``) through the compare for a pending decrease and the
+       pause decision into ``charged_q``. Static timing without wire load
+       gives +49.9 ps setup on that path at the slow corner, +878.7 ps at the
+       fast one, and +21.1 ps and +18.3 ps hold.
+       Commit d7610f7 decodes the APB address of both requesters in the setup
+       phase into a registered one-hot write select and acts on it in the
+       access phase, and commit c63996c cuts ``trst_n`` from the core clock
+       and ``rst_n`` from the test clock in ``syn/fz.sdc``, because each
+       reaches the other clock only at the input of a reset synchronizer. At
+       commit c63996c (284,392 cells, 60,437 registers) no path from ``psel``
+       is among the ten worst by either estimate. The layout estimate still
+       misses by 20.7 ps on the ``trst_n`` path, which it times despite the
+       clock groups and the new exception. The fan-out estimate gives
+       -140.5 ps, from the registered clear of an error counter
+       (``u_regs.write_select_q``), which synthesis had put in front of the
+       counter's carry chain by sharing one add, and -132.8 ps in the
+       governor from ``live_q`` into ``total_q``. Static timing without wire
+       load gives +192.2 ps and +868.1 ps setup, +21.1 ps and +14.9 ps hold.
+       Commit fb65bd5 decides the completion timeout from registers (the
+       stream's state flags and a one-hot of its number, taken in the join
+       stage), and commit bd3f951 registers the governor's target and its
+       pending-decrease flag. At commit bd3f951 (284,949 cells, 60,520
+       registers) the layout estimate gives -21.9 ps (``trst_n``), -19.5 ps
+       from the scheduler's ``pausing_q`` into the stream slots'
+       ``ready_q`` and -16.0 ps from the admission's ``check_weight_q`` into
+       the state table. The fan-out estimate gives -224.7 ps from ``live_q``
+       into ``total_q``, through the 64 weight compares of the resume pick.
+       No completion-timeout path is among the ten worst of either estimate.
+       Static timing without wire load gives +147.5 ps and +894.2 ps setup,
+       +21.1 ps and +14.9 ps hold.
+       Commit 9df9ae7 registers each stream's weight compare with the live
+       budget, commit 3a6d917 selects a cleared error counter's value after
+       the saturating add, and commit 511f31c also cuts the joined reset of
+       the dual-clock FIFOs as a net. At commit 9df9ae7 (284,181 cells,
+       60,599 registers) the layout estimate misses by 44.1 ps, from
+       ``trst_n`` into the second stage of the reset synchronizers of the
+       TAP injection and response FIFOs, which the cut through the net did
+       not reach. The governor's worst path by that estimate is +64.9 ps.
+       The fan-out estimate gives -136.0 ps, from the release pick
+       (``clear_pick_valid_q``) through a read of the state table by stream
+       number into ``pausing_q``, and no path from ``live_q`` or the error
+       counters is among the ten worst. Static timing without wire load
+       gives +165.4 ps and +921.3 ps setup, +21.1 ps and +14.9 ps hold.
        ``make synth`` of the cluster tile at commit d69dfa4, the first with
        the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
        1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
@@ -678,6 +729,29 @@ Weaknesses found by reasoning
      - At most 15 rejected events of one stream wait for egress. An OPEN
        rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only, as the
        specification states.
+   * - Governor
+     - The completion timeout takes a stream's state a cycle before it acts.
+       A stream that is picked to pause, to become paused or to resume in
+       that cycle, is released, or sees its end marker or OPEN then, is
+       checked again on its next turn, so its error can come 64 cycles (4 in
+       the small build) later than the stream control chapter's 70.
+   * - Governor
+     - The governor reads ``BUDGET`` a cycle after the register file writes
+       it, and the register file writes it at the end of the APB access
+       phase, so a new target reaches the live budget and the pending flag
+       two cycles later than before the timing changes at commit d7610f7.
+   * - Governor
+     - The pending flag, the per-stream weight compares, the timeout state
+       and the release one-hot are registers that stand for compares of
+       other registers. The checker asserts each equality in simulation, but
+       the induction proof of ``make formal`` does not state them, which can
+       leave it further from a result.
+   * - Register file
+     - A write lands at the end of the cycle after it is served. A read by
+       the other requester in that cycle is given the written value by a
+       bypass of each writable register, which the unit test checks for every
+       writable register in both directions. A new writable register needs
+       its own bypass.
    * - Governor
      - A resume waits until the stream's paused event has left egress, so a
        tester that holds egress ``TREADY`` low keeps paused streams paused,

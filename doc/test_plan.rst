@@ -38,7 +38,8 @@ Unit tests
    * - ``regs_large``, ``regs_small``
      - Access type and reset value of every register, ``pslverr`` cases,
        window forwarding with a stretched ``pready``, APB against TAP in one
-       cycle, counters and their high-word latch.
+       cycle, a read by one requester in the cycle after a write by the
+       other, counters and their high-word latch.
    * - ``stream_ctrl``
      - Credits, pacing against the slot rule, one word per cycle into and out
        of the stream buffer, holds without credit, data for a closed stream,
@@ -320,9 +321,11 @@ Budget decrease measurement
 Both decrease tests clear every interrupt cause, enable the interrupt, write
 ``BUDGET`` and count the clock edges from the setup phase of the write, where
 the register file samples it, to the first edge that sees ``irq`` high. The
-count therefore includes the one cycle from ``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
-``IRQ_STATUS`` to ``irq``, so it is at most two cycles longer than the bound's
-interval and never shorter. After the interrupt the tests read
+count therefore includes the access phase, in which the write lands, the
+cycle in which the governor takes the new target, the one cycle from
+``budget_pending`` falling to ``IRQ_STATUS`` and the one cycle from
+``IRQ_STATUS`` to ``irq``, so it is at most four cycles longer than the
+bound's interval and never shorter. After the interrupt the tests read
 ``IRQ_STATUS`` and require exactly the budget-reached cause. The interface
 specification does not give the router of a tile, so the model takes router
 (tx / 2, ty / 2) in the large build and (tx, ty) in the small build for H.
