@@ -25,7 +25,8 @@ module fz_regs_checker
     input fz_reg_req_t                  regs_stream_req,
     input fz_reg_rsp_t                  stream_regs_rsp,
     input fz_reg_req_t                  regs_repair_req,
-    input fz_reg_rsp_t                  repair_regs_rsp
+    input fz_reg_rsp_t                  repair_regs_rsp,
+    input logic        [          31:0] write_select
 );
 
   // APB4 requester rules
@@ -57,6 +58,10 @@ module fz_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
   a_pslverr_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // At most one local register is written in a cycle
+  a_write_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(write_select));
 
   // TAP access handshake
   a_tap_hold :
@@ -118,7 +123,8 @@ bind fz_regs fz_regs_checker u_checker (
     .regs_stream_req(regs_stream_req),
     .stream_regs_rsp(stream_regs_rsp),
     .regs_repair_req(regs_repair_req),
-    .repair_regs_rsp(repair_regs_rsp)
+    .repair_regs_rsp(repair_regs_rsp),
+    .write_select   (32'(write_select_q))
 );
 
 /* verilator lint_on UNUSEDSIGNAL */
