@@ -376,6 +376,17 @@ Targets
        number into ``pausing_q``, and no path from ``live_q`` or the error
        counters is among the ten worst. Static timing without wire load
        gives +165.4 ps and +921.3 ps setup, +21.1 ps and +14.9 ps hold.
+       Three later changes have not been through synthesis yet: commit
+       4875218 cuts ``trst_n`` whole in the block constraints, the only
+       exception that removed the path from the layout estimate on a small
+       design with the same reset synchronizers, commit 1d43bf0 lets the
+       scheduler's grant select between two ready counts in the stream slots,
+       and commit 7c5fc29 takes the released stream's class from a
+       registered one-hot instead of reading the state table by number. The
+       admission walk, from ``total_q`` through the 64 weight-fit compares
+       and the age pick into ``u_admit.pick_stream_q`` and ``empty_q``, gave
+       -56.0 ps by the fan-out estimate at commit 9df9ae7 and has not been
+       changed.
        ``make synth`` of the cluster tile at commit d69dfa4, the first with
        the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
        1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
