@@ -376,17 +376,27 @@ Targets
        number into ``pausing_q``, and no path from ``live_q`` or the error
        counters is among the ten worst. Static timing without wire load
        gives +165.4 ps and +921.3 ps setup, +21.1 ps and +14.9 ps hold.
-       Three later changes have not been through synthesis yet: commit
-       4875218 cuts ``trst_n`` whole in the block constraints, the only
-       exception that removed the path from the layout estimate on a small
-       design with the same reset synchronizers, commit 1d43bf0 lets the
-       scheduler's grant select between two ready counts in the stream slots,
-       and commit 7c5fc29 takes the released stream's class from a
-       registered one-hot instead of reading the state table by number. The
-       admission walk, from ``total_q`` through the 64 weight-fit compares
-       and the age pick into ``u_admit.pick_stream_q`` and ``empty_q``, gave
-       -56.0 ps by the fan-out estimate at commit 9df9ae7 and has not been
-       changed.
+       Commit 4875218 cuts ``trst_n`` whole in the block constraints, the
+       only exception that removed the path from the layout estimate on a
+       small design with the same reset synchronizers, commit 1d43bf0 lets
+       the scheduler's grant select between two ready counts in the stream
+       slots, and commit 7c5fc29 takes the released stream's class from a
+       registered one-hot instead of reading the state table by number.
+       ``make synth SYNTH_BLOCKS=ctrl`` at commit 7c5fc29: 283,873 cells
+       (60,725 registers). The layout estimate meets 1.876 ns with 10.3 ps
+       to spare, its latest path running from the governor's state table
+       into ``total_q``. No ``trst_n`` path remains. The fan-out estimate
+       still misses by 266.2 ps, from the release by a state word write
+       (``clear_pick_valid_q``) through the choice between the two release
+       picks and their weights into ``charged_q`` and ``pausing_q``, so the
+       one-hot did not shorten the release path by that estimate, and the
+       target stays missed with that figure. The admission walk, from
+       ``total_q`` through the 64 weight-fit compares and the age pick into
+       ``u_admit.pick_stream_q`` and ``empty_q``, gave -56.0 ps by the
+       fan-out estimate at commit 9df9ae7 and has not been changed. Static
+       timing without wire load gives +114.2 ps setup at the slow corner,
+       +876.1 ps at the fast one, and +21.1 ps and +14.9 ps hold. No layout
+       has been run.
        ``make synth`` of the cluster tile at commit d69dfa4, the first with
        the MBIST engine and redundancy analysis: ``fz_cluster_tile`` meets
        1.876 ns with 2 ps to spare by the synthesis tool's own layout estimate
