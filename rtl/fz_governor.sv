@@ -115,6 +115,7 @@ module fz_governor
   logic [STREAMS-1:0]             complete_first;
   logic                           complete_pick_valid_q;
   logic [STREAM_W-1:0]            complete_pick_stream_q;
+  logic [STREAMS-1:0]             complete_pick_onehot_q;
   logic [BUDGET_W-1:0]            complete_pick_weight_q;
 
   logic [STREAMS-1:0]             queued;
@@ -123,6 +124,7 @@ module fz_governor
   logic [STREAMS-1:0]             paused;
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
+  logic [STREAMS-1:0]             weight_ok_q;
   logic [STREAMS-1:0]             aged;
   logic [STREAMS-1:0]             flagged;
 
@@ -131,6 +133,10 @@ module fz_governor
   logic [BUDGET_W:0]              pausing_q;
   logic [BUDGET_W:0]              total_q;
   logic [BUDGET_W-1:0]            live_q;
+  logic [BUDGET_W-1:0]            live_next;
+  logic                           live_update;
+  logic [BUDGET_W-1:0]            target_q;
+  logic                           budget_pending_q;
   logic [BUDGET_W-1:0]            target;
   logic                           budget_pending;
   logic                           resume_block;
@@ -169,6 +175,7 @@ module fz_governor
   logic                           clear_ready;
   logic                           clear_pick_valid_q;
   logic [STREAM_W-1:0]            clear_pick_stream_q;
+  logic [STREAMS-1:0]             clear_pick_onehot_q;
   logic [BUDGET_W-1:0]            clear_pick_weight_q;
 
   logic [STREAMS-1:0]             pause_candidate;
@@ -210,6 +217,10 @@ module fz_governor
   logic                           scan_high_equal_q;
   logic                           scan_low_greater_q;
   logic [BUDGET_W-1:0]            scan_weight_q;
+  logic                           scan_touched;
+  logic                           scan_eligible_q;
+  logic                           scan_pausing_q;
+  logic [STREAMS-1:0]             scan_onehot_q;
   logic                           timeout_valid;
   logic [STREAM_W-1:0]            timeout_stream;
   logic                           timeout_pausing;
@@ -237,9 +248,12 @@ module fz_governor
   logic [BUDGET_W:0]              total_admitted;
   logic [BUDGET_W:0]              charged_admitted;
   logic [BUDGET_W-1:0]            release_weight;
-  fz_stream_state_e               release_state;
+  logic [STREAMS-1:0]             release_onehot;
+  logic                           release_charged;
+  logic                           release_pausing;
+  logic                           release_error;
 
-  assign target = regs_ctrl_cfg.budget;
+  assign target = target_q;
 
   // Stream classes from the state table
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
@@ -248,14 +262,14 @@ module fz_governor
     assign pausing[stream] = (state_q[stream] == STREAM_PAUSING);
     assign paused[stream] = (state_q[stream] == STREAM_PAUSED);
     assign error_state[stream] = (state_q[stream] == STREAM_ERROR);
-    assign weight_ok[stream] = (weight_q[stream] <= live_q);
+    assign weight_ok[stream] = weight_ok_q[stream];
     assign aged[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
                        && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
     assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
   end
 
   // Admission waits for repair-done, for a lower budget to take effect and for paused streams
-  assign budget_pending = (target < live_q);
+  assign budget_pending = budget_pending_q;
   assign resume_block = ((paused & weight_ok) != '0);
   assign admit_hold = !dist_gov_repair_done || budget_pending || resume_block;
 
@@ -461,10 +475,12 @@ module fz_governor
     if (!rst_n) begin
       complete_pick_valid_q <= 1'b0;
       complete_pick_stream_q <= '0;
+      complete_pick_onehot_q <= '0;
       complete_pick_weight_q <= '0;
     end else begin
       complete_pick_valid_q <= (complete_ready != '0);
       complete_pick_stream_q <= encode(complete_first);
+      complete_pick_onehot_q <= complete_first;
       complete_pick_weight_q <= pick_weight(complete_first, weight_q);
     end
   end
@@ -480,10 +496,12 @@ module fz_governor
     if (!rst_n) begin
       clear_pick_valid_q <= 1'b0;
       clear_pick_stream_q <= '0;
+      clear_pick_onehot_q <= '0;
       clear_pick_weight_q <= '0;
     end else begin
       clear_pick_valid_q <= clear_ready;
       clear_pick_stream_q <= clear_stream_q;
+      clear_pick_onehot_q <= STREAMS'(1) << clear_stream_q;
       clear_pick_weight_q <= weight_q[clear_stream_q];
     end
   end
@@ -492,6 +510,7 @@ module fz_governor
     release_valid = complete_pick_valid_q || clear_pick_valid_q;
     release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
     release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
+    release_onehot = release_by_clear ? clear_pick_onehot_q : complete_pick_onehot_q;
     release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
   end
 
@@ -522,6 +541,9 @@ module fz_governor
       scan_high_equal_q <= 1'b0;
       scan_low_greater_q <= 1'b0;
       scan_weight_q <= '0;
+      scan_onehot_q <= '0;
+      scan_eligible_q <= 1'b0;
+      scan_pausing_q <= 1'b0;
       for (int stage = 0; stage < SCAN_STAGES; stage++) begin
         scan_stream_q[stage] <= '0;
       end
@@ -552,19 +574,32 @@ module fz_governor
       scan_high_equal_q <= (scan_age_q[31:16] == regs_ctrl_cfg.stream_timeout[31:16]);
       scan_low_greater_q <= (scan_age_q[15:0] > regs_ctrl_cfg.stream_timeout[15:0]);
 
-      // Join
+      // Join, and take the stream's state for the next cycle
       scan_valid_q[4] <= scan_valid_q[3]
                       && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
       scan_stream_q[4] <= scan_stream_q[3];
+      scan_onehot_q <= STREAMS'(1) << scan_stream_q[3];
       scan_weight_q <= weight_q[scan_stream_q[3]];
+      scan_eligible_q <= ((admitted[scan_stream_q[3]] && end_injected_q[scan_stream_q[3]])
+                          || pausing[scan_stream_q[3]])
+                      && !scan_touched;
+      scan_pausing_q <= pausing[scan_stream_q[3]];
     end
   end
 
+  // The state taken in the join stage holds in the next cycle unless an event of that cycle
+  // may move the stream. Such a stream is left to the next scan, when its stamp has been
+  // renewed or its state check sees the move. Every pick is counted, applied or not, because
+  // the apply decisions come late in the cycle.
+  assign scan_touched = pause_pick_q[scan_stream_q[3]] || paused_pick_q[scan_stream_q[3]]
+                     || resume_pick_q[scan_stream_q[3]] || release_hit[scan_stream_q[3]]
+                     || end_hit[scan_stream_q[3]] || open_hit[scan_stream_q[3]];
+
+  // A timed-out stream is decided from registers, apart from its own release in this cycle
   assign timeout_stream = scan_stream_q[4];
-  assign timeout_pausing = pausing[timeout_stream];
-  assign timeout_valid = scan_valid_q[4]
-                      && ((admitted[timeout_stream] && end_injected_q[timeout_stream]) || timeout_pausing)
-                      && !(release_valid && (release_stream == timeout_stream));
+  assign timeout_pausing = scan_pausing_q;
+  assign timeout_valid = scan_valid_q[4] && scan_eligible_q
+                      && !(release_valid && ((release_onehot & scan_onehot_q) != '0));
 
   // Per-stream events of this cycle
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
@@ -575,8 +610,8 @@ module fz_governor
     assign pause_hit[stream] = pause_apply && pause_pick_q[stream];
     assign paused_hit[stream] = paused_apply && paused_pick_q[stream];
     assign resume_hit[stream] = resume_apply && resume_pick_q[stream];
-    assign timeout_hit[stream] = timeout_valid && (timeout_stream == STREAM_W'(stream));
-    assign release_hit[stream] = release_valid && (release_stream == STREAM_W'(stream));
+    assign timeout_hit[stream] = timeout_valid && scan_onehot_q[stream];
+    assign release_hit[stream] = release_valid && release_onehot[stream];
     assign done_hit[stream] = sink_gov_done_valid && (sink_gov_done_stream == STREAM_W'(stream))
                            && (done_left_q[stream] != '0)
                            && (admitted[stream] || pausing[stream]
@@ -697,7 +732,11 @@ module fz_governor
   end
 
   // Totals: admitted and error streams that hold their tiles, and pausing streams
-  assign release_state = state_q[release_stream];
+  // Class of the released stream, from its registered one-hot rather than a read of the state
+  // table by number
+  assign release_charged = ((release_onehot & (admitted | error_state)) != '0);
+  assign release_pausing = ((release_onehot & pausing) != '0);
+  assign release_error = ((release_onehot & error_state) != '0);
 
   always_comb begin
     charged_add = '0;
@@ -723,10 +762,10 @@ module fz_governor
       pausing_sub += TOTAL_W'(scan_weight_q);
     end
     if (release_valid) begin
-      if ((release_state == STREAM_ADMITTED) || (release_state == STREAM_ERROR)) begin
+      if (release_charged) begin
         charged_sub += TOTAL_W'(release_weight);
         total_sub += TOTAL_W'(release_weight);
-      end else if (release_state == STREAM_PAUSING) begin
+      end else if (release_pausing) begin
         pausing_sub += TOTAL_W'(release_weight);
         total_sub += TOTAL_W'(release_weight);
       end
@@ -741,6 +780,9 @@ module fz_governor
   assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
 
   // The live budget follows a raise at once and a lower target once the totals fit
+  assign live_update = !budget_pending || (total_q <= (BUDGET_W + 1)'(target));
+  assign live_next = live_update ? target : live_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       charged_q <= '0;
@@ -751,8 +793,37 @@ module fz_governor
       total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
       charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
       pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
-      if (!budget_pending || (total_q <= (BUDGET_W + 1)'(target))) begin
+      if (live_update) begin
         live_q <= target;
+      end
+    end
+  end
+
+  // Take the target a cycle after the register file, so that the pending flag is a register
+  // set from the next target and live budget. The pause, resume and admission decisions read
+  // it late in the cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= '0;
+      budget_pending_q <= 1'b0;
+    end else begin
+      target_q <= regs_ctrl_cfg.budget;
+      budget_pending_q <= (regs_ctrl_cfg.budget < live_next);
+    end
+  end
+
+  // Compare each stream's next weight with the next live budget, so that the resume pick and
+  // the admission hold start from registers
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_weight_ok
+    logic [BUDGET_W-1:0] weight_next;
+
+    assign weight_next = open_hit[stream] ? '0 : (weight_hit[stream] ? weight_value : weight_q[stream]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        weight_ok_q[stream] <= 1'b1;
+      end else begin
+        weight_ok_q[stream] <= (weight_next <= live_next);
       end
     end
   end
@@ -783,7 +854,7 @@ module fz_governor
       gov_stream_abort_stream <= timeout_stream;
       gov_stream_release_valid <= release_valid;
       gov_stream_release_stream <= release_stream;
-      gov_done_valid <= release_valid && (release_state != STREAM_ERROR);
+      gov_done_valid <= release_valid && !release_error;
       gov_done_stream <= release_stream;
       gov_error_valid <= timeout_valid;
       gov_error_stream <= timeout_stream;

@@ -95,6 +95,24 @@ if {$design eq "fz_top"} {
   }
 }
 
+# Cut each reset port from the flops of the other clock. trst_n reaches the
+# core clock, and rst_n the test clock, only at the asynchronous reset pins of
+# fz_reset_sync instances, which assert at once and release after their own
+# stages. Neither edge has a timing relation to that clock, and the later
+# stages take up a metastable release, so these are not timed paths. The
+# release from stage to stage inside the synchronizer stays timed.
+#
+# The layout estimate of synthesis still timed trst_n into those
+# synchronizers under the clock groups and under an exception to the core
+# clock, and an exception through the joined reset of the dual-clock FIFOs
+# left their second stages timed. Only an exception from the port alone
+# holds, so trst_n is cut whole. The rest of trst_n is its release into the
+# TAP's own flops, which the chip top times from its tck synchronizer.
+if {$design ne "fz_top" && $have_tck && [llength [get_ports -quiet trst_n]] > 0} {
+  set_false_path -from [get_ports trst_n]
+  set_false_path -from [get_ports -quiet rst_n] -to [get_clocks tck]
+}
+
 # The capture acknowledge comes from the tile clock controller with no
 # timing relation to clk and enters the two-flop fz_sync of its node, so its
 # port bits are not timed. Each node holds its request until the acknowledge
