@@ -541,6 +541,57 @@ package fz_pkg;
     logic [31:0]         payload;
   } fz_egress_msg_t;
 
+  // Flags of at least one to four set bits below each position
+  typedef struct packed {
+    logic [MEM_DATA_W-1:0] four;
+    logic [MEM_DATA_W-1:0] three;
+    logic [MEM_DATA_W-1:0] two;
+    logic [MEM_DATA_W-1:0] one;
+  } fz_count_below_t;
+
+  // Count the set bits below each position up to four. The counts form a
+  // log-depth prefix tree of threshold flags, because a carry chain through
+  // the vector did not fit the clock. Narrower vectors are zero-extended, and
+  // synthesis drops the flags a caller leaves unused.
+  function automatic fz_count_below_t count_below(input logic [MEM_DATA_W-1:0] bits);
+    logic [MEM_DATA_W-1:0] one;
+    logic [MEM_DATA_W-1:0] two;
+    logic [MEM_DATA_W-1:0] three;
+    logic [MEM_DATA_W-1:0] four;
+    logic [MEM_DATA_W-1:0] one_next;
+    logic [MEM_DATA_W-1:0] two_next;
+    logic [MEM_DATA_W-1:0] three_next;
+    logic [MEM_DATA_W-1:0] four_next;
+    fz_count_below_t below;
+    one   = bits;
+    two   = '0;
+    three = '0;
+    four  = '0;
+    for (int span = 1; span < MEM_DATA_W; span = span * 2) begin
+      one_next   = one;
+      two_next   = two;
+      three_next = three;
+      four_next  = four;
+      for (int index = span; index < MEM_DATA_W; index++) begin
+        one_next[index] = one[index] | one[index-span];
+        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
+        three_next[index] = three[index] | three[index-span] | (two[index] & one[index-span])
+                          | (one[index] & two[index-span]);
+        four_next[index] = four[index] | four[index-span] | (three[index] & one[index-span])
+                         | (two[index] & two[index-span]) | (one[index] & three[index-span]);
+      end
+      one   = one_next;
+      two   = two_next;
+      three = three_next;
+      four  = four_next;
+    end
+    below.one   = {one[MEM_DATA_W-2:0], 1'b0};
+    below.two   = {two[MEM_DATA_W-2:0], 1'b0};
+    below.three = {three[MEM_DATA_W-2:0], 1'b0};
+    below.four  = {four[MEM_DATA_W-2:0], 1'b0};
+    return below;
+  endfunction
+
   // Tile coordinates and index
   function automatic logic [TILE_INDEX_W-1:0] tile_index(input logic [COORD_W-1:0] tx,
                                                           input logic [COORD_W-1:0] ty);
