@@ -1,6 +1,8 @@
 // Redundancy analysis fail CAM and must-repair lists
 
-module fz_node_ra_cam #(
+module fz_node_ra_cam
+  import fz_pkg::*;
+#(
     parameter  int unsigned ROW_W   = 12,
     parameter  int unsigned DATA_W  = 72,
     parameter  int unsigned ENTRIES = 8,
@@ -36,32 +38,6 @@ module fz_node_ra_cam #(
     output logic                                      cam_busy
 );
 
-  // Mark the positions with at least one and at least two set bits below
-  // them. The counts form a log-depth prefix tree, because a carry chain
-  // through the vector, taken twice per stage, did not fit the clock.
-  function automatic void count_below(input logic [DATA_W-1:0] bits,
-                                      output logic [DATA_W-1:0] one_below,
-                                      output logic [DATA_W-1:0] two_below);
-    logic [DATA_W-1:0] one;
-    logic [DATA_W-1:0] two;
-    logic [DATA_W-1:0] one_next;
-    logic [DATA_W-1:0] two_next;
-    one = bits;
-    two = '0;
-    for (int span = 1; span < DATA_W; span = span * 2) begin
-      one_next = one;
-      two_next = two;
-      for (int index = span; index < DATA_W; index++) begin
-        one_next[index] = one[index] | one[index-span];
-        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
-      end
-      one = one_next;
-      two = two_next;
-    end
-    one_below = {one[DATA_W-2:0], 1'b0};
-    two_below = {two[DATA_W-2:0], 1'b0};
-  endfunction
-
   // Count set bits up to three with a tree of threshold flags, to keep the
   // count off an adder chain
   localparam int unsigned TREE_W = 1 << $clog2(ENTRIES);
@@ -96,129 +72,191 @@ module fz_node_ra_cam #(
     return index;
   endfunction
 
-  // Extract stage 1
-  logic                                      pick1_valid_q;
-  logic [  ROW_W-1:0]                        pick1_row_q;
-  logic [        1:0]                        pick1_found_q;
-  logic [        1:0][ COL_W-1:0]            pick1_index_q;
-  logic [ DATA_W-1:0]                        pick1_rest_q;
+  // Extract stage
+  logic                                                   pick_valid_q;
+  logic            [  ROW_W-1:0]                          pick_row_q;
+  logic            [  PICKS-1:0]                          pick_found_q;
+  logic            [  PICKS-1:0][  COL_W-1:0]             pick_index_q;
+  logic                                                   pick_more_q;
 
-  // Extract stage 2
-  logic                                      pick2_valid_q;
-  logic [  ROW_W-1:0]                        pick2_row_q;
-  logic [  PICKS-1:0]                        pick2_found_q;
-  logic [  PICKS-1:0][ COL_W-1:0]            pick2_index_q;
-  logic                                      pick2_more_q;
+  // Match stage
+  logic                                                   apply_valid_q;
+  logic            [  ROW_W-1:0]                          apply_row_q;
+  logic            [  PICKS-1:0][  COL_W-1:0]             apply_index_q;
+  logic            [  PICKS-1:0]                          apply_kept_q;
+  logic                                                   apply_more_q;
+  logic                                                   apply_row_is_must_q;
+  logic            [ENTRIES-1:0]                          apply_row_same_q;
+  logic            [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] apply_slot_same_q;
+  logic                                                   apply_prev_row_same_q;
+  logic            [  PICKS-1:0][  PICKS-1:0]             apply_prev_pick_same_q;
+
+  // Writes of the fail applied in the cycle before
+  logic            [ENTRIES-1:0]                          written_row_q;
+  logic            [ENTRIES-1:0][ SPARES-1:0][ PICKS-1:0] written_slot_pick_q;
+  logic                                                   written_must_row_q;
+  logic            [  PICKS-1:0]                          written_must_pick_q;
 
   // CAM state
-  logic [ENTRIES-1:0]                        entry_valid_q;
-  logic [ENTRIES-1:0][ ROW_W-1:0]            entry_row_q;
-  logic [ENTRIES-1:0][SPARES-1:0]            entry_col_valid_q;
-  logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] entry_col_q;
-  logic [        1:0]                        must_row_count_q;
-  logic [ SPARES-1:0][ ROW_W-1:0]            must_row_q;
-  logic [        1:0]                        must_col_count_q;
-  logic [ SPARES-1:0][ COL_W-1:0]            must_col_q;
-  logic [        1:0]                        free_rows_q;
-  logic [        1:0]                        free_cols_q;
-  logic                                      unrepairable_q;
+  logic            [ENTRIES-1:0]                          entry_valid_q;
+  logic            [ENTRIES-1:0][  ROW_W-1:0]             entry_row_q;
+  logic            [ENTRIES-1:0][ SPARES-1:0]             entry_col_valid_q;
+  logic            [ENTRIES-1:0][ SPARES-1:0][ COL_W-1:0] entry_col_q;
+  logic            [        1:0]                          must_row_count_q;
+  logic            [ SPARES-1:0][  ROW_W-1:0]             must_row_q;
+  logic            [        1:0]                          must_col_count_q;
+  logic            [ SPARES-1:0][  COL_W-1:0]             must_col_q;
+  logic            [        1:0]                          free_rows_q;
+  logic            [        1:0]                          free_cols_q;
+  logic                                                   unrepairable_q;
 
-  logic [ DATA_W-1:0]                        fail_one_below;
-  logic [ DATA_W-1:0]                        fail_two_below;
-  logic [ DATA_W-1:0]                        rest_one_below;
-  logic [ DATA_W-1:0]                        rest_two_below;
-  logic [ DATA_W-1:0]                        first_bit;
-  logic [ DATA_W-1:0]                        second_bit;
-  logic [ DATA_W-1:0]                        third_bit;
-  logic [ DATA_W-1:0]                        fourth_bit;
+  // Take the four lowest failing columns
+  // Only the flags below the fail's width are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_count_below_t                                        fail_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [  PICKS-1:0][ DATA_W-1:0]             pick_bit;
+  logic                                                   pick_more;
 
-  // Take the two lowest failing columns, then the next two
   always_comb begin
-    count_below(compare_ra_fail_bits, fail_one_below, fail_two_below);
-    count_below(pick1_rest_q, rest_one_below, rest_two_below);
+    fail_below = count_below(MEM_DATA_W'(compare_ra_fail_bits));
+    pick_bit[0] = compare_ra_fail_bits & ~fail_below.one[DATA_W-1:0];
+    pick_bit[1] = compare_ra_fail_bits & fail_below.one[DATA_W-1:0] & ~fail_below.two[DATA_W-1:0];
+    pick_bit[2] = compare_ra_fail_bits & fail_below.two[DATA_W-1:0] & ~fail_below.three[DATA_W-1:0];
+    pick_bit[3] = compare_ra_fail_bits & fail_below.three[DATA_W-1:0] & ~fail_below.four[DATA_W-1:0];
+    pick_more = |(compare_ra_fail_bits & fail_below.four[DATA_W-1:0]);
   end
-
-  assign first_bit  = compare_ra_fail_bits & ~fail_one_below;
-  assign second_bit = compare_ra_fail_bits & fail_one_below & ~fail_two_below;
-  assign third_bit  = pick1_rest_q & ~rest_one_below;
-  assign fourth_bit = pick1_rest_q & rest_one_below & ~rest_two_below;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick1_valid_q <= 1'b0;
-      pick2_valid_q <= 1'b0;
+      pick_valid_q  <= 1'b0;
+      apply_valid_q <= 1'b0;
     end else begin
-      pick1_valid_q <= compare_ra_fail_valid && !engine_ra_clear;
-      pick2_valid_q <= pick1_valid_q && !engine_ra_clear;
+      pick_valid_q  <= compare_ra_fail_valid && !engine_ra_clear;
+      apply_valid_q <= pick_valid_q && !engine_ra_clear;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick1_row_q   <= '0;
-      pick1_found_q <= '0;
-      pick1_index_q <= '0;
-      pick1_rest_q  <= '0;
+      pick_row_q   <= '0;
+      pick_found_q <= '0;
+      pick_index_q <= '0;
+      pick_more_q  <= 1'b0;
     end else if (compare_ra_fail_valid) begin
-      pick1_row_q      <= compare_ra_fail_row;
-      pick1_found_q[0] <= |first_bit;
-      pick1_found_q[1] <= |second_bit;
-      pick1_index_q[0] <= one_hot_index(first_bit);
-      pick1_index_q[1] <= one_hot_index(second_bit);
-      pick1_rest_q     <= compare_ra_fail_bits & fail_two_below;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick2_row_q   <= '0;
-      pick2_found_q <= '0;
-      pick2_index_q <= '0;
-      pick2_more_q  <= 1'b0;
-    end else if (pick1_valid_q) begin
-      pick2_row_q        <= pick1_row_q;
-      pick2_found_q[1:0] <= pick1_found_q;
-      pick2_found_q[2]   <= |third_bit;
-      pick2_found_q[3]   <= |fourth_bit;
-      pick2_index_q[0]   <= pick1_index_q[0];
-      pick2_index_q[1]   <= pick1_index_q[1];
-      pick2_index_q[2]   <= one_hot_index(third_bit);
-      pick2_index_q[3]   <= one_hot_index(fourth_bit);
-      pick2_more_q       <= |(pick1_rest_q & rest_two_below);
-    end
-  end
-
-  // Filter the failing columns through the must-repair columns
-  logic [PICKS-1:0]            pick_kept;
-  logic                        kept_one;
-  logic                        kept_two;
-  logic                        kept_three;
-  logic [      1:0]            new_count_raw;
-  logic [      1:0]            fail_col_valid;
-  logic [      1:0][COL_W-1:0] fail_col;
-  logic [      1:0][PICKS-1:0] fail_pick;
-  logic                        row_is_must;
-
-  always_comb begin
-    row_is_must = 1'b0;
-    for (int slot = 0; slot < SPARES; slot++) begin
-      if ((2'(slot) < must_row_count_q) && (must_row_q[slot] == pick2_row_q)) begin
-        row_is_must = 1'b1;
+      pick_row_q  <= compare_ra_fail_row;
+      pick_more_q <= pick_more;
+      for (int pick = 0; pick < PICKS; pick++) begin
+        pick_found_q[pick] <= |pick_bit[pick];
+        pick_index_q[pick] <= one_hot_index(pick_bit[pick]);
       end
     end
+  end
 
-    // Keep the first two columns left, with flags in place of a count
+  // Compare the fail with the CAM state and with the fail ahead of it
+  // The fail ahead is applied in this cycle, so its writes are missing from
+  // the state read here. Its row and columns are compared too, and the apply
+  // stage corrects the results with the writes it records.
+  logic                                        match_row_is_must;
+  logic [  PICKS-1:0]                          match_kept;
+  logic [ENTRIES-1:0]                          match_row_same;
+  logic [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] match_slot_same;
+  logic [  PICKS-1:0][  PICKS-1:0]             match_prev_pick_same;
+
+  always_comb begin
+    match_row_is_must = 1'b0;
+    for (int slot = 0; slot < SPARES; slot++) begin
+      if ((2'(slot) < must_row_count_q) && (must_row_q[slot] == pick_row_q)) begin
+        match_row_is_must = 1'b1;
+      end
+    end
+    for (int pick = 0; pick < PICKS; pick++) begin
+      match_kept[pick] = pick_found_q[pick];
+      for (int slot = 0; slot < SPARES; slot++) begin
+        if ((2'(slot) < must_col_count_q) && (must_col_q[slot] == pick_index_q[pick])) begin
+          match_kept[pick] = 1'b0;
+        end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int slot = 0; slot < SPARES; slot++) begin
+          match_slot_same[pick][entry][slot] = (entry_col_q[entry][slot] == pick_index_q[pick]);
+        end
+      end
+      for (int ahead = 0; ahead < PICKS; ahead++) begin
+        match_prev_pick_same[pick][ahead] = (pick_index_q[pick] == apply_index_q[ahead]);
+      end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      match_row_same[entry] = (entry_row_q[entry] == pick_row_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_row_q <= '0;
+      apply_index_q <= '0;
+      apply_kept_q <= '0;
+      apply_more_q <= 1'b0;
+      apply_row_is_must_q <= 1'b0;
+      apply_row_same_q <= '0;
+      apply_slot_same_q <= '0;
+      apply_prev_row_same_q <= 1'b0;
+      apply_prev_pick_same_q <= '0;
+    end else if (pick_valid_q) begin
+      apply_row_q <= pick_row_q;
+      apply_index_q <= pick_index_q;
+      apply_kept_q <= match_kept;
+      apply_more_q <= pick_more_q;
+      apply_row_is_must_q <= match_row_is_must;
+      apply_row_same_q <= match_row_same;
+      apply_slot_same_q <= match_slot_same;
+      apply_prev_row_same_q <= (pick_row_q == apply_row_q);
+      apply_prev_pick_same_q <= match_prev_pick_same;
+    end
+  end
+
+  // Add the writes of the fail ahead to the match results
+  logic                                        row_is_must;
+  logic [  PICKS-1:0]                          pick_kept;
+  logic [ENTRIES-1:0]                          row_same;
+  logic [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] pick_slot_same;
+
+  always_comb begin
+    row_is_must = apply_row_is_must_q || (written_must_row_q && apply_prev_row_same_q);
+    for (int pick = 0; pick < PICKS; pick++) begin
+      pick_kept[pick] = apply_kept_q[pick] &&
+          !(|(written_must_pick_q & apply_prev_pick_same_q[pick]));
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int slot = 0; slot < SPARES; slot++) begin
+          if (written_slot_pick_q[entry][slot] != '0) begin
+            pick_slot_same[pick][entry][slot] =
+                |(written_slot_pick_q[entry][slot] & apply_prev_pick_same_q[pick]);
+          end else begin
+            pick_slot_same[pick][entry][slot] = apply_slot_same_q[pick][entry][slot];
+          end
+        end
+      end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      row_same[entry] = written_row_q[entry] ? apply_prev_row_same_q : apply_row_same_q[entry];
+    end
+  end
+
+  // Keep the first two columns left, with flags in place of a count
+  logic                  kept_one;
+  logic                  kept_two;
+  logic                  kept_three;
+  logic [1:0]            new_count_raw;
+  logic [1:0]            fail_col_valid;
+  logic [1:0][COL_W-1:0] fail_col;
+  logic [1:0][PICKS-1:0] fail_pick;
+
+  always_comb begin
     kept_one   = 1'b0;
     kept_two   = 1'b0;
     kept_three = 1'b0;
     fail_pick  = '0;
     for (int pick = 0; pick < PICKS; pick++) begin
-      pick_kept[pick] = pick2_found_q[pick];
-      for (int slot = 0; slot < SPARES; slot++) begin
-        if ((2'(slot) < must_col_count_q) && (must_col_q[slot] == pick2_index_q[pick])) begin
-          pick_kept[pick] = 1'b0;
-        end
-      end
       fail_pick[0][pick] = pick_kept[pick] && !kept_one;
       fail_pick[1][pick] = pick_kept[pick] && kept_one && !kept_two;
       kept_three = kept_three || (pick_kept[pick] && kept_two);
@@ -231,17 +269,16 @@ module fz_node_ra_cam #(
       fail_col_valid[index] = |fail_pick[index];
       for (int pick = 0; pick < PICKS; pick++) begin
         if (fail_pick[index][pick]) begin
-          fail_col[index] = fail_col[index] | pick2_index_q[pick];
+          fail_col[index] = fail_col[index] | apply_index_q[pick];
         end
       end
     end
-    new_count_raw = (pick2_more_q || kept_three) ? 2'd3 : {kept_two, kept_one && !kept_two};
+    new_count_raw = (apply_more_q || kept_three) ? 2'd3 : {kept_two, kept_one && !kept_two};
   end
 
   // Look up the row
   logic [ENTRIES-1:0] entry_hit;
   logic               hit;
-  logic [ENTRIES-1:0] hit_one_hot;
   logic [ SPARES-1:0] hit_col_valid;
   logic [ENTRIES-1:0] free_one_hot;
   logic               any_free;
@@ -250,13 +287,12 @@ module fz_node_ra_cam #(
     hit = 1'b0;
     hit_col_valid = '0;
     for (int entry = 0; entry < ENTRIES; entry++) begin
-      entry_hit[entry] = entry_valid_q[entry] && (entry_row_q[entry] == pick2_row_q);
+      entry_hit[entry] = entry_valid_q[entry] && row_same[entry];
       if (entry_hit[entry]) begin
         hit = 1'b1;
         hit_col_valid = hit_col_valid | entry_col_valid_q[entry];
       end
     end
-    hit_one_hot = entry_hit;
 
     any_free = 1'b0;
     free_one_hot = '0;
@@ -269,24 +305,17 @@ module fz_node_ra_cam #(
     end
   end
 
-  // Compare every pick with every stored column
-  // The compares start from the pick registers and run beside the must-repair
-  // filter. The filter then only selects their results, because comparing the
-  // filtered columns put the filter, the compares and the counts in series.
-  logic [ENTRIES-1:0]                          target_one_hot;
-  logic [  PICKS-1:0][ENTRIES-1:0][SPARES-1:0] pick_slot_same;
-  logic [  PICKS-1:0]                          pick_in_hit;
-  logic [  PICKS-1:0][ENTRIES-1:0]             pick_other_entry;
-  logic [  PICKS-1:0][        1:0]             pick_others;
+  // Find the entries that hold each pick
+  logic [ENTRIES-1:0]              target_one_hot;
+  logic [  PICKS-1:0]              pick_in_hit;
+  logic [  PICKS-1:0][ENTRIES-1:0] pick_other_entry;
+  logic [  PICKS-1:0][        1:0] pick_others;
 
   always_comb begin
-    target_one_hot = hit ? hit_one_hot : free_one_hot;
+    target_one_hot = hit ? entry_hit : free_one_hot;
     for (int pick = 0; pick < PICKS; pick++) begin
       pick_in_hit[pick] = 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        for (int slot = 0; slot < SPARES; slot++) begin
-          pick_slot_same[pick][entry][slot] = (entry_col_q[entry][slot] == pick2_index_q[pick]);
-        end
         pick_other_entry[pick][entry] = entry_valid_q[entry] && !target_one_hot[entry]
                                      && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry]);
         if (entry_hit[entry] && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry])) begin
@@ -330,112 +359,126 @@ module fz_node_ra_cam #(
     col_must_count = 2'(col_must[0]) + 2'(col_must[1]);
   end
 
-  // Apply the fail
-  logic                                      fail_apply;
-  logic                                      make_must_row;
-  logic                                      place_entry;
-  logic                                      set_unrepairable;
-  logic [ENTRIES-1:0]                        entry_valid_next;
-  logic [ENTRIES-1:0][ ROW_W-1:0]            entry_row_next;
-  logic [ENTRIES-1:0][SPARES-1:0]            entry_col_valid_next;
-  logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] entry_col_next;
-  logic [        1:0]                        must_row_count_next;
-  logic [ SPARES-1:0][ ROW_W-1:0]            must_row_next;
-  logic [        1:0]                        must_col_count_next;
-  logic [ SPARES-1:0][ COL_W-1:0]            must_col_next;
-  logic [        2:0]                        must_col_total;
-  logic                                      append_slot;
-  logic [ENTRIES-1:0][SPARES-1:0]            slot_written;
-  logic [ENTRIES-1:0][SPARES-1:0]            slot_written_index;
-  logic                                      slot_same;
-  logic [  PICKS-1:0]                        slot_picks;
+  // Place the new columns in the target's open slots
+  // The column values are written whether or not the fail is placed, because
+  // a slot that stays open is never read. This keeps the wide value registers
+  // off the placement decision.
+  logic [  PICKS-1:0]                        first_new_pick;
+  logic [  PICKS-1:0]                        second_new_pick;
+  logic [ SPARES-1:0]                        target_open;
+  logic [ENTRIES-1:0][SPARES-1:0][PICKS-1:0] slot_pick;
+  logic [ENTRIES-1:0][SPARES-1:0][COL_W-1:0] slot_col;
 
   always_comb begin
-    fail_apply = pick2_valid_q && !unrepairable_q && !row_is_must && (new_count_raw != 2'd0);
+    first_new_pick = col_is_new[0] ? fail_pick[0] : col_is_new[1] ? fail_pick[1] : '0;
+    second_new_pick = (col_is_new[0] && col_is_new[1]) ? fail_pick[1] : '0;
+    slot_pick = '0;
+    slot_col = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      target_open = hit ? ~entry_col_valid_q[entry] : '1;
+      if (target_one_hot[entry]) begin
+        if (target_open[0]) begin
+          slot_pick[entry][0] = first_new_pick;
+          slot_pick[entry][1] = target_open[1] ? second_new_pick : '0;
+        end else begin
+          slot_pick[entry][1] = target_open[1] ? first_new_pick : '0;
+        end
+      end
+      for (int slot = 0; slot < SPARES; slot++) begin
+        for (int pick = 0; pick < PICKS; pick++) begin
+          if (slot_pick[entry][slot][pick]) begin
+            slot_col[entry][slot] = slot_col[entry][slot] | apply_index_q[pick];
+          end
+        end
+      end
+    end
+  end
+
+  // Apply the fail
+  logic                           fail_apply;
+  logic                           make_must_row;
+  logic                           place_entry;
+  logic                           place_done;
+  logic                           must_row_added;
+  logic                           set_unrepairable;
+  logic [ENTRIES-1:0]             entry_valid_next;
+  logic [ENTRIES-1:0][SPARES-1:0] entry_col_valid_next;
+  logic [        1:0]             must_row_count_next;
+  logic [        1:0]             must_col_count_next;
+  logic [ SPARES-1:0][ COL_W-1:0] must_col_next;
+  logic [        2:0]             must_col_total;
+  logic [  PICKS-1:0]             must_pick;
+  logic                           slot_same;
+  logic [  PICKS-1:0]             slot_picks;
+
+  always_comb begin
+    fail_apply = apply_valid_q && !unrepairable_q && !row_is_must && (new_count_raw != 2'd0);
     make_must_row = fail_apply && union_over;
     place_entry = fail_apply && !union_over;
     must_col_total = 3'(must_col_count_q) + 3'(col_must_count);
-    append_slot = '0;
-    set_unrepairable = 1'b0;
-    slot_written = '0;
-    slot_written_index = '0;
+    must_row_added = make_must_row && (must_row_count_q < free_rows_q);
+    place_done = place_entry && (hit || any_free) && (must_col_total <= 3'(free_cols_q));
+    set_unrepairable = (make_must_row && !must_row_added) || (place_entry && !place_done);
+    must_pick = '0;
     slot_same = 1'b0;
     slot_picks = '0;
 
     entry_valid_next = entry_valid_q;
-    entry_row_next = entry_row_q;
     entry_col_valid_next = entry_col_valid_q;
-    entry_col_next = entry_col_q;
     must_row_count_next = must_row_count_q;
-    must_row_next = must_row_q;
     must_col_count_next = must_col_count_q;
     must_col_next = must_col_q;
 
     // Make the row must-repair
-    if (make_must_row) begin
-      if (must_row_count_q >= free_rows_q) begin
-        set_unrepairable = 1'b1;
-      end else begin
-        must_row_count_next = must_row_count_q + 1'b1;
-        must_row_next[must_row_count_q[0]] = pick2_row_q;
-        entry_valid_next = entry_valid_q & ~hit_one_hot;
-      end
+    if (must_row_added) begin
+      must_row_count_next = must_row_count_q + 1'b1;
+      entry_valid_next = entry_valid_q & ~entry_hit;
     end
 
-    // Write the entry, or overflow
-    if (place_entry) begin
-      if (!hit && !any_free) begin
-        set_unrepairable = 1'b1;
-      end else if (must_col_total > 3'(free_cols_q)) begin
-        set_unrepairable = 1'b1;
-      end else begin
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          if (target_one_hot[entry]) begin
-            entry_valid_next[entry] = 1'b1;
-            entry_row_next[entry]   = pick2_row_q;
-            if (!hit) begin
-              entry_col_valid_next[entry] = '0;
-            end
-            for (int index = 0; index < 2; index++) begin
-              if (col_is_new[index]) begin
-                append_slot = entry_col_valid_next[entry][0];
-                entry_col_valid_next[entry][append_slot] = 1'b1;
-                entry_col_next[entry][append_slot] = fail_col[index];
-                slot_written[entry][append_slot] = 1'b1;
-                slot_written_index[entry][append_slot] = 1'(index);
-              end
+    // Write the entry
+    if (place_done) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (target_one_hot[entry]) begin
+          entry_valid_next[entry] = 1'b1;
+          if (!hit) begin
+            entry_col_valid_next[entry] = '0;
+          end
+          for (int slot = 0; slot < SPARES; slot++) begin
+            if (slot_pick[entry][slot] != '0) begin
+              entry_col_valid_next[entry][slot] = 1'b1;
             end
           end
         end
+      end
 
-        // Make columns must-repair and take them out of every entry
-        for (int index = 0; index < 2; index++) begin
-          if (col_must[index]) begin
-            must_col_next[must_col_count_next[0]] = fail_col[index];
-            must_col_count_next = must_col_count_next + 1'b1;
-            for (int entry = 0; entry < ENTRIES; entry++) begin
-              for (int slot = 0; slot < SPARES; slot++) begin
-                // A slot written by this fail holds its own column, and the
-                // two new columns always differ.
-                if (slot_written[entry][slot]) begin
-                  slot_same = (slot_written_index[entry][slot] == 1'(index));
-                end else begin
-                  for (int pick = 0; pick < PICKS; pick++) begin
-                    slot_picks[pick] = pick_slot_same[pick][entry][slot];
-                  end
-                  slot_same = |(fail_pick[index] & slot_picks);
+      // Make columns must-repair and take them out of every entry
+      for (int index = 0; index < 2; index++) begin
+        if (col_must[index]) begin
+          must_col_next[must_col_count_next[0]] = fail_col[index];
+          must_col_count_next = must_col_count_next + 1'b1;
+          must_pick = must_pick | fail_pick[index];
+          for (int entry = 0; entry < ENTRIES; entry++) begin
+            for (int slot = 0; slot < SPARES; slot++) begin
+              // A slot written by this fail holds its own pick, and the two
+              // new columns always differ
+              if (slot_pick[entry][slot] != '0) begin
+                slot_same = |(slot_pick[entry][slot] & fail_pick[index]);
+              end else begin
+                for (int pick = 0; pick < PICKS; pick++) begin
+                  slot_picks[pick] = pick_slot_same[pick][entry][slot];
                 end
-                if (slot_same) begin
-                  entry_col_valid_next[entry][slot] = 1'b0;
-                end
+                slot_same = |(fail_pick[index] & slot_picks);
+              end
+              if (slot_same) begin
+                entry_col_valid_next[entry][slot] = 1'b0;
               end
             end
           end
         end
-        for (int entry = 0; entry < ENTRIES; entry++) begin
-          if (entry_col_valid_next[entry] == '0) begin
-            entry_valid_next[entry] = 1'b0;
-          end
+      end
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (entry_col_valid_next[entry] == '0) begin
+          entry_valid_next[entry] = 1'b0;
         end
       end
     end
@@ -444,8 +487,10 @@ module fz_node_ra_cam #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= '0;
+      entry_col_valid_q <= '0;
       must_row_count_q <= '0;
       must_col_count_q <= '0;
+      must_col_q <= '0;
       free_rows_q <= '0;
       free_cols_q <= '0;
       unrepairable_q <= 1'b0;
@@ -456,27 +501,58 @@ module fz_node_ra_cam #(
       free_rows_q <= engine_ra_free_rows;
       free_cols_q <= engine_ra_free_cols;
       unrepairable_q <= 1'b0;
-    end else if (pick2_valid_q) begin
+    end else if (apply_valid_q) begin
       entry_valid_q <= entry_valid_next;
+      entry_col_valid_q <= entry_col_valid_next;
       must_row_count_q <= must_row_count_next;
       must_col_count_q <= must_col_count_next;
+      must_col_q <= must_col_next;
       unrepairable_q <= unrepairable_q || set_unrepairable;
     end
   end
 
+  // Write the row into the lowest free entry and a must-repair row slot past
+  // the count on every fail. Either is read only once its valid flag or the
+  // count covers it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_row_q <= '0;
-      entry_col_valid_q <= '0;
       entry_col_q <= '0;
-      must_row_q <= '0;
-      must_col_q <= '0;
-    end else if (pick2_valid_q && !set_unrepairable) begin
-      entry_row_q <= entry_row_next;
-      entry_col_valid_q <= entry_col_valid_next;
-      entry_col_q <= entry_col_next;
-      must_row_q <= must_row_next;
-      must_col_q <= must_col_next;
+      must_row_q  <= '0;
+    end else if (apply_valid_q) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (free_one_hot[entry]) begin
+          entry_row_q[entry] <= apply_row_q;
+        end
+        for (int slot = 0; slot < SPARES; slot++) begin
+          if (slot_pick[entry][slot] != '0) begin
+            entry_col_q[entry][slot] <= slot_col[entry][slot];
+          end
+        end
+      end
+      if (must_row_count_q != 2'd2) begin
+        must_row_q[must_row_count_q[0]] <= apply_row_q;
+      end
+    end
+  end
+
+  // Record the writes for the fail behind
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_row_q <= '0;
+      written_slot_pick_q <= '0;
+      written_must_row_q <= 1'b0;
+      written_must_pick_q <= '0;
+    end else if (apply_valid_q && !engine_ra_clear) begin
+      written_row_q <= free_one_hot;
+      written_slot_pick_q <= slot_pick;
+      written_must_row_q <= must_row_added;
+      written_must_pick_q <= place_done ? must_pick : '0;
+    end else begin
+      written_row_q <= '0;
+      written_slot_pick_q <= '0;
+      written_must_row_q <= 1'b0;
+      written_must_pick_q <= '0;
     end
   end
 
@@ -491,6 +567,6 @@ module fz_node_ra_cam #(
   assign cam_free_rows = free_rows_q;
   assign cam_free_cols = free_cols_q;
   assign cam_unrepairable = unrepairable_q;
-  assign cam_busy = compare_ra_fail_valid || pick1_valid_q || pick2_valid_q;
+  assign cam_busy = compare_ra_fail_valid || pick_valid_q || apply_valid_q;
 
 endmodule

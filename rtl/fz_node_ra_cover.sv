@@ -1,6 +1,8 @@
 // Redundancy analysis exhaustive cover
 
-module fz_node_ra_cover #(
+module fz_node_ra_cover
+  import fz_pkg::*;
+#(
     parameter  int unsigned ROW_W      = 12,
     parameter  int unsigned DATA_W     = 72,
     parameter  int unsigned ENTRIES    = 8,
@@ -60,30 +62,6 @@ module fz_node_ra_cover #(
 
   localparam entry_set_t [CANDIDATES-1:0] CANDIDATE_SETS = candidate_table();
 
-  // Mark the slots with at least one and at least two set bits below them
-  function automatic void count_below(input logic [SLOTS-1:0] bits,
-                                      output logic [SLOTS-1:0] one_below,
-                                      output logic [SLOTS-1:0] two_below);
-    logic [SLOTS-1:0] one;
-    logic [SLOTS-1:0] two;
-    logic [SLOTS-1:0] one_next;
-    logic [SLOTS-1:0] two_next;
-    one = bits;
-    two = '0;
-    for (int span = 1; span < SLOTS; span = span * 2) begin
-      one_next = one;
-      two_next = two;
-      for (int index = span; index < SLOTS; index++) begin
-        one_next[index] = one[index] | one[index-span];
-        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
-      end
-      one = one_next;
-      two = two_next;
-    end
-    one_below = {one[SLOTS-2:0], 1'b0};
-    two_below = {two[SLOTS-2:0], 1'b0};
-  endfunction
-
   function automatic logic [1:0] candidate_rows(input int unsigned candidate);
     return (candidate == 0) ? 2'd0 : (candidate <= ENTRIES) ? 2'd1 : 2'd2;
   endfunction
@@ -92,7 +70,8 @@ module fz_node_ra_cover #(
   logic                               stage2_valid_q;
   logic                               stage3_valid_q;
   logic                               done_q;
-  logic [     SLOTS-1:0][  SLOTS-1:0] same_col_q;
+  logic [     SLOTS-1:0]              stage1_slot_valid_q;
+  logic [     SLOTS-1:0][ENTRIES-1:0] earlier_entries_q;
   logic [           1:0]              rows_left_q;
   logic [           1:0]              cols_left_q;
   logic                               must_over_q;
@@ -107,23 +86,23 @@ module fz_node_ra_cover #(
 
   logic [     SLOTS-1:0]              slot_valid;
   logic [     SLOTS-1:0][  COL_W-1:0] slot_col;
-  logic [     SLOTS-1:0][  SLOTS-1:0] same_col;
+  logic [     SLOTS-1:0][ENTRIES-1:0] earlier_entries;
 
-  // Compare every pair of column slots
+  // Mark for every slot the entries holding its column in an earlier slot
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_valid[slot] = cam_entry_valid[slot/SPARES] && cam_entry_col_valid[slot/SPARES][slot%SPARES];
       slot_col[slot] = cam_entry_col[slot/SPARES][slot%SPARES];
     end
-    same_col = '0;
+    earlier_entries = '0;
     for (int later = 0; later < SLOTS; later++) begin
       for (int earlier = 0; earlier < later; earlier++) begin
-        same_col[later][earlier] = slot_valid[earlier] && (slot_col[earlier] == slot_col[later]);
+        if (slot_valid[earlier] && (slot_col[earlier] == slot_col[later])) begin
+          earlier_entries[later][earlier/SPARES] = 1'b1;
+        end
       end
     end
   end
-
-  logic [SLOTS-1:0] stage1_slot_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,43 +120,47 @@ module fz_node_ra_cover #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      same_col_q <= '0;
       stage1_slot_valid_q <= '0;
+      earlier_entries_q <= '0;
       rows_left_q <= '0;
       cols_left_q <= '0;
       must_over_q <= 1'b0;
     end else if (engine_cover_start) begin
-      same_col_q <= same_col;
       stage1_slot_valid_q <= slot_valid;
+      earlier_entries_q <= earlier_entries;
       rows_left_q <= (cam_free_rows > cam_must_row_count) ? cam_free_rows - cam_must_row_count : 2'd0;
       cols_left_q <= (cam_free_cols > cam_must_col_count) ? cam_free_cols - cam_must_col_count : 2'd0;
       must_over_q <= cam_unrepairable;
     end
   end
 
-  // Evaluate every candidate. A slot counts when it lies outside the set and no
-  // earlier slot outside the set holds the same column.
-  logic [CANDIDATES-1:0]            fits;
-  logic [CANDIDATES-1:0][      2:0] total;
-  logic [CANDIDATES-1:0][SLOTS-1:0] outside;
-  logic [CANDIDATES-1:0][SLOTS-1:0] first;
-  logic [CANDIDATES-1:0][      1:0] forced;
+  // Evaluate every candidate. A slot counts when it lies outside the set and
+  // every entry holding its column in an earlier slot lies inside the set.
+  // Each candidate's set is a constant, so the test per slot is one small
+  // NOR, and the count up to three is a tree of threshold flags.
+  logic            [CANDIDATES-1:0]            fits;
+  logic            [CANDIDATES-1:0][      2:0] total;
+  logic            [CANDIDATES-1:0][SLOTS-1:0] first;
+  logic            [CANDIDATES-1:0][      1:0] forced;
+  // Each of these is read only for some of its fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_count_below_t [CANDIDATES-1:0]            first_below;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        outside[candidate][slot] = stage1_slot_valid_q[slot] &&
-                                   !CANDIDATE_SETS[candidate][slot/SPARES];
+        first[candidate][slot] = stage1_slot_valid_q[slot] &&
+            !CANDIDATE_SETS[candidate][slot/SPARES] &&
+            ((earlier_entries_q[slot] & ~CANDIDATE_SETS[candidate]) == '0);
       end
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        first[candidate][slot] = outside[candidate][slot] &&
-                                 ((same_col_q[slot] & outside[candidate]) == '0);
-      end
-      forced[candidate] = 2'd0;
-      for (int slot = 0; slot < SLOTS; slot++) begin
-        if (first[candidate][slot] && (forced[candidate] != 2'd3)) begin
-          forced[candidate] = forced[candidate] + 1'b1;
-        end
+      first_below[candidate] = count_below(MEM_DATA_W'({1'b0, first[candidate]}));
+      if (first_below[candidate].three[SLOTS]) begin
+        forced[candidate] = 2'd3;
+      end else if (first_below[candidate].two[SLOTS]) begin
+        forced[candidate] = 2'd2;
+      end else begin
+        forced[candidate] = {1'b0, first_below[candidate].one[SLOTS]};
       end
       fits[candidate] = (candidate_rows(candidate) <= rows_left_q) &&
           (forced[candidate] <= cols_left_q) &&
@@ -238,19 +221,21 @@ module fz_node_ra_cover #(
   end
 
   // Build the record from the chosen candidate
-  entry_set_t                           chosen;
-  logic       [ SLOTS-1:0]              chosen_outside;
-  logic       [ SLOTS-1:0]              chosen_first;
-  logic       [ SLOTS-1:0]              one_below;
-  logic       [ SLOTS-1:0]              two_below;
-  logic       [SPARES-1:0]              cover_col_valid;
-  logic       [SPARES-1:0][  COL_W-1:0] cover_col_index;
-  logic       [SPARES-1:0][  COL_W-1:0] cover_col_sorted;
-  logic       [       3:0]              rows_listed;
-  logic       [       3:0]              cols_listed;
-  logic       [SPARES-1:0]              record_row_valid;
-  logic       [SPARES-1:0][  ROW_W-1:0] record_row;
-  logic       [SPARES-1:0][FIELD_W-1:0] record_col;
+  entry_set_t                                chosen;
+  logic            [ SLOTS-1:0]              chosen_first;
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_count_below_t                           chosen_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [ SLOTS-1:0]              one_below;
+  logic            [ SLOTS-1:0]              two_below;
+  logic            [SPARES-1:0]              cover_col_valid;
+  logic            [SPARES-1:0][  COL_W-1:0] cover_col_index;
+  logic            [SPARES-1:0][  COL_W-1:0] cover_col_sorted;
+  logic            [       3:0]              rows_listed;
+  logic            [       3:0]              cols_listed;
+  logic            [SPARES-1:0]              record_row_valid;
+  logic            [SPARES-1:0][  ROW_W-1:0] record_row;
+  logic            [SPARES-1:0][FIELD_W-1:0] record_col;
 
   always_comb begin
     chosen = '0;
@@ -263,16 +248,16 @@ module fz_node_ra_cover #(
     // Find the chosen set's first slots again from its entries, which is
     // shorter than selecting them among every candidate's
     for (int slot = 0; slot < SLOTS; slot++) begin
-      chosen_outside[slot] = stage1_slot_valid_q[slot] && !chosen[slot/SPARES];
-    end
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      chosen_first[slot] = chosen_outside[slot] && ((same_col_q[slot] & chosen_outside) == '0);
+      chosen_first[slot] = stage1_slot_valid_q[slot] && !chosen[slot/SPARES] &&
+          ((earlier_entries_q[slot] & ~chosen) == '0);
     end
 
     // Take the columns of the two lowest first slots. Flags from a prefix
     // tree mark them, because shifting the columns through every slot made
     // a chain of 16 gates.
-    count_below(chosen_first, one_below, two_below);
+    chosen_below = count_below(MEM_DATA_W'(chosen_first));
+    one_below = chosen_below.one[SLOTS-1:0];
+    two_below = chosen_below.two[SLOTS-1:0];
     cover_col_valid = {|(chosen_first & one_below), |chosen_first};
     cover_col_index = '0;
     for (int slot = 0; slot < SLOTS; slot++) begin
