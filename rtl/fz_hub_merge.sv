@@ -31,9 +31,9 @@ module fz_hub_merge
     logic [FLIT_W-1:0] data;
   } merge_entry_t;
 
-  logic                 accept_q;
   logic                 locked_q;
   logic [NODES-1:0]     lock_node_q;
+  logic [NODES-1:0]     ready_q;
   logic                 credit_in_q;
   logic [CREDIT_W-1:0]  credits_q;
   logic                 out_valid_q;
@@ -47,6 +47,8 @@ module fz_hub_merge
   logic [NODES-1:0]     node_take;
   logic                 any_take;
   merge_entry_t         taken_entry;
+  logic                 locked_next;
+  logic [NODES-1:0]     lock_node_next;
   logic [COUNT_W:0]     free_slots;
   logic [LENGTHS-1:0]   head_room;
   logic [COUNT_W-1:0]   fifo_count;
@@ -60,13 +62,35 @@ module fz_hub_merge
   merge_entry_t         fifo_out_entry;
   logic                 send;
 
-  // Offer heads that fit whole in the buffer
+  // Take the flit of the node that holds ready
+  // Ready comes from a register, so a node's packetizer never waits on the
+  // arbiter. A node granted ready offers its head from the cycle before and
+  // holds it, so it is taken in the first cycle of ready.
+  assign hub_node_ready = ready_q;
+
+  for (genvar node = 0; node < NODES; node++) begin : g_take
+    assign node_take[node] = node_hub_flit[node].valid && ready_q[node];
+  end
+
+  assign any_take = |node_take;
+
+  always_comb begin
+    taken_entry = '0;
+    for (int node = 0; node < NODES; node++) begin
+      if (ready_q[node]) begin
+        taken_entry.head = node_hub_flit[node].head;
+        taken_entry.tail = node_hub_flit[node].tail;
+        taken_entry.data = node_hub_flit[node].data;
+      end
+    end
+  end
+
+  // Offer heads that fit whole in the buffer in the next cycle
   // Room for the full packet is reserved at the head because the node sends
   // the rest of it on consecutive cycles and ready may not fall mid-packet.
-  // The room for each length comes from registers only, so the node's flit
-  // passes through a single select on its way to the arbiter.
+  // The flit taken in this cycle is counted as held.
   assign merge_count = fifo_count + COUNT_W'(stage_valid_q);
-  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count);
+  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count) - (COUNT_W + 1)'(any_take);
 
   for (genvar length = 0; length < LENGTHS; length++) begin : g_room
     assign head_room[length] = (free_slots > (COUNT_W + 1)'(length));
@@ -78,11 +102,26 @@ module fz_hub_merge
     assign length = node_hub_flit[node].data[28:26];
     assign head_request[node] = node_hub_flit[node].valid
                              && node_hub_flit[node].head
+                             && !ready_q[node]
                              && head_room[length];
   end
 
-  // Pick one node per packet
-  assign arb_advance = !locked_q && (|node_take);
+  // Hold the node until its tail
+  assign locked_next = any_take ? !taken_entry.tail : locked_q;
+  assign lock_node_next = any_take ? ready_q : lock_node_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+      lock_node_q <= '0;
+    end else if (any_take) begin
+      locked_q <= locked_next;
+      lock_node_q <= lock_node_next;
+    end
+  end
+
+  // Pick one node per packet for the next cycle
+  assign arb_advance = !locked_next && (|head_request);
 
   fz_rr_arb #(
     .N(NODES)
@@ -94,44 +133,11 @@ module fz_hub_merge
     .grant  (grant)
   );
 
-  // Hold ready low during reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_q <= 1'b0;
+      ready_q <= '0;
     end else begin
-      accept_q <= 1'b1;
-    end
-  end
-
-  assign hub_node_ready = !accept_q ? '0
-                        : locked_q ? lock_node_q
-                        : grant;
-
-  for (genvar node = 0; node < NODES; node++) begin : g_take
-    assign node_take[node] = node_hub_flit[node].valid && hub_node_ready[node];
-  end
-
-  assign any_take = |node_take;
-
-  always_comb begin
-    taken_entry = '0;
-    for (int node = 0; node < NODES; node++) begin
-      if (hub_node_ready[node]) begin
-        taken_entry.head = node_hub_flit[node].head;
-        taken_entry.tail = node_hub_flit[node].tail;
-        taken_entry.data = node_hub_flit[node].data;
-      end
-    end
-  end
-
-  // Hold the node until its tail
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      locked_q <= 1'b0;
-      lock_node_q <= '0;
-    end else if (any_take) begin
-      locked_q <= !taken_entry.tail;
-      lock_node_q <= hub_node_ready;
+      ready_q <= locked_next ? lock_node_next : grant;
     end
   end
 
