@@ -56,9 +56,6 @@ module fz_node_ingress
   logic                                                         head_take;
   logic                                                         head_store;
   logic                                                         body_store;
-  logic      [       SLOT_W-1:0]                                write_slot;
-  logic      [      INDEX_W-1:0]                                write_index;
-  logic                                                         write_enable;
   logic                                                         order_push;
   // The order queue never overflows because each slot is queued at most once.
   // Its ready and count are read by the bound checker only.
@@ -147,14 +144,17 @@ module fz_node_ingress
   end
 
   // Write flits into the slot
-  assign write_enable = head_store || body_store;
-  assign write_slot   = in_packet_q ? fill_slot_q : head_slot;
-  assign write_index  = in_packet_q ? fill_index_q : '0;
-
+  // The offered word is written whether or not it is taken: outside a packet
+  // into word 0 of every free slot, inside one into the next word of the slot
+  // being filled. A slot is read only once it is full, and a taken flit
+  // overwrites the word, so the write enables come from registers alone and
+  // the hub's flit reaches only the data pins.
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       for (int index = 0; index < MAX_PKT_FLITS; index++) begin
-        if (write_enable && (write_slot == SLOT_W'(slot)) && (write_index == INDEX_W'(index))) begin
+        if (in_packet_q ? (!discard_q && (fill_slot_q == SLOT_W'(slot))
+                           && (fill_index_q == INDEX_W'(index)))
+                        : (!slot_used_q[slot] && (index == 0))) begin
           slot_words_q[slot][index] <= hub_node_flit.data;
         end
       end
