@@ -252,6 +252,17 @@ the next start, ``MBIST_STATUS`` after every run, pause and resume after done, a
 a register write in the first cycle after it. The interval table above is
 checked cycle for cycle.
 
+``dv/mbist/ra.test`` drives the fail CAM and the cover directly, on three seeds
+under the simulator and under Verilator. Its model, also written from this
+chapter, applies every fail and covers the entries left. After the last fail of
+each memory the test compares the CAM's entries and must-repair lists with the
+model, and after the cover it compares the verdict and the record. Each seed
+runs five directed memories, 3,000 random memories and a reset with fails in
+flight followed by a memory that starts in the first cycle after it. The fails
+of a random memory come from a few rows and IOs and mostly arrive on
+consecutive cycles, so that a fail often meets the entry, the must-repair row
+or the must-repair column that the fail just ahead of it wrote.
+
 A bound checker (``dv/mbist/fz_node_mbist_checker.sv``) asserts in simulation
 that every verdict equals an exhaustive search of the memory's fail map and
 that every record covers that map with the free spares. The same property is
