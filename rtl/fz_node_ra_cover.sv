@@ -78,7 +78,7 @@ module fz_node_ra_cover
   logic [CANDIDATES-1:0]              fits_q;
   logic [CANDIDATES-1:0][        2:0] total_q;
   logic                               found_q;
-  logic [CANDIDATES-1:0]              pick_q;
+  logic [   ENTRIES-1:0]              chosen_q;
   logic                               unrepairable_q;
   logic [    SPARES-1:0]              row_valid_q;
   logic [    SPARES-1:0][  ROW_W-1:0] row_q;
@@ -180,13 +180,18 @@ module fz_node_ra_cover
   end
 
   // Take the fitting candidate with the fewest spares, first in order
-  // The pick is held one-hot so that the record stage selects without a
-  // decoder.
-  logic [           4:0] total_seen;
-  logic [           2:0] best_total;
-  logic                  found;
-  logic [CANDIDATES-1:0] pick;
-  logic                  pick_seen;
+  // The first match is marked by a prefix tree instead of a chain through
+  // every candidate, and only its entry set is kept for the record stage.
+  // Only the flags below the candidates are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  fz_count_below_t                  match_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [           4:0] total_seen;
+  logic            [           2:0] best_total;
+  logic                             found;
+  logic            [CANDIDATES-1:0] match;
+  logic            [CANDIDATES-1:0] pick;
+  entry_set_t                       chosen;
 
   always_comb begin
     total_seen = '0;
@@ -202,110 +207,126 @@ module fz_node_ra_cover
       end
     end
     found = |total_seen;
-    pick = '0;
-    pick_seen = 1'b0;
     for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      pick[candidate] = fits_q[candidate] && (total_q[candidate] == best_total) && !pick_seen;
-      pick_seen = pick_seen || pick[candidate];
+      match[candidate] = fits_q[candidate] && (total_q[candidate] == best_total);
+    end
+    match_below = count_below(MEM_DATA_W'(match));
+    pick = match & ~match_below.one[CANDIDATES-1:0];
+    chosen = '0;
+    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+      if (pick[candidate]) begin
+        chosen = chosen | CANDIDATE_SETS[candidate];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      found_q <= 1'b0;
-      pick_q  <= '0;
+      found_q  <= 1'b0;
+      chosen_q <= '0;
     end else if (stage2_valid_q) begin
-      found_q <= found;
-      pick_q  <= pick;
+      found_q  <= found;
+      chosen_q <= chosen;
     end
   end
 
-  // Build the record from the chosen candidate
-  entry_set_t                                chosen;
-  logic            [ SLOTS-1:0]              chosen_first;
+  // Build the record from the chosen set
+  // Column fields hold the IO index plus 1. The sums are taken from the CAM
+  // registers beside the selection, so no carry chain follows it.
+  // Only the flags below the slots and entries are read
   /* verilator lint_off UNUSEDSIGNAL */
+  fz_count_below_t                           forced_below;
   fz_count_below_t                           chosen_below;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [ SLOTS-1:0]              one_below;
-  logic            [ SLOTS-1:0]              two_below;
-  logic            [SPARES-1:0]              cover_col_valid;
-  logic            [SPARES-1:0][  COL_W-1:0] cover_col_index;
-  logic            [SPARES-1:0][  COL_W-1:0] cover_col_sorted;
-  logic            [       3:0]              rows_listed;
-  logic            [       3:0]              cols_listed;
+  logic            [ SLOTS-1:0]              chosen_first;
+  logic            [ SLOTS-1:0][FIELD_W-1:0] slot_field;
+  logic            [SPARES-1:0][FIELD_W-1:0] must_field;
+  logic            [SPARES-1:0][  SLOTS-1:0] forced_slot;
+  logic            [SPARES-1:0]              forced_valid;
+  logic            [SPARES-1:0][FIELD_W-1:0] forced_field;
+  logic            [SPARES-1:0][FIELD_W-1:0] forced_sorted;
+  logic            [SPARES-1:0][ENTRIES-1:0] chosen_entry;
+  logic            [SPARES-1:0]              chosen_valid;
+  logic            [SPARES-1:0][  ROW_W-1:0] chosen_row;
   logic            [SPARES-1:0]              record_row_valid;
   logic            [SPARES-1:0][  ROW_W-1:0] record_row;
   logic            [SPARES-1:0][FIELD_W-1:0] record_col;
 
   always_comb begin
-    chosen = '0;
-    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (pick_q[candidate]) begin
-        chosen = chosen | CANDIDATE_SETS[candidate];
-      end
-    end
-
-    // Find the chosen set's first slots again from its entries, which is
-    // shorter than selecting them among every candidate's
     for (int slot = 0; slot < SLOTS; slot++) begin
-      chosen_first[slot] = stage1_slot_valid_q[slot] && !chosen[slot/SPARES] &&
-          ((earlier_entries_q[slot] & ~chosen) == '0);
+      slot_field[slot] = FIELD_W'(cam_entry_col[slot/SPARES][slot%SPARES]) + 1'b1;
+    end
+    for (int slot = 0; slot < SPARES; slot++) begin
+      must_field[slot] = FIELD_W'(cam_must_col[slot]) + 1'b1;
     end
 
-    // Take the columns of the two lowest first slots. Flags from a prefix
-    // tree mark them, because shifting the columns through every slot made
-    // a chain of 16 gates.
-    chosen_below = count_below(MEM_DATA_W'(chosen_first));
-    one_below = chosen_below.one[SLOTS-1:0];
-    two_below = chosen_below.two[SLOTS-1:0];
-    cover_col_valid = {|(chosen_first & one_below), |chosen_first};
-    cover_col_index = '0;
+    // Find the chosen set's first slots again from its entries
     for (int slot = 0; slot < SLOTS; slot++) begin
-      if (chosen_first[slot] && !one_below[slot]) begin
-        cover_col_index[0] = cover_col_index[0] | cam_entry_col[slot/SPARES][slot%SPARES];
-      end
-      if (chosen_first[slot] && one_below[slot] && !two_below[slot]) begin
-        cover_col_index[1] = cover_col_index[1] | cam_entry_col[slot/SPARES][slot%SPARES];
-      end
-    end
-    cover_col_sorted = cover_col_index;
-    if (cover_col_valid[1] && (cover_col_index[1] < cover_col_index[0])) begin
-      cover_col_sorted[0] = cover_col_index[1];
-      cover_col_sorted[1] = cover_col_index[0];
+      chosen_first[slot] = stage1_slot_valid_q[slot] && !chosen_q[slot/SPARES] &&
+          ((earlier_entries_q[slot] & ~chosen_q) == '0);
     end
 
-    record_row_valid = '0;
-    record_row = '0;
-    rows_listed = '0;
-    for (int slot = 0; slot < SPARES; slot++) begin
-      if (2'(slot) < cam_must_row_count) begin
-        record_row_valid[rows_listed[0]] = 1'b1;
-        record_row[rows_listed[0]] = cam_must_row[slot];
-        rows_listed = rows_listed + 1'b1;
+    // Take the columns of the two lowest first slots, in increasing IO order
+    forced_below   = count_below(MEM_DATA_W'(chosen_first));
+    forced_slot[0] = chosen_first & ~forced_below.one[SLOTS-1:0];
+    forced_slot[1] = chosen_first & forced_below.one[SLOTS-1:0] & ~forced_below.two[SLOTS-1:0];
+    forced_field   = '0;
+    for (int index = 0; index < SPARES; index++) begin
+      forced_valid[index] = |forced_slot[index];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (forced_slot[index][slot]) begin
+          forced_field[index] = forced_field[index] | slot_field[slot];
+        end
       end
     end
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      if (chosen[entry] && (rows_listed < 4'd2)) begin
-        record_row_valid[rows_listed[0]] = 1'b1;
-        record_row[rows_listed[0]] = cam_entry_row[entry];
-        rows_listed = rows_listed + 1'b1;
+    forced_sorted = forced_field;
+    if (forced_valid[1] && (forced_field[1] < forced_field[0])) begin
+      forced_sorted[0] = forced_field[1];
+      forced_sorted[1] = forced_field[0];
+    end
+
+    // Take the rows of the chosen entries in increasing entry order
+    chosen_below = count_below(MEM_DATA_W'(chosen_q));
+    chosen_entry[0] = chosen_q & ~chosen_below.one[ENTRIES-1:0];
+    chosen_entry[1] = chosen_q & chosen_below.one[ENTRIES-1:0] & ~chosen_below.two[ENTRIES-1:0];
+    chosen_row = '0;
+    for (int index = 0; index < SPARES; index++) begin
+      chosen_valid[index] = |chosen_entry[index];
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (chosen_entry[index][entry]) begin
+          chosen_row[index] = chosen_row[index] | cam_entry_row[entry];
+        end
       end
     end
 
-    record_col  = '0;
-    cols_listed = '0;
-    for (int slot = 0; slot < SPARES; slot++) begin
-      if (2'(slot) < cam_must_col_count) begin
-        record_col[cols_listed[0]] = FIELD_W'(cam_must_col[slot]) + 1'b1;
-        cols_listed = cols_listed + 1'b1;
+    // List the must-repair spares first
+    case (cam_must_row_count)
+      2'd0: begin
+        record_row_valid = chosen_valid;
+        record_row = chosen_row;
       end
-    end
-    for (int slot = 0; slot < SPARES; slot++) begin
-      if (cover_col_valid[slot] && (cols_listed < 4'd2)) begin
-        record_col[cols_listed[0]] = FIELD_W'(cover_col_sorted[slot]) + 1'b1;
-        cols_listed = cols_listed + 1'b1;
+      2'd1: begin
+        record_row_valid = {chosen_valid[0], 1'b1};
+        record_row = {chosen_row[0], cam_must_row[0]};
       end
-    end
+      default: begin
+        record_row_valid = 2'b11;
+        record_row = cam_must_row;
+      end
+    endcase
+    case (cam_must_col_count)
+      2'd0: begin
+        record_col[0] = forced_valid[0] ? forced_sorted[0] : '0;
+        record_col[1] = forced_valid[1] ? forced_sorted[1] : '0;
+      end
+      2'd1: begin
+        record_col[0] = must_field[0];
+        record_col[1] = forced_valid[0] ? forced_sorted[0] : '0;
+      end
+      default: begin
+        record_col = must_field;
+      end
+    endcase
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
