@@ -202,6 +202,9 @@ module fz_node_ingress
 
   assign ingress_slot_full = slot_full_q;
   assign ingress_slot_words = slot_words_q;
-  assign ingress_busy = in_packet_q || hub_node_flit.valid || (|slot_used_q) || ingress_order_valid;
+  // Ingress runs on the free clock, and an offered flit is either taken at
+  // once or waits for a slot in use, so the flit itself need not wake the
+  // node. Leaving it out keeps the hub's flit off the node's clock gate.
+  assign ingress_busy = in_packet_q || (|slot_used_q) || ingress_order_valid;
 
 endmodule
