@@ -422,18 +422,46 @@ Targets
        apply stage is again the worst path by that estimate. Static timing
        without wire load gives +122.0 ps setup and +37.1 ps hold at the slow
        corner, and +382.0 ps setup and +17.3 ps hold at the fast corner.
-       The apply stage reads and writes the CAM state for one fail per cycle
-       in a single stage. Splitting it needs a second stage with forwarding
-       of the state it writes, or one more cycle in the MBIST engine's fixed
-       drain, and neither has been done.
+       At that commit the apply stage read and wrote the CAM state for one
+       fail per cycle in a single stage.
        The registered buffer write adds one cycle between a node's response
        flit and the router, and keeps one flit per cycle and the packet-atomic
        round robin.
-       The hub still computes ``hub_node_ready`` from the flit that a node
-       offers in the same cycle, through the merge's round robin, and the
-       node's packetizer advances on that ready. This loop crosses the node
-       and the hub and is the path to cut next if the merge path returns,
-       for example by a skid register per node input.
+       At that commit the hub computed ``hub_node_ready`` from the flit that a
+       node offered in the same cycle, through the merge's round robin, and
+       the node's packetizer advanced on that ready, a loop across the node
+       and the hub.
+       Commit 13a8f70 splits the CAM's apply stage in two. A match stage
+       compares the fail with the CAM state and with the fail ahead of it,
+       and the apply stage adds the writes of that fail to the match results,
+       so one fail per cycle is kept. The two extract stages became one,
+       which takes the four lowest failing columns with the shared prefix
+       count, so the CAM's latency and the 14-cycle MBIST overhead are
+       unchanged. The row and column values are written on every fail into
+       the lowest free entry and the target's open slots, which are read only
+       once their valid flags are set, so their enables no longer wait for
+       the placement decision. The same commit counts the cover's forced
+       columns with a tree of threshold flags instead of a chain through the
+       16 slots. Commit e923c21 registers the merge's ready to the nodes and
+       picks the next packet a cycle ahead from the heads that wait, which
+       cuts the loop and keeps one flit per cycle and the packet-atomic round
+       robin (a packet that reaches an idle merge waits one more cycle).
+       Commit e2c32ed writes the node's slot words with enables from
+       registers alone, so the hub's flit reaches only their data pins.
+       ``make synth`` at commit 10803cf: 152,021 cells (30,288 registers).
+       The layout estimate meets 1.876 ns with 9 ps to spare, with the latest
+       path from a router input's ``any_request_q`` to the tile link credit.
+       The fan-out estimate misses it by 95.4 ps in the cover's record stage
+       (``u_ra_cover.pick_q`` to ``col_q`` and ``row_q``), and no CAM path is
+       among its ten worst paths. Static timing without wire load gives
+       +142.5 ps setup and +37.1 ps hold at the slow corner, and +381.6 ps
+       setup and +17.3 ps hold at the fast corner. The worst path at the slow
+       corner runs from the hub's multicast ``pending_q`` into a node's clock
+       gate enable (``u_clk_gate.enable_latch``), through the node's busy
+       flag. On that netlist without wire load the CAM's apply stage has
+       +338.5 ps (into ``must_col_q``), its match stage +1,341 ps, its extract
+       stage +539 ps, the cover's candidate stage +894 ps, the merge's ready
+       +413 ps and the node's slot words +850 ps.
 
 MBIST weaknesses
 ----------------
