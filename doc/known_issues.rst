@@ -461,7 +461,9 @@ Targets
        flag. On that netlist without wire load the CAM's apply stage has
        +338.5 ps (into ``must_col_q``), its match stage +1,341 ps, its extract
        stage +539 ps, the cover's candidate stage +894 ps, the merge's ready
-       +413 ps and the node's slot words +850 ps.
+       +413 ps and the node's slot words +850 ps. The redundancy analysis
+       proof (``fz_ra``) has not been run since the CAM split, because its
+       last run took over 40 minutes.
 
 MBIST weaknesses
 ----------------
@@ -660,6 +662,23 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Redundancy analysis CAM
+     - The row and column values are written on every fail into the lowest
+       free entry, the target entry's open slots and the must-repair row
+       slot past the count, whether or not the fail is placed. Only valid
+       entries, valid slots and list slots below the count hold meaningful
+       values. The cover and the match stage read nothing else, and a new
+       reader of the CAM state must keep to that.
+   * - Test node
+     - Ingress writes the offered word into word 0 of every free slot and
+       into the next word of the slot being filled, whether or not the flit
+       is taken. A slot's words are meaningful only once it is full, which
+       every present consumer checks first.
+   * - Hub response merge
+     - The merge picks the next packet a cycle ahead from the heads that
+       already wait, so a response head that reaches an idle merge is taken
+       one cycle after it is offered. Back-to-back packets of waiting nodes
+       still leave at one flit per cycle.
    * - Fuse programmer
      - A core reset cuts a pulse in flight short. On a bit of the session
        length this can leave a wrong length that the next walk follows.
