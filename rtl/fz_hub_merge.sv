@@ -90,7 +90,8 @@ module fz_hub_merge
   // the rest of it on consecutive cycles and ready may not fall mid-packet.
   // The flit taken in this cycle is counted as held.
   assign merge_count = fifo_count + COUNT_W'(stage_valid_q);
-  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count) - (COUNT_W + 1)'(any_take);
+  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count)
+                     - (COUNT_W + 1)'(any_take);
 
   for (genvar length = 0; length < LENGTHS; length++) begin : g_room
     assign head_room[length] = (free_slots > (COUNT_W + 1)'(length));
