@@ -464,6 +464,18 @@ Targets
        +413 ps and the node's slot words +850 ps. The redundancy analysis
        proof (``fz_ra``) has not been run since the CAM split, because its
        last run took over 40 minutes.
+       Commit 3a2540a shortens the cover's record stage, the fan-out
+       estimate's worst path at commit 10803cf. The pick stage keeps the
+       chosen entry set in place of the one-hot pick and marks the first
+       matching candidate with the shared prefix count, and the record stage
+       selects the column fields (IO index plus 1) that are summed from the
+       CAM registers beside the selection, in place of adding 1 after it. The
+       rows are listed by prefix flags in place of a running count.
+       Commit 8ceeee4 leaves the offered flit out of the node's busy flag,
+       which took the hub's multicast ``pending_q`` into the node's clock
+       gate enable. No synthesis has been run at or after commit 3a2540a,
+       because no machine slot for it came free before the end of this
+       work, so both estimates of these two changes are unmeasured.
 
 MBIST weaknesses
 ----------------
