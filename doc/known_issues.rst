@@ -473,9 +473,9 @@ Targets
        rows are listed by prefix flags in place of a running count.
        Commit 8ceeee4 leaves the offered flit out of the node's busy flag,
        which took the hub's multicast ``pending_q`` into the node's clock
-       gate enable. No synthesis has been run at or after commit 3a2540a,
-       because no machine slot for it came free before the end of this
-       work, so both estimates of these two changes are unmeasured.
+       gate enable. The synthesis run of these commits did not start before
+       this list was written, because the build host was busy, so both
+       estimates of these two changes are unmeasured.
 
 MBIST weaknesses
 ----------------
