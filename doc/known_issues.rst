@@ -473,9 +473,18 @@ Targets
        rows are listed by prefix flags in place of a running count.
        Commit 8ceeee4 leaves the offered flit out of the node's busy flag,
        which took the hub's multicast ``pending_q`` into the node's clock
-       gate enable. The synthesis run of these commits did not start before
-       this list was written, because the build host was busy, so both
-       estimates of these two changes are unmeasured.
+       gate enable. ``make synth`` at commit 317316a, which holds both:
+       152,434 cells (30,176 registers). The layout estimate misses 1.876 ns
+       by 4 ps, and the fan-out estimate by 280.1 ps, both on the same path
+       from a node's ingress order FIFO read pointer
+       (``u_ingress.u_order_fifo.read_ptr_q``) into the shifter's lost strobe
+       count (``u_shifter.lost_strobes_q``). All ten worst paths of the
+       fan-out estimate now lie in the shifter, and none is in the
+       redundancy analysis, the hub or the slot words. Static timing without
+       wire load gives +150.1 ps setup and +37.1 ps hold at the slow corner,
+       and +390.4 ps setup and +17.3 ps hold at the fast corner, with the
+       same shifter path as the worst. The hub's multicast ``pending_q`` is
+       no longer among the ten worst paths at the slow corner.
 
 MBIST weaknesses
 ----------------
