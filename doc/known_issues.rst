@@ -1,6 +1,5 @@
 Known issues
-============
-
+=====
 This list holds every failing test, missed or unmeasured target, feature not
 yet built and weakness found by reasoning. Each entry gives its reason. A
 failing test listed here is also named in ``dv/known_failures.txt``, so it is
@@ -523,18 +522,69 @@ Targets
        apply stage is again the worst path by that estimate. Static timing
        without wire load gives +122.0 ps setup and +37.1 ps hold at the slow
        corner, and +382.0 ps setup and +17.3 ps hold at the fast corner.
-       The apply stage reads and writes the CAM state for one fail per cycle
-       in a single stage. Splitting it needs a second stage with forwarding
-       of the state it writes, or one more cycle in the MBIST engine's fixed
-       drain, and neither has been done.
+       At that commit the apply stage read and wrote the CAM state for one
+       fail per cycle in a single stage.
        The registered buffer write adds one cycle between a node's response
        flit and the router, and keeps one flit per cycle and the packet-atomic
        round robin.
-       The hub still computes ``hub_node_ready`` from the flit that a node
-       offers in the same cycle, through the merge's round robin, and the
-       node's packetizer advances on that ready. This loop crosses the node
-       and the hub and is the path to cut next if the merge path returns,
-       for example by a skid register per node input.
+       At that commit the hub computed ``hub_node_ready`` from the flit that a
+       node offered in the same cycle, through the merge's round robin, and
+       the node's packetizer advanced on that ready, a loop across the node
+       and the hub.
+       Commit 13a8f70 splits the CAM's apply stage in two. A match stage
+       compares the fail with the CAM state and with the fail ahead of it,
+       and the apply stage adds the writes of that fail to the match results,
+       so one fail per cycle is kept. The two extract stages became one,
+       which takes the four lowest failing columns with the shared prefix
+       count, so the CAM's latency and the 14-cycle MBIST overhead are
+       unchanged. The row and column values are written on every fail into
+       the lowest free entry and the target's open slots, which are read only
+       once their valid flags are set, so their enables no longer wait for
+       the placement decision. The same commit counts the cover's forced
+       columns with a tree of threshold flags instead of a chain through the
+       16 slots. Commit e923c21 registers the merge's ready to the nodes and
+       picks the next packet a cycle ahead from the heads that wait, which
+       cuts the loop and keeps one flit per cycle and the packet-atomic round
+       robin (a packet that reaches an idle merge waits one more cycle).
+       Commit e2c32ed writes the node's slot words with enables from
+       registers alone, so the hub's flit reaches only their data pins.
+       ``make synth`` at commit 10803cf: 152,021 cells (30,288 registers).
+       The layout estimate meets 1.876 ns with 9 ps to spare, with the latest
+       path from a router input's ``any_request_q`` to the tile link credit.
+       The fan-out estimate misses it by 95.4 ps in the cover's record stage
+       (``u_ra_cover.pick_q`` to ``col_q`` and ``row_q``), and no CAM path is
+       among its ten worst paths. Static timing without wire load gives
+       +142.5 ps setup and +37.1 ps hold at the slow corner, and +381.6 ps
+       setup and +17.3 ps hold at the fast corner. The worst path at the slow
+       corner runs from the hub's multicast ``pending_q`` into a node's clock
+       gate enable (``u_clk_gate.enable_latch``), through the node's busy
+       flag. On that netlist without wire load the CAM's apply stage has
+       +338.5 ps (into ``must_col_q``), its match stage +1,341 ps, its extract
+       stage +539 ps, the cover's candidate stage +894 ps, the merge's ready
+       +413 ps and the node's slot words +850 ps. The redundancy analysis
+       proof (``fz_ra``) has not been run since the CAM split, because its
+       last run took over 40 minutes.
+       Commit 3a2540a shortens the cover's record stage, the fan-out
+       estimate's worst path at commit 10803cf. The pick stage keeps the
+       chosen entry set in place of the one-hot pick and marks the first
+       matching candidate with the shared prefix count, and the record stage
+       selects the column fields (IO index plus 1) that are summed from the
+       CAM registers beside the selection, in place of adding 1 after it. The
+       rows are listed by prefix flags in place of a running count.
+       Commit 8ceeee4 leaves the offered flit out of the node's busy flag,
+       which took the hub's multicast ``pending_q`` into the node's clock
+       gate enable. ``make synth`` at commit 317316a, which holds both:
+       152,434 cells (30,176 registers). The layout estimate misses 1.876 ns
+       by 4 ps, and the fan-out estimate by 280.1 ps, both on the same path
+       from a node's ingress order FIFO read pointer
+       (``u_ingress.u_order_fifo.read_ptr_q``) into the shifter's lost strobe
+       count (``u_shifter.lost_strobes_q``). All ten worst paths of the
+       fan-out estimate now lie in the shifter, and none is in the
+       redundancy analysis, the hub or the slot words. Static timing without
+       wire load gives +150.1 ps setup and +37.1 ps hold at the slow corner,
+       and +390.4 ps setup and +17.3 ps hold at the fast corner, with the
+       same shifter path as the worst. The hub's multicast ``pending_q`` is
+       no longer among the ten worst paths at the slow corner.
 
 MBIST weaknesses
 ----------------
@@ -800,6 +850,24 @@ Weaknesses found by reasoning
        hierarchical name from the top-level testbench under Verilator.
        Coverage through a library was seen on a small example only, not on
        the project's coverage flow.
+=======
+   * - Redundancy analysis CAM
+     - The row and column values are written on every fail into the lowest
+       free entry, the target entry's open slots and the must-repair row
+       slot past the count, whether or not the fail is placed. Only valid
+       entries, valid slots and list slots below the count hold meaningful
+       values. The cover and the match stage read nothing else, and a new
+       reader of the CAM state must keep to that.
+   * - Test node
+     - Ingress writes the offered word into word 0 of every free slot and
+       into the next word of the slot being filled, whether or not the flit
+       is taken. A slot's words are meaningful only once it is full, which
+       every present consumer checks first.
+   * - Hub response merge
+     - The merge picks the next packet a cycle ahead from the heads that
+       already wait, so a response head that reaches an idle merge is taken
+       one cycle after it is offered. Back-to-back packets of waiting nodes
+       still leave at one flit per cycle.
    * - Fuse programmer
      - A core reset cuts a pulse in flight short. On a bit of the session
        length this can leave a wrong length that the next walk follows.
