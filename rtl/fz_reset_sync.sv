@@ -19,6 +19,9 @@ module fz_reset_sync #(
     end
   end
 
-  assign sync_rst_n = stage_q[STAGES-1];
+  // Hold the output low while the input is low. An input that is low from the
+  // start gives the stages no falling edge, and they keep their start value until
+  // the first clock edge.
+  assign sync_rst_n = stage_q[STAGES-1] && async_rst_n;
 
 endmodule
