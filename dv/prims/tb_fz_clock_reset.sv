@@ -8,6 +8,7 @@ module tb_fz_clock_reset;
   localparam int unsigned SYNC_WIDTH = 4;
   localparam int unsigned SYNC_STAGES = 3;
   localparam int unsigned RESET_STAGES = 2;
+  localparam int unsigned HELD_SYNCS = 8;
 
   logic clk;
   logic rst_n;
@@ -18,6 +19,9 @@ module tb_fz_clock_reset;
   logic [SYNC_WIDTH-1:0] sync_out;
   logic async_rst_n;
   logic sync_rst_n;
+  // Declared low, so that it never has a falling edge
+  logic held_rst_n = 1'b0;
+  logic [HELD_SYNCS-1:0] held_sync_rst_n;
 
   int unsigned cycle;
   int unsigned checks;
@@ -52,6 +56,18 @@ module tb_fz_clock_reset;
       .async_rst_n(async_rst_n),
       .sync_rst_n (sync_rst_n)
   );
+
+  // Reset synchronizers whose input is low from the start and never falls. Each has
+  // its own depth, because Verilator merges identical instances into one.
+  for (genvar i = 0; i < HELD_SYNCS; i++) begin : g_held
+    fz_reset_sync #(
+        .STAGES(RESET_STAGES + i)
+    ) u_reset_sync (
+        .clk        (clk),
+        .async_rst_n(held_rst_n),
+        .sync_rst_n (held_sync_rst_n[i])
+    );
+  end
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
@@ -163,6 +179,11 @@ module tb_fz_clock_reset;
     rst_n = 1'b1;
     async_rst_n = 1'b1;
     #1;
+    checks += 1;
+    if (held_sync_rst_n !== '0) begin
+      errors += 1;
+      $error("held reset synchronizers %b before the first clock edge", held_sync_rst_n);
+    end
     rst_n = 1'b0;
     async_rst_n = 1'b0;
     repeat (3) @(negedge clk);
