@@ -51,41 +51,29 @@ Failing tests
        (``top_budget_decrease_quiet_large``) stays within the bound at every
        decrease.
    * - ``top_random_state_small`` seeds 3 and 4, under Verilator only
-     - Both pass under the default simulator. Under Verilator, with every
-       variable of the testbench and design started from a random value
-       (``+verilator+rand+reset+2``), seed 3 fails the Gray pointer check of
-       the TAP injection FIFO's checker at the first rising edge of ``tck``
-       (10 ns), and seed 4 sees ``tdo`` or ``tdo_en`` high 1 ns after the
-       testbench's first TAP reset drives ``trst_n`` low. Expected is a pass
-       as under the default simulator. Run by hand on the same model with
-       the ``reset_small`` case, seeds 1 to 20 gave 12 passes and 8 failures
-       (seeds 3, 4, 8, 10, 11, 15, 17 and 18), every failure within the
-       first 10 ns, in a Gray pointer check of the TAP injection or access
-       FIFO or at the first TAP reset as for seed 4. Every Verilator run
-       starts from random values, not only the ``random_state`` manifests,
-       and the other top-level manifests run seeds 1 and 2 only, which pass.
-       The likely cause lies in the testbench's start. ``trst_n`` is set to
-       0 at time 0, so a random start value of 0 gives the TAP's
-       asynchronously reset flops and reset synchronizers no falling edge.
-       ``tck`` is set to 0 at time 0, so a random start value of 1 gives a
-       falling edge at time 0 that the TAP driver acts on (its first TAP
-       reset then runs at time 0) but the design's flops do not. Pulling
-       ``trst_n`` high at time 0 and low at 1 ns did not remove either
-       failure, probably because the driver's reset at time 0 races with it,
-       and it made the TAP output monitor fail every run on the outputs
-       settling at time 0, so it was taken back. A second try gave ``tck`` a
-       declared value of 0 and ``trst_n`` a declared value of 1 with a fall
-       at 1 ns, so that neither has an edge at time 0, and started the TAP
-       output monitor at the first fall of ``trst_n``. Every small top-level
-       manifest still passed under the default simulator, and the TAP and
-       reset manifests passed under Verilator, but seeds 3 and 4 failed as
-       before: ``tdo`` or ``tdo_en`` was still high at the first TAP reset and
-       the injection FIFO's write side was out of step at 10 ns, although
-       ``trst_n`` had fallen at 1 ns. That try was not kept either. The next
-       step is to look at the TAP's reset path under Verilator with a
-       waveform. No design fault is shown. Not listed in
-       ``dv/known_failures.txt``, because that list applies to both
-       simulators.
+     - The cause was in the reset synchronizer. Under Verilator every
+       variable starts from a random value, and a reset input that is low
+       from the start gives the synchronizer's stages no falling edge. Its
+       output could then start high while its input was low, and the logic
+       behind it ran unreset until the first edge of its own clock. A
+       waveform of the TAP with the top level's reset synchronizers, in a
+       harness (not kept) that starts them as the top-level testbench does
+       (seed 1),
+       shows the TAP response FIFO's write-side synchronizer at 11 with its
+       input low from time 0, so its checker judged random Gray and binary
+       pointers at the first ``clk`` edge. Of 40 seeds of that harness, 20
+       failed a FIFO or TAP checker at the first ``clk`` or ``tck`` edge.
+       The synchronizer's output is now gated with its input, so it is low
+       whenever the input is low, and the same 40 seeds and 60 more passed.
+       ``tb_fz_clock_reset`` now checks eight synchronizers whose input is
+       low from the start and fails all three seeds on the old
+       synchronizer under both simulators. Under the default simulator,
+       ``top_random_state_small`` (seeds 3, 4 and 5), ``top_reset_small``
+       and every other small top-level reset and TAP manifest passed with
+       the fix, and so did ``tap``, ``fz_async_fifo`` and ``fz_clock_reset``
+       under both simulators. The top-level model was not rebuilt under
+       Verilator with the fix in the time available, so seeds 3 and 4 are
+       not yet shown to pass there.
 
 Mutant survivors
 ----------------

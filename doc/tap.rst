@@ -225,3 +225,17 @@ core is in reset and around its release, packet order with last and abandon,
 the FIFO full case with its drop count, ``trst_n`` during an access and during
 an injection packet, and ``rst_n`` while the TAP shifts. Bound checkers hold
 the FIFO and crossing handshakes.
+
+Notes
+-----
+
+Every reset synchronizer gates its output with its own input, so the output
+is low whenever the input is low, also before the first clock edge. Without
+the gate, a ``trst_n`` that is low from the start of simulation gives the
+synchronizer's stages no falling edge. Started from random values, as under
+Verilator, the stages can hold 1, and the TAP and both dual-clock FIFOs then
+run unreset until the first ``tck`` edge. Their checkers saw Gray pointers out
+of step at that edge, and ``tdo`` could be high while ``trst_n`` was low. The
+flops behind a synchronizer whose output is low from the start still keep
+their start values until their first clock edge, but the TAP's and the FIFOs'
+checkers are held off by the low reset until then.
