@@ -620,6 +620,12 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - Reset synchronizer
+     - The output is gated with the input, which puts one gate between the
+       last stage and the reset tree behind it. Synthesis has not been run
+       since, so its effect on the recovery paths is not measured. The last
+       ``make synth SYNTH_BLOCKS=ctrl`` before it missed 1.876 ns by 16 ps on
+       a ``trst_n`` path into a FIFO's reset synchronizer.
    * - Fuse programmer
      - A core reset cuts a pulse in flight short. On a bit of the session
        length this can leave a wrong length that the next walk follows.
