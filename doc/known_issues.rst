@@ -50,30 +50,37 @@ Failing tests
        other response traffic. The same case without fail entries
        (``top_budget_decrease_quiet_large``) stays within the bound at every
        decrease.
-   * - ``top_random_state_small`` seeds 3 and 4, under Verilator only
-     - The cause was in the reset synchronizer. Under Verilator every
-       variable starts from a random value, and a reset input that is low
-       from the start gives the synchronizer's stages no falling edge. Its
-       output could then start high while its input was low, and the logic
-       behind it ran unreset until the first edge of its own clock. A
-       waveform of the TAP with the top level's reset synchronizers, in a
-       harness (not kept) that starts them as the top-level testbench does
-       (seed 1),
-       shows the TAP response FIFO's write-side synchronizer at 11 with its
-       input low from time 0, so its checker judged random Gray and binary
-       pointers at the first ``clk`` edge. Of 40 seeds of that harness, 20
-       failed a FIFO or TAP checker at the first ``clk`` or ``tck`` edge.
-       The synchronizer's output is now gated with its input, so it is low
-       whenever the input is low, and the same 40 seeds and 60 more passed.
-       ``tb_fz_clock_reset`` now checks eight synchronizers whose input is
-       low from the start and fails all three seeds on the old
-       synchronizer under both simulators. Under the default simulator,
-       ``top_random_state_small`` (seeds 3, 4 and 5), ``top_reset_small``
-       and every other small top-level reset and TAP manifest passed with
-       the fix, and so did ``tap``, ``fz_async_fifo`` and ``fz_clock_reset``
-       under both simulators. The top-level model was not rebuilt under
-       Verilator with the fix in the time available, so seeds 3 and 4 are
-       not yet shown to pass there.
+   * - ``top_random_state_small`` seed 4, under Verilator only
+     - Seed 3 failed with seed 4 until a fault in the reset synchronizer was
+       fixed. Under Verilator every variable starts from a random value, and a
+       reset input that is low from the start gives the synchronizer's stages
+       no falling edge. Its output could then start high while its input was
+       low, and the logic behind it ran unreset until the first edge of its
+       own clock. A waveform of the TAP with the top level's reset
+       synchronizers, in a harness (not kept) that starts them as the top-
+       level testbench does (seed 1), shows the TAP response FIFO's write-side
+       synchronizer at 11 with its input low from time 0, so its checker
+       judged random Gray and binary pointers at the first ``clk`` edge. Of 40
+       seeds of that harness, 20 failed a FIFO or TAP checker at the first
+       ``clk`` or ``tck`` edge. The synchronizer's output is now gated with
+       its input, so it is low whenever the input is low, and the same 40
+       seeds and 60 more passed. ``tb_fz_clock_reset`` now checks eight
+       synchronizers whose input is low from the start and fails all three
+       seeds on the old synchronizer under both simulators. Under the default
+       simulator, ``top_random_state_small`` (seeds 3, 4 and 5),
+       ``top_reset_small`` and every other small top-level reset and TAP
+       manifest passed with the fix, and so did ``tap``, ``fz_async_fifo`` and
+       ``fz_clock_reset`` under both simulators. The small top-level model was
+       then rebuilt under Verilator with the build options of
+       ``dv/run_tests.py`` and run by hand with the ``reset_small`` case on
+       seeds 1 to 20. Every seed passed except seed 4, so the Gray pointer
+       failures (seed 3 and the others of the earlier 8) are gone. Seed 4
+       still fails the driver's check that ``tdo`` and ``tdo_en`` are low 1 ns
+       after its first TAP reset, which runs at time 0 (cycle 0). The likely
+       cause is the testbench's start: ``tck`` is set to 0 at time 0, so a
+       random start value of 1 gives a falling edge at time 0 that the TAP
+       driver acts on before the output flops have seen ``trst_n`` low.
+       Declaring ``tck`` with a start value of 0 was not tried.
 
 Mutant survivors
 ----------------
