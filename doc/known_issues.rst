@@ -57,17 +57,17 @@ Failing tests
        no falling edge. Its output could then start high while its input was
        low, and the logic behind it ran unreset until the first edge of its
        own clock. A waveform of the TAP with the top level's reset
-       synchronizers, in a harness (not kept) that starts them as the top-
-       level testbench does (seed 1), shows the TAP response FIFO's write-side
-       synchronizer at 11 with its input low from time 0, so its checker
-       judged random Gray and binary pointers at the first ``clk`` edge. Of 40
-       seeds of that harness, 20 failed a FIFO or TAP checker at the first
-       ``clk`` or ``tck`` edge. The synchronizer's output is now gated with
-       its input, so it is low whenever the input is low, and the same 40
-       seeds and 60 more passed. ``tb_fz_clock_reset`` now checks eight
-       synchronizers whose input is low from the start and fails all three
-       seeds on the old synchronizer under both simulators. Under the default
-       simulator, ``top_random_state_small`` (seeds 3, 4 and 5),
+       synchronizers, in a harness (not kept) that starts them as the
+       top-level testbench does (seed 1), shows the TAP response FIFO's
+       write-side synchronizer at 11 with its input low from time 0, so its
+       checker judged random Gray and binary pointers at the first ``clk``
+       edge. Of 40 seeds of that harness, 20 failed a FIFO or TAP checker at
+       the first ``clk`` or ``tck`` edge. The synchronizer's output is now
+       gated with its input, so it is low whenever the input is low, and the
+       same 40 seeds and 60 more passed. ``tb_fz_clock_reset`` now checks
+       eight synchronizers whose input is low from the start and fails all
+       three seeds on the old synchronizer under both simulators. Under the
+       default simulator, ``top_random_state_small`` (seeds 3, 4 and 5),
        ``top_reset_small`` and every other small top-level reset and TAP
        manifest passed with the fix, and so did ``tap``, ``fz_async_fifo`` and
        ``fz_clock_reset`` under both simulators. The small top-level model was
