@@ -76,11 +76,13 @@ Failing tests
        seeds 1 to 20. Every seed passed except seed 4, so the Gray pointer
        failures (seed 3 and the others of the earlier 8) are gone. Seed 4
        still fails the driver's check that ``tdo`` and ``tdo_en`` are low 1 ns
-       after its first TAP reset, which runs at time 0 (cycle 0). The likely
-       cause is the testbench's start: ``tck`` is set to 0 at time 0, so a
-       random start value of 1 gives a falling edge at time 0 that the TAP
-       driver acts on before the output flops have seen ``trst_n`` low.
-       Declaring ``tck`` with a start value of 0 was not tried.
+       after its first TAP reset, at cycle 0. Declaring ``tck`` with a start
+       value of 0, so that it has no edge at time 0, was tried and not kept:
+       of seeds 1 to 12 (the run was stopped there), seeds 3, 4 and 7 failed
+       the same check at cycle 0, so the time-0 edge of ``tck`` is not the
+       cause. The output flops of the TAP controller and the order of the
+       time-0 processes under Verilator are the next things to look at with a
+       waveform.
 
 Mutant survivors
 ----------------

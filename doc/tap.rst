@@ -235,7 +235,7 @@ the gate, a ``trst_n`` that is low from the start of simulation gives the
 synchronizer's stages no falling edge. Started from random values, as under
 Verilator, the stages can hold 1, and the TAP and both dual-clock FIFOs then
 run unreset until the first ``tck`` edge. Their checkers saw Gray pointers out
-of step at that edge, and ``tdo`` could be high while ``trst_n`` was low. The
+of step at that edge. The
 flops behind a synchronizer whose output is low from the start still keep
 their start values until their first clock edge, but the TAP's and the FIFOs'
 checkers are held off by the low reset until then.
