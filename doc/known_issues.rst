@@ -49,42 +49,40 @@ Failing tests
        other response traffic. The same case without fail entries
        (``top_budget_decrease_quiet_large``) stays within the bound at every
        decrease.
-   * - ``top_random_state_small`` seeds 3 and 4, under Verilator only
-     - Both pass under the default simulator. Under Verilator, with every
-       variable of the testbench and design started from a random value
-       (``+verilator+rand+reset+2``), seed 3 fails the Gray pointer check of
-       the TAP injection FIFO's checker at the first rising edge of ``tck``
-       (10 ns), and seed 4 sees ``tdo`` or ``tdo_en`` high 1 ns after the
-       testbench's first TAP reset drives ``trst_n`` low. Expected is a pass
-       as under the default simulator. Run by hand on the same model with
-       the ``reset_small`` case, seeds 1 to 20 gave 12 passes and 8 failures
-       (seeds 3, 4, 8, 10, 11, 15, 17 and 18), every failure within the
-       first 10 ns, in a Gray pointer check of the TAP injection or access
-       FIFO or at the first TAP reset as for seed 4. Every Verilator run
-       starts from random values, not only the ``random_state`` manifests,
-       and the other top-level manifests run seeds 1 and 2 only, which pass.
-       The likely cause lies in the testbench's start. ``trst_n`` is set to
-       0 at time 0, so a random start value of 0 gives the TAP's
-       asynchronously reset flops and reset synchronizers no falling edge.
-       ``tck`` is set to 0 at time 0, so a random start value of 1 gives a
-       falling edge at time 0 that the TAP driver acts on (its first TAP
-       reset then runs at time 0) but the design's flops do not. Pulling
-       ``trst_n`` high at time 0 and low at 1 ns did not remove either
-       failure, probably because the driver's reset at time 0 races with it,
-       and it made the TAP output monitor fail every run on the outputs
-       settling at time 0, so it was taken back. A second try gave ``tck`` a
-       declared value of 0 and ``trst_n`` a declared value of 1 with a fall
-       at 1 ns, so that neither has an edge at time 0, and started the TAP
-       output monitor at the first fall of ``trst_n``. Every small top-level
-       manifest still passed under the default simulator, and the TAP and
-       reset manifests passed under Verilator, but seeds 3 and 4 failed as
-       before: ``tdo`` or ``tdo_en`` was still high at the first TAP reset and
-       the injection FIFO's write side was out of step at 10 ns, although
-       ``trst_n`` had fallen at 1 ns. That try was not kept either. The next
-       step is to look at the TAP's reset path under Verilator with a
-       waveform. No design fault is shown. Not listed in
-       ``dv/known_failures.txt``, because that list applies to both
-       simulators.
+   * - ``top_random_state_small`` seed 4, under Verilator only
+     - Seed 3 failed with seed 4 until the reset synchronizer's output was
+       gated with its input. In silicon an asynchronous reset that is low from
+       power-up holds the flops in reset, but a flop modelled with an edge in
+       its sensitivity list sees no falling edge of such an input. Under
+       Verilator every variable starts from a random value, so the
+       synchronizer's output could start high while its input was low, and
+       the logic behind it ran unreset until the first edge of its own clock. A waveform of the TAP with the top level's reset
+       synchronizers, in a harness (not kept) that starts them as the
+       top-level testbench does (seed 1), shows the TAP response FIFO's
+       write-side synchronizer at 11 with its input low from time 0, so its
+       checker judged random Gray and binary pointers at the first ``clk``
+       edge. Of 40 seeds of that harness, 20 failed a FIFO or TAP checker at
+       the first ``clk`` or ``tck`` edge. The synchronizer's output is now
+       gated with its input, so it is low whenever the input is low, and the
+       same 40 seeds and 60 more passed. ``tb_fz_clock_reset`` now checks
+       eight synchronizers whose input is low from the start and fails all
+       three seeds on the old synchronizer under both simulators. Under the
+       default simulator, ``top_random_state_small`` (seeds 3, 4 and 5),
+       ``top_reset_small`` and every other small top-level reset and TAP
+       manifest passed with the fix, and so did ``tap``, ``fz_async_fifo`` and
+       ``fz_clock_reset`` under both simulators. The small top-level model was
+       then rebuilt under Verilator with the build options of
+       ``dv/run_tests.py`` and run by hand with the ``reset_small`` case on
+       seeds 1 to 20. Every seed passed except seed 4, so the Gray pointer
+       failures (seed 3 and the others of the earlier 8) are gone. Seed 4
+       still fails the driver's check that ``tdo`` and ``tdo_en`` are low 1 ns
+       after its first TAP reset, at cycle 0. Declaring ``tck`` with a start
+       value of 0, so that it has no edge at time 0, was tried and not kept:
+       of seeds 1 to 12 (the run was stopped there), seeds 3, 4 and 7 failed
+       the same check at cycle 0, so the time-0 edge of ``tck`` is not the
+       cause. The output flops of the TAP controller and the order of the
+       time-0 processes under Verilator are the next things to look at with a
+       waveform.
 
    * - ``top_random_mix_small`` (seed 8)
      - The last round of the case opens three streams at once. One of them,
@@ -850,7 +848,6 @@ Weaknesses found by reasoning
        hierarchical name from the top-level testbench under Verilator.
        Coverage through a library was seen on a small example only, not on
        the project's coverage flow.
-=======
    * - Redundancy analysis CAM
      - The row and column values are written on every fail into the lowest
        free entry, the target entry's open slots and the must-repair row
@@ -868,6 +865,12 @@ Weaknesses found by reasoning
        already wait, so a response head that reaches an idle merge is taken
        one cycle after it is offered. Back-to-back packets of waiting nodes
        still leave at one flit per cycle.
+   * - Reset synchronizer
+     - The output is gated with the input, which puts one gate between the
+       last stage and the reset tree behind it. Synthesis has not been run
+       since, so its effect on the recovery paths is not measured. The last
+       ``make synth SYNTH_BLOCKS=ctrl`` before it missed 1.876 ns by 16 ps on
+       a ``trst_n`` path into a FIFO's reset synchronizer.
    * - Fuse programmer
      - A core reset cuts a pulse in flight short. On a bit of the session
        length this can leave a wrong length that the next walk follows.
