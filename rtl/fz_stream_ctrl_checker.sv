@@ -34,6 +34,14 @@ module fz_stream_ctrl_checker
   input logic [STREAM_W-1:0]              ingress_slots_alloc_stream,
   input logic [STREAMS-1:0]               table_allocated,
   input logic [STREAMS-1:0]               slots_room,
+  input logic [STREAMS-1:0]               slots_ready,
+  input logic [STREAMS-1:0][2:0]          slots_used,
+  input logic                             ingress_open_valid,
+  input logic [STREAM_W-1:0]              ingress_open_stream,
+  input logic                             sched_slots_grant_valid,
+  input logic [STREAM_W-1:0]              sched_slots_grant_stream,
+  input logic                             inject_slots_free_valid,
+  input logic [STREAM_W-1:0]              inject_slots_free_stream,
   input logic                             sched_pick,
   input logic [STREAM_W-1:0]              sched_pick_stream,
   input logic                             sched_pick_data,
@@ -88,6 +96,17 @@ module fz_stream_ctrl_checker
   a_alloc_open: assert property (@(posedge clk) disable iff (!rst_n)
     ingress_slots_alloc_valid |-> table_allocated[ingress_slots_alloc_stream]
                                   && slots_room[ingress_slots_alloc_stream]);
+
+  // No slot is taken while the open result clears the stream's slots
+  a_alloc_after_open: assert property (@(posedge clk) disable iff (!rst_n)
+    ingress_slots_alloc_valid && ingress_open_valid
+    |-> (ingress_slots_alloc_stream != ingress_open_stream));
+
+  // Slots are granted only when written and freed only when taken
+  a_grant_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_slots_grant_valid |-> slots_ready[sched_slots_grant_stream]);
+  a_free_used: assert property (@(posedge clk) disable iff (!rst_n)
+    inject_slots_free_valid |-> (slots_used[inject_slots_free_stream] != 3'd0));
 
   // Link credits stay within the depth of each VC
   for (genvar vc = 0; vc < NUM_VCS; vc++) begin : g_credit
@@ -158,6 +177,14 @@ bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
   .ingress_slots_alloc_stream(ingress_slots_alloc_stream),
   .table_allocated           (table_allocated),
   .slots_room                (slots_room),
+  .slots_ready               (slots_ready),
+  .slots_used                (slots_used),
+  .ingress_open_valid        (ingress_open_valid),
+  .ingress_open_stream       (ingress_open_stream),
+  .sched_slots_grant_valid   (sched_slots_grant_valid),
+  .sched_slots_grant_stream  (sched_slots_grant_stream),
+  .inject_slots_free_valid   (inject_slots_free_valid),
+  .inject_slots_free_stream  (inject_slots_free_stream),
   .sched_pick                (u_sched.pick),
   .sched_pick_stream         (u_sched.grant_stream),
   .sched_pick_data           (u_sched.desc.is_data),

@@ -83,6 +83,7 @@ module fz_stream_ingress
   logic [STREAMS-1:0]       closed_q;
 
   logic                     flit_pop;
+  logic                     data_open_wait;
   logic                     data_head_accept;
   logic                     data_head_drop;
   logic                     pair_push;
@@ -142,6 +143,11 @@ module fz_stream_ingress
                     && !msg_ingress_busy[cmd_stream];
   assign cmd_close_ok = cmd_is_close && allocated_q[cmd_stream] && !closed_q[cmd_stream];
 
+  // Hold a data head for one cycle right behind its own OPEN. The slot pointers, pacing
+  // and counters of the stream are cleared by the registered open result, which would
+  // otherwise drop the slot of this packet and let the next one overwrite it.
+  assign data_open_wait = ingress_open_valid && (ingress_open_stream == flit_header.stream);
+
   // Intake decisions
   always_comb begin
     flit_pop = 1'b0;
@@ -165,7 +171,8 @@ module fz_stream_ingress
           end else if (flit_header.pkt_class == CLASS_SCAN) begin
             if (allocated_q[flit_header.stream] && !closed_q[flit_header.stream]) begin
               // Take a header-only packet through the pair queue so completions stay in order
-              if (slots_ingress_room[flit_header.stream] && (!flit_tail || buffer_ingress_ready)) begin
+              if (slots_ingress_room[flit_header.stream] && !data_open_wait &&
+                  (!flit_tail || buffer_ingress_ready)) begin
                 flit_pop = 1'b1;
                 data_head_accept = 1'b1;
                 if (flit_tail) begin
