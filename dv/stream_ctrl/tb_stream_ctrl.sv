@@ -1290,6 +1290,39 @@ module tb_stream_ctrl;
     finish_stream(stream);
   endtask
 
+  // Phase 11: data packets right behind their OPEN, one to seven payload words
+  task automatic phase_open_data();
+    int stream;
+    int packets_in;
+    $display("phase 11: data right behind OPEN, every payload size");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 2;
+    for (int words = 1; words <= MAX_PAYLOAD_FLITS; words++) begin
+      stream = 1 + words;
+      packets_in = ingress_taken;
+
+      // Queue OPEN and four packets back to back, before admission
+      send_open(stream, 13, fz_format_e'(words % 2), 41, 20, 1'b1);
+      for (int packet = 0; packet < STREAM_START_CREDITS; packet++) send_data(stream, words, 1'b1);
+      wait_ingress_empty();
+      check(ingress_taken - packets_in == 3 + STREAM_START_CREDITS * (words + 1),
+            $sformatf("OPEN and %0d packets of %0d words taken", STREAM_START_CREDITS, words));
+
+      // Admit, then keep sending against credits
+      admit_q.push_back(stream);
+      for (int packet = 0; packet < 6; packet++) begin
+        send_data(stream, (packet % 2 == 0) ? words : 1 + (words % 3), 1'b1);
+      end
+      send_close(stream, 1'b1);
+      finish_stream(stream);
+      $display("  %0d-word packets: %0d of %0d injected", words, data_seen[stream], data_sent[stream]);
+      check(data_seen[stream] == STREAM_START_CREDITS + 6, $sformatf("every %0d-word packet injected", words));
+      check(credits_back[stream] == STREAM_START_CREDITS + 6, "every credit returned");
+      check(model_data[stream].size() == 0, "no data packet left over");
+      check_injection_counts(stream);
+    end
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1330,6 +1363,7 @@ module tb_stream_ctrl;
     phase_slot_pacing();
     phase_bridge();
     phase_pause();
+    phase_open_data();
 
     wait_cycles(50);
     if (errors == 0) begin
