@@ -59,6 +59,7 @@ module tb_node;
     int unsigned      delay;
     int unsigned      packet_gap_max;
     bit               random_sizes;
+    int unsigned      packet_words;
     int unsigned      stall_percent;
     bit               check_timing;
     bit               read_during;
@@ -821,7 +822,8 @@ module tb_node;
     pause_index = 0;
     pause_records = 0;
     while (payload.size() != 0) begin
-      int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
+      int unsigned size = (cfg.packet_words != 0) ? cfg.packet_words :
+                          cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
       if ((cfg.pause_after != 0) && (packets.size() == cfg.pause_after + 1)) begin
         add_pause_markers(cfg, stream_bits.size() - payload.size() * 32, record_bits, packets, pause_index,
                           pause_records);
@@ -1286,6 +1288,7 @@ module tb_node;
     cfg.timeout = 0;
     cfg.packet_gap_max = 0;
     cfg.random_sizes = 1'b0;
+    cfg.packet_words = 0;
     cfg.stall_percent = 0;
     cfg.check_timing = 1'b1;
     cfg.read_during = 1'b0;
@@ -1318,6 +1321,18 @@ module tb_node;
       cfg.random_sizes = 1'b1;
       cfg.read_during = 1'b1;
       run_stream(cfg, "packet sizes");
+    end
+    for (int unsigned words = 1; words <= PAYLOAD_WORDS; words++) begin
+      cfg = base_stream(DIVISOR_MIN);
+      cfg.packet_words = words;
+      cfg.expect_no_lost = 1'b1;
+      run_stream(cfg, $sformatf("%0d-word packets", words));
+      cfg = base_stream(DIVISOR_MIN);
+      cfg.format = FORMAT_LOAD_ONLY;
+      cfg.records = cfg.shift_count * 6 + 3;
+      cfg.packet_words = words;
+      cfg.expect_no_lost = 1'b1;
+      run_stream(cfg, $sformatf("%0d-word load-only packets", words));
     end
     cfg = base_stream(3);
     cfg.shift_count = 0;
