@@ -87,33 +87,6 @@ Failing tests
        ``dv/known_failures.txt``, because that list applies to both
        simulators.
 
-   * - ``top_random_mix_small`` (seed 8)
-     - The last round of the case opens three streams at once. One of them,
-       a load-only stream at divisor 13 over the four tiles of type 3, has
-       data packets of two and three payload words. Its tiles shift eight
-       records of the first packet and then stop, and from the cycle the
-       three admitted events leave, unknown values fill the stream
-       controller's message and link arbiters and its descriptor FIFO, whose
-       bound checkers fire. A directed case with this stream alone fails at
-       the first strobe of every tile, which carries the first record of the
-       second packet, when every data packet has one or two payload words or
-       the sizes alternate two and three, in both record formats. It passes
-       with packets of three, four or seven words, and with two-word packets
-       behind a seven-word first one. The interface chapters allow data
-       packets of one to seven payload words, so the fault is the design's.
-       Other seeds pass with streams whose first packet has one or two
-       words, so the fault also depends on timing.
-   * - ``top_short_packets_small``
-     - The directed case for the fault above runs five streams of 328
-       records at divisor 13 over the tiles of type 3, one after another.
-       The streams with three-word packets and with a seven-word packet
-       followed by two-word ones pass. The third, with two-word packets,
-       shifts the first record of its second packet at the first strobe of
-       every tile. The log stops listing errors after 200, so the two
-       streams after it (one-word packets, and two- and three-word packets
-       with compare records) are not told apart there. Each of them failed
-       the same way when run alone in a case of its own.
-
 Mutant survivors
 ----------------
 

@@ -549,7 +549,9 @@ testbench drives packets at the hub port and attaches the tile model with its
 clock controller and repair chain. Expected values come from a model in the
 testbench that is written from the rules in this chapter. It covers double
 buffering at every divisor from 2 to 16 with the exact slot and window timing,
-load-only streams, random packet sizes and gaps, staggered capture offsets, a
+load-only streams, random packet sizes and gaps, packets of each size
+from one to seven words in both record formats at divisor 2 without a lost
+strobe, staggered capture offsets, a
 clock controller that never answers, answers late or answers after the window
 or timeout, capture at the global phase for periods of 1 to 64 cycles and
 windows shorter than the period, random masks, the fail log limit, fail queue holds under response

@@ -96,6 +96,12 @@ is not open, including data after its CLOSE, is dropped whole and counted in
 ``ERR_NO_STREAM``. Data may be sent before the stream is admitted and waits in
 the buffer. Data for an MBIST stream is handled like scan data.
 
+A data packet can follow its OPEN directly. Its header then waits one cycle at
+ingress, because the accepted OPEN clears the stream's slot pointers, pacing
+model and injection counters in the cycle after the command completes, and a
+slot taken in that cycle would be lost. The wait costs one cycle per OPEN and
+no throughput otherwise.
+
 Credits
 -------
 
@@ -604,7 +610,9 @@ run in every test.
        held on egress holding the resume, no pause marker for a scan stream
        whose end marker is out, an MBIST stream paused after its end marker,
        a pause chosen before the setup marker could leave and no admitted
-       event until it left, three rejected OPENs giving three events
+       event until it left, three rejected OPENs giving three events, and
+       four data packets of each size from one to seven words sent right
+       behind their OPEN, every packet injected in order
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
@@ -628,6 +636,19 @@ run in every test.
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
        repair-loaded responses, one credit per flit
+
+Data packets of one or two payload words once lost a stream's first packet.
+The port bridge passes on whole checked packets only, so such a packet sent
+right behind its OPEN reaches stream control in the cycle after the OPEN's
+last word. Its slot was taken in the cycle in which the open result cleared
+the stream's slots, so the second packet overwrote the first and the tiles
+started at the second packet's first record. The slot count then went
+out of step, and a later grant read a slot length that was never written.
+``top_short_packets_small`` and seed 8 of ``top_random_mix_small`` showed it.
+The one-cycle wait described under Data packets is the fix, and the bound
+checker asserts that no slot is taken while its stream's open result is
+applied, that every grant finds a written packet and that every freed slot
+was taken.
 
 The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router

@@ -42,8 +42,9 @@ Unit tests
    * - ``stream_ctrl``
      - Credits, pacing against the slot rule, one word per cycle into and out
        of the stream buffer, holds without credit, data for a closed stream,
-       the abort marker after a timeout (S2) and a slow and a fast stream on
-       one hub (S3).
+       the abort marker after a timeout (S2), a slow and a fast stream on
+       one hub (S3), and data packets of one to seven words right behind
+       their OPEN.
    * - ``governor_small``, ``governor_large``, ``governor_props_small``
      - Admission order, weight fit, disjoint tile sets, release on done, the
        completion timeout and the hold after it (S2), admission held until
@@ -72,10 +73,11 @@ Unit tests
      - Multicast and unicast delivery from the controller's port to every
        node port of both builds, with node stand-ins.
    * - ``node``
-     - Double buffering at every divisor, slot and window timing, staggered
-       capture at the global phase (S5), timeouts, masks, the fail log limit
-       and queue holds, done counts, registers, repair loads in every arrival
-       order, reset in mid-stream.
+     - Double buffering at every divisor, packets of one to seven words in
+       both record formats at divisor 2 without a lost strobe, slot and
+       window timing, staggered capture at the global phase (S5), timeouts,
+       masks, the fail log limit and queue holds, done counts, registers,
+       repair loads in every arrival order, reset in mid-stream.
    * - ``tile_model``
      - The testbench tile model's arithmetic against plain operators, its
        clock controller and its repair chain.
