@@ -1541,6 +1541,15 @@ module tb_node;
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
     end
+
+    // Set the expected bits of the failing records against the cells that their strobes
+    // shift out. The chain holds whatever the last stream left, and a record that happened
+    // to match would change the holds between two runs of one pair.
+    for (int unsigned index = 0; (index < failing_records) && (index < CHAIN_LENGTH); index++) begin
+      for (int unsigned channel = 0; channel < SCAN_CHANNELS; channel++) begin
+        records[index][SCAN_CHANNELS+channel] = !u_tile.u_core.cells_q[channel*CHAIN_LENGTH+index];
+      end
+    end
     build_stream(cfg, records, packets, unused_index, unused_records);
     $display("[%0d] stagger %s: divisor %0d, %0d records, shift count %0d, window %0d, period %0d, offsets %0d and %0d, start delay %0d",
              cycle, name, cfg.divisor, records.size(), cfg.shift_count, cfg.window, 1 << cfg.period_log2,
