@@ -642,13 +642,13 @@ The port bridge passes on whole checked packets only, so such a packet sent
 right behind its OPEN reaches stream control in the cycle after the OPEN's
 last word. Its slot was taken in the cycle in which the open result cleared
 the stream's slots, so the second packet overwrote the first and the tiles
-started at the second packet's first record. The slot count then went
-out of step, and a later grant read a slot length that was never written.
-``top_short_packets_small`` and seed 8 of ``top_random_mix_small`` showed it.
-The one-cycle wait described under Data packets is the fix, and the bound
-checker asserts that no slot is taken while its stream's open result is
-applied, that every grant finds a written packet and that every freed slot
-was taken.
+started at the second packet's first record. The stream's count of used
+slots went out of step as well, and with other streams beside it (seed 8 of
+``top_random_mix_small``) unknown values reached the controller's arbiters.
+``top_short_packets_small`` and that seed showed the fault, and both pass
+with the one-cycle wait described under Data packets. The bound checker
+asserts that no slot is taken while its stream's open result is applied, that
+every grant finds a written packet and that every freed slot was taken.
 
 The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router
