@@ -1293,19 +1293,19 @@ module tb_stream_ctrl;
   // Phase 11: data packets right behind their OPEN, one to seven payload words
   task automatic phase_open_data();
     int stream;
-    int packets_in;
+    int flits_before;
     $display("phase 11: data right behind OPEN, every payload size");
     egress_ready_percent = 100;
     mesh_credit_delay = 2;
     for (int words = 1; words <= MAX_PAYLOAD_FLITS; words++) begin
       stream = 1 + words;
-      packets_in = ingress_taken;
+      flits_before = ingress_taken;
 
       // Queue OPEN and four packets back to back, before admission
       send_open(stream, 13, fz_format_e'(words % 2), 41, 20, 1'b1);
       for (int packet = 0; packet < STREAM_START_CREDITS; packet++) send_data(stream, words, 1'b1);
       wait_ingress_empty();
-      check(ingress_taken - packets_in == 3 + STREAM_START_CREDITS * (words + 1),
+      check(ingress_taken - flits_before == 3 + STREAM_START_CREDITS * (words + 1),
             $sformatf("OPEN and %0d packets of %0d words taken", STREAM_START_CREDITS, words));
 
       // Admit, then keep sending against credits
