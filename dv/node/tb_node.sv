@@ -59,6 +59,7 @@ module tb_node;
     int unsigned      delay;
     int unsigned      packet_gap_max;
     bit               random_sizes;
+    int unsigned      packet_words;
     int unsigned      stall_percent;
     bit               check_timing;
     bit               read_during;
@@ -819,7 +820,8 @@ module tb_node;
     pause_index = 0;
     pause_records = 0;
     while (payload.size() != 0) begin
-      int unsigned size = cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
+      int unsigned size = (cfg.packet_words != 0) ? cfg.packet_words :
+                          cfg.random_sizes ? $urandom_range(1, PAYLOAD_WORDS) : PAYLOAD_WORDS;
       if ((cfg.pause_after != 0) && (packets.size() == cfg.pause_after + 1)) begin
         add_pause_markers(cfg, stream_bits.size() - payload.size() * 32, record_bits, packets, pause_index,
                           pause_records);
@@ -1284,6 +1286,7 @@ module tb_node;
     cfg.timeout = 0;
     cfg.packet_gap_max = 0;
     cfg.random_sizes = 1'b0;
+    cfg.packet_words = 0;
     cfg.stall_percent = 0;
     cfg.check_timing = 1'b1;
     cfg.read_during = 1'b0;
@@ -1316,6 +1319,18 @@ module tb_node;
       cfg.random_sizes = 1'b1;
       cfg.read_during = 1'b1;
       run_stream(cfg, "packet sizes");
+    end
+    for (int unsigned words = 1; words <= PAYLOAD_WORDS; words++) begin
+      cfg = base_stream(DIVISOR_MIN);
+      cfg.packet_words = words;
+      cfg.expect_no_lost = 1'b1;
+      run_stream(cfg, $sformatf("%0d-word packets", words));
+      cfg = base_stream(DIVISOR_MIN);
+      cfg.format = FORMAT_LOAD_ONLY;
+      cfg.records = cfg.shift_count * 6 + 3;
+      cfg.packet_words = words;
+      cfg.expect_no_lost = 1'b1;
+      run_stream(cfg, $sformatf("%0d-word load-only packets", words));
     end
     cfg = base_stream(3);
     cfg.shift_count = 0;
@@ -1523,6 +1538,15 @@ module tb_node;
         mask[channel] = (index < failing_records) || ($urandom_range(99) < cfg.mask_percent);
       end
       records.push_back({mask, 8'($urandom()), 8'($urandom())});
+    end
+
+    // Set the expected bits of the failing records against the cells that their strobes
+    // shift out. The chain holds whatever the last stream left, and a record that happened
+    // to match would change the holds between two runs of one pair.
+    for (int unsigned index = 0; (index < failing_records) && (index < CHAIN_LENGTH); index++) begin
+      for (int unsigned channel = 0; channel < SCAN_CHANNELS; channel++) begin
+        records[index][SCAN_CHANNELS+channel] = !u_tile.u_core.cells_q[channel*CHAIN_LENGTH+index];
+      end
     end
     build_stream(cfg, records, packets, unused_index, unused_records);
     $display("[%0d] stagger %s: divisor %0d, %0d records, shift count %0d, window %0d, period %0d, offsets %0d and %0d, start delay %0d",
