@@ -79,6 +79,14 @@ the TAP (seed 7), as M32 to M51. M13 and M28 left the table when the node's
 shifter was rewritten and M15 when the response sink's done words changed,
 and M52, M53 (node) and M54 (response sink) were drawn in their place with
 seeds 8 to 10.
+M12, M16, M20 and M22 left when the router's multicast unit and the
+governor's weight unit were rewritten, and M55 to M58 were drawn for the router
+and governor with seeds 11 to 13. M01 and M02 left when stream intake started
+holding a data packet behind its own OPEN and the register file began to
+decode in the setup phase, and M59 (stream control) and M60 (register file)
+were drawn in their place with seeds 14 and 15. ``dv/mutants/run.py M59 M60``
+at commit ``12ccc2d`` killed both with their unit tests (``stream_ctrl`` and
+``regs_large``).
 
 Running the check
 -----------------
