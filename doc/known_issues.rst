@@ -556,6 +556,27 @@ Targets
        and +390.4 ps setup and +17.3 ps hold at the fast corner, with the
        same shifter path as the worst. The hub's multicast ``pending_q`` is
        no longer among the ten worst paths at the slow corner.
+       ``make synth SYNTH_BLOCKS="cluster ctrl"`` at commit 12ccc2d, after
+       the branches above were merged with the change that gives the test
+       node its tile coordinates as ports: ``fz_ctrl`` has 285,184 cells and
+       meets 1.876 ns with 5.5 ps to spare by the layout estimate (latest path
+       ``clear_pick_valid_q`` to ``pausing_q``), misses it by 262.7 ps by the
+       fan-out estimate, and gives +106.0 ps setup at the slow corner without
+       wire load. ``fz_cluster_tile`` has 150,714 cells and misses by
+       372.6 ps (layout estimate) and 471.3 ps (fan-out estimate), with
+       -169.6 ps setup at the slow corner without wire load, every one of its
+       ten worst paths running from the hub's multicast ``base_ptr_q``
+       through the hub's credit into a router input's multicast and escape
+       request flags. The same run with only ``fz_node.sv``,
+       ``fz_node_resp.sv`` and ``fz_cluster_tile.sv`` put back to
+       coordinates as parameters (a trial, not committed) gave 152,434 cells,
+       -4 ps, -280.1 ps and +150.1 ps, the figures of commit 317316a. A trial
+       that only renamed a signal of ``fz_node_resp.sv`` gave the port
+       version's figures exactly. The logic after constant propagation is
+       the same in both forms, so the difference lies in how synthesis
+       builds the tile, and its cause was not found. The tile misses the
+       clock in both forms, and the port form, which the Verilator libraries
+       of the top-level testbench need, is the one committed.
 
 MBIST weaknesses
 ----------------
