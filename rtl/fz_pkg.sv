@@ -567,23 +567,20 @@ package fz_pkg;
     two   = '0;
     three = '0;
     four  = '0;
+
+    // Merge each position with the one a span below, whole words at a time.
+    // Written as shifts rather than a loop over bits, so that a simulator
+    // does not unroll thousands of bit assignments at every call.
     for (int span = 1; span < MEM_DATA_W; span = span * 2) begin
-      one_next   = one;
-      two_next   = two;
-      three_next = three;
-      four_next  = four;
-      for (int index = span; index < MEM_DATA_W; index++) begin
-        one_next[index] = one[index] | one[index-span];
-        two_next[index] = two[index] | two[index-span] | (one[index] & one[index-span]);
-        three_next[index] = three[index] | three[index-span] | (two[index] & one[index-span])
-                          | (one[index] & two[index-span]);
-        four_next[index] = four[index] | four[index-span] | (three[index] & one[index-span])
-                         | (two[index] & two[index-span]) | (one[index] & three[index-span]);
-      end
-      one   = one_next;
-      two   = two_next;
-      three = three_next;
-      four  = four_next;
+      one_next   = one | (one << span);
+      two_next   = two | (two << span) | (one & (one << span));
+      three_next = three | (three << span) | (two & (one << span)) | (one & (two << span));
+      four_next  = four | (four << span) | (three & (one << span)) | (two & (two << span))
+                 | (one & (three << span));
+      one        = one_next;
+      two        = two_next;
+      three      = three_next;
+      four       = four_next;
     end
     below.one   = {one[MEM_DATA_W-2:0], 1'b0};
     below.two   = {two[MEM_DATA_W-2:0], 1'b0};
