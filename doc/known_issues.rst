@@ -1090,9 +1090,10 @@ Weaknesses found by reasoning
        the chains shift at every clock, is predicted wrongly and counts as a
        miss.
    * - Diagnosis runs
-     - Under ``FZ_TILE_NETLIST`` every tile of the build runs the netlist, not
-       only tile (2, 1), because the tile model does not know its position.
-       Only tile (2, 1) has a stream and a fault.
+     - The netlist tile, (2, 1), is written twice, in the top-level testbench
+       and in the stream generator of the diagnosis cases. Moving it needs
+       both changed. A build where they differ fails to elaborate, because
+       the fault forces then name gates of an RTL core.
    * - Diagnosis runs
      - The faults sit on the generic gates of the last synthesis stage before
        mapping, not on the ASAP7 netlist of ``make synth``, because kyupy has

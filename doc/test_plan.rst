@@ -232,7 +232,8 @@ requests, repair chains and register values against it.
    * - ``diag_subset``
      - Ten stuck-at faults of the diagnosis list (every twentieth) on the
        netlist core of tile (2, 1), one boot and stream each, with fail logs
-       checked against kyupy's prediction.
+       checked against kyupy's prediction. The other 15 tiles run the RTL
+       core.
    * - ``top_budget_pause_large``
      - Three admitted streams and the budget lowered mid-pattern twice: the
        youngest pauses, then the next youngest, and each resumes in age order

@@ -59,6 +59,10 @@ synthesizable core, with ``fz_tile_core`` as its top.
    * - ``CAPTURE_DELAY``
      - 4
      - clock controller delay after elaboration, in cycles
+   * - ``NETLIST``
+     - 0
+     - 1 runs the gate netlist of the core (``fz_tile_core_gates``) in place
+       of the RTL core
 
 All tile ports are synchronous to ``clk``. ``rst_n`` is an active-low
 asynchronous reset.
@@ -505,10 +509,16 @@ Yosys's one-bit cells (``$_AND_``, ``$_NOT_``, ``$_XOR_``, ``$_BUF_`` and
 (``dv/diag/gate_model.py``). ``tools/README.rst`` says which synthesis stage
 it is and why the mapped netlist is not used.
 
-With ``FZ_TILE_NETLIST`` defined, ``fz_tile_model`` instantiates
-``fz_tile_core_gates`` in place of ``fz_tile_core``, so every tile of the
-build runs the netlist. The simulation models of the cells are in
-``dv/diag/fz_diag_gates.v``. Each data input of a cell passes through a wire
+With ``NETLIST`` set, ``fz_tile_model`` instantiates ``fz_tile_core_gates``
+in place of ``fz_tile_core``. The core then sits at ``g_netlist.u_core`` in
+the tile model, and the RTL core at ``g_rtl.u_core``. The top-level testbench
+sets ``NETLIST`` under ``FZ_TILE_NETLIST`` for tile (2, 1) alone, the tile
+that the diagnosis cases stream to, and every other tile runs the RTL core.
+The fault forces of ``dv/diag/run_diag.py`` name that tile too, so a build in
+which the two disagree fails to elaborate. The two blocks have different
+names, because Verilator resolves a hierarchical name into a generate block
+before it knows the parameter and finds no netlist gate under a shared name.
+The simulation models of the cells are in ``dv/diag/fz_diag_gates.v``. Each data input of a cell passes through a wire
 of its own (``a``, ``b``, ``d`` or ``r``), because forcing a port of a cell
 instance forces the whole net connected to it.
 

@@ -47,7 +47,7 @@ def inject_text(core, faults):
     forces = []
     releases = []
     for number, fault in enumerate(faults):
-        paths = [f"{tile}.u_core.{path}" for path in core.force_paths(fault)]
+        paths = [f"{tile}.g_netlist.u_core.{path}" for path in core.force_paths(fault)]
         forces.append(f"        {number}: begin")
         forces += [f"          force {path} = 1'b{fault.value};" for path in paths]
         forces.append("        end")

@@ -6,7 +6,8 @@ module fz_tile_model
 #(
     parameter logic             [3:0] TILE_TYPE     = 4'd0,
     parameter fz_capture_mode_e       CAPTURE_MODE  = CAPTURE_NORMAL,
-    parameter int unsigned            CAPTURE_DELAY = 4
+    parameter int unsigned            CAPTURE_DELAY = 4,
+    parameter bit                     NETLIST       = 1'b0
 ) (
     input  logic         clk,
     input  logic         rst_n,
@@ -41,20 +42,29 @@ module fz_tile_model
       .capture_ack  (capture_ack)
   );
 
-  // FZ_TILE_NETLIST puts the synthesized gate netlist of the core in its place
-`ifdef FZ_TILE_NETLIST
-  fz_tile_core_gates u_core (
-`else
-  fz_tile_core u_core (
-`endif
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .scan_in      (ctl.scan_in),
-      .scan_enable  (ctl.scan_enable),
-      .shift_strobe (ctl.shift_strobe),
-      .capture_pulse(capture_pulse),
-      .scan_out     (scan_out)
-  );
+  // Core, as RTL or as its synthesized gate netlist. The two blocks are named apart,
+  // because Verilator looks up the forced netlist pins before it knows NETLIST.
+  if (NETLIST) begin : g_netlist
+    fz_tile_core_gates u_core (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .scan_in      (ctl.scan_in),
+        .scan_enable  (ctl.scan_enable),
+        .shift_strobe (ctl.shift_strobe),
+        .capture_pulse(capture_pulse),
+        .scan_out     (scan_out)
+    );
+  end else begin : g_rtl
+    fz_tile_core u_core (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .scan_in      (ctl.scan_in),
+        .scan_enable  (ctl.scan_enable),
+        .shift_strobe (ctl.shift_strobe),
+        .capture_pulse(capture_pulse),
+        .scan_out     (scan_out)
+    );
+  end
 
   fz_tile_repair_chain u_repair_chain (
       .clk          (clk),

@@ -139,6 +139,14 @@ module fz_top_tb;
   int unsigned node_cycle;
   always @(posedge clk) node_cycle <= (dut.core_rst_n === 1'b1) ? node_cycle + 1 : 0;
 
+  // Tile (2, 1) runs the gate netlist of the core under FZ_TILE_NETLIST, because the
+  // diagnosis cases stream to that tile alone
+`ifdef FZ_TILE_NETLIST
+  localparam int unsigned NETLIST_TILE = 1 * TILE_GRID_DIM + 2;
+`else
+  localparam int unsigned NETLIST_TILE = NUM_TILES;
+`endif
+
   // Tiles and their monitors
   for (genvar tile = 0; tile < NUM_TILES; tile++) begin : g_tile
     logic scan_enable_q;
@@ -147,7 +155,9 @@ module fz_top_tb;
     logic readback_due_q;
     int unsigned readback_shifts;
 
-    fz_tile_model u_tile (
+    fz_tile_model #(
+      .NETLIST(tile == NETLIST_TILE)
+    ) u_tile (
       .clk  (clk),
       .rst_n(ctl.rst_n),
       .ctl  (tile_ctl[tile]),
