@@ -1545,7 +1545,7 @@ module tb_node;
     // to match would change the holds between two runs of one pair.
     for (int unsigned index = 0; (index < failing_records) && (index < CHAIN_LENGTH); index++) begin
       for (int unsigned channel = 0; channel < SCAN_CHANNELS; channel++) begin
-        records[index][SCAN_CHANNELS+channel] = !u_tile.u_core.cells_q[channel*CHAIN_LENGTH+index];
+        records[index][SCAN_CHANNELS+channel] = !u_tile.g_rtl.u_core.cells_q[channel*CHAIN_LENGTH+index];
       end
     end
     build_stream(cfg, records, packets, unused_index, unused_records);
