@@ -650,8 +650,8 @@ Checks that do not pass yet
        the mask loop of ``fz_fuse_merge.sv`` counts 0 in the small build,
        where half of each mask word lies past the last tile.
    * - Tests under Verilator
-     - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
-       model is built with warnings made non-fatal. The top-level models link
+     - Every manifest says ``verilator: yes``, and no model is built with
+       warnings made non-fatal. The top-level models link
        the test node and the tile core as Verilator libraries (see the test
        plan's Verilator chapter), and the UNOPTFLAT waivers of those builds
        are listed there. The last runs used
@@ -671,6 +671,10 @@ Checks that do not pass yet
        so did ``node`` (5 runs), after the node's coordinates became ports.
        The other unit manifests were not run again in this round. None of
        them instantiates the node or the mesh stand-in.
+       ``diag_subset`` passed under Verilator (seed 1, with
+       ``--exact diag_subset``) once only tile (2, 1) ran the gate netlist.
+       Its log held the same 610 fail entries as that of the default
+       simulator, and its build needed no waiver.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
@@ -683,11 +687,6 @@ Checks that do not pass yet
    * - ``fz_lz_roundtrip`` proof
      - Outside CI. Bounded at 30 steps, the largest depth that decided within
        5 minutes, see the formal proofs chapter.
-   * - ``diag_subset`` under Verilator
-     - Not run. Its manifest says ``verilator: no``. A Verilator build of the
-       small build with the gate netlist in all 16 tiles had not finished
-       elaborating after 27 minutes on a heavily loaded machine and was
-       stopped.
 
 Verilator models
 ----------------
@@ -723,6 +722,13 @@ row says otherwise.
      - 0.7 GB
      - 61, of which 59 passed
      - 0.7 to 15.4 s
+   * - ``fz_top_tb``, small, netlist tile (``diag_subset``)
+     - 194 s (112 s + 76 s), node
+       library 16 s, tile core
+       library 8 s
+     - 0.8 GB
+     - 1
+     - 48 s
    * - ``tb_mesh``, large (``mesh_large``)
      - 843 s (366 s + 442 s)
      - 3.5 GB
