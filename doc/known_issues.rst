@@ -675,8 +675,8 @@ Checks that do not pass yet
        ``--exact diag_subset``) once only tile (2, 1) ran the gate netlist.
        Its log held the same 610 fail entries as that of the default
        simulator, and its build needed no waiver. ``tile_model``,
-       ``top_boot_small`` and ``top_multicast_small`` passed again under
-       Verilator after that change (7 runs).
+       ``top_boot_small``, ``top_multicast_small`` and ``node`` passed again
+       under Verilator after that change (12 runs).
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
