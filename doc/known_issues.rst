@@ -671,8 +671,8 @@ Checks that do not pass yet
        the mask loop of ``fz_fuse_merge.sv`` counts 0 in the small build,
        where half of each mask word lies past the last tile.
    * - Tests under Verilator
-     - Every manifest except ``diag_subset`` says ``verilator: yes``, and no
-       model is built with warnings made non-fatal. The top-level models link
+     - Every manifest says ``verilator: yes``, and no model is built with
+       warnings made non-fatal. The top-level models link
        the test node and the tile core as Verilator libraries (see the test
        plan's Verilator chapter), and the UNOPTFLAT waivers of those builds
        are listed there. The last runs used
@@ -692,6 +692,12 @@ Checks that do not pass yet
        so did ``node`` (5 runs), after the node's coordinates became ports.
        The other unit manifests were not run again in this round. None of
        them instantiates the node or the mesh stand-in.
+       ``diag_subset`` passed under Verilator (seed 1, with
+       ``--exact diag_subset``) once only tile (2, 1) ran the gate netlist.
+       Its log held the same 610 fail entries as that of the default
+       simulator, and its build needed no waiver. ``tile_model``,
+       ``top_boot_small``, ``top_multicast_small`` and ``node`` passed again
+       under Verilator after that change (12 runs).
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
@@ -704,11 +710,6 @@ Checks that do not pass yet
    * - ``fz_lz_roundtrip`` proof
      - Outside CI. Bounded at 30 steps, the largest depth that decided within
        5 minutes, see the formal proofs chapter.
-   * - ``diag_subset`` under Verilator
-     - Not run. Its manifest says ``verilator: no``. A Verilator build of the
-       small build with the gate netlist in all 16 tiles had not finished
-       elaborating after 27 minutes on a heavily loaded machine and was
-       stopped.
 
 Verilator models
 ----------------
@@ -744,6 +745,13 @@ row says otherwise.
      - 0.7 GB
      - 61, of which 59 passed
      - 0.7 to 15.4 s
+   * - ``fz_top_tb``, small, netlist tile (``diag_subset``)
+     - 194 s (112 s + 76 s), node
+       library 16 s, tile core
+       library 8 s
+     - 0.8 GB
+     - 1
+     - 48 s
    * - ``tb_mesh``, large (``mesh_large``)
      - 843 s (366 s + 442 s)
      - 3.5 GB
@@ -1111,9 +1119,10 @@ Weaknesses found by reasoning
        the chains shift at every clock, is predicted wrongly and counts as a
        miss.
    * - Diagnosis runs
-     - Under ``FZ_TILE_NETLIST`` every tile of the build runs the netlist, not
-       only tile (2, 1), because the tile model does not know its position.
-       Only tile (2, 1) has a stream and a fault.
+     - The netlist tile, (2, 1), is written twice, in the top-level testbench
+       and in the stream generator of the diagnosis cases. Moving it needs
+       both changed. A build where they differ fails to elaborate, because
+       the fault forces then name gates of an RTL core.
    * - Diagnosis runs
      - The faults sit on the generic gates of the last synthesis stage before
        mapping, not on the ASAP7 netlist of ``make synth``, because kyupy has
