@@ -122,7 +122,10 @@ module fz_tap_ctrl
     end
   end
 
-  assign tdo = tdo_q;
-  assign tdo_en = tdo_en_q;
+  // Hold both outputs low while the reset is low. A reset that is low from the
+  // start of simulation gives the output flops no edge, and they would show their
+  // start values until the first falling edge of tck.
+  assign tdo = tdo_q && tap_rst_n;
+  assign tdo_en = tdo_en_q && tap_rst_n;
 
 endmodule
