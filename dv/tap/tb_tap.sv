@@ -869,10 +869,17 @@ module tb_tap;
     tms = 1'b1;
     tdi = 1'b0;
 
+    // Check the outputs with trst_n low from the start, before any edge of tck
+    trst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.1;
+    $display("[%0d] tdo and tdo_en with trst_n low from the start", tck_count);
+    check(tdo === 1'b0 && tdo_en === 1'b0,
+          $sformatf("tdo %b tdo_en %b with trst_n low from the start", tdo, tdo_en));
+
     // Give both resets a falling edge whatever the start state
     trst_n = 1'b1;
-    rst_n = 1'b1;
-    #0.2;
+    #0.1;
     trst_n = 1'b0;
     rst_n  = 1'b0;
     repeat (3) @(posedge tck);
