@@ -595,7 +595,9 @@ module tb_tap;
     check(!reg_mem.exists(16'h0030) || (reg_mem[16'h0030] != 32'hcafe_0001),
           "the access had no effect");
 
-    // Reset while an access is in flight
+    // Reset while an access is in flight. The reset falls about 70 core cycles
+    // after the access starts, so the register file is held for at least 1,000.
+    reg_delay_min = 1000;
     reg_delay_max = 2000;
     access_scan(access_bits(1'b1, 1'b1, 16'h0034, 32'hcafe_0002), result);
     idle(6);
@@ -605,6 +607,7 @@ module tb_tap;
     idle(6);
     access_scan(access_bits(1'b0, 1'b0, 16'h0, 32'h0), result);
     check(!result.busy && result.error, "access cut by a core reset ends with the error status");
+    reg_delay_min = 0;
     reg_delay_max = 6;
     reg_log = {};
     idle(20);
