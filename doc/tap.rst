@@ -218,8 +218,9 @@ Checking the TAP
 The unit test ``dv/tap/tap.test`` (``make test TEST_FLAGS=tap``) drives
 ``tck`` at 50 MHz against ``clk`` at 533 MHz and compares the TAP with a state
 machine model written from the standard, a register file model and a bridge
-model. It covers every state transition, the five-``tms`` reset from every
-state, IDCODE after both resets, the IR capture value, BYPASS and every
+model. It covers ``tdo`` and ``tdo_en`` with ``trst_n`` low from the start,
+every state transition, the five-``tms`` reset from every state, IDCODE after
+both resets, the IR capture value, BYPASS and every
 unused code, reads, writes, refused and ignored accesses, accesses while the
 core is in reset and around its release, packet order with last and abandon,
 the FIFO full case with its drop count, ``trst_n`` during an access and during
@@ -240,3 +241,9 @@ until the first ``tck`` edge, where their checkers saw Gray pointers out of
 step. The flops behind a synchronizer whose output is low from the start still
 keep their start values until their first clock edge, but the TAP's and the
 FIFOs' checkers are held off by the low reset until then.
+
+The controller gates ``tdo`` and ``tdo_en`` with its reset in the same way, so
+both are low whenever ``trst_n`` is low. Their flops change on the falling
+edge of ``tck``, and a reset that is low from the start of simulation gives
+them no edge, so they would show their start values until the first falling
+edge of ``tck``.
