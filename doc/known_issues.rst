@@ -49,40 +49,6 @@ Failing tests
        other response traffic. The same case without fail entries
        (``top_budget_decrease_quiet_large``) stays within the bound at every
        decrease.
-   * - ``top_random_state_small`` seed 4, under Verilator only
-     - Seed 3 failed with seed 4 until the reset synchronizer's output was
-       gated with its input. In silicon an asynchronous reset that is low from
-       power-up holds the flops in reset, but a flop modelled with an edge in
-       its sensitivity list sees no falling edge of such an input. Under
-       Verilator every variable starts from a random value, so the
-       synchronizer's output could start high while its input was low, and
-       the logic behind it ran unreset until the first edge of its own clock. A waveform of the TAP with the top level's reset
-       synchronizers, in a harness (not kept) that starts them as the
-       top-level testbench does (seed 1), shows the TAP response FIFO's
-       write-side synchronizer at 11 with its input low from time 0, so its
-       checker judged random Gray and binary pointers at the first ``clk``
-       edge. Of 40 seeds of that harness, 20 failed a FIFO or TAP checker at
-       the first ``clk`` or ``tck`` edge. The synchronizer's output is now
-       gated with its input, so it is low whenever the input is low, and the
-       same 40 seeds and 60 more passed. ``tb_fz_clock_reset`` now checks
-       eight synchronizers whose input is low from the start and fails all
-       three seeds on the old synchronizer under both simulators. Under the
-       default simulator, ``top_random_state_small`` (seeds 3, 4 and 5),
-       ``top_reset_small`` and every other small top-level reset and TAP
-       manifest passed with the fix, and so did ``tap``, ``fz_async_fifo`` and
-       ``fz_clock_reset`` under both simulators. The small top-level model was
-       then rebuilt under Verilator with the build options of
-       ``dv/run_tests.py`` and run by hand with the ``reset_small`` case on
-       seeds 1 to 20. Every seed passed except seed 4, so the Gray pointer
-       failures (seed 3 and the others of the earlier 8) are gone. Seed 4
-       still fails the driver's check that ``tdo`` and ``tdo_en`` are low 1 ns
-       after its first TAP reset, at cycle 0. Declaring ``tck`` with a start
-       value of 0, so that it has no edge at time 0, was tried and not kept:
-       of seeds 1 to 12 (the run was stopped there), seeds 3, 4 and 7 failed
-       the same check at cycle 0, so the time-0 edge of ``tck`` is not the
-       cause. The output flops of the TAP controller and the order of the
-       time-0 processes under Verilator are the next things to look at with a
-       waveform.
 
 Mutant survivors
 ----------------
@@ -821,6 +787,50 @@ Weaknesses found by reasoning
        hierarchical name from the top-level testbench under Verilator.
        Coverage through a library was seen on a small example only, not on
        the project's coverage flow.
+   * - TAP start under Verilator
+     - ``top_random_state_small`` and ``top_random_mix_small`` failed on seed
+       4 under Verilator, at the top-level testbench's check that ``tdo`` and
+       ``tdo_en`` are low 1 ns after its first TAP reset. Two things met. The
+       controller's reset is the gated output of the TAP reset synchronizer,
+       and under Verilator that output can start low, or ``trst_n`` can
+       start low, so setting ``trst_n`` low at time 0 gives the controller no
+       falling reset edge. The ``tdo`` and ``tdo_en`` flops then keep their
+       random start values until the first falling edge of ``tck`` at 20 ns.
+       The testbench's TAP interface also holds its own copy of ``tck`` with
+       its own start value. When that copy starts at 1 it falls at time 0, and
+       the TAP driver makes its check at 1 ns, before any edge of ``tck``. A
+       model built with a trace changes the start values, so its seed 4
+       passed, and seeds 10, 18 and 23 of that model failed the same check
+       (40 seeds of the ``reset_small`` case). The waveform of seed 10 shows
+       ``trst_n`` and the controller's reset low from time 0, ``tdo_q`` and
+       ``tdo_en_q`` at 1, the controller in Exit1-IR until the first rising
+       edge of ``tck`` and both outputs low from the first falling edge.
+       IEEE 1149.1 puts the controller in Test-Logic-Reset while ``trst_n``
+       is low, where ``tdo`` is inactive, so the check stands. The controller
+       now gates ``tdo`` and ``tdo_en`` with its reset (see the TAP chapter's
+       notes), which in silicon changes nothing, and the TAP unit test checks
+       both outputs with ``trst_n`` low from the start, before any edge of
+       ``tck``. Under Verilator, with the model built by
+       ``dv/run_tests.py``, every seed of ``top_random_mix_small`` (1 to 8),
+       ``top_random_state_small`` (3 to 5) and ``top_reset_small`` (1 and 2)
+       passed, and so did the ``reset_small`` case run by hand on seeds 1 to
+       40, which covers ``top_random_state_small`` seeds 1 to 5. A harness
+       (not kept) of the synchronizer and the controller, started as the
+       testbench starts them, failed the check on 19 of 200 seeds before the
+       gate and on none after it. With the old controller the new unit
+       check failed on seed 15 of seeds 1 to 20. The unit test passed on
+       seeds 1 to 40 under Verilator once its access cut by a core reset was
+       held at least 1,000 core cycles, because on seed 7 the access had
+       finished before the reset. Under the default simulator ``tap``,
+       ``fz_async_fifo``, ``fz_clock_reset`` and every small top-level TAP
+       and reset manifest passed (``make test`` with ``top_tap top_reset
+       top_random_state top_boot_reset top_budget_reset``). The other flops of the TAP still keep their start values until their
+       first ``tck`` edge when the reset gives them no edge. Both
+       testbenches hold the core reset low past that edge, so no core-clock
+       logic reads them before then, and the low reset holds the checkers
+       off.
+       The TAP driver's first step falls at time 0 or at 20 ns, depending on
+       the start value of the interface's copy of ``tck``.
    * - Redundancy analysis CAM
      - The row and column values are written on every fail into the lowest
        free entry, the target entry's open slots and the must-repair row
