@@ -817,7 +817,10 @@ Weaknesses found by reasoning
        40, which covers ``top_random_state_small`` seeds 1 to 5. A harness
        (not kept) of the synchronizer and the controller, started as the
        testbench starts them, failed the check on 19 of 200 seeds before the
-       gate and on none after it. With the old controller the new unit
+       gate and on none after it. The traced model, rebuilt with the gate,
+       passed on all 40 seeds. Its seeds 10, 18 and 23 start as before with
+       ``tdo_q`` or ``tdo_en_q`` at 1, and the waveforms show ``tdo`` and
+       ``tdo_en`` low from time 0. With the old controller the new unit
        check failed on seed 15 of seeds 1 to 20. The unit test passed on
        seeds 1 to 40 under Verilator once its access cut by a core reset was
        held at least 1,000 core cycles, because on seed 7 the access had
