@@ -595,7 +595,9 @@ module tb_tap;
     check(!reg_mem.exists(16'h0030) || (reg_mem[16'h0030] != 32'hcafe_0001),
           "the access had no effect");
 
-    // Reset while an access is in flight
+    // Reset while an access is in flight. The reset falls about 70 core cycles
+    // after the access starts, so the register file is held for at least 1,000.
+    reg_delay_min = 1000;
     reg_delay_max = 2000;
     access_scan(access_bits(1'b1, 1'b1, 16'h0034, 32'hcafe_0002), result);
     idle(6);
@@ -605,6 +607,7 @@ module tb_tap;
     idle(6);
     access_scan(access_bits(1'b0, 1'b0, 16'h0, 32'h0), result);
     check(!result.busy && result.error, "access cut by a core reset ends with the error status");
+    reg_delay_min = 0;
     reg_delay_max = 6;
     reg_log = {};
     idle(20);
@@ -869,10 +872,17 @@ module tb_tap;
     tms = 1'b1;
     tdi = 1'b0;
 
+    // Check the outputs with trst_n low from the start, before any edge of tck
+    trst_n = 1'b0;
+    rst_n = 1'b1;
+    #0.1;
+    $display("[%0d] tdo and tdo_en with trst_n low from the start", tck_count);
+    check(tdo === 1'b0 && tdo_en === 1'b0,
+          $sformatf("tdo %b tdo_en %b with trst_n low from the start", tdo, tdo_en));
+
     // Give both resets a falling edge whatever the start state
     trst_n = 1'b1;
-    rst_n = 1'b1;
-    #0.2;
+    #0.1;
     trst_n = 1'b0;
     rst_n  = 1'b0;
     repeat (3) @(posedge tck);
