@@ -210,7 +210,8 @@ once.
        load.
    * - ``top_small``
      - 61 runs, 59 passed, seeds 3 and 4 of ``top_random_state_small``
-       failed as under plain Verilator (see the known issues)
+       failed as under plain Verilator at the time (since fixed, see the
+       known issues)
      - 1,424 s for the model, most of it spent waiting for a build slot
        (Verilation 175 s, C++ 470 s), and 282 s for the runs
    * - ``mesh``

@@ -1,5 +1,6 @@
 Known issues
-=====
+============
+
 This list holds every failing test, missed or unmeasured target, feature not
 yet built and weakness found by reasoning. Each entry gives its reason. A
 failing test listed here is also named in ``dv/known_failures.txt``, so it is
@@ -612,11 +613,12 @@ Checks that do not pass yet
        55 minutes for a build slot and was stopped. The ``response_subtype`` group therefore has no valid hit of a
        paused response or of a write acknowledge at egress yet. The mesh
        part's builds waited for a build slot and were not measured, and the
-       large build's top-level part needs its model to fit in memory. The ``top_small``
-       part fails its run check on seeds 3 and 4 of
-       ``top_random_state_small``, listed under failing tests, which
-       ``dv/known_failures.txt`` does not name because they pass under the
-       default simulator. The wall time of a whole run is not known, so the
+       large build's top-level part needs its model to fit in memory. In that run the ``top_small``
+       part failed its run check on seeds 3 and 4 of
+       ``top_random_state_small``, which failed under plain Verilator too
+       until the reset synchronizer and the TAP outputs were gated with their
+       resets (see the TAP start row under weaknesses). The part was not run
+       again after those changes. The wall time of a whole run is not known, so the
        half-hour aim is not shown. These reachable lines are never reached:
        the token count saturation of ``fz_compressor.sv``; in
        ``fz_fuse_prog.sv`` a failed word while the marker, the mask, the
@@ -650,8 +652,9 @@ Checks that do not pass yet
        The model built in 676 s with a peak of 2.7 GB, where the flat build
        had been killed at 14.3 GB before it wrote any C++. The 35 top-level
        manifests of the small build passed on every seed (59 runs) except
-       ``top_random_state_small`` seeds 3 and 4, which failed as listed
-       under failing tests. A first run with the node library started from
+       ``top_random_state_small`` seeds 3 and 4, which failed at the TAP's
+       start until the reset synchronizer and the TAP outputs were gated with
+       their resets (see the TAP start row under weaknesses). A first run with the node library started from
        random values failed seed 2 of every small manifest at time 0, which
        the test plan's Verilator chapter explains.
        ``mesh_small`` and ``mesh_large`` passed on every seed (5 runs), and
@@ -786,9 +789,11 @@ row says otherwise.
      - at most 8.1 s
    * - ``fz_top_tb``, small (``top_random_mix_small``,
        ``top_short_packets_small``)
-     - not built with the testbench's ``{seed}`` case path yet
-     - none
-     - none
+     - the small model above
+     - as above
+     - 10, all passed with the TAP output gate (seed 4 of
+       ``top_random_mix_small`` failed at cycle 0 before it)
+     - 27 s to 38 s
    * - ``tb_regs``, ``tb_resp_sink``, ``tb_lz_decoder``, ``tb_lz_roundtrip``,
        ``fz_sram_tb`` and the five primitive testbenches
      - 11 s to 27 s each
