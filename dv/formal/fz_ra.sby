@@ -6,7 +6,7 @@ depth 13
 abc bmc3
 
 [script]
-read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_node_ra_cam.sv fz_node_ra_cover.sv fz_ra_formal.sv --top fz_ra_formal
+read_slang --no-synthesis-define --unroll-limit=100000 -DFORMAL fz_pkg.sv fz_node_ra_cam.sv fz_node_ra_cover.sv fz_ra_formal.sv --top fz_ra_formal
 prep -top fz_ra_formal
 
 [files]
