@@ -47,7 +47,17 @@ module fz_governor_props
   input logic [BUDGET_W-1:0]              resume_weight_q,
   input logic [STREAM_W-1:0]              timeout_stream,
   input logic [BUDGET_W-1:0]              scan_weight_q,
-  input logic [BUDGET_W-1:0]              weight_result_q
+  input logic [BUDGET_W-1:0]              weight_result_q,
+  input logic [BUDGET_W-1:0]              regs_budget,
+  input logic [BUDGET_W-1:0]              target_q,
+  input logic                             budget_pending_q,
+  input logic [STREAMS-1:0]               weight_ok_q,
+  input logic [STREAMS-1:0]               end_injected_q,
+  input logic                             scan_eligible_q,
+  input logic                             scan_pausing_q,
+  input logic [STREAMS-1:0]               scan_onehot_q,
+  input logic [STREAMS-1:0]               complete_pick_onehot_q,
+  input logic [STREAMS-1:0]               clear_pick_onehot_q
 );
 
   // Largest weight the weight unit can give: an 8-bit tile weight times every tile
@@ -79,6 +89,13 @@ module fz_governor_props
   logic [STREAMS-1:0] opened;
   logic [STREAMS-1:0] known;
   logic [STREAMS-1:0] in_error;
+  logic               budget_before_valid_q;
+  logic [BUDGET_W-1:0] budget_before_q;
+  logic               target_copied;
+  logic               pending_current;
+  logic               weight_ok_current;
+  logic               scan_current;
+  logic               release_onehot_current;
 
   // Count charged and pausing streams
   always_comb begin
@@ -233,6 +250,54 @@ module fz_governor_props
                        && (queue_write_ptr_q == queue_read_ptr_q + QUEUE_PTR_W'(queue_count_q));
   assign streams_placed = (&placed_once) && (&placed_queued);
 
+  // Keep the budget of the cycle before
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      budget_before_valid_q <= 1'b0;
+      budget_before_q <= '0;
+    end else begin
+      budget_before_valid_q <= 1'b1;
+      budget_before_q <= regs_budget;
+    end
+  end
+
+  // Registered copies of the budget compares
+  assign target_copied = !budget_before_valid_q || (target_q == budget_before_q);
+  assign pending_current = (budget_pending_q == (target_q < live_q));
+
+  always_comb begin
+    weight_ok_current = 1'b1;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (weight_ok_q[stream] != (weight_q[stream] <= live_q)) begin
+        weight_ok_current = 1'b0;
+      end
+    end
+  end
+
+  // Release picks carry the one-hot of their stream
+  assign release_onehot_current = (!complete_pick_valid_q
+                                   || (complete_pick_onehot_q
+                                       == (STREAMS'(1) << complete_pick_stream_q)))
+                               && (!clear_pick_valid_q
+                                   || (clear_pick_onehot_q == (STREAMS'(1) << clear_pick_stream_q)));
+
+  // An eligible timeout names its stream by a one-hot, and the stream is still in the state
+  // the join stage saw. A timeout in the cycle before may have moved it to error when the
+  // join and the last stage held the same stream, which only the scan order rules out.
+  logic scan_state_seen;
+  logic scan_held_error;
+
+  assign scan_state_seen = ((state_q[timeout_stream] == STREAM_ADMITTED)
+                            && end_injected_q[timeout_stream])
+                        || (state_q[timeout_stream] == STREAM_PAUSING);
+  assign scan_held_error = (state_q[timeout_stream] == STREAM_ERROR) && held_q[timeout_stream];
+  assign scan_current = !scan_eligible_q
+                     || ((scan_onehot_q == (STREAMS'(1) << timeout_stream))
+                         && (scan_held_error
+                             || (scan_state_seen
+                                 && (scan_pausing_q
+                                     == (state_q[timeout_stream] == STREAM_PAUSING)))));
+
 `ifdef FORMAL
   // The totals are proved in four parts, each taking all four as held in the cycle before
   // and showing its own for the cycle after. Together the parts show that the four hold
@@ -294,6 +359,11 @@ module fz_governor_props
       a_age_order: assume (age_order);
       a_pick_weights: assume (pick_weights);
       a_weights_in_range: assume (weights_in_range);
+      a_target_copied: assume (target_copied);
+      a_pending_current: assume (pending_current);
+      a_weight_ok_current: assume (weight_ok_current);
+      a_scan_current: assume (scan_current);
+      a_release_onehot: assume (release_onehot_current);
 `else
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
@@ -304,6 +374,11 @@ module fz_governor_props
       f_age_order: assert (age_order);
       f_pick_weights: assert (pick_weights);
       f_weights_in_range: assert (weights_in_range);
+      f_target_copied: assert (target_copied);
+      f_pending_current: assert (pending_current);
+      f_weight_ok_current: assert (weight_ok_current);
+      f_scan_current: assert (scan_current);
+      f_release_onehot: assert (release_onehot_current);
 `endif
       // The weight unit's result is cut free in the proofs, within the unit's range
       a_weight_result: assume (32'(weight_result_q) <= WEIGHT_LIMIT);
@@ -329,6 +404,11 @@ module fz_governor_props
   p_total_at_most_live: assert property (@(posedge clk) disable iff (!rst_n)
                                          32'(total_q) <= 32'(live_q));
   p_weights_in_range: assert property (@(posedge clk) disable iff (!rst_n) weights_in_range);
+  p_target_copied: assert property (@(posedge clk) disable iff (!rst_n) target_copied);
+  p_pending_current: assert property (@(posedge clk) disable iff (!rst_n) pending_current);
+  p_weight_ok_current: assert property (@(posedge clk) disable iff (!rst_n) weight_ok_current);
+  p_scan_current: assert property (@(posedge clk) disable iff (!rst_n) scan_current);
+  p_release_onehot: assert property (@(posedge clk) disable iff (!rst_n) release_onehot_current);
   p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
                                     32'(weight_result_q) <= WEIGHT_LIMIT);
 `endif
@@ -371,7 +451,17 @@ bind fz_governor fz_governor_props u_props (
   .resume_weight_q       (resume_weight_q),
   .timeout_stream        (timeout_stream),
   .scan_weight_q         (scan_weight_q),
-  .weight_result_q       (u_weight.result_weight_q)
+  .weight_result_q       (u_weight.result_weight_q),
+  .regs_budget           (regs_ctrl_cfg.budget),
+  .target_q              (target_q),
+  .budget_pending_q      (budget_pending_q),
+  .weight_ok_q           (weight_ok_q),
+  .end_injected_q        (end_injected_q),
+  .scan_eligible_q       (scan_eligible_q),
+  .scan_pausing_q        (scan_pausing_q),
+  .scan_onehot_q         (scan_onehot_q),
+  .complete_pick_onehot_q(complete_pick_onehot_q),
+  .clear_pick_onehot_q   (clear_pick_onehot_q)
 );
 
 `endif
