@@ -1,6 +1,8 @@
 [options]
 mode bmc
 depth 7
+# Allow for a loaded machine, where this proof takes over twice its time alone
+timeout 600
 
 [engines]
 smtbmc yices

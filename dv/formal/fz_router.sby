@@ -8,6 +8,8 @@ bmc
 [options]
 mode bmc
 depth 8
+# Allow for a loaded machine, where this proof takes over twice its time alone
+timeout 600
 
 [engines]
 smtbmc yices

@@ -52,23 +52,40 @@ scope_of() {
   fi
 }
 
+# A proof may set a longer time limit of its own in its options.
+# A proof with its own limit stops itself and writes a TIMEOUT status.
+own_limit_of() {
+  awk '$1 == "timeout" { print $2; exit }' "$1"
+}
+
 # Run one proof and write its result line
 run_proof() {
-  local name=$1 work="$build_dir/$1" start code seconds verdict note scope
+  local name=$1 work="$build_dir/$1" start code seconds verdict note scope limit outer own
   scope=$(scope_of "$formal_dir/$name.sby")
+  limit=$time_limit
+  outer=$time_limit
+  own=$(own_limit_of "$formal_dir/$name.sby")
+  if [ -n "$own" ] && [ "$own" -gt "$time_limit" ]; then
+    limit=$own
+    # Leave SymbiYosys a minute past its own limit to write its status
+    outer=$((own + 60))
+  fi
   start=$(date +%s)
   (cd "$formal_dir" \
-    && "${wrapper[@]}" timeout "$time_limit" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
+    && "${wrapper[@]}" timeout "$outer" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
 
   # Read the verdict SymbiYosys writes, and treat anything else as a failure
   verdict=UNKNOWN
   if [ $code -eq 124 ]; then
-    note="time-out after ${time_limit} s"
+    note="time-out after ${limit} s"
   elif [ -f "$work/status" ]; then
     verdict=$(awk '{ print $1; exit }' "$work/status")
     note="log build/formal/$name.out"
+    if [ "$verdict" = TIMEOUT ]; then
+      note="time-out after ${limit} s"
+    fi
   else
     note="no status written (exit $code), log build/formal/$name.out"
   fi
@@ -80,7 +97,7 @@ run_proof() {
     > "$build_dir/$name.result"
 }
 
-echo "running ${#proofs[@]} proofs, $jobs at a time, ${time_limit} s each at most"
+echo "running ${#proofs[@]} proofs, $jobs at a time, ${time_limit} s each unless a proof sets more"
 start_all=$(date +%s)
 rm -f "$build_dir"/*.result
 
