@@ -35,7 +35,8 @@ expires, a missing tool or a missing status file counts as a failure.
      - Meaning
    * - ``FORMAL_TIMEOUT``
      - 300
-     - time limit of each proof in seconds
+     - time limit of each proof in seconds, unless its ``.sby`` file sets a
+       longer ``timeout`` in its options
    * - ``FORMAL_JOBS``
      - 2
      - proofs run at the same time
@@ -112,14 +113,20 @@ Budget values, timeouts, done responses and end markers are otherwise
 unconstrained, including done responses for streams that are not admitted and
 end markers for streams that are still queued.
 
+The registered budget target, pending flag and weight compares, and the
+one-hots of the release and timeout picks, are not cut. They are tied to the
+state they copy by the last five structural invariants, without which the
+induction step starts from states in which they disagree.
+
 The proofs' script cuts four groups of signals free: the completion timeout
 flags, the pass counts of the aging rule, the outputs of the tile table and the
 results of the weight unit. A cut signal can take any value in any cycle, which
 includes every value the logic could give it, so a pass holds for the real
 logic as well. The weight result is kept within the weight unit's own range, an
 8-bit tile weight times the number of tiles (1,020 at this size), which the
-simulation twin asserts on the real signal. The cuts take the model from 865
-to 543 flip-flop bits, as counted by Yosys's ``stat`` after the script.
+simulation twin asserts on the real signal. The cuts take the model from 900
+to 578 flip-flop bits, counted over the flattened model after the script, the
+harness and the property module included.
 
 .. list-table::
    :header-rows: 1
@@ -169,8 +176,25 @@ to 543 flip-flop bits, as counted by Yosys's ``stat`` after the script.
        to
    * - ``weights_in_range``
      - every stream weight is within the weight unit's range
+   * - ``target_copied``
+     - the registered budget target is the ``BUDGET`` field of the register
+       file one cycle earlier
+   * - ``pending_current``
+     - the registered pending flag is set exactly when the target is below the
+       live budget
+   * - ``weight_ok_current``
+     - each stream's registered weight compare is set exactly when its weight
+       is at most the live budget
+   * - ``release_onehot``
+     - the one-hot of a valid release pick, by completion or by a state word
+       write, is that of its stream number
+   * - ``scan_current``
+     - while the completion timeout's join stage holds an eligible stream, its
+       one-hot is that of the last stage's stream, and that stream is admitted
+       with its end marker injected or is pausing, with the registered pausing
+       flag equal to its state, or it is held in ``ERROR``
 
-The last eight are the structural invariants. The concurrent forms of every
+The fourteen from ``complete_charged`` on are the structural invariants. The concurrent forms of every
 property are run in simulation by the ``governor_props_small`` test, which
 binds ``fz_governor_props`` into the governor testbench of the small build (64
 streams, 16 tiles).
@@ -194,7 +218,9 @@ the whole packet, and the sinks return a credit only for a flit they hold.
 ``fz_router`` checks the framing and order of every packet as a bounded check
 of depth 8 from reset: heads only between packets, body flits in order and from
 their own packet, and the tail on flit ``length``. Order needs invariants over
-the contents of every buffer slot, which the induction does not have yet.
+the contents of every buffer slot, which the induction does not have yet. The
+check takes about 140 s alone and more than twice that on a loaded machine, so
+its ``.sby`` file sets a time limit of 10 minutes.
 
 Both proofs replace the clock gates of the input ports by a pass-through, so
 every input port is clocked every cycle. The gates are covered by the router
@@ -247,8 +273,9 @@ The router link properties are bound into the four routers as well.
 
 The proof runs on one clock, with the clock gates replaced by a pass-through as
 in the router proofs, so each step is one cycle. It is a bounded check of
-depth 7 from reset (steps 0 to 6), the largest that decided within 5 minutes
-on the loaded machine. Every property above is checked on every trace of that
+depth 7 from reset (steps 0 to 6), which takes about 130 s alone. Depth 8
+was undecided after 5 minutes. Like the router check, it has a time limit of
+10 minutes of its own to allow for a loaded machine. Every property above is checked on every trace of that
 length, which lets a flit injected in the first cycle after reset cross one
 router and reach the next. ``delivered`` can fire only for a flit that has
 waited ``DELIVERY_BOUND`` (24) cycles, which no trace of 7 cycles reaches, so
@@ -307,7 +334,9 @@ bmc3`` engine. Five fails on consecutive cycles reach the verdict at step 13,
 so the proof covers every trace of up to four fails and not five. The
 exhaustive search over the spares (16 row sets times 32 column sets) is
 combinational, and the solver has to show it equal to the CAM and cover for
-every set of fails, which is what makes the last step slow.
+every set of fails, which is what makes the last step slow. The prefix count
+in the package unrolls past the front end's default loop limit at this size,
+so the script raises the limit.
 
 Simulation twins
 ----------------
@@ -499,6 +528,16 @@ Known gaps
   in a counterexample that came from the wrapper, whose watched tag was read
   as a free input on every cycle. The wrapper now reads it once per trace.
 * The redundancy analysis proof covers up to four fails, not five.
+* ``scan_current`` allows the stream of an eligible timeout to be held in
+  ``ERROR``. A timeout in the cycle before would have moved it there if the
+  join stage and the last stage of the scan held the same stream, which only
+  the order of the scan rules out, and a length-1 induction does not see that
+  order. In such a state a timeout of a pausing stream would be counted a
+  second time by the totals, so the sum parts cannot be closed on the
+  structural invariants as they stand. A counter of the cycles since reset in
+  the property module, with the scan's stream numbers tied to it, would give
+  the order but not the missing link, that no stream is admitted within the
+  first five cycles.
 * The round trip is bounded at 30 steps, which covers neither every message
   nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
   reading of the encoder and decoder.
