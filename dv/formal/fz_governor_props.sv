@@ -7,7 +7,9 @@ module fz_governor_props
 #(
   localparam int unsigned SUM_W = BUDGET_W + STREAM_W + 1,
   localparam int unsigned QUEUE_PTR_W = $clog2(STREAMS),
-  localparam int unsigned WEIGHT_STAGES = 4
+  localparam int unsigned WEIGHT_STAGES = 4,
+  localparam int unsigned SCAN_STAGES = 5,
+  localparam int unsigned AGE_W = 3
 ) (
   input logic                             clk,
   input logic                             rst_n,
@@ -57,7 +59,9 @@ module fz_governor_props
   input logic                             scan_pausing_q,
   input logic [STREAMS-1:0]               scan_onehot_q,
   input logic [STREAMS-1:0]               complete_pick_onehot_q,
-  input logic [STREAMS-1:0]               clear_pick_onehot_q
+  input logic [STREAMS-1:0]               clear_pick_onehot_q,
+  input logic [STREAM_W-1:0]              scan_index_q,
+  input logic [STREAM_W-1:0]              scan_stream_q [SCAN_STAGES]
 );
 
   // Largest weight the weight unit can give: an 8-bit tile weight times every tile
@@ -281,22 +285,56 @@ module fz_governor_props
                                && (!clear_pick_valid_q
                                    || (clear_pick_onehot_q == (STREAMS'(1) << clear_pick_stream_q)));
 
-  // An eligible timeout names its stream by a one-hot, and the stream is still in the state
-  // the join stage saw. A timeout in the cycle before may have moved it to error when the
-  // join and the last stage held the same stream, which only the scan order rules out.
-  logic scan_state_seen;
-  logic scan_held_error;
+  // Count the cycles since reset, up to the depth of the scan
+  logic [AGE_W-1:0] age_q;
 
-  assign scan_state_seen = ((state_q[timeout_stream] == STREAM_ADMITTED)
-                            && end_injected_q[timeout_stream])
-                        || (state_q[timeout_stream] == STREAM_PAUSING);
-  assign scan_held_error = (state_q[timeout_stream] == STREAM_ERROR) && held_q[timeout_stream];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  // Nothing is weighed, listed or admitted in the first cycles after reset
+  logic [STREAMS-1:0] started_state;
+  logic               early_idle;
+
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_started
+    assign started_state[stream] = (state_q[stream] == STREAM_ADMITTED)
+                                || (state_q[stream] == STREAM_PAUSING)
+                                || (state_q[stream] == STREAM_PAUSED)
+                                || ((state_q[stream] == STREAM_ERROR) && held_q[stream]);
+  end
+
+  assign early_idle = ((age_q != '0)
+                       || ((queue_count_q == '0) && (scan_index_q == '0)))
+                   && ((age_q > AGE_W'(1)) || (weight_stage_valid_q == '0))
+                   && ((age_q > AGE_W'(2)) || ((listed_q == '0) && !check_valid_q))
+                   && ((age_q > AGE_W'(3)) || (started_state == '0))
+                   && ((age_q > AGE_W'(4)) || !scan_eligible_q);
+
+  // The scan stages hold consecutive streams once they have filled
+  logic scan_order;
+
+  always_comb begin
+    scan_order = 1'b1;
+    for (int stage = 0; stage < SCAN_STAGES; stage++) begin
+      if ((32'(age_q) > stage)
+          && (scan_stream_q[stage] != scan_index_q - STREAM_W'(stage + 1))) begin
+        scan_order = 1'b0;
+      end
+    end
+  end
+
+  // An eligible timeout names its stream by a one-hot, and the stream is still in the state
+  // the join stage saw
   assign scan_current = !scan_eligible_q
                      || ((scan_onehot_q == (STREAMS'(1) << timeout_stream))
-                         && (scan_held_error
-                             || (scan_state_seen
-                                 && (scan_pausing_q
-                                     == (state_q[timeout_stream] == STREAM_PAUSING)))));
+                         && (((state_q[timeout_stream] == STREAM_ADMITTED)
+                              && end_injected_q[timeout_stream])
+                             || (state_q[timeout_stream] == STREAM_PAUSING))
+                         && (scan_pausing_q == (state_q[timeout_stream] == STREAM_PAUSING)));
 
 `ifdef FORMAL
   // The totals are proved in four parts, each taking all four as held in the cycle before
@@ -363,6 +401,8 @@ module fz_governor_props
       a_pending_current: assume (pending_current);
       a_weight_ok_current: assume (weight_ok_current);
       a_scan_current: assume (scan_current);
+      a_early_idle: assume (early_idle);
+      a_scan_order: assume (scan_order);
       a_release_onehot: assume (release_onehot_current);
 `else
       f_complete_charged: assert (complete_charged);
@@ -378,6 +418,8 @@ module fz_governor_props
       f_pending_current: assert (pending_current);
       f_weight_ok_current: assert (weight_ok_current);
       f_scan_current: assert (scan_current);
+      f_early_idle: assert (early_idle);
+      f_scan_order: assert (scan_order);
       f_release_onehot: assert (release_onehot_current);
 `endif
       // The weight unit's result is cut free in the proofs, within the unit's range
@@ -408,6 +450,8 @@ module fz_governor_props
   p_pending_current: assert property (@(posedge clk) disable iff (!rst_n) pending_current);
   p_weight_ok_current: assert property (@(posedge clk) disable iff (!rst_n) weight_ok_current);
   p_scan_current: assert property (@(posedge clk) disable iff (!rst_n) scan_current);
+  p_early_idle: assert property (@(posedge clk) disable iff (!rst_n) early_idle);
+  p_scan_order: assert property (@(posedge clk) disable iff (!rst_n) scan_order);
   p_release_onehot: assert property (@(posedge clk) disable iff (!rst_n) release_onehot_current);
   p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
                                     32'(weight_result_q) <= WEIGHT_LIMIT);
@@ -461,7 +505,9 @@ bind fz_governor fz_governor_props u_props (
   .scan_pausing_q        (scan_pausing_q),
   .scan_onehot_q         (scan_onehot_q),
   .complete_pick_onehot_q(complete_pick_onehot_q),
-  .clear_pick_onehot_q   (clear_pick_onehot_q)
+  .clear_pick_onehot_q   (clear_pick_onehot_q),
+  .scan_index_q          (scan_index_q),
+  .scan_stream_q         (scan_stream_q)
 );
 
 `endif
