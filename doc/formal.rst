@@ -115,8 +115,13 @@ end markers for streams that are still queued.
 
 The registered budget target, pending flag and weight compares, and the
 one-hots of the release and timeout picks, are not cut. They are tied to the
-state they copy by the last five structural invariants, without which the
-induction step starts from states in which they disagree.
+state they copy by the last seven structural invariants, without which the
+induction step starts from states in which they disagree. The timeout's
+registered state is only current if the join stage and the last stage never
+hold the same stream, which follows from the order of the scan. The property
+module therefore counts the cycles since reset (up to 7), ties the scan's
+stream numbers to its index once the scan has filled, and shows that no stream
+can be eligible before then.
 
 The proofs' script cuts four groups of signals free: the completion timeout
 flags, the pass counts of the aging rule, the outputs of the tile table and the
@@ -124,8 +129,8 @@ results of the weight unit. A cut signal can take any value in any cycle, which
 includes every value the logic could give it, so a pass holds for the real
 logic as well. The weight result is kept within the weight unit's own range, an
 8-bit tile weight times the number of tiles (1,020 at this size), which the
-simulation twin asserts on the real signal. The cuts take the model from 900
-to 578 flip-flop bits, counted over the flattened model after the script, the
+simulation twin asserts on the real signal. The cuts take the model from 903
+to 581 flip-flop bits, counted over the flattened model after the script, the
 harness and the property module included.
 
 .. list-table::
@@ -192,9 +197,17 @@ harness and the property module included.
      - while the completion timeout's join stage holds an eligible stream, its
        one-hot is that of the last stage's stream, and that stream is admitted
        with its end marker injected or is pausing, with the registered pausing
-       flag equal to its state, or it is held in ``ERROR``
+       flag equal to its state
+   * - ``scan_order``
+     - once the timeout scan has filled, its five stages hold the five streams
+       before the scan index, in order
+   * - ``early_idle``
+     - in the first cycles after reset the weight queue, the weight pipeline,
+       the admission list, the admitted, pausing, paused and held streams and
+       the eligible flag are empty, each for as long as its place in the
+       pipeline allows
 
-The fourteen from ``complete_charged`` on are the structural invariants. The concurrent forms of every
+The sixteen from ``complete_charged`` on are the structural invariants. The concurrent forms of every
 property are run in simulation by the ``governor_props_small`` test, which
 binds ``fz_governor_props`` into the governor testbench of the small build (64
 streams, 16 tiles).
@@ -458,8 +471,8 @@ otherwise. Every time-out counts as a failure.
      - PASS
      - 89 s
 
-Other runs made while the proofs were set up, each alone in its own job on
-the same machine:
+Other runs made while the proofs were set up and later brought up to date with
+the RTL, on the same machine:
 
 .. list-table::
    :header-rows: 1
@@ -467,6 +480,19 @@ the same machine:
    * - Proof
      - Setting
      - Result
+   * - ``fz_governor_structure``
+     - without the invariants of the registered target, pending flag, weight
+       compares and one-hots
+     - FAIL in the induction step in 1 s (``streams_placed``, from a release
+       one-hot with two bits set), base case passed
+   * - ``fz_governor_charged``, ``pausing``
+     - ``scan_current`` also allowing a stream held in ``ERROR``, without
+       ``scan_order`` and ``early_idle``
+     - FAIL in the induction step in 2 s, from a pausing stream that is held in
+       ``ERROR`` and timed out again, base case passed
+   * - ``fz_ra``
+     - the front end's default loop limit
+     - elaboration fails in the package's prefix count
    * - ``fz_governor_charged``, ``pausing``, ``both``
      - exact sums, yices and bitwuzla, 10 min each
      - undecided
@@ -528,16 +554,6 @@ Known gaps
   in a counterexample that came from the wrapper, whose watched tag was read
   as a free input on every cycle. The wrapper now reads it once per trace.
 * The redundancy analysis proof covers up to four fails, not five.
-* ``scan_current`` allows the stream of an eligible timeout to be held in
-  ``ERROR``. A timeout in the cycle before would have moved it there if the
-  join stage and the last stage of the scan held the same stream, which only
-  the order of the scan rules out, and a length-1 induction does not see that
-  order. In such a state a timeout of a pausing stream would be counted a
-  second time by the totals, so the sum parts cannot be closed on the
-  structural invariants as they stand. A counter of the cycles since reset in
-  the property module, with the scan's stream numbers tied to it, would give
-  the order but not the missing link, that no stream is admitted within the
-  first five cycles.
 * The round trip is bounded at 30 steps, which covers neither every message
   nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
   reading of the encoder and decoder.
