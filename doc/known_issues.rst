@@ -596,9 +596,14 @@ Checks that do not pass yet
        Verilator command, run alone on the final RTL, passed with no warning,
        and the other seven lint checks passed.
    * - ``make formal``
-     - Outside CI. The last full run passed 7 of 12 proofs in 600 s with
-       four proofs at a time, and the round trip and mesh proofs passed
-       alone afterwards at their new depths (see the formal proofs chapter). The governor's
+     - Outside CI. The last full run passed 9 of 12 proofs in 649 s with
+       two proofs at a time. The governor proofs were run again after the
+       scan order invariants were added (see the formal proofs chapter). The
+       governor's structural invariants now include the registered budget
+       target, pending flag, weight compares and the release and timeout
+       one-hots. The router and mesh checks have a time limit of 10 minutes
+       of their own, because on a loaded machine they take over twice their
+       time alone (about 140 s and 130 s). The governor's
        sum parts (``fz_governor_charged``, ``fz_governor_pausing``,
        ``fz_governor_both``) are undecided at their 300 s limit and were
        undecided after 10 minutes with yices and bitwuzla, so the unbounded
