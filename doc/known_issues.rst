@@ -533,8 +533,8 @@ Targets
        +338.5 ps (into ``must_col_q``), its match stage +1,341 ps, its extract
        stage +539 ps, the cover's candidate stage +894 ps, the merge's ready
        +413 ps and the node's slot words +850 ps. The redundancy analysis
-       proof (``fz_ra``) has not been run since the CAM split, because its
-       last run took over 40 minutes.
+       proof (``fz_ra``) passes its 13 steps on the split CAM and cover in
+       150 s (``make formal``).
        Commit 3a2540a shortens the cover's record stage, the fan-out
        estimate's worst path at commit 10803cf. The pick stage keeps the
        chosen entry set in place of the one-hot pick and marks the first
