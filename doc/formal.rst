@@ -392,15 +392,18 @@ watched packet in the proof is shared by many packets in simulation.
 Results
 -------
 
-The last full run of ``make formal`` (``FORMAL_JOBS=4``, ``FORMAL_TIMEOUT=300``)
-took 600 s of wall time on a shared 8-core machine with other jobs running,
-and ended with 7 passed and 5 failed. That run still had the round trip at
-44 steps and the mesh proof at 8, and both timed out. At the depths now in
-their files they passed when run alone, so a full run should end with 9
-passed and 3 failed, which has not been run as a whole. An earlier full run
-with the same settings took 419 s. With the default of two proofs at a time, expect about
-twice that. The times below are from the last run unless a row says
-otherwise. Every time-out counts as a failure.
+The last full run of ``make formal`` (``FORMAL_JOBS=2``,
+``FORMAL_TIMEOUT=300``, each proof behind the host's job-slot wrapper) took 649
+s of wall time on a shared 8-core machine with other jobs running, and ended
+with 9 passed and 3 failed. In that run ``scan_current`` still allowed a stream
+held in ``ERROR``, and ``fz_governor_charged`` and ``fz_governor_pausing``
+failed their induction step from such a state. The seven governor proofs were
+then run again with ``FORMAL_ONLY`` and the invariants now in the file.
+Structure, live, budget and the bounded check passed, and the three sum parts
+were undecided at their 300 s limit, as they were before the RTL changes. The
+times below are SymbiYosys's own elapsed times, without the wait for a job
+slot. The governor rows are from the second run and the others from the full
+run. Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -414,7 +417,7 @@ otherwise. Every time-out counts as a failure.
      - k-induction, length 1
      - yices
      - PASS
-     - 3 s
+     - 2 s
    * - ``fz_governor_charged``
      - k-induction, length 1
      - yices, bitwuzla
@@ -434,7 +437,7 @@ otherwise. Every time-out counts as a failure.
      - k-induction, length 1
      - yices, bitwuzla
      - PASS
-     - 30 s
+     - 22 s
    * - ``fz_governor_budget``
      - k-induction, length 1
      - yices, bitwuzla
@@ -444,7 +447,7 @@ otherwise. Every time-out counts as a failure.
      - bounded, 17 steps
      - yices
      - PASS
-     - 31 s
+     - 21 s
    * - ``fz_router_credits``
      - k-induction, length 4
      - yices
@@ -454,22 +457,22 @@ otherwise. Every time-out counts as a failure.
      - bounded, 8 steps
      - yices
      - PASS
-     - 142 s
+     - 136 s
    * - ``fz_mesh2x2_delivery``
      - bounded, 7 steps
      - yices
-     - PASS (run alone after the full run, which had it at 8 steps)
-     - 127 s
+     - PASS
+     - 126 s
    * - ``fz_lz_roundtrip``
      - bounded, 30 steps
      - yices, bitwuzla
-     - PASS (run alone after the full run, which had it at 44 steps)
-     - 36 s
+     - PASS
+     - 47 s
    * - ``fz_ra``
      - bounded, 13 steps
      - abc bmc3
      - PASS
-     - 89 s
+     - 150 s
 
 Other runs made while the proofs were set up and later brought up to date with
 the RTL, on the same machine:
