@@ -400,10 +400,11 @@ held in ``ERROR``, and ``fz_governor_charged`` and ``fz_governor_pausing``
 failed their induction step from such a state. The seven governor proofs were
 then run again with ``FORMAL_ONLY`` and the invariants now in the file.
 Structure, live, budget and the bounded check passed, and the three sum parts
-were undecided at their 300 s limit, as they were before the RTL changes. The
-times below are SymbiYosys's own elapsed times, without the wait for a job
-slot. The governor rows are from the second run and the others from the full
-run. Every time-out counts as a failure.
+were undecided at their 300 s limit, as they were before the RTL changes. That
+run took 1,195 s of wall time, most of it spent waiting for job slots, and
+ended with 4 passed and 3 failed. The times below are SymbiYosys's own elapsed
+times, without the wait for a job slot. The governor rows are from the second
+run and the others from the full run. Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
