@@ -35,7 +35,8 @@ expires, a missing tool or a missing status file counts as a failure.
      - Meaning
    * - ``FORMAL_TIMEOUT``
      - 300
-     - time limit of each proof in seconds
+     - time limit of each proof in seconds, unless its ``.sby`` file sets a
+       longer ``timeout`` in its options
    * - ``FORMAL_JOBS``
      - 2
      - proofs run at the same time
@@ -112,14 +113,25 @@ Budget values, timeouts, done responses and end markers are otherwise
 unconstrained, including done responses for streams that are not admitted and
 end markers for streams that are still queued.
 
+The registered budget target, pending flag and weight compares, and the
+one-hots of the release and timeout picks, are not cut. They are tied to the
+state they copy by the last seven structural invariants, without which the
+induction step starts from states in which they disagree. The timeout's
+registered state is only current if the join stage and the last stage never
+hold the same stream, which follows from the order of the scan. The property
+module therefore counts the cycles since reset (up to 7), ties the scan's
+stream numbers to its index once the scan has filled, and shows that no stream
+can be eligible before then.
+
 The proofs' script cuts four groups of signals free: the completion timeout
 flags, the pass counts of the aging rule, the outputs of the tile table and the
 results of the weight unit. A cut signal can take any value in any cycle, which
 includes every value the logic could give it, so a pass holds for the real
 logic as well. The weight result is kept within the weight unit's own range, an
 8-bit tile weight times the number of tiles (1,020 at this size), which the
-simulation twin asserts on the real signal. The cuts take the model from 865
-to 543 flip-flop bits, as counted by Yosys's ``stat`` after the script.
+simulation twin asserts on the real signal. The cuts take the model from 903
+to 581 flip-flop bits, counted over the flattened model after the script, the
+harness and the property module included.
 
 .. list-table::
    :header-rows: 1
@@ -169,8 +181,33 @@ to 543 flip-flop bits, as counted by Yosys's ``stat`` after the script.
        to
    * - ``weights_in_range``
      - every stream weight is within the weight unit's range
+   * - ``target_copied``
+     - the registered budget target is the ``BUDGET`` field of the register
+       file one cycle earlier
+   * - ``pending_current``
+     - the registered pending flag is set exactly when the target is below the
+       live budget
+   * - ``weight_ok_current``
+     - each stream's registered weight compare is set exactly when its weight
+       is at most the live budget
+   * - ``release_onehot``
+     - the one-hot of a valid release pick, by completion or by a state word
+       write, is that of its stream number
+   * - ``scan_current``
+     - while the completion timeout's join stage holds an eligible stream, its
+       one-hot is that of the last stage's stream, and that stream is admitted
+       with its end marker injected or is pausing, with the registered pausing
+       flag equal to its state
+   * - ``scan_order``
+     - once the timeout scan has filled, its five stages hold the five streams
+       before the scan index, in order
+   * - ``early_idle``
+     - in the first cycles after reset the weight queue, the weight pipeline,
+       the admission list, the admitted, pausing, paused and held streams and
+       the eligible flag are empty, each for as long as its place in the
+       pipeline allows
 
-The last eight are the structural invariants. The concurrent forms of every
+The sixteen from ``complete_charged`` on are the structural invariants. The concurrent forms of every
 property are run in simulation by the ``governor_props_small`` test, which
 binds ``fz_governor_props`` into the governor testbench of the small build (64
 streams, 16 tiles).
@@ -194,7 +231,9 @@ the whole packet, and the sinks return a credit only for a flit they hold.
 ``fz_router`` checks the framing and order of every packet as a bounded check
 of depth 8 from reset: heads only between packets, body flits in order and from
 their own packet, and the tail on flit ``length``. Order needs invariants over
-the contents of every buffer slot, which the induction does not have yet.
+the contents of every buffer slot, which the induction does not have yet. The
+check takes about 140 s alone and more than twice that on a loaded machine, so
+its ``.sby`` file sets a time limit of 10 minutes.
 
 Both proofs replace the clock gates of the input ports by a pass-through, so
 every input port is clocked every cycle. The gates are covered by the router
@@ -247,8 +286,9 @@ The router link properties are bound into the four routers as well.
 
 The proof runs on one clock, with the clock gates replaced by a pass-through as
 in the router proofs, so each step is one cycle. It is a bounded check of
-depth 7 from reset (steps 0 to 6), the largest that decided within 5 minutes
-on the loaded machine. Every property above is checked on every trace of that
+depth 7 from reset (steps 0 to 6), which takes about 130 s alone. Depth 8
+was undecided after 5 minutes. Like the router check, it has a time limit of
+10 minutes of its own to allow for a loaded machine. Every property above is checked on every trace of that
 length, which lets a flit injected in the first cycle after reset cross one
 router and reach the next. ``delivered`` can fire only for a flit that has
 waited ``DELIVERY_BOUND`` (24) cycles, which no trace of 7 cycles reaches, so
@@ -307,7 +347,9 @@ bmc3`` engine. Five fails on consecutive cycles reach the verdict at step 13,
 so the proof covers every trace of up to four fails and not five. The
 exhaustive search over the spares (16 row sets times 32 column sets) is
 combinational, and the solver has to show it equal to the CAM and cover for
-every set of fails, which is what makes the last step slow.
+every set of fails, which is what makes the last step slow. The prefix count
+in the package unrolls past the front end's default loop limit at this size,
+so the script raises the limit.
 
 Simulation twins
 ----------------
@@ -350,15 +392,19 @@ watched packet in the proof is shared by many packets in simulation.
 Results
 -------
 
-The last full run of ``make formal`` (``FORMAL_JOBS=4``, ``FORMAL_TIMEOUT=300``)
-took 600 s of wall time on a shared 8-core machine with other jobs running,
-and ended with 7 passed and 5 failed. That run still had the round trip at
-44 steps and the mesh proof at 8, and both timed out. At the depths now in
-their files they passed when run alone, so a full run should end with 9
-passed and 3 failed, which has not been run as a whole. An earlier full run
-with the same settings took 419 s. With the default of two proofs at a time, expect about
-twice that. The times below are from the last run unless a row says
-otherwise. Every time-out counts as a failure.
+The last full run of ``make formal`` (``FORMAL_JOBS=2``,
+``FORMAL_TIMEOUT=300``, each proof behind the host's job-slot wrapper) took 649
+s of wall time on a shared 8-core machine with other jobs running, and ended
+with 9 passed and 3 failed. In that run ``scan_current`` still allowed a stream
+held in ``ERROR``, and ``fz_governor_charged`` and ``fz_governor_pausing``
+failed their induction step from such a state. The seven governor proofs were
+then run again with ``FORMAL_ONLY`` and the invariants now in the file.
+Structure, live, budget and the bounded check passed, and the three sum parts
+were undecided at their 300 s limit, as they were before the RTL changes. That
+run took 1,195 s of wall time, most of it spent waiting for job slots, and
+ended with 4 passed and 3 failed. The times below are SymbiYosys's own elapsed
+times, without the wait for a job slot. The governor rows are from the second
+run and the others from the full run. Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +418,7 @@ otherwise. Every time-out counts as a failure.
      - k-induction, length 1
      - yices
      - PASS
-     - 3 s
+     - 2 s
    * - ``fz_governor_charged``
      - k-induction, length 1
      - yices, bitwuzla
@@ -392,7 +438,7 @@ otherwise. Every time-out counts as a failure.
      - k-induction, length 1
      - yices, bitwuzla
      - PASS
-     - 30 s
+     - 22 s
    * - ``fz_governor_budget``
      - k-induction, length 1
      - yices, bitwuzla
@@ -402,7 +448,7 @@ otherwise. Every time-out counts as a failure.
      - bounded, 17 steps
      - yices
      - PASS
-     - 31 s
+     - 21 s
    * - ``fz_router_credits``
      - k-induction, length 4
      - yices
@@ -412,25 +458,25 @@ otherwise. Every time-out counts as a failure.
      - bounded, 8 steps
      - yices
      - PASS
-     - 142 s
+     - 136 s
    * - ``fz_mesh2x2_delivery``
      - bounded, 7 steps
      - yices
-     - PASS (run alone after the full run, which had it at 8 steps)
-     - 127 s
+     - PASS
+     - 126 s
    * - ``fz_lz_roundtrip``
      - bounded, 30 steps
      - yices, bitwuzla
-     - PASS (run alone after the full run, which had it at 44 steps)
-     - 36 s
+     - PASS
+     - 47 s
    * - ``fz_ra``
      - bounded, 13 steps
      - abc bmc3
      - PASS
-     - 89 s
+     - 150 s
 
-Other runs made while the proofs were set up, each alone in its own job on
-the same machine:
+Other runs made while the proofs were set up and later brought up to date with
+the RTL, on the same machine:
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +484,19 @@ the same machine:
    * - Proof
      - Setting
      - Result
+   * - ``fz_governor_structure``
+     - without the invariants of the registered target, pending flag, weight
+       compares and one-hots
+     - FAIL in the induction step in 1 s (``streams_placed``, from a release
+       one-hot with two bits set), base case passed
+   * - ``fz_governor_charged``, ``pausing``
+     - ``scan_current`` also allowing a stream held in ``ERROR``, without
+       ``scan_order`` and ``early_idle``
+     - FAIL in the induction step in 2 s, from a pausing stream that is held in
+       ``ERROR`` and timed out again, base case passed
+   * - ``fz_ra``
+     - the front end's default loop limit
+     - elaboration fails in the package's prefix count
    * - ``fz_governor_charged``, ``pausing``, ``both``
      - exact sums, yices and bitwuzla, 10 min each
      - undecided

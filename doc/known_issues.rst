@@ -500,8 +500,8 @@ Targets
        +338.5 ps (into ``must_col_q``), its match stage +1,341 ps, its extract
        stage +539 ps, the cover's candidate stage +894 ps, the merge's ready
        +413 ps and the node's slot words +850 ps. The redundancy analysis
-       proof (``fz_ra``) has not been run since the CAM split, because its
-       last run took over 40 minutes.
+       proof (``fz_ra``) passes its 13 steps on the split CAM and cover in
+       150 s (``make formal``).
        Commit 3a2540a shortens the cover's record stage, the fan-out
        estimate's worst path at commit 10803cf. The pick stage keeps the
        chosen entry set in place of the one-hot pick and marks the first
@@ -584,9 +584,14 @@ Checks that do not pass yet
        Verilator command, run alone on the final RTL, passed with no warning,
        and the other seven lint checks passed.
    * - ``make formal``
-     - Outside CI. The last full run passed 7 of 12 proofs in 600 s with
-       four proofs at a time, and the round trip and mesh proofs passed
-       alone afterwards at their new depths (see the formal proofs chapter). The governor's
+     - Outside CI. The last full run passed 9 of 12 proofs in 649 s with
+       two proofs at a time. The governor proofs were run again after the
+       scan order invariants were added (see the formal proofs chapter). The
+       governor's structural invariants now include the registered budget
+       target, pending flag, weight compares and the release and timeout
+       one-hots. The router and mesh checks have a time limit of 10 minutes
+       of their own, because on a loaded machine they take over twice their
+       time alone (about 140 s and 130 s). The governor's
        sum parts (``fz_governor_charged``, ``fz_governor_pausing``,
        ``fz_governor_both``) are undecided at their 300 s limit and were
        undecided after 10 minutes with yices and bitwuzla, so the unbounded
