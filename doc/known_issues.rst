@@ -672,6 +672,11 @@ Checks that do not pass yet
        simulator, and its build needed no waiver. ``tile_model``,
        ``top_boot_small``, ``top_multicast_small`` and ``node`` passed again
        under Verilator after that change (12 runs).
+       On main after the merges (commit 35775bc), every small top-level
+       manifest and ``diag_subset`` passed under Verilator on every seed
+       (``python3 dv/run_tests.py --sim verilator -j 3 --exact`` with the 38
+       manifests, 72 runs, 0 failed), ``top_random_state_small`` seeds 3 and
+       4 and ``top_random_mix_small`` seeds 1 to 8 among them.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
