@@ -40,7 +40,8 @@ Failing tests
        the routers that gives every hub a fair share of the sink, or room in
        the hubs for a held group's packets.
    * - ``top_budget_decrease_large``
-     - The first of six decreases took 916 cycles from the write of
+     - The first of six decreases took 890 cycles (916 before the register
+       file and governor timing changes) from the write of
        ``BUDGET`` to the budget-reached interrupt, against the stream control
        chapter's bound of 567 for the divisor-16 stream pausing alone (64
        tiles, seed 1). The write falls while the 96-tile groups of another
@@ -227,17 +228,18 @@ Targets
      - Met without other response traffic, missed with it.
        ``top_budget_decrease_quiet_large`` in ``make test`` lowers the target
        under four streams at divisors 4, 6, 9 and 16 with no fail entries
-       (seed 1): 471, 291, 413, 304 and 426 cycles from the write to the
-       budget-reached interrupt against a bound of 567 with the divisor-16
-       stream pausing alone (64 tiles), and 366 against 733 with three
-       streams pausing (224 tiles). ``top_budget_decrease_large``, the same
-       with three failing slots per stream, measured 916, 299, 546, 315 and
-       433 against 567 and 449 against 733, see the failing tests. The
-       counts include up to two cycles of interrupt latency. They were
-       measured before commit d7610f7. Since then a count also includes the
-       APB access phase, in which the write lands, and the cycle in which the
-       governor takes the target, and the large decrease tests have not been
-       run again.
+       (seed 1, commit 6f9e938, which holds the register file's setup-phase
+       decode and the governor's registered target): 426, 288, 410, 301 and
+       427 cycles from the write to the budget-reached interrupt against a
+       bound of 567 with the divisor-16 stream pausing alone (64 tiles), and
+       379 against 733 with three streams pausing (224 tiles).
+       ``top_budget_decrease_large``, the same with three failing slots per
+       stream, measured 890, 288, 538, 313 and 423 against 567 and 469
+       against 733, see the failing tests. The counts include up to two
+       cycles of interrupt latency, the APB access phase in which the write
+       lands and the cycle in which the governor takes the target. Before
+       those changes the figures were 471, 291, 413, 304, 426 and 366 without
+       fail entries, and 916, 299, 546, 315, 433 and 449 with them.
    * - Encoder at one byte per cycle
      - Met. ``top_program_small`` and ``top_program_large`` run a dry run
        before their first session, and ``top_target_prog_one_large`` and
