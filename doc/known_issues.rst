@@ -610,6 +610,11 @@ Checks that do not pass yet
        with the timeout, aging, tile table and weight results cut free. The
        mesh proof's ``duplicate``, ``data`` and ``delivered`` have no
        concurrent twin. The stream buffer proof is not written.
+       ``make formal FORMAL_JOBS=3`` on the merged design (commit 6bdf1da,
+       with the set bit count in word shifts) ended 8 passed, 4 failed in
+       1,109 s on a loaded machine: the three sum parts as above, and
+       ``fz_ra``, which hit its 300 s limit. Run alone on the same commit
+       (``FORMAL_ONLY=fz_ra``), ``fz_ra`` passed its 13 steps in 258 s.
    * - ``make coverage``
      - Outside CI, and run end to end only over the unit part, which gives
        98.9% of lines, 97.7% of branch arms and 16 of 17 cover point groups
