@@ -586,7 +586,9 @@ Checks that do not pass yet
        Verilator command, run alone on the final RTL, passed with no warning,
        and the other seven lint checks passed.
    * - ``make formal``
-     - Outside CI. The last full run passed 9 of 12 proofs in 649 s with
+     - Outside CI, because three governor proofs are undecided and an
+       undecided proof counts as a failure. The last full run passed 9 of 12
+       proofs in 649 s with
        two proofs at a time. The governor proofs were run again after the
        scan order invariants were added (see the formal proofs chapter). The
        governor's structural invariants now include the registered budget
@@ -616,7 +618,9 @@ Checks that do not pass yet
        ``fz_ra``, which hit its 300 s limit. Run alone on the same commit
        (``FORMAL_ONLY=fz_ra``), ``fz_ra`` passed its 13 steps in 258 s.
    * - ``make coverage``
-     - Outside CI, and run end to end only over the unit part, which gives
+     - Outside CI, because a whole run (every part, the large build's
+       top-level part included) has not been timed against CI's limit. It was
+       run end to end only over the unit part, which gives
        98.9% of lines, 97.7% of branch arms and 16 of 17 cover point groups
        (see the coverage chapter). With the small top-level part added the
        figures are 99.3% and 98.6%, but the cover points of that measurement
