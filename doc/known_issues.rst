@@ -688,6 +688,13 @@ Checks that do not pass yet
        (``python3 dv/run_tests.py --sim verilator -j 3 --exact`` with the 38
        manifests, 72 runs, 0 failed), ``top_random_state_small`` seeds 3 and
        4 and ``top_random_mix_small`` seeds 1 to 8 among them.
+       The large-build top-level model of commit 6bdf1da built in 1,311 s
+       with a peak of 2.7 GB on a loaded machine. Of its 28 manifests (seed
+       1), 25 passed, among them ``top_random_mix_large`` and
+       ``top_budget_utilization_large``, ``top_budget_decrease_large`` and
+       ``top_continuity_heavy_large`` failed as listed under failing tests,
+       and ``top_target_prog_two_large`` was still running when this was
+       written. ``mesh_large`` passed on both seeds on the same commit.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
