@@ -689,8 +689,9 @@ Checks that do not pass yet
        manifests, 72 runs, 0 failed), ``top_random_state_small`` seeds 3 and
        4 and ``top_random_mix_small`` seeds 1 to 8 among them.
        The large-build top-level model of commit 6bdf1da built in 1,311 s
-       with a peak of 2.7 GB on a loaded machine. Of its 28 manifests (seed
-       1), 25 passed, among them ``top_random_mix_large`` and
+       with a peak of 2.7 GB on a loaded machine. Of its 27 manifests (seed
+       1, and seed 2 of ``top_random_mix_large``), 24 passed in 25 runs,
+       among them both seeds of ``top_random_mix_large`` and
        ``top_budget_utilization_large``, ``top_budget_decrease_large`` and
        ``top_continuity_heavy_large`` failed as listed under failing tests,
        and ``top_target_prog_two_large`` was still running when this was
