@@ -690,12 +690,11 @@ Checks that do not pass yet
        4 and ``top_random_mix_small`` seeds 1 to 8 among them.
        The large-build top-level model of commit 6bdf1da built in 1,311 s
        with a peak of 2.7 GB on a loaded machine. Of its 27 manifests (seed
-       1, and seed 2 of ``top_random_mix_large``), 24 passed in 25 runs,
+       1, and seed 2 of ``top_random_mix_large``), 25 passed in 26 runs,
        among them both seeds of ``top_random_mix_large`` and
-       ``top_budget_utilization_large``, ``top_budget_decrease_large`` and
-       ``top_continuity_heavy_large`` failed as listed under failing tests,
-       and ``top_target_prog_two_large`` was still running when this was
-       written. ``mesh_large`` passed on both seeds on the same commit.
+       ``top_budget_utilization_large``, and ``top_budget_decrease_large``
+       and ``top_continuity_heavy_large`` failed as listed under failing
+       tests. ``mesh_large`` passed on both seeds on the same commit.
    * - ``make model``
      - Outside CI. The mesh flow-control model found no error in 702,889
        states in 256 s on a loaded machine, close to the 300 s cut-off that
