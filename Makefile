@@ -99,25 +99,28 @@ test:
 	exit $$status
 
 # Planted faults against their catching tests
+MUTANT_JOBS ?= 3
+
 mutants:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/mutants.txt
-	@python3 dv/mutants/run.py -j 3 | tee $(CHECK_DIR)/mutants.log; \
+	@python3 dv/mutants/run.py -j $(MUTANT_JOBS) | tee $(CHECK_DIR)/mutants.log; \
 	status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/mutants.log | tail -n 1); \
 	if [ -z "$$summary" ]; then echo "FAIL mutant runner gave no totals" > $(CHECK_DIR)/mutants.txt; exit 1; fi; \
 	echo "$$summary" > $(CHECK_DIR)/mutants.txt; \
 	exit $$status
 
-# Line, branch and cover point coverage under Verilator, outside CI. Add top_large to
-# COVERAGE_PARTS to include the large build's top-level tests.
-COVERAGE_PARTS ?= units mesh top_small
+# Line, branch and cover point coverage under Verilator
+COVERAGE_PARTS ?= units mesh top_small top_large
 COVERAGE_JOBS ?= 2
+COVERAGE_BUILD_JOBS ?= 4
 COVERAGE_BUILD_WRAPPER ?=
 
 coverage:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/coverage.txt
 	@python3 dv/coverage/run.py --parts "$(COVERAGE_PARTS)" -j $(COVERAGE_JOBS) \
-	  --build-wrapper "$(COVERAGE_BUILD_WRAPPER)" | tee $(CHECK_DIR)/coverage.log; \
+	  --build-jobs $(COVERAGE_BUILD_JOBS) --build-wrapper "$(COVERAGE_BUILD_WRAPPER)" \
+	  < /dev/null | tee $(CHECK_DIR)/coverage.log; \
 	status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/coverage.log | tail -n 1); \
 	if [ -z "$$summary" ]; then echo "FAIL coverage gave no totals" > $(CHECK_DIR)/coverage.txt; exit 1; fi; \
@@ -164,18 +167,68 @@ $(DIAG_DIR)/subset/diag_subset.hex: $(DIAG_NETLIST) $(wildcard dv/diag/*.py) $(w
 diag-faults: diag-netlist diag-kyupy
 	python3 dv/diag/gen_faults.py --netlist $(DIAG_NETLIST)
 
-# SymbiYosys proofs at small sizes, outside CI
-formal:
-	@dv/formal/run.sh
+# SymbiYosys proofs at small sizes, side by side
+FORMAL_JOBS ?= 2
 
-# Lint, tests, synthesis lint and mutants, each check counted once
+formal:
+	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/formal.txt
+	@FORMAL_JOBS=$(FORMAL_JOBS) dv/formal/run.sh < /dev/null | tee $(CHECK_DIR)/formal.log; \
+	status=$$?; \
+	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/formal.log | tail -n 1); \
+	if [ -z "$$summary" ]; then echo "FAIL proof runner gave no totals" > $(CHECK_DIR)/formal.txt; exit 1; fi; \
+	echo "$$summary" > $(CHECK_DIR)/formal.txt; \
+	exit $$status
+
+# CI schedule. Four lanes run side by side, and each splits the machine's cores
+# with the others. The lint lane runs at a lower priority, because lint and the
+# synthesis lint have no time limit while the proofs and simulations do.
+CORES := $(shell nproc)
+MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
+share = $(shell echo $$(( $(CORES) * $(1) / 8 > 0 ? $(CORES) * $(1) / 8 : 1 )))
+CI_COVERAGE_JOBS ?= $(call share,4)
+CI_COVERAGE_BUILD_JOBS ?= $(call share,4)
+CI_TEST_JOBS ?= $(call share,2)
+CI_FORMAL_JOBS ?= $(call share,2)
+CI_LINT_JOBS ?= $(call share,2)
+CI_MUTANT_JOBS ?= $(call share,3)
+CI_PARTS := lint test elab mutants formal coverage
+CI_LANES := ci-coverage ci-formal ci-test ci-lint
+
+.PHONY: $(CI_LANES) ci-lanes
+
+# Print each line of a lane with the lane's name, and the lane's wall time at its end
+define lane
+	@start=$$(date +%s); echo "ci: $(1) started"; \
+	{ $(2); } 2>&1 | sed -u 's/^/$(1) | /'; \
+	echo "ci: $(1) ended after $$(( $$(date +%s) - start )) s"
+endef
+
+ci-coverage:
+	$(call lane,coverage,$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_COVERAGE_JOBS) \
+	  COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS))
+
+ci-formal:
+	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
+
+ci-test:
+	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS); \
+	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
+
+ci-lint:
+	$(call lane,lint,nice -n 10 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS); \
+	  nice -n 10 $(MAKE) --no-print-directory elab JOBS=$(CI_LINT_JOBS))
+
+ci-lanes: $(CI_LANES)
+
+# Every CI part, each check counted once
 ci:
-	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt $(CHECK_DIR)/elab.txt $(CHECK_DIR)/test.txt \
-	  $(CHECK_DIR)/mutants.txt
-	-@$(MAKE) --no-print-directory lint
-	-@$(MAKE) --no-print-directory test
-	-@$(MAKE) --no-print-directory elab
-	-@$(MAKE) --no-print-directory mutants
+	@mkdir -p $(CHECK_DIR) && rm -f $(addprefix $(CHECK_DIR)/,$(addsuffix .txt,$(CI_PARTS)))
+	@echo "ci: $(CORES) cores, $(MEMORY_GB) GB; jobs: coverage $(CI_COVERAGE_JOBS)" \
+	  "(builds of $(CI_COVERAGE_BUILD_JOBS)), test $(CI_TEST_JOBS), proofs $(CI_FORMAL_JOBS)," \
+	  "lint $(CI_LINT_JOBS), mutants $(CI_MUTANT_JOBS)"
+	-@if python3 dv/run_tests.py --list | grep '^diag_subset:' > /dev/null; then \
+	  $(MAKE) --no-print-directory diag-subset; fi
+	-@$(MAKE) --no-print-directory -j 4 ci-lanes
 	@passed=0; failed=0; \
 	for part in lint elab; do \
 	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
@@ -185,7 +238,7 @@ ci:
 	    echo "$$part gave no results"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	for part in test mutants; do \
+	for part in test mutants formal coverage; do \
 	  summary=$$(cat $(CHECK_DIR)/$$part.txt 2>/dev/null); \
 	  if [[ "$$summary" =~ ^([0-9]+)\ passed,\ ([0-9]+)\ failed ]]; then \
 	    passed=$$((passed + BASH_REMATCH[1])); failed=$$((failed + BASH_REMATCH[2])); \
@@ -193,7 +246,7 @@ ci:
 	    echo "$$part gave no totals"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "ci totals: lint, test, elab and mutants"; \
+	echo "ci totals: lint, test, elab, mutants, formal and coverage"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 

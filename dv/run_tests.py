@@ -25,6 +25,7 @@ run folder.
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -447,6 +448,67 @@ def run_model_tests():
     return passed, failed, known, summary.strip("= ")
 
 
+def schedule(runs, options, report):
+    """Run every build and run on options.jobs workers, longest first.
+
+    A model's runs are queued when its build ends, so no worker waits on a build.
+    Builds and runs are taken in the order of their manifests' timeouts, the
+    longest first, and a build goes ahead of a run of the same timeout. This
+    starts the large top-level model and its long runs early, which shortens
+    the whole run.
+    """
+    ready = []
+    waiting = {}
+    builds = {}
+    order = 0
+
+    def queue(priority, kind, task):
+        nonlocal order
+        heapq.heappush(ready, (-priority, kind, order, task))
+        order += 1
+
+    if options.sim == "verilator":
+        # Share one model among the manifests that build the same testbench
+        for run in runs:
+            key = verilator_key(run.manifest)
+            waiting.setdefault(key, []).append(run)
+        for key, users in waiting.items():
+            first = users[0]
+            directory = BUILD / verilator_folder(first.manifest, options.coverage)
+            directory.mkdir(parents=True, exist_ok=True)
+
+            def build(run=first, directory=directory):
+                model = Run(directory.name, run.manifest, "")
+                model.directory = directory
+                file_list = write_file_list(model)
+                return verilator_build(run.manifest, file_list, directory, options)
+
+            queue(max(user.manifest["timeout"] for user in users), 0, ("build", key, build))
+    else:
+        for run in runs:
+            queue(run.manifest["timeout"], 1, ("run", None, run))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        active = {}
+        while ready or active:
+            while ready and len(active) < max(1, options.jobs):
+                _, _, _, (kind, key, work) = heapq.heappop(ready)
+                if kind == "build":
+                    active[pool.submit(work)] = (kind, key)
+                else:
+                    active[pool.submit(execute, work, options, builds)] = (kind, key)
+            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = active.pop(future)
+                if kind == "build":
+                    # A failed build fails each of its runs with the build's error
+                    for run in waiting[key]:
+                        builds[run.name] = future
+                        queue(run.manifest["timeout"], 1, ("run", key, run))
+                else:
+                    report(future.result())
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
@@ -550,42 +612,24 @@ def main():
     for name, reason in skipped:
         print(f"SKIP  {name}: {reason}", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        builds = {}
-        if options.sim == "verilator":
-            # Share one model among the manifests that build the same testbench
-            shared = {}
-            for run in runs:
-                key = verilator_key(run.manifest)
-                if key not in shared:
-                    directory = BUILD / verilator_folder(run.manifest, options.coverage)
-                    directory.mkdir(parents=True, exist_ok=True)
+    def report(run):
+        nonlocal passed, failed
+        reason = known_reason(known, run.name, run.seed)
+        if run.status == "pass":
+            passed += 1
+            print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
+            if reason:
+                unexpected_passes.append((run.label, reason))
+        elif reason:
+            known_failed.append((run.label, reason))
+            print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
+            for line in log_tail(run):
+                print(f"      {line}")
 
-                    def build(run=run, directory=directory):
-                        model = Run(directory.name, run.manifest, "")
-                        model.directory = directory
-                        file_list = write_file_list(model)
-                        return verilator_build(run.manifest, file_list, directory, options)
-
-                    shared[key] = pool.submit(build)
-                builds[run.name] = shared[key]
-        futures = [pool.submit(execute, run, options, builds) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run = future.result()
-            reason = known_reason(known, run.name, run.seed)
-            if run.status == "pass":
-                passed += 1
-                print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
-                if reason:
-                    unexpected_passes.append((run.label, reason))
-            elif reason:
-                known_failed.append((run.label, reason))
-                print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
-                for line in log_tail(run):
-                    print(f"      {line}")
+    schedule(runs, options, report)
 
     if not options.patterns and not options.no_model and model_tests_present():
         model_passed, model_failed, model_known, detail = run_model_tests()

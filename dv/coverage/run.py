@@ -23,6 +23,7 @@ PARTS = ("units", "mesh", "top_small", "top_large")
 DEFAULT_PARTS = "units mesh top_small"
 TARGET = 90.0
 TOOLS = ("verilator", "verilator_coverage", "lcov")
+MANIFESTS = {}
 
 # Coverage runs are slower than plain ones
 TIMEOUT_FACTOR = 3
@@ -62,10 +63,15 @@ def part_of(name, manifest):
     return "units"
 
 
+def manifests_path(name):
+    return MANIFESTS[name]
+
+
 def select_manifests():
     """Return {part: [test names]} for every manifest that runs under Verilator."""
     parts = {part: [] for part in PARTS}
     for path in sorted((ROOT / "dv").rglob("*.test")):
+        MANIFESTS[path.stem] = path
         manifest = run_tests.parse_manifest(path)
         if manifest["verilator"] == "no":
             print(f"SKIP  {path.stem}: manifest says verilator: no", flush=True)
@@ -74,19 +80,29 @@ def select_manifests():
     return parts
 
 
-def run_part(part, names, options, checks):
-    """Run one part's manifests through the test runner and return its passing runs."""
-    folder = OUT / part
+def run_parts(parts, manifests, options, checks):
+    """Run the manifests of every chosen part in one runner and return the passing runs.
+
+    One runner takes every part, so that its workers go from the longest builds
+    and runs of one part to those of another without waiting for a part to end.
+    """
+    folder = OUT / "runs"
+    owner = {name: part for part in parts for name in manifests[part]}
+    names = list(owner)
     command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", "verilator",
                "--coverage", "--exact", "--no-model", "-j", str(options.jobs),
                "--timeout-factor", str(TIMEOUT_FACTOR), "--out", str(folder),
                "--coverage-list", str(COVER_LIST)]
-    if options.build_wrapper and part != "units":
+    if options.build_jobs:
+        command += ["--build-jobs", str(options.build_jobs)]
+    if options.build_wrapper:
         command += ["--build-wrapper", options.build_wrapper]
     command += names
-    print(f"part {part}: {len(names)} manifests", flush=True)
+    for part in parts:
+        print(f"part {part}: {len(manifests[part])} manifests", flush=True)
     start = time.monotonic()
     passing = []
+    outcome = {part: {"pass": 0, "known": 0, "fail": 0, "other": []} for part in parts}
     totals = None
     with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                           stdin=subprocess.DEVNULL, text=True) as process:
@@ -94,15 +110,40 @@ def run_part(part, names, options, checks):
             line = line.rstrip("\n")
             print(f"  {line}", flush=True)
             match = RUN_LINE.match(line)
-            if match and match.group(1) == "PASS":
-                passing.append(folder / f"{match.group(2)}_{match.group(3)}")
+            if match and match.group(2) in owner:
+                counts = outcome[owner[match.group(2)]]
+                counts[match.group(1).lower()] += 1
+                if match.group(1) == "PASS":
+                    passing.append(folder / f"{match.group(2)}_{match.group(3)}")
+                continue
+
+            # A manifest that cannot be read fails without a seed
+            match = re.match(r"^FAIL\s+(\S+): ", line)
+            if match and match.group(1) in owner:
+                outcome[owner[match.group(1)]]["other"].append(match.group(1))
             match = TOTALS.match(line)
             if match:
                 totals = line
     seconds = time.monotonic() - start
-    options.times.append((part, seconds))
-    ok = process.returncode == 0 and totals is not None
-    checks.record(ok, f"runs_{part}", f"{totals or 'no totals'}, {seconds:.0f} s")
+    options.times.append(("runs", seconds))
+
+    # Judge each part by its own runs, and every part by the runner's totals
+    for part in parts:
+        counts = outcome[part]
+        expected = sum(len(run_tests.parse_manifest(manifests_path(name)).get("seeds"))
+                       for name in manifests[part])
+        seen = counts["pass"] + counts["known"] + counts["fail"]
+        detail = (f"{counts['pass']} passed, {counts['fail']} failed, {counts['known']} known "
+                  f"failures of {expected} runs")
+        ok = totals is not None and counts["fail"] == 0 and not counts["other"] and seen == expected
+        if totals is None:
+            detail += ", the runner gave no totals"
+        elif seen != expected:
+            detail += f", {expected - seen} runs gave no result"
+        if counts["other"]:
+            detail += ", manifests failed: " + ", ".join(counts["other"])
+        checks.record(ok, f"runs_{part}", detail)
+    print(f"runner: {totals or 'no totals'}, exit {process.returncode}, {seconds:.0f} s", flush=True)
     return passing
 
 
@@ -376,6 +417,8 @@ def main():
     parser.add_argument("--parts", default=DEFAULT_PARTS,
                         help=f"parts to run, of {', '.join(PARTS)} (default {DEFAULT_PARTS})")
     parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="Verilation threads and C++ jobs of each model build (the runner's default unless given)")
     parser.add_argument("--build-wrapper", default="",
                         help="command that the mesh and top-level model builds run under")
     parser.add_argument("--measure-only", action="store_true",
@@ -402,17 +445,21 @@ def main():
     OUT.mkdir(parents=True, exist_ok=True)
     manifests = select_manifests()
     runs = []
+    chosen = []
     for part in parts:
         if not manifests[part]:
             checks.record(False, f"runs_{part}", "no manifests")
-            continue
-        if options.measure_only:
-            folder = OUT / part
-            runs += [path.parent for path in sorted(folder.glob("*/coverage.dat"))
-                     if (path.parent / "sim.log").is_file()
-                     and "RESULT: PASS" in (path.parent / "sim.log").read_text(errors="replace")]
-            continue
-        runs += run_part(part, manifests[part], options, checks)
+        else:
+            chosen.append(part)
+    if options.measure_only:
+        names = {name for part in chosen for name in manifests[part]}
+        for path in sorted((OUT / "runs").glob("*/coverage.dat")):
+            log = path.parent / "sim.log"
+            name = path.parent.name.rsplit("_", 1)[0]
+            if name in names and log.is_file() and "RESULT: PASS" in log.read_text(errors="replace"):
+                runs.append(path.parent)
+    elif chosen:
+        runs = run_parts(chosen, manifests, options, checks)
 
     files = coverage_files(runs, checks)
     if not files:
