@@ -52,13 +52,23 @@ endef
 
 all: ci
 
-VERILATOR_CHECKS := $(addprefix lint_verilator_,$(BUILDS))
+VERILATOR_CHECKS := $(addprefix lint_verilator_,large $(filter-out large,$(BUILDS)))
 SLANG_CHECKS := $(addprefix lint_slang_,$(BUILDS))
 LINT_CHECKS := $(VERILATOR_CHECKS) $(SLANG_CHECKS) lint_register_header
 ELAB_CHECKS := $(foreach b,$(BUILDS),elab_$(b))
 MODEL_CHECKS := $(foreach m,$(MODELS),model_$(basename $(notdir $(m))))
 
 .PHONY: $(LINT_CHECKS) $(ELAB_CHECKS) $(MODEL_CHECKS)
+
+# The large build's Verilator lint takes about 6.4 GB. When other checks run beside
+# it, it waits for that much free memory, for 30 minutes at most.
+LINT_LARGE_MEMORY_GB ?= 0
+wait_for_memory = for wait in $$(seq 180); do \
+	  free=$$(awk '$$1 == "MemAvailable:" { print int($$2 / 1048576) }' /proc/meminfo); \
+	  [ "$$free" -ge $(1) ] && break; \
+	  [ "$$wait" -gt 1 ] || echo "lint_verilator_large waits for $(1) GB of free memory"; \
+	  sleep 10; \
+	done
 
 # The register header must match the RTL it is generated from
 lint_register_header:
@@ -71,6 +81,7 @@ lint:
 	$(call close_checks,lint.txt,lint)
 
 $(VERILATOR_CHECKS): lint_verilator_%:
+	$(if $(filter large,$*),@$(call wait_for_memory,$(LINT_LARGE_MEMORY_GB)))
 	$(call run_check,lint.txt,$@,$(VERILATOR_LINT) -f $(LIST_$*) --top-module $(TOP_$*))
 
 $(SLANG_CHECKS): lint_slang_%:
@@ -179,20 +190,21 @@ formal:
 	echo "$$summary" > $(CHECK_DIR)/formal.txt; \
 	exit $$status
 
-# CI schedule. Four lanes run side by side, and each splits the machine's cores
-# with the others. The lint lane runs at a lower priority, because lint and the
-# synthesis lint have no time limit while the proofs and simulations do.
+# CI schedule. The parts run side by side in five lanes, which split the
+# machine's cores. The proofs, mutants and simulations keep the normal priority,
+# because each of them has a time limit. The coverage model builds and the lint
+# lane run at a lower priority, as they have none or a long one.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
 share = $(shell echo $$(( $(CORES) * $(1) / 8 > 0 ? $(CORES) * $(1) / 8 : 1 )))
 CI_COVERAGE_JOBS ?= $(call share,4)
-CI_COVERAGE_BUILD_JOBS ?= $(call share,4)
+CI_COVERAGE_BUILD_JOBS ?= $(call share,2)
 CI_TEST_JOBS ?= $(call share,2)
 CI_FORMAL_JOBS ?= $(call share,2)
+CI_MUTANT_JOBS ?= $(call share,2)
 CI_LINT_JOBS ?= $(call share,2)
-CI_MUTANT_JOBS ?= $(call share,3)
 CI_PARTS := lint test elab mutants formal coverage
-CI_LANES := ci-coverage ci-formal ci-test ci-lint
+CI_LANES := ci-coverage ci-formal ci-test ci-mutants ci-lint
 
 .PHONY: $(CI_LANES) ci-lanes
 
@@ -205,17 +217,20 @@ endef
 
 ci-coverage:
 	$(call lane,coverage,$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_COVERAGE_JOBS) \
-	  COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS))
+	  COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS) COVERAGE_BUILD_WRAPPER="nice -n 5")
 
 ci-formal:
 	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
 
 ci-test:
-	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS); \
-	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
+	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS))
+
+ci-mutants:
+	$(call lane,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
 
 ci-lint:
-	$(call lane,lint,nice -n 10 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS); \
+	$(call lane,lint,nice -n 10 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
+	  LINT_LARGE_MEMORY_GB=8; \
 	  nice -n 10 $(MAKE) --no-print-directory elab JOBS=$(CI_LINT_JOBS))
 
 ci-lanes: $(CI_LANES)
@@ -228,7 +243,7 @@ ci:
 	  "lint $(CI_LINT_JOBS), mutants $(CI_MUTANT_JOBS)"
 	-@if python3 dv/run_tests.py --list | grep '^diag_subset:' > /dev/null; then \
 	  $(MAKE) --no-print-directory diag-subset; fi
-	-@$(MAKE) --no-print-directory -j 4 ci-lanes
+	-@$(MAKE) --no-print-directory -j 5 ci-lanes
 	@passed=0; failed=0; \
 	for part in lint elab; do \
 	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
