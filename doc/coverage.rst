@@ -6,7 +6,12 @@ coverage`` builds every testbench again with coverage, runs it on the seeds of
 its manifests, merges the coverage data of every passing run and checks three
 targets: 90% of the RTL's lines, 90% of its branches, and every cover point of
 the test plan hit at least once. Only files under ``rtl/`` count. Testbenches,
-checkers and Verilator's own library are left out.
+checkers and Verilator's own library are left out. ``make ci`` runs it beside
+the other checks, and its checks count in the CI totals.
+
+These runs are also the test suite's runs under Verilator. Each run must pass
+as under the default simulator, so a test that fails only under Verilator
+fails the coverage target.
 
 Running it
 ----------
@@ -16,8 +21,7 @@ You run the whole measurement with::
    make coverage
 
 It prints a ``PASS`` or ``FAIL`` line for each check and ends with
-``N passed, N failed``. It exits with an error when any check fails. The
-target is not part of ``make ci``.
+``N passed, N failed``. It exits with an error when any check fails.
 
 .. list-table::
    :header-rows: 1
@@ -26,16 +30,22 @@ target is not part of ``make ci``.
    * - Variable
      - Meaning
    * - ``COVERAGE_PARTS``
-     - The parts to run, in this order: ``units`` (every unit manifest),
-       ``mesh`` (``mesh_small`` and ``mesh_large``), ``top_small`` and
-       ``top_large`` (the top-level manifests of each build). The default is
-       ``units mesh top_small``. Add ``top_large`` once the large build's
-       top-level model fits in memory.
+     - The parts to run: ``units`` (every unit manifest), ``mesh``
+       (``mesh_small`` and ``mesh_large``), ``top_small`` and ``top_large``
+       (the top-level manifests of each build). Every part runs unless given.
    * - ``COVERAGE_JOBS``
-     - Runs and model builds at once, 2 unless given.
+     - Model builds and runs at once, 2 unless given.
+   * - ``COVERAGE_BUILD_JOBS``
+     - Verilation threads and C++ compile jobs of each model build, 4 unless
+       given.
    * - ``COVERAGE_BUILD_WRAPPER``
-     - A command that the mesh and top-level model builds run under, such as
-       a job-slot limiter on a shared machine. Empty unless given.
+     - A command that every model build runs under, such as ``nice -n 5``.
+       Empty unless given.
+
+All parts go to one run of the test runner, which starts the builds and runs
+with the longest manifest timeouts first and queues a model's runs as soon as
+its build ends. The large build's top-level model and its long runs therefore
+start first, and the unit models fill the other jobs.
 
 These are the checks.
 
@@ -46,9 +56,9 @@ These are the checks.
    * - Check
      - Passes when
    * - ``runs_<part>``
-     - The test runner ends the part with every run passed or listed in
-       ``dv/known_failures.txt``. A build that fails or a run that fails or
-       times out fails the part.
+     - Every run of the part passed or is listed in ``dv/known_failures.txt``,
+       and the runner gave a result for each run and its closing totals. A
+       build that fails or a run that fails or times out fails the part.
    * - ``exclusions``
      - Every entry of ``dv/coverage/exclusions.txt`` names exactly one line
        of the current RTL.
@@ -61,11 +71,13 @@ These are the checks.
        test plan's cover points).
 
 ``verilator``, ``verilator_coverage`` and ``lcov`` (Debian package ``lcov``)
-must be on the path, and a missing one fails the target. The results go to
-``build/coverage``. Each part has its own folder of runs and models,
-``report.txt`` holds the figures of every file and every cover point, and
-``annotate`` holds the RTL sources with the count of each point, where a line
-marked ``%000000`` was never reached.
+must be on the path, and a missing one fails the target. ``.ci/run`` installs
+``lcov``. The results go to ``build/coverage``. The runs and models are in
+``build/coverage/runs``, ``report.txt`` holds the figures of every file and
+every cover point, and ``annotate`` holds the RTL sources with the count of
+each point, where a line marked ``%000000`` was never reached.
+``dv/coverage/run.py --measure-only`` measures the runs already in that folder
+again, for example after a change to the exclusions.
 
 How it is measured
 ------------------
@@ -74,7 +86,8 @@ The test runner builds each coverage model with ``--coverage`` in a folder of
 its own, one for each testbench, file list and build, with the build options
 of the test plan's Verilator chapter plus ``--coverage-line`` and
 ``--coverage-user``. The cover modules of ``dv/coverage/cover.f`` are added to
-these builds only. The mesh and top-level builds run under the build wrapper.
+these builds only, and the top-level model's node and tile core libraries are
+built with coverage too.
 Each run writes ``coverage.dat`` in its run folder, and its timeout is three
 times the manifest's, because coverage slows the model down. Only passing runs
 are merged, so a failing run and a listed known failure add nothing.

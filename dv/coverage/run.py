@@ -397,6 +397,22 @@ def measure(files, checks, options):
     report.append("files without a point (no procedural code, or in no model): "
                   + (", ".join(silent) if silent else "none"))
 
+    # List every point that no run reached
+    missed = []
+    for text in rtl_merged.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", text)
+        if match and match.group(2) == "0":
+            fields = split_key(match.group(1))
+            source = Path(fields.get("f", "?"))
+            where = source.relative_to(ROOT).as_posix() if source.is_absolute() else str(source)
+            missed.append((where, int(fields.get("l", "0")), fields.get("t", ""), fields.get("o", "")))
+    missed.sort()
+    (OUT / "missed.txt").write_text("".join(f"{where}:{line} {kind} {comment}\n"
+                                            for where, line, kind, comment in missed))
+    report.append("")
+    report.append(f"points never reached: {len(missed)}, listed in "
+                  f"{(OUT / 'missed.txt').relative_to(ROOT)}")
+
     # Cover points and annotated sources
     try:
         check_cover_points(user_data, checks, report)
