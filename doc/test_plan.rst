@@ -397,8 +397,9 @@ Simulation under Verilator
 --------------------------
 
 Coverage is measured with Verilator, so every testbench also builds and runs
-there. ``make test`` keeps the default simulator. You run the whole suite
-under Verilator with::
+there. ``make test`` keeps the default simulator, and in CI every manifest
+runs under Verilator once, in the coverage builds of ``make coverage``. You
+run the whole suite under Verilator without coverage with::
 
    python3 dv/run_tests.py --sim verilator -j 2
 
@@ -409,6 +410,11 @@ the jobs and the time allowed for each model build (4 jobs and 3,600 s unless
 given). A manifest that says ``verilator: no`` is skipped and reported.
 ``--coverage`` builds separate models with coverage for ``make coverage``,
 which ``doc/coverage.rst`` describes.
+
+The runner starts the builds and runs with the longest manifest timeouts
+first, under either simulator, and queues a model's runs as soon as its build
+ends. A long top-level run therefore does not start last and hold up the end
+of the suite.
 
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
