@@ -190,21 +190,24 @@ formal:
 	echo "$$summary" > $(CHECK_DIR)/formal.txt; \
 	exit $$status
 
-# CI schedule. The parts run side by side in five lanes, which split the
-# machine's cores. The proofs, mutants and simulations keep the normal priority,
-# because each of them has a time limit. The coverage model builds and the lint
-# lane run at a lower priority, as they have none or a long one.
+# CI schedule. The parts run side by side in four lanes, with the jobs of each
+# split by the machine's cores and memory. Each share names the jobs that a lane
+# takes on 8 cores and on 24 GB, and the smaller of the two scaled shares is
+# used. The proofs, mutants and simulations keep the normal priority, because
+# each of them has a time limit. The coverage model builds and the lint lane run
+# at a lower priority, as they have a long limit or none.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
-share = $(shell echo $$(( $(CORES) * $(1) / 8 > 0 ? $(CORES) * $(1) / 8 : 1 )))
-CI_COVERAGE_JOBS ?= $(call share,4)
-CI_COVERAGE_BUILD_JOBS ?= $(call share,4)
-CI_TEST_JOBS ?= $(call share,3)
-CI_FORMAL_JOBS ?= $(call share,2)
-CI_MUTANT_JOBS ?= $(call share,2)
-CI_LINT_JOBS ?= $(call share,2)
+share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
+	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
+CI_COVERAGE_JOBS ?= $(call share,4,4)
+CI_COVERAGE_BUILD_JOBS ?= $(call share,4,8)
+CI_TEST_JOBS ?= $(call share,3,2)
+CI_FORMAL_JOBS ?= $(call share,2,2)
+CI_MUTANT_JOBS ?= $(call share,2,2)
+CI_LINT_JOBS ?= $(call share,2,2)
 CI_PARTS := lint test elab mutants formal coverage
-CI_LANES := ci-coverage ci-formal ci-test ci-mutants ci-lint
+CI_LANES := ci-coverage ci-formal ci-test ci-lint
 
 .PHONY: $(CI_LANES) ci-lanes
 
@@ -223,10 +226,8 @@ ci-formal:
 	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
 
 ci-test:
-	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS))
-
-ci-mutants:
-	$(call lane,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
+	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS); \
+	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
 
 ci-lint:
 	$(call lane,lint,nice -n 10 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
@@ -243,7 +244,7 @@ ci:
 	  "lint $(CI_LINT_JOBS), mutants $(CI_MUTANT_JOBS)"
 	-@if python3 dv/run_tests.py --list | grep '^diag_subset:' > /dev/null; then \
 	  $(MAKE) --no-print-directory diag-subset; fi
-	-@$(MAKE) --no-print-directory -j 5 ci-lanes
+	-@$(MAKE) --no-print-directory -j 4 ci-lanes
 	@passed=0; failed=0; \
 	for part in lint elab; do \
 	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
