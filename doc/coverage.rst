@@ -122,6 +122,53 @@ no line, or more than one, fails the ``exclusions`` check. Reachable code is
 never excluded. A line that the tests miss but could reach is listed as a hole
 in the known issues chapter instead.
 
+CI schedule
+-----------
+
+``make ci`` first writes the case of the diagnosis subset, which both the tests
+and the coverage runs read. It then runs four lanes side by side, prints every
+line of a lane behind the lane's name and closes with the totals of every
+part. A lane's parts run one after another.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 16 34
+
+   * - Lane
+     - Parts
+     - Jobs on 8 cores and 24 GB
+     - Priority
+   * - coverage
+     - ``make coverage``, every part
+     - 4 runs or builds, 4 jobs in each build
+     - normal for the runs, ``nice -n 5`` for the builds
+   * - formal
+     - ``make formal``
+     - 2 proofs
+     - normal
+   * - test
+     - ``make test``, then ``make mutants``
+     - 2 runs, 2 mutants
+     - normal
+   * - lint
+     - ``make lint``, then ``make elab``
+     - 2 checks
+     - ``nice -n 10``
+
+Each lane's jobs scale with ``nproc`` and with the memory in
+``/proc/meminfo``, and the smaller of the two scaled figures is used, with at
+least one job. On 2 cores every lane runs one job. The proofs, mutants and
+simulations keep the normal priority because each of them has a time limit
+of its own, which a lower priority could turn into a failure. The coverage
+model builds and the lint have a long limit or none, so they give way.
+
+The large build's Verilator lint peaks at about 6.4 GB. In CI it waits until
+8 GB are free (``LINT_LARGE_MEMORY_GB``), for 30 minutes at most, so that it
+does not meet the largest coverage builds and the large-build simulations at
+their peaks. The other lint checks go ahead on the lane's second job meanwhile.
+Each ``CI_*_JOBS`` variable of the Makefile can be set on the command line to
+override its share.
+
 Results
 -------
 
