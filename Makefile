@@ -193,15 +193,15 @@ formal:
 # CI schedule. The parts run side by side in four lanes, with the jobs of each
 # split by the machine's cores and memory. Each share names the jobs that a lane
 # takes on 8 cores and on 24 GB, and the smaller of the two scaled shares is
-# used. The proofs, mutants and simulations keep the normal priority, because
-# each of them has a time limit. The coverage model builds and the lint lane run
-# at a lower priority, as they have a long limit or none.
+# used. The proofs, mutants and tests keep the normal priority, because each of
+# them has a time limit. The coverage and lint lanes run at a lower priority, as
+# their limits are long or absent.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
 share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
 	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
-CI_COVERAGE_JOBS ?= $(call share,4,4)
-CI_COVERAGE_BUILD_JOBS ?= $(call share,4,8)
+CI_COVERAGE_JOBS ?= $(call share,5,5)
+CI_COVERAGE_BUILD_JOBS ?= $(call share,3,6)
 CI_TEST_JOBS ?= $(call share,3,2)
 CI_FORMAL_JOBS ?= $(call share,2,2)
 CI_MUTANT_JOBS ?= $(call share,2,2)
@@ -219,8 +219,8 @@ define lane
 endef
 
 ci-coverage:
-	$(call lane,coverage,$(MAKE) --no-print-directory coverage COVERAGE_JOBS=$(CI_COVERAGE_JOBS) \
-	  COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS) COVERAGE_BUILD_WRAPPER="nice -n 5")
+	$(call lane,coverage,nice -n 5 $(MAKE) --no-print-directory coverage \
+	  COVERAGE_JOBS=$(CI_COVERAGE_JOBS) COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS))
 
 ci-formal:
 	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
@@ -230,9 +230,9 @@ ci-test:
 	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
 
 ci-lint:
-	$(call lane,lint,nice -n 10 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
+	$(call lane,lint,nice -n 5 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
 	  LINT_LARGE_MEMORY_GB=8; \
-	  nice -n 10 $(MAKE) --no-print-directory elab JOBS=$(CI_LINT_JOBS))
+	  nice -n 5 $(MAKE) --no-print-directory elab JOBS=$(CI_LINT_JOBS))
 
 ci-lanes: $(CI_LANES)
 

@@ -449,13 +449,13 @@ def run_model_tests():
 
 
 def schedule(runs, options, report):
-    """Run every build and run on options.jobs workers, longest first.
+    """Run every build and run on options.jobs workers.
 
     A model's runs are queued when its build ends, so no worker waits on a build.
-    Builds and runs are taken in the order of their manifests' timeouts, the
-    longest first, and a build goes ahead of a run of the same timeout. This
-    starts the large top-level model and its long runs early, which shortens
-    the whole run.
+    Every queued build goes ahead of every run, and builds and runs are each taken
+    in the order of their manifests' timeouts, the longest first. The large
+    top-level model is therefore built first and its long runs start as soon as
+    the last build has started.
     """
     ready = []
     waiting = {}
@@ -464,7 +464,7 @@ def schedule(runs, options, report):
 
     def queue(priority, kind, task):
         nonlocal order
-        heapq.heappush(ready, (-priority, kind, order, task))
+        heapq.heappush(ready, (kind, -priority, order, task))
         order += 1
 
     if options.sim == "verilator":
