@@ -52,7 +52,6 @@ VERILATOR_BUILD_TIMEOUT = 3600
 VERILATOR_SPLIT = 20000
 VERILATOR_SPLIT_CFUNCS = 2000
 VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
-VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
 
 # Modules that a testbench links as Verilator libraries of their own. Each library
 # is Verilated and compiled once and serves every instance, which keeps the large
@@ -252,8 +251,6 @@ def verilator_options(options):
                # Compile many small files instead of a few large groups
                "--output-groups", "0", "--output-split", str(VERILATOR_SPLIT),
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
-    for variable in VERILATOR_MAKE_FLAGS:
-        command += ["-MAKEFLAGS", variable]
     if options.coverage:
         command += ["--coverage-line", "--coverage-user"]
     return command
@@ -269,41 +266,54 @@ def coverage_files(options):
     return lines
 
 
-def run_verilator(command, directory, log, label, options):
-    """Run one Verilator build, fail on any error and print its times and peak memory."""
-    command = shlex.split(options.build_wrapper) + command
+def run_step(command, directory, out, deadline):
+    """Run one build step until the deadline and return its exit code, peak memory and time."""
     start = time.monotonic()
+    process = subprocess.Popen(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        process.kill()
+
+    timer = threading.Timer(max(0.0, deadline - start), expire)
+    timer.start()
+    try:
+        # Reap the step here to read the peak memory of its largest process
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    return (None if expired.is_set() else os.waitstatus_to_exitcode(status),
+            usage.ru_maxrss / 1e6, time.monotonic() - start)
+
+
+def run_verilator(command, make_file, directory, log, label, options):
+    """Verilate, then compile the C++ with make, and print the times and peak memory.
+
+    The C++ compile runs after Verilator has exited, rather than under its
+    --build, so that Verilator's own memory is given back before the compile.
+    """
+    wrapper = shlex.split(options.build_wrapper)
+    deadline = time.monotonic() + options.build_timeout
+    compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
+                       "-j", str(options.build_jobs)] + VERILATOR_MAKE_FLAGS
+    times = []
+    peak = 0.0
     with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=directory, stdout=out,
-                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-        expired = threading.Event()
-
-        def expire():
-            expired.set()
-            process.kill()
-
-        timer = threading.Timer(options.build_timeout, expire)
-        timer.start()
-        try:
-            # Reap the build here to read the peak memory of its largest process
-            _, status, usage = os.wait4(process.pid, 0)
-        finally:
-            timer.cancel()
-        process.returncode = os.waitstatus_to_exitcode(status)
-    if expired.is_set():
-        raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
-                           f"see {log.relative_to(ROOT)}")
-    if process.returncode != 0:
-        raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
-    seconds = time.monotonic() - start
-    peak = usage.ru_maxrss / 1e6
-    report = ""
-    for line in log.read_text(errors="replace").splitlines():
-        match = VERILATOR_REPORT.search(line)
-        if match:
-            verilate = float(match.group(1)) + float(match.group(2))
-            report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
-    print(f"BUILD {label} ({seconds:.0f} s{report}, peak {peak:.1f} GB)", flush=True)
+        for step in (command, compile_command):
+            out.write("$ " + shlex.join(wrapper + step) + "\n")
+            out.flush()
+            code, memory, seconds = run_step(wrapper + step, directory, out, deadline)
+            peak = max(peak, memory)
+            times.append(seconds)
+            if code is None:
+                raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
+                                   f"see {log.relative_to(ROOT)}")
+            if code != 0:
+                raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
+    print(f"BUILD {label} ({sum(times):.0f} s, Verilation {times[0]:.0f} s, C++ {times[1]:.0f} s, "
+          f"peak {peak:.1f} GB)", flush=True)
 
 
 def library_files(paths):
@@ -328,13 +338,13 @@ def verilator_library(module, file_list, directory, options):
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned
         + coverage_files(options)) + "\n")
-    command = ["verilator", "--cc", "--build"] + verilator_options(options)
+    command = ["verilator", "--cc"] + verilator_options(options)
     if "start" in VERILATOR_LIBRARIES[module]:
         command[command.index("--x-initial") + 1] = VERILATOR_LIBRARIES[module]["start"]
     command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
                 "-Mdir", str(obj)]
-    run_verilator(command, directory, directory / f"verilator_{module}.log",
-                  f"{directory.name} {module}", options)
+    run_verilator(command, obj / f"V{module}.mk", directory,
+                  directory / f"verilator_{module}.log", f"{directory.name} {module}", options)
 
     # Replace the module's own files with the library's wrapper and archive
     lines = [line for line in model_lines if line not in set(owned)]
@@ -352,12 +362,12 @@ def verilator_build(manifest, file_list, directory, options):
     if libraries:
         file_list.write_text(str(ROOT / VERILATOR_LIBRARY_WAIVERS) + "\n" + file_list.read_text())
     obj = directory / "obj"
-    command = ["verilator", "--binary"] + verilator_options(options)
+    command = ["verilator", "--main", "--exe"] + verilator_options(options)
     command += ["-f", str(file_list)] + coverage_files(options)
     command += ["--top-module", manifest["top"],
                 "-Mdir", str(obj), "-o", "sim"]
-    run_verilator(command, directory, directory / "verilator_build.log", directory.name,
-                  options)
+    run_verilator(command, obj / f"V{manifest['top']}.mk", directory,
+                  directory / "verilator_build.log", directory.name, options)
     return obj / "sim"
 
 
