@@ -201,7 +201,7 @@ MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc
 share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
 	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
 CI_COVERAGE_JOBS ?= $(call share,5,5)
-CI_COVERAGE_BUILD_JOBS ?= $(call share,3,6)
+CI_COVERAGE_BUILD_JOBS ?= $(call share,4,8)
 CI_TEST_JOBS ?= $(call share,3,2)
 CI_FORMAL_JOBS ?= $(call share,2,2)
 CI_MUTANT_JOBS ?= $(call share,2,2)
