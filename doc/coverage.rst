@@ -140,27 +140,33 @@ part. A lane's parts run one after another.
      - Priority
    * - coverage
      - ``make coverage``, every part
-     - 4 runs or builds, 4 jobs in each build
-     - normal for the runs, ``nice -n 5`` for the builds
+     - 5 builds or runs, 4 compile jobs in each build
+     - ``nice -n 5``
    * - formal
      - ``make formal``
      - 2 proofs
      - normal
    * - test
      - ``make test``, then ``make mutants``
-     - 2 runs, 2 mutants
+     - 2 runs, then 2 mutants
      - normal
    * - lint
      - ``make lint``, then ``make elab``
      - 2 checks
-     - ``nice -n 10``
+     - ``nice -n 5``
 
 Each lane's jobs scale with ``nproc`` and with the memory in
 ``/proc/meminfo``, and the smaller of the two scaled figures is used, with at
 least one job. On 2 cores every lane runs one job. The proofs, mutants and
-simulations keep the normal priority because each of them has a time limit
-of its own, which a lower priority could turn into a failure. The coverage
-model builds and the lint have a long limit or none, so they give way.
+tests keep the normal priority because each of them has a time limit of its
+own, which a lower priority could turn into a failure. The coverage runs have
+three times their manifests' limits and the lint has none, so those two lanes
+give way.
+
+The test runner Verilates a model and then compiles its C++ with make, rather
+than through Verilator's ``--build``, so that Verilator's own memory (3.0 GB
+for the large top-level coverage model) is free during the compile, which is
+the longer step.
 
 The large build's Verilator lint peaks at about 6.4 GB. In CI it waits until
 8 GB are free (``LINT_LARGE_MEMORY_GB``), for 30 minutes at most, so that it

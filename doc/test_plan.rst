@@ -419,8 +419,10 @@ of the suite.
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
 the time of each model's Verilation and C++ compile and the peak memory of the
-build's largest process. Every warning is fatal,
-and the model is built with these options:
+build's largest process. Every warning is fatal. Verilator writes the C++ and
+exits, and the runner then compiles it with make and the model's own makefile,
+so that Verilator's memory is free during the compile. The model is built with
+these options:
 
 .. list-table::
    :header-rows: 1
@@ -428,9 +430,9 @@ and the model is built with these options:
 
    * - Option
      - Reason
-   * - ``--binary --timing --assert``
+   * - ``--main --exe --timing --assert``
      - The testbenches use delays and events, and the checkers' assertions
-       must run.
+       must run. The model is a binary with Verilator's own ``main``.
    * - ``--timescale 1ns/1ps``
      - A file without a time unit takes the testbenches' unit.
    * - ``--x-initial unique``, ``--x-assign fast``
@@ -438,14 +440,14 @@ and the model is built with these options:
        ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` with its own
        seed, which gives the random start state that a ``random_state``
        manifest asks for, here to the whole testbench.
-   * - ``-j 4``
+   * - ``-j 4``, ``make -j 4``
      - Four Verilation threads and four C++ compile jobs, so that a build
        leaves room on a shared machine.
    * - ``--output-groups 0``, ``--output-split-cfuncs 2000``
      - Many small C++ files instead of a few large groups. With the default
        grouping and ``-Os``, one group of nine files of the small top-level
        model compiled alone for over 13 minutes.
-   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1``
+   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1`` on the make command
      - A lower C++ optimization than the default ``-Os``, for a shorter
        compile. Its share of the gain was not measured alone. No run of the
        small build's top-level model takes a minute.
@@ -453,7 +455,7 @@ and the model is built with these options:
 The top-level testbench (``fz_top_tb``) links the test node (``fz_node``) and
 the tile model's arithmetic core (``fz_tile_core``) as Verilator libraries of
 their own. The runner Verilates and compiles each of them once with
-``--lib-create`` and the options above, from the module's own files and the
+``--cc --lib-create`` and the options above, from the module's own files and the
 shared files it needs (both listed in ``dv/run_tests.py``), and prints a
 ``BUILD`` line for each. The testbench's own build then reads the library's
 wrapper in place of the module's files, and the node's bound checker is
