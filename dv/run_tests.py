@@ -30,6 +30,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -270,12 +271,13 @@ def run_step(command, directory, out, deadline):
     """Run one build step until the deadline and return its exit code, peak memory and time."""
     start = time.monotonic()
     process = subprocess.Popen(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
-                               stdin=subprocess.DEVNULL)
+                               stdin=subprocess.DEVNULL, start_new_session=True)
     expired = threading.Event()
 
+    # Stop the step's compilers with it, which a kill of make alone leaves running
     def expire():
         expired.set()
-        process.kill()
+        os.killpg(process.pid, signal.SIGKILL)
 
     timer = threading.Timer(max(0.0, deadline - start), expire)
     timer.start()
