@@ -288,5 +288,42 @@ once.
      - figures, report and annotated sources
      - 3 s to 6 s
 
-A whole run of the target over every default part has not been timed, so
-the half-hour aim of the requirements is not shown.
+These figures are from the flow before the parts were joined into one runner
+and before the large build's top-level part was added. No run of every part
+together has been made yet, so the figures of a whole run, and whether every
+cover point is hit with the top-level parts, are not known.
+
+Large top-level model
+---------------------
+
+The large build's top-level coverage model was built once, with
+``dv/coverage/run.py --parts top_large -j 3 --build-jobs 3`` on the RTL of
+commit ``ebe9e75``, on an 8-core machine that other jobs loaded to a load
+average of about 55. The node and tile core libraries built in 93 s and 80 s.
+Verilation of the model took 446 s of processor time and 18 minutes of wall
+time, with a peak of 3.05 GB, and wrote 710 C++ files. The host then killed
+Verilator, which was waiting for its compile to end, while the machine was
+out of memory, after 95 of the 710 files had been compiled. The model was not
+run. This led to the separate compile step of the test runner. The plain
+model of the same testbench had built in 676 s and 1,311 s on loaded machines
+with a peak of 2.7 GB (see the known issues), and its runs took 21 s to 621 s.
+
+CI time
+-------
+
+The CI schedule has not been timed as a whole. The expected wall time on an
+unloaded 8-core machine with 24 GB is 40 to 50 minutes, set by the coverage
+lane. Its longest chain is the large top-level model (Verilation of about
+4 to 8 minutes and a compile of 710 files on 4 jobs) followed by the longest
+of its runs, which took 621 s without coverage. The other lanes run beside
+it. The last CI run took 21 minutes on an unloaded machine with the lint,
+tests, synthesis lint and mutants one after another, and the large build's
+lint alone takes 754 s, which leaves about 8 minutes for the tests at 8 jobs,
+the synthesis lint and the mutants. The test lane therefore needs about 20 to
+30 minutes at 2 jobs. The proofs took 649 s in the last full run with 2 at a
+time. The expected peak is about 20 GB: about 12 GB for the coverage builds,
+2.4 GB for each large-build simulation of the test lane, up to 2 GB for each
+proof and 6.4 GB for the large build's lint, which waits for 8 GB of free
+memory. On 2 cores the same work is expected to take well over the 120-minute
+limit of one CI run, because the coverage builds and runs alone are estimated
+at four to five hours of processor time.
