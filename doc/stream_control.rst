@@ -20,6 +20,31 @@ leaves, and collects the responses that come back. Four units do this work.
    * - ``fz_repair_dist``
      - sends every tile its repair field at boot and raises repair-done
 
+The governor keeps the stream table itself and places each of its other
+functions in a module of its own, each with a bound checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``fz_governor_tiles``
+     - tile table and busy-tile map
+   * - ``fz_governor_weight``
+     - tile-set size and weight of each opened stream, in OPEN order
+   * - ``fz_governor_age``
+     - age matrix and the age-ordered picks
+   * - ``fz_governor_admit``
+     - admission walk over the queued streams
+   * - ``fz_governor_decrease``
+     - pause, paused and resume picks
+   * - ``fz_governor_release``
+     - release of finished streams and of streams cleared by a state word write
+   * - ``fz_governor_timeout``
+     - completion timeout scan
+   * - ``fz_governor_totals``
+     - ``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``, the live budget and the pending decrease
+
 Life of a stream
 ----------------
 

@@ -12,6 +12,10 @@ rtl/fz_governor_tiles.sv
 rtl/fz_governor_weight.sv
 rtl/fz_governor_admit.sv
 rtl/fz_governor_age.sv
+rtl/fz_governor_decrease.sv
+rtl/fz_governor_release.sv
+rtl/fz_governor_timeout.sv
+rtl/fz_governor_totals.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv
 rtl/fz_repair_dist.sv
@@ -28,6 +32,10 @@ rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
 rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv
+rtl/fz_governor_decrease_checker.sv
+rtl/fz_governor_release_checker.sv
+rtl/fz_governor_timeout_checker.sv
+rtl/fz_governor_totals_checker.sv
 rtl/fz_resp_sink_checker.sv
 rtl/fz_repair_dist_checker.sv
 rtl/fz_lz_encoder_checker.sv

@@ -69,32 +69,7 @@ module fz_governor
   output fz_ctrl_status_t           ctrl_regs_status
 );
 
-  localparam int unsigned SCAN_STAGES = 5;
-  localparam int unsigned TOTAL_W = BUDGET_W + 2;
   localparam int unsigned PASS_W = 8;
-
-  // One-hot to stream number
-  function automatic logic [STREAM_W-1:0] encode(input logic [STREAMS-1:0] onehot);
-    logic [STREAM_W-1:0] stream_number;
-    stream_number = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (onehot[stream]) begin
-        stream_number |= STREAM_W'(stream);
-      end
-    end
-    return stream_number;
-  endfunction
-
-  // Weight of a one-hot stream
-  function automatic logic [BUDGET_W-1:0] pick_weight(input logic [STREAMS-1:0] onehot,
-                                                      input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
-    logic [BUDGET_W-1:0] weight;
-    weight = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
-    end
-    return weight;
-  endfunction
 
   fz_stream_state_e               state_q [STREAMS];
   logic [STREAMS-1:0]             held_q;
@@ -111,12 +86,7 @@ module fz_governor
   logic [31:0]                    paused_cycles_q [STREAMS];
   logic [31:0]                    admit_stamp_q [STREAMS];
   logic [31:0]                    end_stamp_q [STREAMS];
-  logic [STREAMS-1:0]             complete_ready;
-  logic [STREAMS-1:0]             complete_first;
-  logic                           complete_pick_valid_q;
-  logic [STREAM_W-1:0]            complete_pick_stream_q;
-  logic [STREAMS-1:0]             complete_pick_onehot_q;
-  logic [BUDGET_W-1:0]            complete_pick_weight_q;
+  logic [31:0]                    now_q;
 
   logic [STREAMS-1:0]             queued;
   logic [STREAMS-1:0]             admitted;
@@ -124,20 +94,20 @@ module fz_governor
   logic [STREAMS-1:0]             paused;
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
-  logic [STREAMS-1:0]             weight_ok_q;
   logic [STREAMS-1:0]             aged;
   logic [STREAMS-1:0]             flagged;
+  logic [STREAMS-1:0]             answered;
+  logic [STREAMS-1:0]             finished;
+  logic [STREAMS-1:0]             done_none;
+  logic [STREAMS-1:0]             touched;
 
-  logic [31:0]                    now_q;
   logic [BUDGET_W:0]              charged_q;
-  logic [BUDGET_W:0]              pausing_q;
+  logic [BUDGET_W-1:0]            pausing_weight;
   logic [BUDGET_W:0]              total_q;
   logic [BUDGET_W-1:0]            live_q;
-  logic [BUDGET_W-1:0]            live_next;
-  logic                           live_update;
   logic [BUDGET_W-1:0]            target_q;
   logic                           budget_pending_q;
-  logic [BUDGET_W-1:0]            target;
+  logic [STREAMS-1:0]             weight_ok_q;
   logic                           budget_pending;
   logic                           resume_block;
   logic                           admit_hold;
@@ -169,61 +139,34 @@ module fz_governor
 
   logic                           release_valid;
   logic [STREAM_W-1:0]            release_stream;
-  logic                           release_by_clear;
-  logic                           clear_pending_q;
-  logic [STREAM_W-1:0]            clear_stream_q;
-  logic                           clear_ready;
-  logic                           clear_pick_valid_q;
-  logic [STREAM_W-1:0]            clear_pick_stream_q;
-  logic [STREAMS-1:0]             clear_pick_onehot_q;
-  logic [BUDGET_W-1:0]            clear_pick_weight_q;
+  logic [STREAMS-1:0]             release_onehot;
+  logic [BUDGET_W-1:0]            release_weight;
+  logic                           release_charged;
+  logic                           release_pausing;
+  logic                           release_error;
 
   logic [STREAMS-1:0]             pause_candidate;
   logic [STREAMS-1:0]             pause_youngest;
-  logic                           pause_over;
-  logic [TOTAL_W-1:0]             pause_remaining;
-  logic                           pause_pick_valid_q;
-  logic [STREAMS-1:0]             pause_pick_q;
-  logic [BUDGET_W-1:0]            pause_weight_q;
   logic                           pause_apply;
   logic [STREAM_W-1:0]            pause_stream;
-
-  logic [STREAMS-1:0]             paused_ready;
-  logic [STREAMS-1:0]             paused_first;
-  logic                           paused_pick_valid_q;
-  logic [STREAMS-1:0]             paused_pick_q;
-  logic [BUDGET_W-1:0]            paused_weight_q;
+  logic [STREAMS-1:0]             pause_pick_q;
+  logic [BUDGET_W-1:0]            pause_weight_q;
   logic                           paused_apply;
   logic [STREAM_W-1:0]            paused_stream;
-
+  logic [STREAMS-1:0]             paused_pick_q;
+  logic [BUDGET_W-1:0]            paused_weight_q;
   logic [STREAMS-1:0]             resume_candidate;
   logic [STREAMS-1:0]             resume_oldest;
-  logic                           resume_pick_valid_q;
-  logic [STREAMS-1:0]             resume_pick_q;
-  logic [BUDGET_W-1:0]            resume_weight_q;
-  logic                           resume_fits;
-  logic                           resume_event_busy;
   logic                           resume_apply;
   logic [STREAM_W-1:0]            resume_stream;
+  logic [STREAMS-1:0]             resume_pick_q;
+  logic [BUDGET_W-1:0]            resume_weight_q;
 
-  logic [STREAM_W-1:0]            scan_index_q;
-  logic [SCAN_STAGES-1:0]         scan_valid_q;
-  logic [STREAM_W-1:0]            scan_stream_q [SCAN_STAGES];
-  logic [31:0]                    scan_stamp_q;
-  logic [16:0]                    scan_low_q;
-  logic [15:0]                    scan_high_q;
-  logic [31:0]                    scan_age_q;
-  logic                           scan_high_greater_q;
-  logic                           scan_high_equal_q;
-  logic                           scan_low_greater_q;
-  logic [BUDGET_W-1:0]            scan_weight_q;
-  logic                           scan_touched;
-  logic                           scan_eligible_q;
-  logic                           scan_pausing_q;
-  logic [STREAMS-1:0]             scan_onehot_q;
   logic                           timeout_valid;
   logic [STREAM_W-1:0]            timeout_stream;
   logic                           timeout_pausing;
+  logic [STREAMS-1:0]             scan_onehot_q;
+  logic [BUDGET_W-1:0]            scan_weight_q;
 
   logic [STREAMS-1:0]             open_hit;
   logic [STREAMS-1:0]             weight_hit;
@@ -237,24 +180,6 @@ module fz_governor
   logic [STREAMS-1:0]             done_hit;
   logic [STREAMS-1:0]             answer_hit;
 
-  logic [TOTAL_W-1:0]             charged_add;
-  logic [TOTAL_W-1:0]             charged_sub;
-  logic [TOTAL_W-1:0]             pausing_add;
-  logic [TOTAL_W-1:0]             pausing_sub;
-  logic [TOTAL_W-1:0]             total_add;
-  logic [TOTAL_W-1:0]             total_sub;
-  logic [TOTAL_W-1:0]             total_next;
-  logic [TOTAL_W-1:0]             charged_next;
-  logic [BUDGET_W:0]              total_admitted;
-  logic [BUDGET_W:0]              charged_admitted;
-  logic [BUDGET_W-1:0]            release_weight;
-  logic [STREAMS-1:0]             release_onehot;
-  logic                           release_charged;
-  logic                           release_pausing;
-  logic                           release_error;
-
-  assign target = target_q;
-
   // Stream classes from the state table
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_class
     assign queued[stream] = (state_q[stream] == STREAM_QUEUED);
@@ -266,6 +191,13 @@ module fz_governor
     assign aged[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
                        && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
     assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
+  end
+
+  // Answer and done counts at zero
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_count
+    assign answered[stream] = (answer_left_q[stream] == '0);
+    assign done_none[stream] = (done_left_q[stream] == '0);
+    assign finished[stream] = done_none[stream] && end_injected_q[stream];
   end
 
   // Admission waits for repair-done, for a lower budget to take effect and for paused streams
@@ -371,235 +303,126 @@ module fz_governor
     end
   end
 
-  // Decrease: pick the youngest stream that may pause while the others stay over the target.
-  // The pick of the previous cycle is applied now, so its weight is taken off here.
-  assign pause_candidate = admitted & (mbist_q | ~end_injected_q) & ~pause_pick_q;
-  assign pause_remaining = TOTAL_W'(charged_q) - (pause_pick_valid_q ? TOTAL_W'(pause_weight_q) : '0);
-  assign pause_over = (pause_remaining > TOTAL_W'(target));
+  // Pause and resume
+  fz_governor_decrease u_decrease (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .gov_admitted       (admitted),
+    .gov_pausing        (pausing),
+    .gov_paused         (paused),
+    .gov_mbist          (mbist_q),
+    .gov_end_injected   (end_injected_q),
+    .gov_weight_ok      (weight_ok),
+    .gov_answered       (answered),
+    .gov_finished       (finished),
+    .gov_weight         (weight_q),
+    .gov_charged        (charged_q),
+    .gov_total          (total_q),
+    .gov_live_budget    (live_q),
+    .gov_target         (target_q),
+    .gov_budget_pending (budget_pending),
+    .gov_timeout_hit    (timeout_hit),
+    .gov_release_hit    (release_hit),
+    .msg_gov_paused_busy(msg_gov_paused_busy),
+    .gov_paused_valid   (gov_paused_valid),
+    .gov_paused_stream  (gov_paused_stream),
+    .pause_candidate    (pause_candidate),
+    .pause_youngest     (pause_youngest),
+    .resume_candidate   (resume_candidate),
+    .resume_oldest      (resume_oldest),
+    .pause_apply        (pause_apply),
+    .pause_stream       (pause_stream),
+    .pause_pick_q       (pause_pick_q),
+    .pause_weight_q     (pause_weight_q),
+    .paused_apply       (paused_apply),
+    .paused_stream      (paused_stream),
+    .paused_pick_q      (paused_pick_q),
+    .paused_weight_q    (paused_weight_q),
+    .resume_apply       (resume_apply),
+    .resume_stream      (resume_stream),
+    .resume_pick_q      (resume_pick_q),
+    .resume_weight_q    (resume_weight_q)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pause_pick_valid_q <= 1'b0;
-      pause_pick_q <= '0;
-      pause_weight_q <= '0;
-    end else begin
-      pause_pick_valid_q <= budget_pending && pause_over && (pause_youngest != '0);
-      pause_pick_q <= (budget_pending && pause_over) ? pause_youngest : '0;
-      pause_weight_q <= pick_weight(pause_youngest, weight_q);
-    end
-  end
+  // Release of finished and cleared streams
+  fz_governor_release u_release (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .gov_admitted          (admitted),
+    .gov_pausing           (pausing),
+    .gov_paused            (paused),
+    .gov_error             (error_state),
+    .gov_held              (held_q),
+    .gov_end_injected      (end_injected_q),
+    .gov_done_none         (done_none),
+    .gov_weight            (weight_q),
+    .stats_gov_clear_valid (stats_gov_clear_valid),
+    .stats_gov_clear_stream(stats_gov_clear_stream),
+    .release_valid         (release_valid),
+    .release_stream        (release_stream),
+    .release_onehot        (release_onehot),
+    .release_weight        (release_weight),
+    .release_charged       (release_charged),
+    .release_pausing       (release_pausing),
+    .release_error         (release_error)
+  );
 
-  assign pause_apply = pause_pick_valid_q && budget_pending
-                    && ((pause_pick_q & admitted & ~timeout_hit & ~release_hit) != '0);
-  assign pause_stream = encode(pause_pick_q);
+  // Completion timeout
+  fz_governor_timeout u_timeout (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_gov_timeout  (regs_ctrl_cfg.stream_timeout),
+    .gov_admitted      (admitted),
+    .gov_pausing       (pausing),
+    .gov_end_injected  (end_injected_q),
+    .gov_now           (now_q),
+    .gov_end_stamp     (end_stamp_q),
+    .gov_weight        (weight_q),
+    .gov_touched       (touched),
+    .gov_release_valid (release_valid),
+    .gov_release_onehot(release_onehot),
+    .timeout_valid     (timeout_valid),
+    .timeout_stream    (timeout_stream),
+    .timeout_pausing   (timeout_pausing),
+    .scan_onehot_q     (scan_onehot_q),
+    .scan_weight_q     (scan_weight_q)
+  );
 
-  // Pausing streams whose every tile has answered become paused, one per cycle
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_paused_ready
-    assign paused_ready[stream] = pausing[stream] && (answer_left_q[stream] == '0)
-                               && !((done_left_q[stream] == '0) && end_injected_q[stream])
-                               && !paused_pick_q[stream];
-  end
+  // Streams whose state an event of this cycle may move, left to the next scan
+  assign touched = pause_pick_q | paused_pick_q | resume_pick_q | release_hit | end_hit | open_hit;
 
-  always_comb begin
-    paused_first = '0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if (paused_ready[stream]) begin
-        paused_first = '0;
-        paused_first[stream] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      paused_pick_valid_q <= 1'b0;
-      paused_pick_q <= '0;
-      paused_weight_q <= '0;
-    end else begin
-      paused_pick_valid_q <= (paused_ready != '0);
-      paused_pick_q <= paused_first;
-      paused_weight_q <= pick_weight(paused_first, weight_q);
-    end
-  end
-
-  assign paused_apply = paused_pick_valid_q
-                     && ((paused_pick_q & pausing & ~timeout_hit & ~release_hit) != '0);
-  assign paused_stream = encode(paused_pick_q);
-
-  // Resume: the oldest paused stream within the live budget, once no decrease is pending. The
-  // pick of the previous cycle is applied only while it is still the oldest, so a stream that
-  // became paused meanwhile is never overtaken.
-  assign resume_candidate = paused & weight_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      resume_pick_valid_q <= 1'b0;
-      resume_pick_q <= '0;
-      resume_weight_q <= '0;
-    end else begin
-      resume_pick_valid_q <= (resume_oldest != '0);
-      resume_pick_q <= resume_oldest;
-      resume_weight_q <= pick_weight(resume_oldest, weight_q);
-    end
-  end
-
-  // Hold a resume until the stream's paused event has left, so its events keep their order
-  assign resume_fits = (TOTAL_W'(total_q) + TOTAL_W'(resume_weight_q) <= TOTAL_W'(live_q));
-  assign resume_event_busy = ((resume_pick_q & msg_gov_paused_busy) != '0)
-                          || (gov_paused_valid && (gov_paused_stream == resume_stream));
-  assign resume_apply = resume_pick_valid_q && !budget_pending && resume_fits && !resume_event_busy
-                     && ((resume_pick_q & resume_oldest & ~release_hit) != '0);
-  assign resume_stream = encode(resume_pick_q);
-
-  // Streams with every done response in. The lowest stream number is picked a cycle ahead
-  // with its weight, so the release that follows reaches the totals from registers.
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_complete
-    assign complete_ready[stream] = (done_left_q[stream] == '0)
-                                 && (((admitted[stream] || pausing[stream] || paused[stream])
-                                      && end_injected_q[stream])
-                                     || (error_state[stream] && held_q[stream]))
-                                 && !release_hit[stream];
-  end
-
-  always_comb begin
-    complete_first = '0;
-    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
-      if (complete_ready[stream]) begin
-        complete_first = '0;
-        complete_first[stream] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      complete_pick_valid_q <= 1'b0;
-      complete_pick_stream_q <= '0;
-      complete_pick_onehot_q <= '0;
-      complete_pick_weight_q <= '0;
-    end else begin
-      complete_pick_valid_q <= (complete_ready != '0);
-      complete_pick_stream_q <= encode(complete_first);
-      complete_pick_onehot_q <= complete_first;
-      complete_pick_weight_q <= pick_weight(complete_first, weight_q);
-    end
-  end
-
-  // Release by a write of 0 to the state word, when no finished stream is picked. The
-  // pick is made a cycle ahead as well, and nothing can release or reopen the stream
-  // in between, because it stays in error and held.
-  assign clear_ready = clear_pending_q && !stats_gov_clear_valid
-                    && (state_q[clear_stream_q] == STREAM_ERROR) && held_q[clear_stream_q]
-                    && !release_hit[clear_stream_q] && (complete_ready == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_pick_valid_q <= 1'b0;
-      clear_pick_stream_q <= '0;
-      clear_pick_onehot_q <= '0;
-      clear_pick_weight_q <= '0;
-    end else begin
-      clear_pick_valid_q <= clear_ready;
-      clear_pick_stream_q <= clear_stream_q;
-      clear_pick_onehot_q <= STREAMS'(1) << clear_stream_q;
-      clear_pick_weight_q <= weight_q[clear_stream_q];
-    end
-  end
-
-  always_comb begin
-    release_valid = complete_pick_valid_q || clear_pick_valid_q;
-    release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
-    release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
-    release_onehot = release_by_clear ? clear_pick_onehot_q : complete_pick_onehot_q;
-    release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_pending_q <= 1'b0;
-      clear_stream_q <= '0;
-    end else if (stats_gov_clear_valid) begin
-      clear_pending_q <= 1'b1;
-      clear_stream_q <= stats_gov_clear_stream;
-    end else if ((release_by_clear && (clear_pick_stream_q == clear_stream_q))
-                 || !held_q[clear_stream_q]) begin
-      clear_pending_q <= 1'b0;
-    end
-  end
-
-  // Completion timeout, one stream per cycle. The age subtract and the compare are split
-  // into 16-bit halves over two stages each to keep the carry chains short.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_index_q <= '0;
-      scan_valid_q <= '0;
-      scan_stamp_q <= '0;
-      scan_low_q <= '0;
-      scan_high_q <= '0;
-      scan_age_q <= '0;
-      scan_high_greater_q <= 1'b0;
-      scan_high_equal_q <= 1'b0;
-      scan_low_greater_q <= 1'b0;
-      scan_weight_q <= '0;
-      scan_onehot_q <= '0;
-      scan_eligible_q <= 1'b0;
-      scan_pausing_q <= 1'b0;
-      for (int stage = 0; stage < SCAN_STAGES; stage++) begin
-        scan_stream_q[stage] <= '0;
-      end
-    end else begin
-      scan_index_q <= scan_index_q + 1'b1;
-
-      // Read the stamp
-      scan_valid_q[0] <= (admitted[scan_index_q] && end_injected_q[scan_index_q])
-                      || pausing[scan_index_q];
-      scan_stream_q[0] <= scan_index_q;
-      scan_stamp_q <= end_stamp_q[scan_index_q];
-
-      // Subtract the halves
-      scan_valid_q[1] <= scan_valid_q[0];
-      scan_stream_q[1] <= scan_stream_q[0];
-      scan_low_q <= {1'b0, now_q[15:0]} - {1'b0, scan_stamp_q[15:0]};
-      scan_high_q <= now_q[31:16] - scan_stamp_q[31:16];
-
-      // Take the borrow
-      scan_valid_q[2] <= scan_valid_q[1];
-      scan_stream_q[2] <= scan_stream_q[1];
-      scan_age_q <= {scan_high_q - 16'(scan_low_q[16]), scan_low_q[15:0]};
-
-      // Compare the halves
-      scan_valid_q[3] <= scan_valid_q[2] && (regs_ctrl_cfg.stream_timeout != '0);
-      scan_stream_q[3] <= scan_stream_q[2];
-      scan_high_greater_q <= (scan_age_q[31:16] > regs_ctrl_cfg.stream_timeout[31:16]);
-      scan_high_equal_q <= (scan_age_q[31:16] == regs_ctrl_cfg.stream_timeout[31:16]);
-      scan_low_greater_q <= (scan_age_q[15:0] > regs_ctrl_cfg.stream_timeout[15:0]);
-
-      // Join, and take the stream's state for the next cycle
-      scan_valid_q[4] <= scan_valid_q[3]
-                      && (scan_high_greater_q || (scan_high_equal_q && scan_low_greater_q));
-      scan_stream_q[4] <= scan_stream_q[3];
-      scan_onehot_q <= STREAMS'(1) << scan_stream_q[3];
-      scan_weight_q <= weight_q[scan_stream_q[3]];
-      scan_eligible_q <= ((admitted[scan_stream_q[3]] && end_injected_q[scan_stream_q[3]])
-                          || pausing[scan_stream_q[3]])
-                      && !scan_touched;
-      scan_pausing_q <= pausing[scan_stream_q[3]];
-    end
-  end
-
-  // The state taken in the join stage holds in the next cycle unless an event of that cycle
-  // may move the stream. Such a stream is left to the next scan, when its stamp has been
-  // renewed or its state check sees the move. Every pick is counted, applied or not, because
-  // the apply decisions come late in the cycle.
-  assign scan_touched = pause_pick_q[scan_stream_q[3]] || paused_pick_q[scan_stream_q[3]]
-                     || resume_pick_q[scan_stream_q[3]] || release_hit[scan_stream_q[3]]
-                     || end_hit[scan_stream_q[3]] || open_hit[scan_stream_q[3]];
-
-  // A timed-out stream is decided from registers, apart from its own release in this cycle
-  assign timeout_stream = scan_stream_q[4];
-  assign timeout_pausing = scan_pausing_q;
-  assign timeout_valid = scan_valid_q[4] && scan_eligible_q
-                      && !(release_valid && ((release_onehot & scan_onehot_q) != '0));
+  // Totals and live budget
+  fz_governor_totals u_totals (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .regs_gov_budget (regs_ctrl_cfg.budget),
+    .resume_apply    (resume_apply),
+    .resume_weight   (resume_weight_q),
+    .pause_apply     (pause_apply),
+    .pause_weight    (pause_weight_q),
+    .paused_apply    (paused_apply),
+    .paused_weight   (paused_weight_q),
+    .timeout_valid   (timeout_valid),
+    .timeout_pausing (timeout_pausing),
+    .timeout_weight  (scan_weight_q),
+    .release_valid   (release_valid),
+    .release_charged (release_charged),
+    .release_pausing (release_pausing),
+    .release_weight  (release_weight),
+    .admit_valid     (admit_valid),
+    .admit_weight    (admit_weight),
+    .gov_open_hit    (open_hit),
+    .gov_weight_hit  (weight_hit),
+    .gov_weight_value(weight_value),
+    .gov_weight      (weight_q),
+    .charged_q       (charged_q),
+    .pausing_weight  (pausing_weight),
+    .total_q         (total_q),
+    .live_q          (live_q),
+    .target_q        (target_q),
+    .budget_pending_q(budget_pending_q),
+    .weight_ok_q     (weight_ok_q)
+  );
 
   // Per-stream events of this cycle
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_hit
@@ -731,103 +554,6 @@ module fz_governor
     end
   end
 
-  // Totals: admitted and error streams that hold their tiles, and pausing streams
-  // Class of the released stream, from its registered one-hot rather than a read of the state
-  // table by number
-  assign release_charged = ((release_onehot & (admitted | error_state)) != '0);
-  assign release_pausing = ((release_onehot & pausing) != '0);
-  assign release_error = ((release_onehot & error_state) != '0);
-
-  always_comb begin
-    charged_add = '0;
-    charged_sub = '0;
-    pausing_add = '0;
-    pausing_sub = '0;
-    total_add = '0;
-    total_sub = '0;
-    if (resume_apply) begin
-      charged_add += TOTAL_W'(resume_weight_q);
-      total_add += TOTAL_W'(resume_weight_q);
-    end
-    if (pause_apply) begin
-      charged_sub += TOTAL_W'(pause_weight_q);
-      pausing_add += TOTAL_W'(pause_weight_q);
-    end
-    if (paused_apply) begin
-      pausing_sub += TOTAL_W'(paused_weight_q);
-      total_sub += TOTAL_W'(paused_weight_q);
-    end
-    if (timeout_valid && timeout_pausing) begin
-      charged_add += TOTAL_W'(scan_weight_q);
-      pausing_sub += TOTAL_W'(scan_weight_q);
-    end
-    if (release_valid) begin
-      if (release_charged) begin
-        charged_sub += TOTAL_W'(release_weight);
-        total_sub += TOTAL_W'(release_weight);
-      end else if (release_pausing) begin
-        pausing_sub += TOTAL_W'(release_weight);
-        total_sub += TOTAL_W'(release_weight);
-      end
-    end
-  end
-
-  // Add an admission's weight beside the other changes and select at the end, because the
-  // admission decision itself needs most of the cycle
-  assign total_next = TOTAL_W'(total_q) + total_add - total_sub;
-  assign charged_next = TOTAL_W'(charged_q) + charged_add - charged_sub;
-  assign total_admitted = (BUDGET_W + 1)'(total_next + TOTAL_W'(admit_weight));
-  assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
-
-  // The live budget follows a raise at once and a lower target once the totals fit
-  assign live_update = !budget_pending || (total_q <= (BUDGET_W + 1)'(target));
-  assign live_next = live_update ? target : live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      charged_q <= '0;
-      pausing_q <= '0;
-      total_q <= '0;
-      live_q <= '0;
-    end else begin
-      total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
-      charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
-      pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
-      if (live_update) begin
-        live_q <= target;
-      end
-    end
-  end
-
-  // Take the target a cycle after the register file, so that the pending flag is a register
-  // set from the next target and live budget. The pause, resume and admission decisions read
-  // it late in the cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      target_q <= '0;
-      budget_pending_q <= 1'b0;
-    end else begin
-      target_q <= regs_ctrl_cfg.budget;
-      budget_pending_q <= (regs_ctrl_cfg.budget < live_next);
-    end
-  end
-
-  // Compare each stream's next weight with the next live budget, so that the resume pick and
-  // the admission hold start from registers
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_weight_ok
-    logic [BUDGET_W-1:0] weight_next;
-
-    assign weight_next = open_hit[stream] ? '0 : (weight_hit[stream] ? weight_value : weight_q[stream]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        weight_ok_q[stream] <= 1'b1;
-      end else begin
-        weight_ok_q[stream] <= (weight_next <= live_next);
-      end
-    end
-  end
-
   // Stream events and commands to stream control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -883,7 +609,7 @@ module fz_governor
     ctrl_regs_status = '0;
     ctrl_regs_status.live_budget = live_q;
     ctrl_regs_status.admitted_weight = charged_q[BUDGET_W-1:0];
-    ctrl_regs_status.pausing_weight = pausing_q[BUDGET_W-1:0];
+    ctrl_regs_status.pausing_weight = pausing_weight;
     ctrl_regs_status.budget_pending = budget_pending;
     ctrl_regs_status.repair_done = dist_gov_repair_done;
     ctrl_regs_status.admission_held = !dist_gov_repair_done;

@@ -9,25 +9,7 @@ module fz_governor_checker
   input logic                  rst_n,
   input fz_ctrl_status_t       ctrl_regs_status,
   input logic [BUDGET_W:0]     charged_q,
-  input logic [BUDGET_W:0]     pausing_q,
-  input logic [BUDGET_W:0]     total_q,
-  input logic                  budget_pending,
-  input logic                  pause_apply,
   input logic                  resume_apply,
-  input logic                  paused_apply,
-  input logic [BUDGET_W-1:0]   live_q,
-  input logic [BUDGET_W-1:0]   target_q,
-  input logic [STREAMS-1:0]    weight_ok_q,
-  input logic [STREAMS-1:0][BUDGET_W-1:0] weight_q,
-  input logic                  timeout_valid,
-  input logic [STREAM_W-1:0]   timeout_stream,
-  input logic                  timeout_pausing,
-  input logic [STREAMS-1:0]    admitted,
-  input logic [STREAMS-1:0]    pausing,
-  input logic [STREAMS-1:0]    end_injected_q,
-  input logic                  release_valid,
-  input logic [STREAM_W-1:0]   release_stream,
-  input logic [STREAMS-1:0]    release_onehot,
   input logic                  admit_hold,
   input logic                  admit_valid,
   input logic [NUM_TILES-1:0]  admit_set,
@@ -58,38 +40,10 @@ module fz_governor_checker
   a_budget: assert property (@(posedge clk) disable iff (!rst_n) started_q |->
     32'(ctrl_regs_status.admitted_weight) + 32'(ctrl_regs_status.pausing_weight)
       <= 32'(ctrl_regs_status.live_budget));
-  a_total_width: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(charged_q) + 32'(pausing_q) <= 32'(live_q));
-  a_total_sum: assert property (@(posedge clk) disable iff (!rst_n)
-    32'(total_q) == 32'(charged_q) + 32'(pausing_q));
 
-  // Two-phase decrease: streams pause only while a decrease is pending and resume only after
-  a_pause_pending: assert property (@(posedge clk) disable iff (!rst_n)
-    pause_apply |-> budget_pending);
-  a_resume_not_pending: assert property (@(posedge clk) disable iff (!rst_n)
-    resume_apply |-> !budget_pending);
+  // Resume before any admission
   a_no_admit_with_resume: assert property (@(posedge clk) disable iff (!rst_n)
     resume_apply |-> !admit_valid);
-  a_one_move: assert property (@(posedge clk) disable iff (!rst_n)
-    !(pause_apply && resume_apply));
-
-  // Registered compares match the registers they were set from
-  a_pending_registered: assert property (@(posedge clk) disable iff (!rst_n)
-    budget_pending == (target_q < live_q));
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_weight_ok
-    a_weight_ok_registered: assert property (@(posedge clk) disable iff (!rst_n)
-      weight_ok_q[stream] == (weight_q[stream] <= live_q));
-  end
-
-  // A timeout decided from the registered state meets the stream in that state
-  a_timeout_state: assert property (@(posedge clk) disable iff (!rst_n)
-    timeout_valid |-> ((admitted[timeout_stream] && end_injected_q[timeout_stream])
-                       || pausing[timeout_stream])
-                      && (timeout_pausing == pausing[timeout_stream]));
-
-  // The released stream's one-hot matches its number
-  a_release_onehot: assert property (@(posedge clk) disable iff (!rst_n)
-    release_valid |-> (release_onehot == (STREAMS'(1) << release_stream)));
 
   // Admission only when allowed, and only onto free tiles
   a_admit_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -132,25 +86,7 @@ bind fz_governor fz_governor_checker u_checker (
   .rst_n                (rst_n),
   .ctrl_regs_status     (ctrl_regs_status),
   .charged_q            (charged_q),
-  .pausing_q            (pausing_q),
-  .total_q              (total_q),
-  .budget_pending       (budget_pending),
-  .pause_apply          (pause_apply),
   .resume_apply         (resume_apply),
-  .paused_apply         (paused_apply),
-  .live_q               (live_q),
-  .target_q             (target_q),
-  .weight_ok_q          (weight_ok_q),
-  .weight_q             (weight_q),
-  .timeout_valid        (timeout_valid),
-  .timeout_stream       (timeout_stream),
-  .timeout_pausing      (timeout_pausing),
-  .admitted             (admitted),
-  .pausing              (pausing),
-  .end_injected_q       (end_injected_q),
-  .release_valid        (release_valid),
-  .release_stream       (release_stream),
-  .release_onehot       (release_onehot),
   .admit_hold           (admit_hold),
   .admit_valid          (admit_valid),
   .admit_set            (admit_set),

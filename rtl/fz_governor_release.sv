@@ -1,0 +1,155 @@
+// Governor release picks
+
+module fz_governor_release
+  import fz_pkg::*;
+(
+  input  logic                             clk,
+  input  logic                             rst_n,
+
+  // Stream classes and flags
+  input  logic [STREAMS-1:0]               gov_admitted,
+  input  logic [STREAMS-1:0]               gov_pausing,
+  input  logic [STREAMS-1:0]               gov_paused,
+  input  logic [STREAMS-1:0]               gov_error,
+  input  logic [STREAMS-1:0]               gov_held,
+  input  logic [STREAMS-1:0]               gov_end_injected,
+  input  logic [STREAMS-1:0]               gov_done_none,
+  input  logic [STREAMS-1:0][BUDGET_W-1:0] gov_weight,
+
+  // Write of 0 to a stream's state word
+  input  logic                             stats_gov_clear_valid,
+  input  logic [STREAM_W-1:0]              stats_gov_clear_stream,
+
+  // Released stream
+  output logic                             release_valid,
+  output logic [STREAM_W-1:0]              release_stream,
+  output logic [STREAMS-1:0]               release_onehot,
+  output logic [BUDGET_W-1:0]              release_weight,
+  output logic                             release_charged,
+  output logic                             release_pausing,
+  output logic                             release_error
+);
+
+  // Convert a one-hot to a stream number
+  function automatic logic [STREAM_W-1:0] encode(input logic [STREAMS-1:0] onehot);
+    logic [STREAM_W-1:0] stream_number;
+    stream_number = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (onehot[stream]) begin
+        stream_number |= STREAM_W'(stream);
+      end
+    end
+    return stream_number;
+  endfunction
+
+  // Select the weight of a one-hot stream
+  function automatic logic [BUDGET_W-1:0] pick_weight(input logic [STREAMS-1:0] onehot,
+                                                      input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
+    logic [BUDGET_W-1:0] weight;
+    weight = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
+    end
+    return weight;
+  endfunction
+
+  logic                 complete_pick_valid_q;
+  logic [STREAM_W-1:0]  complete_pick_stream_q;
+  logic [STREAMS-1:0]   complete_pick_onehot_q;
+  logic [BUDGET_W-1:0]  complete_pick_weight_q;
+  logic                 clear_pick_valid_q;
+  logic [STREAM_W-1:0]  clear_pick_stream_q;
+  logic [STREAMS-1:0]   clear_pick_onehot_q;
+  logic [BUDGET_W-1:0]  clear_pick_weight_q;
+  logic [STREAMS-1:0]   release_hit;
+  logic [STREAMS-1:0]   complete_ready;
+  logic [STREAMS-1:0]   complete_first;
+  logic                 release_by_clear;
+  logic                 clear_pending_q;
+  logic [STREAM_W-1:0]  clear_stream_q;
+  logic                 clear_ready;
+
+  assign release_hit = release_onehot & {STREAMS{release_valid}};
+
+  // Find the streams with every done response in. The lowest stream number is picked a cycle
+  // ahead with its weight, so the release that follows reaches the totals from registers.
+  assign complete_ready = gov_done_none
+                        & (((gov_admitted | gov_pausing | gov_paused) & gov_end_injected)
+                           | (gov_error & gov_held))
+                        & ~release_hit;
+
+  always_comb begin
+    complete_first = '0;
+    for (int stream = STREAMS - 1; stream >= 0; stream--) begin
+      if (complete_ready[stream]) begin
+        complete_first = '0;
+        complete_first[stream] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      complete_pick_valid_q <= 1'b0;
+      complete_pick_stream_q <= '0;
+      complete_pick_onehot_q <= '0;
+      complete_pick_weight_q <= '0;
+    end else begin
+      complete_pick_valid_q <= (complete_ready != '0);
+      complete_pick_stream_q <= encode(complete_first);
+      complete_pick_onehot_q <= complete_first;
+      complete_pick_weight_q <= pick_weight(complete_first, gov_weight);
+    end
+  end
+
+  // Release by a write of 0 to the state word when no finished stream is picked. The pick
+  // is made a cycle ahead as well, and nothing can release or reopen the stream in between,
+  // because it stays in error and held.
+  assign clear_ready = clear_pending_q && !stats_gov_clear_valid
+                    && gov_error[clear_stream_q] && gov_held[clear_stream_q]
+                    && !release_hit[clear_stream_q] && (complete_ready == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pick_valid_q <= 1'b0;
+      clear_pick_stream_q <= '0;
+      clear_pick_onehot_q <= '0;
+      clear_pick_weight_q <= '0;
+    end else begin
+      clear_pick_valid_q <= clear_ready;
+      clear_pick_stream_q <= clear_stream_q;
+      clear_pick_onehot_q <= STREAMS'(1) << clear_stream_q;
+      clear_pick_weight_q <= gov_weight[clear_stream_q];
+    end
+  end
+
+  // Keep the clear request until its release or until the stream leaves its hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_pending_q <= 1'b0;
+      clear_stream_q <= '0;
+    end else if (stats_gov_clear_valid) begin
+      clear_pending_q <= 1'b1;
+      clear_stream_q <= stats_gov_clear_stream;
+    end else if ((release_by_clear && (clear_pick_stream_q == clear_stream_q))
+                 || !gov_held[clear_stream_q]) begin
+      clear_pending_q <= 1'b0;
+    end
+  end
+
+  // Select the release of this cycle
+  always_comb begin
+    release_valid = complete_pick_valid_q || clear_pick_valid_q;
+    release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
+    release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
+    release_onehot = release_by_clear ? clear_pick_onehot_q : complete_pick_onehot_q;
+    release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
+  end
+
+  // Class of the released stream, from its registered one-hot rather than a read of the
+  // state table by number
+  assign release_charged = ((release_onehot & (gov_admitted | gov_error)) != '0);
+  assign release_pausing = ((release_onehot & gov_pausing) != '0);
+  assign release_error = ((release_onehot & gov_error) != '0);
+
+endmodule

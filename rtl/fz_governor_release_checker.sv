@@ -1,0 +1,45 @@
+// Governor release checker
+
+`ifndef SYNTHESIS
+
+module fz_governor_release_checker
+  import fz_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic                release_valid,
+  input logic [STREAM_W-1:0] release_stream,
+  input logic [STREAMS-1:0]  release_onehot,
+  input logic                release_charged,
+  input logic                release_pausing,
+  input logic                complete_pick_valid_q,
+  input logic                clear_pick_valid_q
+);
+
+  // The released stream's one-hot matches its number
+  a_release_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> (release_onehot == (STREAMS'(1) << release_stream)));
+
+  // A released stream is charged or pausing, never both
+  a_release_class: assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid |-> !(release_charged && release_pausing));
+
+  // A clear is picked only when no finished stream is
+  a_clear_alone: assert property (@(posedge clk) disable iff (!rst_n)
+    clear_pick_valid_q |-> !complete_pick_valid_q);
+
+endmodule
+
+bind fz_governor_release fz_governor_release_checker u_checker (
+  .clk                  (clk),
+  .rst_n                (rst_n),
+  .release_valid        (release_valid),
+  .release_stream       (release_stream),
+  .release_onehot       (release_onehot),
+  .release_charged      (release_charged),
+  .release_pausing      (release_pausing),
+  .complete_pick_valid_q(complete_pick_valid_q),
+  .clear_pick_valid_q   (clear_pick_valid_q)
+);
+
+`endif
