@@ -659,7 +659,8 @@ run in every test.
        timeout while pausing, a harvested bit changed for a queued and an
        admitted stream, a core reset while pausing followed by an OPEN, a
        stream aged while an older one was queued blocking younger streams, the
-       older of two streams that fit admitted after a release, and at every
+       older of two streams that fit admitted after a release, an OPEN in the
+       first cycle after a core reset weighed and admitted, and at every
        admission no older aged stream passed over unless it is exempt
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
@@ -687,10 +688,11 @@ controller wrapper have no test of their own yet.
 The governor model in the testbench checks every admission, pause, paused
 event and resume against the rules above in every test, and compares
 ``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``, ``LIVE_BUDGET`` and
-``budget_pending`` with its own values every cycle. An OPEN reaches the
-governor no earlier than the second cycle after a core reset, because stream
-control needs several cycles to decode it, and the governor's bound checker
-asserts that the weight queue takes every OPEN.
+``budget_pending`` with its own values every cycle. The governor takes an
+OPEN from the first cycle after a core reset, and its bound checker asserts
+that the weight queue takes every OPEN. The governor tests drive an OPEN in
+that cycle (phase 13) and check that it is weighed and admitted once
+repair-done is set.
 
 The protocol between governor, scheduler and nodes is also model-checked in
 Murphi, as the stream protocol model chapter describes. The budget invariant

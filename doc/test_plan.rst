@@ -49,7 +49,8 @@ Unit tests
    * - ``governor_small``, ``governor_large``, ``governor_props_small``
      - Admission order, weight fit, disjoint tile sets, release on done, the
        completion timeout and the hold after it (S2), admission held until
-       repair-done and a stream opened in the first cycle after reset (R9),
+       repair-done, an OPEN in the first cycle after a core reset weighed and
+       admitted (R9),
        aging with a pass counted for every older queued stream, a stream aged
        behind an older one blocking younger streams, and the budget
        properties of ``make formal`` as assertions.

@@ -9,6 +9,7 @@ rtl/fz_stream_msg.sv
 rtl/fz_stream_stats.sv
 rtl/fz_stream_ctrl.sv
 rtl/fz_governor_tiles.sv
+rtl/fz_governor_queue.sv
 rtl/fz_governor_weight.sv
 rtl/fz_governor_admit.sv
 rtl/fz_governor_age.sv
@@ -32,6 +33,7 @@ rtl/fz_fuse_reader.sv
 rtl/fz_ctrl.sv
 rtl/fz_stream_ctrl_checker.sv
 rtl/fz_governor_checker.sv
+rtl/fz_governor_queue_checker.sv
 rtl/fz_governor_decrease_checker.sv
 rtl/fz_governor_release_checker.sv
 rtl/fz_governor_timeout_checker.sv

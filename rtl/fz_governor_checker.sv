@@ -55,7 +55,7 @@ module fz_governor_checker
   a_nothing_before_repair: assert property (@(posedge clk) disable iff (!rst_n)
     !dist_gov_repair_done |-> (charged_q == '0));
 
-  // Weight queue never overflows and is out of reset for every OPEN
+  // Weight queue takes every OPEN, from the first cycle after reset on
   a_weight_queue: assert property (@(posedge clk) disable iff (!rst_n)
     stream_gov_open_valid |-> weight_queue_count < (STREAM_W + 1)'(STREAMS));
   a_weight_queue_ready: assert property (@(posedge clk) disable iff (!rst_n)

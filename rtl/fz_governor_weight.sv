@@ -67,19 +67,16 @@ module fz_governor_weight
   logic [PRODUCT_W-1:0]         product;
 
   // Opened streams in age order
-  fz_fifo #(
-    .WIDTH(STREAM_W),
-    .DEPTH(STREAMS)
-  ) u_queue (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (stream_gov_open_valid),
-    .in_ready (weight_queue_ready),
-    .in_data  (stream_gov_open_stream),
-    .out_valid(queue_valid),
-    .out_ready(queue_pop),
-    .out_data (queue_stream),
-    .count    (weight_queue_count)
+  fz_governor_queue u_queue (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (stream_gov_open_valid),
+    .in_ready  (weight_queue_ready),
+    .in_stream (stream_gov_open_stream),
+    .out_valid (queue_valid),
+    .out_ready (queue_pop),
+    .out_stream(queue_stream),
+    .count     (weight_queue_count)
   );
 
   // One stream enters per cycle, and the pipeline never stalls because the admission list

@@ -1138,6 +1138,61 @@ module tb_governor;
     check(status.admitted_weight == 0, "nothing charged at the end of phase 12");
   endtask
 
+  // Phase 13: an OPEN in the first cycle after a core reset
+  task automatic phase_open_first_cycle();
+    fz_mcast_addr_t addr;
+    $display("phase 13: OPEN in the first cycle after a core reset, weighed and admitted");
+    set_budget(100);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repair_done = 1'b0;
+    wait_cycles(3);
+    reset_model();
+    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+
+    // Record the stream in the model
+    addr = rect(2, 0, 3, 1, 15);
+    model_addr[52] = addr;
+    model_tiles[52] = 4;
+    model_weight[52] = 4 * 9;
+    model_live[52] = 1'b1;
+    model_state[52] = STREAM_QUEUED;
+    model_end[52] = 1'b0;
+    model_mbist[52] = 1'b0;
+    model_paused_cycles[52] = 0;
+    paused_events[52] = 0;
+    model_pass[52] = 0;
+    open_seq[52] = ++open_counter;
+
+    // Drive the OPEN in the cycle in which the reset ends, so the first edge takes it
+    @(negedge clk);
+    rst_n = 1'b1;
+    open_valid = 1'b1;
+    open_stream = 6'd52;
+    open_addr = addr;
+    open_weight = 8'd9;
+    @(negedge clk);
+    open_valid = 1'b0;
+    look_stream = 52;
+    #1;
+    check(look_state == STREAM_QUEUED, "OPEN in the first cycle after reset queued");
+    wait_cycles(50);
+    check(!model_admitted[52], "OPEN in the first cycle after reset waits for repair-done");
+
+    // Weigh it once the tile table is loaded
+    load_types();
+    @(negedge clk);
+    repair_done = 1'b1;
+    wait_admitted(52, 100);
+    check(model_admitted[52] && (status.admitted_weight == 36),
+          $sformatf("OPEN in the first cycle after reset admitted with weight %0d, expected 36",
+                    status.admitted_weight));
+    look_stream = 52;
+    #1;
+    check(look_weight == 16'(model_weight[52]), "weight of the first-cycle OPEN");
+    complete(52);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1186,6 +1241,7 @@ module tb_governor;
     phase_harvest_change();
     phase_reset_pausing();
     phase_aged_behind_older();
+    phase_open_first_cycle();
 
     wait_cycles(20);
     if (errors == 0) begin
