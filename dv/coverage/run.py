@@ -437,6 +437,8 @@ def main():
                         help="Verilation threads and C++ jobs of each model build (the runner's default unless given)")
     parser.add_argument("--build-wrapper", default="",
                         help="command that the mesh and top-level model builds run under")
+    parser.add_argument("--only", nargs="+", default=[],
+                        help="run only these manifests of the chosen parts, for a quick check")
     parser.add_argument("--measure-only", action="store_true",
                         help="measure the runs already in the output folder")
     parser.add_argument("--out", default=str(OUT), help="output folder (default build/coverage)")
@@ -460,6 +462,14 @@ def main():
 
     OUT.mkdir(parents=True, exist_ok=True)
     manifests = select_manifests()
+    if options.only:
+        unknown = sorted(set(options.only) - {name for part in parts for name in manifests[part]})
+        if unknown:
+            print(f"error: not a manifest of the chosen parts: {', '.join(unknown)}")
+            print("0 passed, 1 failed")
+            return 1
+        manifests = {part: [name for name in names if name in options.only]
+                     for part, names in manifests.items()}
     runs = []
     chosen = []
     for part in parts:
