@@ -77,7 +77,11 @@ must be on the path, and a missing one fails the target. ``.ci/run`` installs
 every cover point, and ``annotate`` holds the RTL sources with the count of
 each point, where a line marked ``%000000`` was never reached.
 ``dv/coverage/run.py --measure-only`` measures the runs already in that folder
-again, for example after a change to the exclusions.
+again, for example after a change to the exclusions. ``--only NAME ...`` runs
+only the named manifests of the chosen parts, for a quick look at the points
+that a new test reaches. Such a run misses the other tests' points and cover
+points, so its figures do not count. ``missed.txt`` lists every line and
+branch point that no run reached, with its file, line, kind and arm.
 
 How it is measured
 ------------------
