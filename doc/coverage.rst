@@ -297,6 +297,14 @@ and before the large build's top-level part was added. No run of every part
 together has been made yet, so the figures of a whole run, and whether every
 cover point is hit with the top-level parts, are not known.
 
+On the RTL of commit ``507eaeb``, with the governor split into its decrease,
+release, timeout, totals and queue modules, a quick check with
+``dv/coverage/run.py --parts units --only fz_fifo governor_small`` passed its 8
+runs. Every governor file reached 100% of its lines and every branch arm
+except the saturated product of ``fz_governor_weight.sv`` (17 of 18), the hole
+already listed in the known issues. It took 339 s of wall time and 338 s of
+processor time on a loaded machine.
+
 Large top-level model
 ---------------------
 
