@@ -246,12 +246,13 @@ ci:
 	  $(MAKE) --no-print-directory diag-subset; fi
 	-@$(MAKE) --no-print-directory -j 4 ci-lanes
 	@passed=0; failed=0; \
-	for part in lint elab; do \
-	  if [ -f $(CHECK_DIR)/$$part.txt ]; then \
-	    passed=$$((passed + $$(grep -c '^PASS' $(CHECK_DIR)/$$part.txt || true))); \
-	    failed=$$((failed + $$(grep -c '^FAIL' $(CHECK_DIR)/$$part.txt || true))); \
-	  else \
-	    echo "$$part gave no results"; failed=$$((failed + 1)); \
+	for entry in lint:$(words $(LINT_CHECKS)) elab:$(words $(ELAB_CHECKS)); do \
+	  part=$${entry%:*}; expected=$${entry#*:}; \
+	  part_passed=$$(grep -c '^PASS' $(CHECK_DIR)/$$part.txt 2>/dev/null || true); \
+	  part_failed=$$(grep -c '^FAIL' $(CHECK_DIR)/$$part.txt 2>/dev/null || true); \
+	  passed=$$((passed + part_passed)); failed=$$((failed + part_failed)); \
+	  if [ $$((part_passed + part_failed)) -ne "$$expected" ]; then \
+	    echo "$$part gave $$((part_passed + part_failed)) results of $$expected"; failed=$$((failed + 1)); \
 	  fi; \
 	done; \
 	for part in test mutants formal coverage; do \
