@@ -333,7 +333,12 @@ tests, synthesis lint and mutants one after another, and the large build's
 lint alone takes 754 s, which leaves about 8 minutes for the tests at 8 jobs,
 the synthesis lint and the mutants. The test lane therefore needs about 20 to
 30 minutes at 2 jobs. The proofs took 649 s in the last full run with 2 at a
-time. The expected peak is about 20 GB: about 12 GB for the coverage builds,
+time. In the lint lane the large build's Verilator lint (754 s) runs on one
+job, and the other eight lint checks take about 135 s of processor time on
+the second. These were measured one at a time with ``/usr/bin/time -v`` on a
+loaded machine: the Verilator lint of the small build took 97 s and 0.9 GB,
+of the large controller 22 s and of the large cluster tile 10 s, and slang
+4 s over the four builds. The expected peak is about 20 GB: about 12 GB for the coverage builds,
 2.4 GB for each large-build simulation of the test lane, up to 2 GB for each
 proof and 6.4 GB for the large build's lint, which waits for 8 GB of free
 memory. On 2 cores the same work is expected to take well over the 120-minute
