@@ -6,7 +6,7 @@ A manifest holds "key: value" lines:
   top:           testbench module
   files:         file list (.f), relative to the repository root
   seeds:         space-separated seeds, one run each
-  args:          plusargs for every run (optional)
+  args:          plusargs for every run, with {seed} replaced by the seed (optional)
   build:         small or large (small adds +define+FZ_SMALL)
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
@@ -382,7 +382,9 @@ def execute(run, options, builds):
     log_path = run.directory / "sim.log"
     try:
         file_list = write_file_list(run)
-        args = absolute_plusargs(run.manifest["args"]) + [f"+seed={run.seed}"]
+        # Put the seed in a case file name, so that the file is found from the run folder
+        args = [arg.replace("{seed}", run.seed) for arg in run.manifest["args"]]
+        args = absolute_plusargs(args) + [f"+seed={run.seed}"]
         if options.sim == "verilator":
             binary = builds[run.name].result()
             start = time.monotonic()
