@@ -491,10 +491,10 @@ the random state (seed 2 of every small top-level manifest). The node's random
 start is exercised by its own unit testbench, which builds it flat.
 
 Coverage points inside a library land in the testbench's coverage file with
-the instance names of the testbench. This was seen on a small example with
-``--coverage``, not yet on the coverage flow. A coverage build must give
-``--coverage`` to the library builds too, which an option added to the
-runner's shared Verilator options does.
+the instance names of the testbench. The coverage runs of the small build's
+top-level part show the node's files in the merged figures. A coverage build
+must give ``--coverage`` to the library builds too, which the runner's shared
+Verilator options do.
 
 Verilator's own hierarchical Verilation (``--hierarchical``) is not used. It
 binds the node's checker into the block's wrapper in the testbench's build,
