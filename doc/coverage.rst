@@ -305,6 +305,116 @@ except the saturated product of ``fz_governor_weight.sv`` (17 of 18), the hole
 already listed in the known issues. It took 339 s of wall time and 338 s of
 processor time on a loaded machine.
 
+Small top-level part
+--------------------
+
+On the RTL of commit ``507eaeb`` the small build's top-level part was run
+with ``dv/coverage/run.py --parts top_small --only`` and its 37 manifests
+other than ``diag_subset``, three jobs at a time, on a loaded 8-core machine.
+``diag_subset`` was left out because its case is written by the synthesis
+step of ``make diag-subset``, which was not run. The 8 runs of
+``top_random_mix_small`` failed because the runner did not yet put the seed
+in their case file name. They were run again on the same model after that
+fix, and all 71 runs were then measured with ``--measure-only``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Small top-level part
+     - Target
+   * - Lines
+     - 97.8% (5,164 of 5,279)
+     - 90%
+   * - Branch arms
+     - 96.3% (1,688 of 1,752)
+     - 90%
+   * - Cover point groups
+     - 16 of 17 hit
+     - every group
+   * - Runs
+     - 71 of 71 passed
+     - every run
+
+The ``reset_in_packet`` group misses ``cover_reset_ingress_packet`` and
+``cover_reset_tap_packet``, a reset inside an ingress packet on ``s_axis`` and
+inside a TAP packet at the bridge. No top-level test resets the core in those
+two places. The port bridge's unit tests reset it in mid-packet, but the
+units part was not measured with this part, so it is not known whether they
+hit these two points. The model built in 1,011 s (Verilation 114 s, C++
+897 s on 3 jobs, part of the C++ kept from an earlier stopped build) with a
+peak of 0.8 GB, and the runs took 2,084 s. The whole part used 2,266 s of
+processor time.
+
+These files of the part are below 100% in either figure. The node's files are
+counted through its library.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fz_compressor.sv``
+     - 98.6% of 74
+     - 28 of 30
+   * - ``fz_fuse_merge.sv``
+     - 98.9% of 185
+     - 73 of 76
+   * - ``fz_fuse_prog.sv``
+     - 87.5% of 288
+     - 67 of 84
+   * - ``fz_fuse_regs.sv``
+     - 78.8% of 66
+     - 15 of 16
+   * - ``fz_fuse_walk.sv``
+     - 98.3% of 176
+     - 47 of 52
+   * - ``fz_fuse_word.sv``
+     - 100% of 59
+     - 17 of 18
+   * - ``fz_governor_release.sv``
+     - 94.7% of 57
+     - 12 of 16
+   * - ``fz_governor_totals.sv``
+     - 92.6% of 54
+     - 28 of 30
+   * - ``fz_governor_weight.sv``
+     - 100% of 62
+     - 17 of 18
+   * - ``fz_lz_decoder.sv``
+     - 99.0% of 98
+     - 27 of 28
+   * - ``fz_lz_encoder.sv``
+     - 94.8% of 232
+     - 41 of 42
+   * - ``fz_port_egress.sv``
+     - 99.0% of 101
+     - 41 of 44
+   * - ``fz_port_ingress.sv``
+     - 98.3% of 116
+     - 24 of 24
+   * - ``fz_regs.sv``
+     - 94.0% of 281
+     - 82 of 92
+   * - ``fz_resp_sink.sv``
+     - 100% of 87
+     - 27 of 28
+   * - ``fz_stream_ingress.sv``
+     - 96.5% of 115
+     - 46 of 50
+   * - ``fz_tap_access.sv``
+     - 89.7% of 39
+     - 9 of 10
+   * - ``fz_tap_ctrl.sv``
+     - 95.7% of 47
+     - 42 of 46
+   * - ``fz_tap_inject.sv``
+     - 88.0% of 75
+     - 23 of 26
+
 Large top-level model
 ---------------------
 
