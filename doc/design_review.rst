@@ -69,8 +69,9 @@ First review
        them in age order with scan data, fail entries and done counts as in
        an unpaused run and no lost strobe. ``top_budget_decrease_large``
        measures the time from the write to the live budget taking the target
-       against the bound of the stream control chapter (see the known issues
-       for its result).
+       against the bound of the stream control chapter, with the response
+       backlog of each window counted from the fail entries at egress, and
+       ``top_budget_decrease_quiet_large`` against the bound without backlog.
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
@@ -163,9 +164,12 @@ First review
        admission waits for repair-done after every core reset.
      - ``governor_small`` and ``governor_large`` (a stream opened in the first
        cycle after reset waits for repair-done), ``top_boot_small``,
-       ``top_boot_large`` and ``top_reset_small``, ``fuse_reader_blank_small``
-       and ``fuse_reader_blank_large`` (every tile loaded with zeros from a
-       blank array).
+       ``top_boot_large`` and ``top_reset_small``, ``top_reset_open_small``
+       and ``top_reset_open_large`` (a stream of one tile type opened in the
+       first cycle after the core reset, queued until repair-done and charged
+       the weight of its tile set), ``fuse_reader_blank_small`` and
+       ``fuse_reader_blank_large`` (every tile loaded with zeros from a blank
+       array).
    * - R10
      - A memory repaired earlier with both spare rows gets one new fail.
        Redundancy analysis picks a third row and the boot merge flags the
@@ -248,7 +252,9 @@ Second review
        packets run ahead of consumption, and the pacing counts capture
        windows.
      - ``stream_ctrl`` (phase 8, which failed on the earlier design),
-       ``top_shared_hub_large`` and ``top_shared_hub_variant_large``.
+       ``top_shared_hub_large`` and ``top_shared_hub_variant_large`` (no
+       lost strobe, capture windows that capture from reset and no capture
+       error).
    * - S4
      - A marginal fuse bit misaligns the token stream of the last session,
        which is loaded into the tiles before its CRC is read.

@@ -395,9 +395,9 @@ bounded when no stream in error holds weight and the multicast VC into router
 (0,0) is not held by the mesh. With n streams to pause, H the largest hop count
 from router (0,0) to a tile of those streams, N the number of their tiles, R
 the record bits, D the divisor, S the shift count and W the capture window of
-the slowest of them, it is at most
+the slowest of them, and B the response backlog defined below, it is at most
 
-``T = (4 + n) + (40 + 2n) + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + 4``
+``T = (4 + n) + (40 + 2n) + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + B + 4``
 
 cycles. The terms are the choice of the pausing streams, the wait of the pause
 marker on the link (the eight-word injection queue, two queued descriptors
@@ -405,14 +405,32 @@ of eight words, one packet of each other link source and the markers of the
 other chosen streams), the mesh latency to the farthest tile at 3 cycles per
 hop, the records a node may still hold (pacing keeps
 at most two packets, 448 bits, ahead of it), their capture windows, the way
-back, one cycle per paused response at the response sink, and the governor's
-own latency. An MBIST node stops at its next operation boundary instead of
-shifting. A scan stream whose end marker was out stays charged until done,
-which is bounded by the same drain term.
+back, one cycle per paused response at the response sink, the backlog, and
+the governor's own latency. An MBIST node stops at its next operation boundary
+instead of shifting. A scan stream whose end marker was out stays charged
+until done, which is bounded by the same drain term.
+
+B is the number of response flits other than the paused responses that the
+response sink takes from the write until the last paused response arrives.
+The sink takes one flit per cycle, so each of them puts the last paused
+response back by at most one cycle. They are the fail entries that a paused
+node must send before its paused response, and the responses of every other
+stream that share the response VC into router (0,0). A fail entry is three
+flits and a done response six. Without failing slots, done responses or
+register reads in the interval, B is 0.
+
+You can count B at the ports. Every fail entry that the sink takes either
+enters the egress buffer or is dropped and counted in ``ERR_EGRESS_DROP``.
+When no other response arrives in the interval, B is therefore three times
+the fail entries that leave egress between the write and the budget-reached
+interrupt plus three times the growth of ``ERR_EGRESS_DROP`` in that time.
+This count differs from the sink's by the change in the content of the
+64-word egress buffer over the interval.
 
 For example, three compare streams (R = 24) at divisor 4 that cover the 256
-tiles of the large build between them, with a shift count of 100 and no
-capture window, give T = 7 + 46 + 42 + 76 + 42 + 256 + 4 = 473 cycles.
+tiles of the large build between them, with a shift count of 100, no
+capture window and no failing slot, give T = 7 + 46 + 42 + 76 + 42 + 256 + 0 +
+4 = 473 cycles.
 
 The governor's own terms were measured by ``make test`` (``governor_small``
 and ``governor_large``, phase 6): the first stream moved to pausing 3 cycles

@@ -157,6 +157,12 @@ requests, repair chains and register values against it.
      - A stream opened in the first cycle after reset (R9), a core reset in
        mid-traffic with an access in the first cycle after it, and a random
        start state of every flop.
+   * - ``top_reset_open_small``, ``top_reset_open_large``
+     - An OPEN of one tile type over a band of rows, sent in the first cycle
+       in which ingress takes a transfer after the core reset. The stream
+       reads as queued while repair-done is still low, is admitted after
+       repair-done with the weight of its tile set, and finishes with the
+       model's scan data, fail entries and stream window.
    * - ``top_stream_reset_state_small``
      - The stream window of every stream never opened since the core reset,
        read in the first cycle after reset and after a stream has sent its end
@@ -181,7 +187,12 @@ requests, repair chains and register values against it.
    * - ``top_lost_strobe_large``
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
-     - A slow and a fast stream whose tiles share hubs (S3).
+     - A slow and a fast stream whose tiles share hubs (S3). The fast
+       stream's capture windows last 11 cycles, the stagger period from
+       reset plus the 9 cycles from request to synchronized acknowledge, so
+       every window captures, and the variant has none. Shift slots, lost
+       strobes, fails, overflows and capture errors of both streams are
+       read.
    * - ``top_mbist_small``, ``top_mbist_large``
      - MBIST streams over eight tiles with mixed geometries and random stuck-at
        cells, rows, columns and faults in unused spares, one stream per
@@ -283,11 +294,12 @@ requests, repair chains and register values against it.
        five times under the slowest stream alone, at spread times and raised
        after each, and then under the three youngest. The cycles from each
        write to the budget-reached interrupt are checked against the bound
-       of the stream control chapter, computed by the model from the paused
-       streams (R3). Scan data, fail entries (which egress may drop), paused
-       and resumed events in age order and the stream windows equal the
-       model's. The quiet case has no failing slot, so no other response
-       traffic meets the paused responses.
+       of the stream control chapter (R3). The model computes every term but
+       the backlog from the paused streams, and the testbench adds the
+       backlog counted in each window. Scan data, fail entries (which egress
+       may drop), paused and resumed events in age order and the stream
+       windows equal the model's. The quiet case has no failing slot, so it
+       is held to the bound with no backlog.
    * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
      - An MBIST stream over four tiles whose completion timeout expires
        inside a 20,480-operation memory, so that the abort marker cuts the
@@ -314,9 +326,11 @@ requests, repair chains and register values against it.
        has not ended.
    * - ``top_tap_reset_traffic_small``
      - ``trst_n`` during a repair boot, a scan stream, an MBIST stream and a
-       programmed session, each followed by a TAP read and write in the first
-       usable cycle, with the boot chains, stream results, signatures and
-       session words equal to the model's.
+       programmed session. After each, an APB read and a node read on
+       AXI4-Stream are made in the first ``clk`` cycle after the TAP
+       controller leaves reset, and a TAP read and write in the first usable
+       cycle. The boot chains, stream results, signatures and session words
+       equal the model's.
    * - ``top_random_mix_small``, ``top_random_mix_large``
      - Constrained-random traffic on eight seeds in the small build and two
        in the large build, one case file each: scan
@@ -352,6 +366,18 @@ Every decrease in these cases pauses a stream that holds tile (15, 15), so H
 is 14 under any placement. The drain term is that of the paused stream with
 the largest one.
 
+In ``top_budget_decrease_large`` the testbench counts the backlog B of each
+window as the chapter describes: three cycles for every fail entry that
+leaves egress from the write to the interrupt, and three for every entry
+that ``ERR_EGRESS_DROP`` gains over that time. The case sends no register
+read or acknowledged write while it measures, and no stream ends there, so
+fail entries are the only other responses. The drop counter is read just
+before the write and just after the interrupt, so drops in those few cycles
+are counted too. Entries still in the egress buffer at the interrupt are not
+counted, and entries that were in it at the write are, so the count can
+differ from the sink's by up to 21 entries either way. Each run prints the
+count, the entries and the drops on its ``interrupt after write:`` line.
+
 Single-domain resets
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -379,6 +405,36 @@ first cycle after it ends.
      - ``top_tap_reset_traffic_small``
      - ``top_tap_reset_traffic_small``
      - ``top_tap_reset_traffic_small``
+
+The first access after each reset is made on every port. After the core
+reset it falls in the first ``clk`` cycle in which the logic is out of reset.
+After ``trst_n`` it falls in the first ``clk`` cycle after the TAP
+controller leaves reset on the APB and AXI4-Stream ports, and at the first
+edge at which the TAP can act on its own port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Reset
+     - AXI4-Stream
+     - APB
+     - TAP
+   * - core (``rst_n``)
+     - ``top_reset_small``, ``top_reset_open_small``,
+       ``top_reset_open_large``, ``top_boot_reset_small``,
+       ``top_budget_reset_small`` (OPEN)
+     - ``top_reset_small`` (read), ``top_core_reset_mbist_small`` (read,
+       and a programming start written)
+     - ``top_tap_reset_small`` (register access with Update-DR at the
+       second ``tck`` edge, the earliest from Pause-DR, refused as the TAP
+       chapter requires, and at the sixth, served)
+   * - TAP (``trst_n``)
+     - ``top_tap_reset_traffic_small`` (node read, four times)
+     - ``top_tap_reset_traffic_small`` (read, four times)
+     - ``top_tap_basic_small`` (IDCODE), ``top_tap_reset_small``
+       (injection and access register), ``top_tap_reset_traffic_small``
+       (register read and write)
 
 Diagnosis runs
 --------------

@@ -25,6 +25,7 @@ IRQ_BUDGET_REACHED = 1 << 5
 MESH_WIDTH = {"large": 8, "small": 4}
 LEAD_BITS = 448
 HOP_CYCLES = 3
+FAIL_ENTRY_FLITS = 3
 SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
@@ -176,7 +177,7 @@ def drain_cycles(spec):
 
 
 def decrease_bound(build, chip, specs):
-    """The stream control chapter's bound from a lower target to the live budget taking it."""
+    """The stream control chapter's bound without its backlog term, which the testbench counts."""
     streams = len(specs)
     tiles = [index for spec in specs for index in chip.members(spec.rect)]
     hops = max(hop_count(build, index) for index in tiles)
@@ -216,6 +217,9 @@ def decrease_case(build, name="budget_decrease", fails=3):
     assert all(weight <= second_target for weight in weights[1:])
     first_bound = decrease_bound(build, case.chip, [slowest])
     second_bound = decrease_bound(build, case.chip, [second, third, slowest])
+
+    # Count the response backlog from the fail entries of the window, when there are any
+    backlog = (FAIL_ENTRY_FLITS, rg.ERR_EGRESS_DROP) if fails else (0, 0)
     # Whole groups fail in one slot, so egress may drop entries even with TREADY high
     results = {}
     for spec in specs:
@@ -236,7 +240,7 @@ def decrease_case(build, name="budget_decrease", fails=3):
     for gap in SWEEP_GAPS:
         case.out.idle(gap)
         case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound,
-                             IRQ_BUDGET_REACHED)
+                             IRQ_BUDGET_REACHED, *backlog)
         case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED,
                           STATE_MASK)
         case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED,
@@ -251,7 +255,7 @@ def decrease_case(build, name="budget_decrease", fails=3):
     # Lower it under the three youngest streams
     case.out.idle(600)
     case.out.measure_irq(rg.BUDGET, second_target, second_bound, 4 * second_bound,
-                         IRQ_BUDGET_REACHED)
+                         IRQ_BUDGET_REACHED, *backlog)
     for spec in (second, third, slowest):
         case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
     check_paused(case, slowest.number, second_target, second_target)

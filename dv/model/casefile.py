@@ -88,6 +88,7 @@ TILE_UNCHECKED = 2
 TAP_RESET_TRST = 0
 TAP_RESET_TMS = 1
 TAP_RESET_IN_SHIFT = 2
+TAP_RESET_FIRST_ACCESS = 1 << 8
 TAP_REG_WRITE = 1 << 0
 TAP_REG_NO_WAIT = 1 << 1
 TAP_REG_RACE = 1 << 2
@@ -197,8 +198,8 @@ class CaseWriter:
     def watch_budget(self, stream, event, count, timeout):
         self.step(OP_WATCH_BUDGET, [stream, event, count, timeout])
 
-    def measure_irq(self, addr, data, bound, timeout, cause):
-        self.step(OP_MEASURE_IRQ, [addr, data, bound, timeout, cause])
+    def measure_irq(self, addr, data, bound, timeout, cause, flits_per_entry=0, drop_addr=0):
+        self.step(OP_MEASURE_IRQ, [addr, data, bound, timeout, cause, flits_per_entry, drop_addr])
 
     def check_rate(self, count_addr, cycles_addr, expected, slack):
         self.step(OP_CHECK_RATE, [count_addr, cycles_addr, expected, slack])
@@ -264,8 +265,12 @@ class CaseWriter:
         self.step(OP_EXP_TAP_CAPTURE, [value & 0xFFFFFFFF, value >> 32, mask & 0xFFFFFFFF,
                                        mask >> 32])
 
-    def tap_reset(self, mode, cycles=4, bits=0):
-        self.step(OP_TAP_RESET, [mode, cycles, bits])
+    def tap_reset(self, mode, cycles=4, bits=0, apb_addr=None, apb_expected=0, packet=None):
+        if apb_addr is None:
+            self.step(OP_TAP_RESET, [mode, cycles, bits])
+        else:
+            self.step(OP_TAP_RESET, [mode | TAP_RESET_FIRST_ACCESS, cycles, bits, apb_addr,
+                                     apb_expected] + list(packet.words))
 
     def tap_ir(self, code, expected, mask=0xF):
         self.step(OP_TAP_IR, [code, expected, mask])

@@ -19,6 +19,12 @@ import tap_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
+
+# Capture stagger period from reset, and the cycles from a capture request to the synchronized
+# acknowledge with the tile model's delay of 4 (request flop, delay, acknowledge edge and the
+# two-flop synchronizer). A window of their sum captures in every pattern.
+RESET_CAPTURE_PERIOD = 2
+CAPTURE_ACK_CYCLES = 9
 CASE_DIR = pathlib.Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 
@@ -430,7 +436,8 @@ def lost_strobe_case(build):
     return case
 
 
-def shared_hub_case(build, slow_divisor=16, fast_window=10, name="shared_hub"):
+def shared_hub_case(build, slow_divisor=16, fast_window=RESET_CAPTURE_PERIOD + CAPTURE_ACK_CYCLES,
+                    name="shared_hub"):
     case = Scenario(f"{name}_{build.name}", build, [0] * build.tiles,
                     "a slow and a fast stream on two nodes of one hub, no lost strobes",
                     808, 200000)
@@ -468,8 +475,12 @@ def shared_hub_case(build, slow_divisor=16, fast_window=10, name="shared_hub"):
     for sequence in sequences:
         case.out.check_lost(sequence, 1)
     for spec in (slow, fast):
-        case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_SHIFT_SLOTS), len(spec.records))
-        case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_LOST), 0)
+        word = lambda index: rg.stream_word(spec.number, index)
+        case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS), len(spec.records))
+        case.out.apb_read(word(rg.STREAM_LOST), 0)
+        case.out.apb_read(word(rg.STREAM_FAILS), 0)
+        case.out.apb_read(word(rg.STREAM_OVERFLOWS), 0)
+        case.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), 0)
     return case
 
 

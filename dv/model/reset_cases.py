@@ -3,13 +3,16 @@
 import casefile as cf
 import fuse
 import mbist
+import network as nw
 import packets as pk
 import redundancy as ra
 import registers as rg
 import repair_cases as rc
 import tap_cases as tc
+from scenario import Scenario
 
 FULL_BUDGET = 0xFFFF
+STATE_QUEUED = 1
 STATE_ERROR = 6
 STATE_HELD = 1 << 8
 STATE_MASK = 0x7
@@ -33,6 +36,7 @@ LONG = mbist.Geometry(72, 0, 2048)
 LATE_MEMORY = 3
 LATE = mbist.Geometry(12, 0, 32)
 ABORT_TIMEOUT = 8000
+AGE_LIMIT_RESET = 16
 ABORT_MARGIN = 1000
 
 
@@ -307,11 +311,23 @@ def tap_reset_traffic_case(build):
     chip_id = rg.ID_SMALL if build.name == "small" else rg.ID_LARGE
     rect = pk.Rect(0, 0, 1, 1, pk.TYPE_ANY)
 
+    age_limit = [AGE_LIMIT_RESET]
+    probe = build.tiles - 1
+
+    # Read a register on APB and a node on AXI4-Stream in the first cycle after trst_n, then
+    # use the TAP
     def tap_reset_and_access(value):
-        case.out.tap_reset(cf.TAP_RESET_TRST, cycles=3)
+        tx, ty = case.coords(probe)
+        tag = case.next_tag()
+        case.out.expect_egress(pk.read_data(tx, ty, tag, nw.NODE_ID,
+                                            [case.chip.read_register(probe, nw.NODE_ID)]))
+        case.out.tap_reset(cf.TAP_RESET_TRST, cycles=3, apb_addr=rg.AGE_LIMIT,
+                           apb_expected=age_limit[0],
+                           packet=pk.unicast_read(tx, ty, nw.NODE_ID, 1, tag))
         tc.tap_read(case, rg.ID, chip_id)
         tc.tap_write(case, rg.AGE_LIMIT, value)
         case.out.apb_read(rg.AGE_LIMIT, value)
+        age_limit[0] = value
 
     # Boot an image that repairs memories the MBIST runs leave alone
     exclude = [tile * mbist.MEMORIES + memory for tile in range(build.tiles)
@@ -370,7 +386,41 @@ def tap_reset_traffic_case(build):
     merged, flags, walk = case.boot_image()
     assert len(walk["sessions"]) == 2
     case.finish_boot(check_table=False)
-    case.out.apb_read(rg.AGE_LIMIT, 0x10)
+    case.out.apb_read(rg.AGE_LIMIT, AGE_LIMIT_RESET)
+    return case
+
+
+def reset_open_case(build):
+    grid = build.grid
+    types = [(build.coords(index)[0] + build.coords(index)[1] // 2) % 4
+             for index in range(build.tiles)]
+    case = Scenario(f"reset_open_{build.name}", build, types,
+                    "an OPEN in the first cycle after the core reset, admitted after repair-done",
+                    1916, 400000)
+
+    # One tile type over a band of rows, so that the tile set needs the loaded tile table
+    rect = pk.Rect(0, 0, grid - 1, min(grid - 1, 3), 1)
+    spec = case.make_stream(3, rect, patterns=3, divisor=4, window=96, weight=3, fails=3)
+    weight = case.chip.stream_weight(spec)
+    assert 0 < len(case.chip.members(rect)) < grid * (rect.ty1 + 1)
+
+    # Open in the first cycle; the stream waits in the table until repair-done
+    case.boot()
+    sequence, results = case.expect_stream(spec)
+    case.expect_fails(spec, results)
+    case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
+    case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_QUEUED, STATE_MASK)
+    case.out.apb_read(rg.STATUS, 0, rg.STATUS_REPAIR_DONE)
+    for packet in spec.data_packets():
+        case.out.packet(packet, cf.PKT_QUEUE)
+    case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
+
+    # Admitted after repair-done with the weight of its tile set
+    case.finish_boot(check_table=True)
+    case.out.wait_event(spec.number, pk.EVENT_ADMITTED, 4000)
+    case.out.apb_read(rg.ADMITTED_WEIGHT, weight, 0xFFFF)
+    case.out.wait_drain(case.stream_cycles(spec))
+    case.check_stream_stats(spec, results)
     return case
 
 
@@ -379,6 +429,7 @@ CASES = {
     "scan_abort": scan_abort_case,
     "core_reset_mbist": core_reset_case,
     "tap_reset_traffic": tap_reset_traffic_case,
+    "reset_open": reset_open_case,
 }
 
 BUILD_LIST = {
@@ -386,4 +437,5 @@ BUILD_LIST = {
     "scan_abort": ["small"],
     "core_reset_mbist": ["small"],
     "tap_reset_traffic": ["small"],
+    "reset_open": ["small", "large"],
 }

@@ -92,6 +92,7 @@ package fz_top_tb_pkg;
   localparam int unsigned TAP_RESET_TRST = 0;
   localparam int unsigned TAP_RESET_TMS = 1;
   localparam int unsigned TAP_RESET_IN_SHIFT = 2;
+  localparam int unsigned TAP_RESET_FIRST_ACCESS = 'h100;
   localparam int unsigned TAP_REG_WRITE = 1;
   localparam int unsigned TAP_REG_NO_WAIT = 2;
   localparam int unsigned TAP_REG_RACE = 4;
@@ -254,13 +255,14 @@ package fz_top_tb_pkg;
     // Packets queued per stream and sent as their credits come back
     fz_packet queued[$];
     bit       sending;
+    bit       paused;
 
     task run_queue();
       forever begin
         int    pick;
         bit    blocked[int];
         pick = -1;
-        foreach (queued[i]) begin
+        if (!paused) foreach (queued[i]) begin
           int key;
           key = (queued[i].pkt_class() <= CLASS_SCAN) ? int'(queued[i].stream()) : -1;
           if (pick < 0 && !blocked.exists(key)) begin
@@ -285,6 +287,12 @@ package fz_top_tb_pkg;
           sending = 0;
         end
       end
+    endtask
+
+    // Stop the queue between packets and wait until the port is free
+    task pause_queue();
+      paused = 1;
+      while (sending) @(posedge ingress.clk);
     endtask
 
     task wait_queue_empty();
@@ -1218,22 +1226,37 @@ package fz_top_tb_pkg;
 
     // Write a register and count the cycles to the interrupt it causes. The count starts at
     // the setup edge of the write, where the register file samples it, and ends at the first
-    // edge that sees irq high, so it includes the interrupt's own latency.
+    // edge that sees irq high, so it includes the interrupt's own latency. With flits_per_entry
+    // not zero the bound grows by that many cycles for every fail entry that left egress in
+    // the window or was dropped in it (the drop register read before and after).
     task measure_irq(logic [15:0] addr, logic [31:0] data, int unsigned bound,
-                     int unsigned timeout, logic [31:0] expected_cause);
+                     int unsigned timeout, logic [31:0] expected_cause,
+                     int unsigned flits_per_entry, logic [15:0] drop_addr);
       longint unsigned start;
       longint unsigned cycles;
       logic [31:0]     cause;
+      logic [31:0]     drops_before;
+      logic [31:0]     drops_after;
       bit              slverr;
       int unsigned     waited;
+      int unsigned     entries_before;
+      int unsigned     entries;
+      int unsigned     drops;
+      int unsigned     backlog;
 
       // Clear every cause and enable the pin
       apb.write(REG_IRQ_STATUS, 32'hffff_ffff, slverr);
       apb.write(REG_CONTROL, 32'h1, slverr);
+      drops_before = 0;
+      if (flits_per_entry != 0) begin
+        apb_read_checked(drop_addr, drops_before, slverr);
+        fz_log::check(!slverr, $sformatf("apb read %04h answered with pslverr", drop_addr));
+      end
       wait_cycles(2);
       fz_log::check(ctl.irq === 1'b0, "interrupt high before the measured write");
 
       // Write and wait for the pin
+      entries_before = egress.fail_entries;
       apb.write(addr, data, slverr);
       fz_log::check(!slverr, $sformatf("apb write %04h answered with pslverr", addr));
       start = fz_log::cycle - 1;
@@ -1243,13 +1266,24 @@ package fz_top_tb_pkg;
         waited++;
       end
       cycles = fz_log::cycle - start;
+      entries = egress.fail_entries - entries_before;
+
+      // Count the response backlog of the window
+      drops = 0;
+      if (flits_per_entry != 0) begin
+        apb_read_checked(drop_addr, drops_after, slverr);
+        fz_log::check(!slverr, $sformatf("apb read %04h answered with pslverr", drop_addr));
+        drops = drops_after - drops_before;
+      end
+      backlog = flits_per_entry * (entries + drops);
       fz_log::check(ctl.irq === 1'b1, $sformatf("no interrupt within %0d cycles of the write of %04h",
                                                 timeout, addr));
       if (ctl.irq === 1'b1) begin
-        $display("interrupt after write: %0d cycles from the write of %08h to %04h to irq (bound %0d)",
-                 cycles, data, addr, bound);
-        fz_log::check(cycles <= bound, $sformatf("interrupt %0d cycles after the write, bound %0d",
-                                                 cycles, bound));
+        $display("interrupt after write: %0d cycles from the write of %08h to %04h to irq (bound %0d = %0d + backlog %0d, %0d fail entries at egress and %0d dropped)",
+                 cycles, data, addr, bound + backlog, bound, backlog, entries, drops);
+        fz_log::check(cycles <= bound + backlog,
+                      $sformatf("interrupt %0d cycles after the write, bound %0d", cycles,
+                                bound + backlog));
       end
 
       // Check that only the expected cause raised it
@@ -1426,7 +1460,15 @@ package fz_top_tb_pkg;
       tap.shift(0, length, value, captured, pause);
     endtask
 
-    task tap_reset(int unsigned mode, int unsigned cycles, int unsigned bits);
+    // A first access (mode bit 8) reads an APB register and offers a packet on AXI4-Stream,
+    // both in the first clk cycle after the TAP logic leaves reset. The packet follows the
+    // expected read value in the step's arguments.
+    task tap_reset(int unsigned mode, int unsigned cycles, int unsigned bits,
+                   int unsigned count = 3);
+      bit first_access;
+      first_access = (mode & TAP_RESET_FIRST_ACCESS) != 0;
+      mode = mode & 'hff;
+      if (first_access) tester.pause_queue();
       if (mode == TAP_RESET_TMS) begin
         tap.tms_reset();
       end else begin
@@ -1440,7 +1482,32 @@ package fz_top_tb_pkg;
         tap.trst(cycles);
       end
       instruction = 1;
+      if (first_access) first_access_after_tap_reset(count);
       fz_log::note($sformatf("TAP reset by %s", mode == TAP_RESET_TMS ? "tms" : "trst_n"));
+    endtask
+
+    // Run both accesses from the edge at which the TAP controller left reset
+    task first_access_after_tap_reset(int unsigned count);
+      logic [31:0]     packet[$];
+      logic [31:0]     rdata;
+      bit              slverr;
+      longint unsigned header_cycle;
+      bit              first_ready;
+      int unsigned     stalls;
+      longint unsigned release_cycle;
+      for (int i = 5; i < count; i++) packet.push_back(arg(i));
+      release_cycle = fz_log::cycle;
+      fork
+        apb.read(arg(3), rdata, slverr);
+        tester.send(packet, header_cycle, first_ready, stalls);
+      join
+      fz_log::check(!slverr && rdata === arg(4),
+                    $sformatf("first APB access after trst_n: %04h = %08h, expected %08h",
+                              arg(3), rdata, arg(4)));
+      fz_log::check(first_ready, "ingress not ready in the first cycle after trst_n");
+      fz_log::note($sformatf("first accesses after trst_n: TAP out of reset at cycle %0d, packet taken at %0d",
+                             release_cycle, header_cycle));
+      tester.paused = 0;
     endtask
 
     task tap_status(output logic [63:0] captured);
@@ -1671,7 +1738,7 @@ package fz_top_tb_pkg;
           end
           OP_CHECK_UTILIZATION: check_utilization(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5));
           OP_WATCH_BUDGET: watch_budget(arg(0), arg(1), arg(2), arg(3));
-          OP_MEASURE_IRQ: measure_irq(arg(0), arg(1), arg(2), arg(3), arg(4));
+          OP_MEASURE_IRQ: measure_irq(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5), arg(6));
           OP_CHECK_RATE: check_rate(arg(0), arg(1), arg(2), arg(3));
           OP_PACKET: run_packet(count);
           OP_IDLE: wait_cycles(arg(0));
@@ -1786,7 +1853,7 @@ package fz_top_tb_pkg;
             tap_expected.push_back({arg(1), arg(0)});
             tap_mask.push_back({arg(3), arg(2)});
           end
-          OP_TAP_RESET: tap_reset(arg(0), arg(1), arg(2));
+          OP_TAP_RESET: tap_reset(arg(0), arg(1), arg(2), count);
           OP_TAP_IR: begin
             logic [63:0] captured;
             tap.shift(1, TAP_IR_WIDTH, arg(0), captured);
