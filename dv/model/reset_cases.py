@@ -9,7 +9,7 @@ import redundancy as ra
 import registers as rg
 import repair_cases as rc
 import tap_cases as tc
-from scenario import Scenario
+from scenario import BOOT_TIMEOUT, Scenario
 
 FULL_BUDGET = 0xFFFF
 STATE_QUEUED = 1
@@ -37,6 +37,7 @@ LATE_MEMORY = 3
 LATE = mbist.Geometry(12, 0, 32)
 ABORT_TIMEOUT = 8000
 AGE_LIMIT_RESET = 16
+OPEN_DECODE_CYCLES = 200
 ABORT_MARGIN = 1000
 
 
@@ -409,17 +410,21 @@ def reset_open_case(build):
     sequence, results = case.expect_stream(spec)
     case.expect_fails(spec, results)
     case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_RESET_EDGE)
-    case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_QUEUED, STATE_MASK)
+    case.out.apb_poll(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_MASK, STATE_QUEUED,
+                      OPEN_DECODE_CYCLES)
     case.out.apb_read(rg.STATUS, 0, rg.STATUS_REPAIR_DONE)
     for packet in spec.data_packets():
         case.out.packet(packet, cf.PKT_QUEUE)
     case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
 
     # Admitted after repair-done with the weight of its tile set
-    case.finish_boot(check_table=True)
-    case.out.wait_event(spec.number, pk.EVENT_ADMITTED, 4000)
+    case.out.apb_poll(rg.STATUS, rg.STATUS_REPAIR_DONE, rg.STATUS_REPAIR_DONE, BOOT_TIMEOUT)
+    case.out.wait_event(spec.number, pk.EVENT_ADMITTED, BOOT_TIMEOUT)
     case.out.apb_read(rg.ADMITTED_WEIGHT, weight, 0xFFFF)
     case.out.wait_drain(case.stream_cycles(spec))
+    for index in range(build.tiles):
+        case.out.apb_read(rg.TILE_WINDOW + 4 * index, rg.tile_entry(types[index]),
+                          rg.TILE_ENTRY_MASK)
     case.check_stream_stats(spec, results)
     return case
 

@@ -1505,8 +1505,9 @@ package fz_top_tb_pkg;
                     $sformatf("first APB access after trst_n: %04h = %08h, expected %08h",
                               arg(3), rdata, arg(4)));
       fz_log::check(first_ready, "ingress not ready in the first cycle after trst_n");
-      fz_log::note($sformatf("first accesses after trst_n: TAP out of reset at cycle %0d, packet taken at %0d",
-                             release_cycle, header_cycle));
+      fz_log::note($sformatf("first accesses after trst_n from cycle %0d: apb read %04h = %08h, header %s",
+                             release_cycle, arg(3), rdata,
+                             first_ready ? "taken at the first edge" : "stalled"));
       tester.paused = 0;
     endtask
 
