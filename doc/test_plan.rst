@@ -371,8 +371,8 @@ window as the chapter describes: three cycles for every fail entry that
 leaves egress from the write to the interrupt, and three for every entry
 that ``ERR_EGRESS_DROP`` gains over that time. The case sends no register
 read or acknowledged write while it measures, and every stream is still
-running (in seed 1 the first done event leaves about 1,700 cycles after the
-last window), so fail entries are the only other responses. The drop counter is read just
+running (in seed 1 of ``make test`` the first done event left about 1,700
+cycles after the last window), so fail entries are the only other responses. The drop counter is read just
 before the write and just after the interrupt, so drops in those few cycles
 are counted too. Entries still in the egress buffer at the interrupt are not
 counted, and entries that were in it at the write are, so the count can
