@@ -1185,6 +1185,30 @@ module tb_mbist;
     end
   endtask
 
+  // Every MBIST register against the reset values of the register chapter
+  task automatic check_reset_values(input string label);
+    logic [31:0] word;
+    reg_read(NODE_REG_MBIST_STATUS, word);
+    check(word == '0, $sformatf("%s: MBIST_STATUS reads %h, expected 0", label, word));
+    reg_read(NODE_REG_MBIST_OPS_LO, word);
+    check(word == '0, $sformatf("%s: MBIST_OPERATIONS reads %h, expected 0", label, word));
+    reg_read(NODE_REG_MBIST_CONTROL, word);
+    check(word == 32'h0000_0001, $sformatf("%s: MBIST_CONTROL reads %h", label, word));
+    for (int element = 0; element < 16; element++) begin
+      reg_read(NODE_REG_MARCH_BASE + 8'(element), word);
+      check(word == 32'h0000_0004, $sformatf("%s: element %0d reads %h", label, element, word));
+    end
+    for (int memory = 0; memory < 16; memory++) begin
+      reg_read(NODE_REG_GEOMETRY_BASE + 8'(memory), word);
+      check(word == 32'h0000_1001, $sformatf("%s: geometry %0d reads %h", label, memory, word));
+    end
+    for (int index = 0; index < 22; index++) begin
+      reg_read(NODE_REG_SIGNATURE_BASE + 8'(index), word);
+      check(word == '0, $sformatf("%s: signature word %0d reads %h", label, index, word));
+    end
+    $display("%s: reset values checked", label);
+  endtask
+
   // Reset in mid-run, then a register access in the first cycle after it
   task automatic reset_mid_run();
     logic [31:0] word;
@@ -1209,6 +1233,8 @@ module tb_mbist;
     check(word == 32'h0000_0004, $sformatf("element 0 after reset reads %h", word));
     reg_read(NODE_REG_GEOMETRY_BASE + 8'd5, word);
     check(word == 32'h0000_1001, $sformatf("geometry 5 after reset reads %h", word));
+    reg_read(NODE_REG_MBIST_STATUS, word);
+    check(word == '0, $sformatf("MBIST_STATUS after reset in mid-run reads %h", word));
 
     // Write raw words laid out as in the register table
     reg_write(NODE_REG_GEOMETRY_BASE + 8'd5, 32'hffff_ffff);
@@ -1247,6 +1273,7 @@ module tb_mbist;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
     @(posedge clk);
+    check_reset_values("after reset");
 
     // Every background over the directed faults, each with its own address orders
     for (int background_kind = 0; background_kind < 4; background_kind++) begin

@@ -14,6 +14,7 @@ import registers as rg
 import repair_cases
 import reset_cases
 import reset_state_cases
+import reset_value_cases
 import sram_case
 import tap_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
@@ -516,6 +517,8 @@ CASES.update(reset_cases.CASES)
 BUILD_LIST.update(reset_cases.BUILD_LIST)
 CASES.update(reset_state_cases.CASES)
 BUILD_LIST.update(reset_state_cases.BUILD_LIST)
+CASES.update(reset_value_cases.CASES)
+BUILD_LIST.update(reset_value_cases.BUILD_LIST)
 CASES.update(random_cases.CASES)
 BUILD_LIST.update(random_cases.BUILD_LIST)
 

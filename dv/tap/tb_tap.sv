@@ -844,6 +844,32 @@ module tb_tap;
     bridge_compare("after the held core reset");
   endtask
 
+  task automatic phase_free_after_core_reset();
+    inject_capture_t status;
+    $display("[%0d] free count around the end of a core reset", tck_count);
+    load_ir(IR_INJECT);
+    bridge_ready_pct = 100;
+
+    // Nothing is pushed, so the free count reads 0 or the whole FIFO
+    for (int offset = 0; offset < 48; offset++) begin
+      core_reset_assert();
+      idle(3);
+      core_reset_release();
+      idle(offset);
+      for (int scan = 0; scan < 2; scan++) begin
+        inject_status(status);
+        check((status.free == 0) || (32'(status.free) == FIFO_WORDS), $sformatf(
+              "free count %0d in scan %0d, %0d tck cycles after rst_n rises, with the FIFO empty",
+              status.free, scan, offset));
+      end
+      idle(16);
+      inject_status(status);
+      check((32'(status.free) == FIFO_WORDS) && !status.open && !status.discarding, $sformatf(
+            "injection status %h after the core reset settles", status));
+    end
+    bridge_compare("core resets without injection");
+  endtask
+
   task automatic phase_first_cycle_after_trst();
     logic [63:0] out;
     $display("[%0d] access in the first cycle after trst_n", tck_count);
@@ -904,6 +930,7 @@ module tb_tap;
     phase_fifo_full();
     phase_inject_trst();
     phase_core_reset_while_shifting();
+    phase_free_after_core_reset();
     phase_first_cycle_after_trst();
 
     if (failures == 0) begin
