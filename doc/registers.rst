@@ -39,9 +39,9 @@ zero and ignore writes.
    * - 0x0008
      - ``STATUS``
      - RO
-     - see fields
+     - 0x4
      - 0 ``repair_done``, 1 ``budget_pending``, 2 ``admission_held``, 3 ``stream_flagged``, 4 ``stream_error``,
-       5 ``boot_bad_session``, 6 ``boot_truncated``, 7 ``merge_flagged``
+       5 ``boot_bad_session``, 6 ``boot_truncated``, 7 ``merge_flagged``, 8 ``prog_busy``
    * - 0x000c
      - ``IRQ_STATUS``
      - W1C
@@ -55,7 +55,7 @@ zero and ignore writes.
    * - 0x0014
      - ``LIVE_BUDGET``
      - RO
-     - see fields
+     - 0xffff
      - 15:0 budget in force
    * - 0x0018
      - ``ADMITTED_WEIGHT``
@@ -217,16 +217,20 @@ zero and ignore writes.
    * - 0x0800 to 0x0bff
      - tile window
      - unit
-     - unit
-     - one word per tile
+     - 0x0
+     - one word per tile, listed below
    * - 0x1000 to 0x1fff
      - stream window
      - unit
-     - unit
-     - 64 bytes per stream
+     - 0x0
+     - 64 bytes per stream, listed below
 
 ``STATUS``, ``LIVE_BUDGET``, ``ADMITTED_WEIGHT`` and ``PAUSING_WEIGHT`` show
-the governor and repair path as they are in the cycle of the read. The budget
+the governor and repair path as they are in the cycle of the read. After a core
+reset ``STATUS`` reads 0x4: admission is held until repair-done, and every
+other bit is clear until its event. ``admission_held`` clears when
+``repair_done`` sets, and ``prog_busy`` is set while the fuse programmer runs
+a session. The budget
 target resets to 0xffff, so every stream fits and you can run streams from
 reset without software. Write the budget before you rely on the power limit.
 
@@ -282,6 +286,49 @@ path chapter.
      - 0x0
      - 15:0 flagged memories of tile 2k, 31:16 of tile 2k + 1, bit m for
        memory m, k from 0 to 127 (0 to 7 in the small build)
+
+Reset values in the windows and the nodes
+-----------------------------------------
+
+A core reset returns the words of both windows to the values below, and a node
+reset returns the node's registers to theirs. Software can read every one of
+them before the unit has done anything else. The node registers 0x00 to 0x0d
+reset to the values of the node chapter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Register
+     - Reset
+     - Fields at reset
+   * - tile table word (0x0800 + 4 * tile)
+     - 0x0
+     - type 0, harvested 0 and type valid 0 until the tile's repair-loaded
+       response arrives
+   * - stream window, words 0 to 15
+     - 0x0
+     - state ``FREE`` with every flag, count and counter 0, until the
+       stream's first OPEN
+   * - ``MARCH_ELEMENT`` 0 to 15 (node 0x20 to 0x2f)
+     - 0x4
+     - one r0, ascending, fast column
+   * - ``MBIST_CONTROL`` (node 0x30)
+     - 0x1
+     - one element, solid background, no memory enabled
+   * - ``MBIST_STATUS`` (node 0x31)
+     - 0x0
+     - not busy, not paused, no run ended, no abort, and memory under test
+       (7:4) 0 until the first memory of the first run is selected
+   * - ``MBIST_OPERATIONS`` (node 0x32)
+     - 0x0
+     - no test port operation issued
+   * - ``GEOMETRY`` 0 to 15 (node 0x40 to 0x4f)
+     - 0x1001
+     - one row of one bit, no column address bits
+   * - ``SIGNATURE`` words 0 to 21 (node 0x60 to 0x75)
+     - 0x0
+     - empty repair field, no memory tested
 
 Access rules
 ------------

@@ -33,8 +33,10 @@ Unit tests
      - Every controller state transition against a model of the standard,
        IDCODE after both TAP resets, BYPASS and every unused code, register
        accesses through a register file model, injection with FIFO full and
-       dropped words, ``trst_n`` and ``rst_n`` in mid-traffic and accesses
-       around the end of each reset, with ``tck`` at 50 MHz.
+       dropped words, ``trst_n`` and ``rst_n`` in mid-traffic, accesses
+       around the end of each reset, and the injection free count captured at
+       48 offsets after a core reset, which must read 0 or 16 while nothing
+       is pushed, with ``tck`` at 50 MHz.
    * - ``regs_large``, ``regs_small``
      - Access type and reset value of every register, ``pslverr`` cases,
        window forwarding with a stretched ``pready``, APB against TAP in one
@@ -161,6 +163,12 @@ requests, repair chains and register values against it.
      - The stream window of every stream never opened since the core reset,
        read in the first cycle after reset and after a stream has sent its end
        marker and the core was reset again.
+   * - ``top_reset_values_small``, ``top_reset_values_large``
+     - Reset values of the register chapter: ``STATUS`` and a tile table word
+       read in the first cycle after a core reset (every tile of the small
+       build, eight tiles of the large one, one reset each), ``LIVE_BUDGET``,
+       the controller and programmer registers after the repair boot, and the
+       counts of every stream never opened.
    * - ``top_tap_basic_small``
      - IDCODE after ``trst_n``, after the five-``tms`` reset and after a
        ``trst_n`` in mid-shift, the IR capture value, the BYPASS delay, every

@@ -4,6 +4,13 @@ import casefile as cf
 import registers as rg
 from scenario import Scenario
 
+# STATUS after a core reset: admission held until repair-done, nothing else set
+STATUS_RESET_WORD = 0x4
+LIVE_BUDGET_RESET = 0xFFFF
+
+# Stream window words that the stream reset state case leaves out
+STREAM_COUNT_WORDS = [1, 2, 3, 4, 11]
+
 # Tile table word before the tile's repair-loaded response: type 0, not harvested,
 # type not valid, reserved bits 0
 TILE_RESET_WORD = 0
@@ -49,6 +56,17 @@ def reset_values_case(build):
                     "tile table words read in the first cycle after reset, then the "
                     "controller registers after the repair boot", 808, 2000000)
     tiles = first_read_tiles(build)
+
+    # Read STATUS in the first cycle after reset, then the live budget
+    case.boot(reset_flags=cf.RESET_APB_FIRST, apb_addr=rg.STATUS,
+              apb_expected=STATUS_RESET_WORD)
+    case.out.apb_read(rg.LIVE_BUDGET, LIVE_BUDGET_RESET)
+    case.finish_boot(check_table=False)
+
+    # Check the counts of every stream that has not been opened
+    for stream in range(build.streams):
+        for word in STREAM_COUNT_WORDS:
+            case.out.apb_read(rg.stream_word(stream, word), 0)
 
     # Read one tile word in the first cycle after each reset, before any tile has answered
     for tile in tiles:

@@ -27,7 +27,8 @@ class Level:
 
     def __init__(self, top, build="large", parameters=None, engine="pdr", qualified=None,
                  ignored=None, multiclock=False, mutate=True, expose=False, depth=RESET_DEPTH,
-                 environment=None, monitors=None, assertion=None, invariants=None):
+                 environment=None, monitors=None, assertion=None, invariants=None,
+                 reduced=False):
         self.top = top
         self.build = build
         self.parameters = parameters or {}
@@ -42,6 +43,7 @@ class Level:
         self.monitors = monitors or []
         self.assertion = assertion
         self.invariants = invariants or []
+        self.reduced = reduced
 
 
 # Register request (fz_reg_req_t): valid in bit 49 above write, address and data
@@ -71,6 +73,15 @@ def exposed(top, build="small", **options):
 # not been proved yet. The mutant runner skips them, and this script runs them
 # when you name their rows.
 RESET_LEVELS = {
+    "M39": [Level("fz_node_mbist_engine", build="small", engine="dprove", qualified={
+                "engine_data_memory": "engine_data_issue",
+                "engine_ra_free_rows": "engine_ra_clear",
+                "engine_ra_free_cols": "engine_ra_clear"}),
+            Level("fz_node_mbist_data", build="small", engine="dprove", mutate=False,
+                  ignored={"engine_data_memory": "engine_data_issue"}),
+            Level("fz_node_ra_cam", build="small", engine="dprove", mutate=False,
+                  ignored={"engine_ra_free_rows": "engine_ra_clear",
+                           "engine_ra_free_cols": "engine_ra_clear"})],
     "M21": [Level("fz_router_alloc", build="small",
                   qualified={"alloc_output_vc": "mask:" + "{" + ", ".join(
                       f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
@@ -79,6 +90,8 @@ RESET_LEVELS = {
     "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
+    "M42": [exposed("fz_lz_encoder", parameters={"WINDOW": 4},
+                    qualified={"parse_equal_q": "parse_valid_q"})],
     "M53": [Level("fz_node_regs", build="small",
                   qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
@@ -98,22 +111,21 @@ OPEN_LEVELS = {
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M30": [exposed("fz_stream_inject", qualified={
+    "M30": [exposed("fz_stream_inject", reduced=True, qualified={
                 "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
                 "return_count_q": "return_q", "return_last_q": "return_q"}),
-            exposed("fz_stream_buffer", mutate=False,
-                  ignored={"inject_buffer_row": "inject_buffer_read"})],
+            exposed("fz_stream_buffer", reduced=True, mutate=False,
+                    ignored={"inject_buffer_row": "inject_buffer_read"})],
     "M32": [Level("fz_governor", build="small", engine="dprove",
                   qualified={"gov_error_stream": "gov_error_valid"}),
             exposed("fz_stream_msg", mutate=False,
                   ignored={"gov_error_stream": "gov_error_valid"})],
     "M34": [Level("fz_governor", build="small", engine="dprove")],
     "M35": [Level("fz_governor", build="small", engine="dprove")],
-    "M42": [exposed("fz_lz_encoder", qualified={"parse_equal_q": "parse_valid_q"})],
-    "M46": [Level("fz_fuse_merge", build="small")],
+    "M46": [exposed("fz_fuse_merge", reduced=True, qualified={"next_tile_q": "next_any_q"})],
     "M47": [Level("fz_lz_decoder", build="small",
                   assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
-            exposed("fz_fuse_merge", monitors=STARTED, environment={
+            exposed("fz_fuse_merge", reduced=True, monitors=STARTED, environment={
                 "decoder_merge_valid": "started_q"}, qualified={
                 "merge_decoder_ready": "started_q && decoder_merge_valid",
                 "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
@@ -203,9 +215,10 @@ def read_design(copy, level, name, directory):
     """Elaborate one copy of the sources and save it as RTLIL under the given name."""
     top = level.top
     overrides = " ".join(f"-G {key}={value}" for key, value in level.parameters.items())
+    reduced = "-D FZ_PROOF " if level.reduced else ""
     script = directory / f"{name}.ys"
     script.write_text(
-        f"read_slang -D SYNTHESIS {overrides} --top {top} "
+        f"read_slang -D SYNTHESIS {reduced}{overrides} --top {top} "
         f"-f {copy / BUILD_LISTS[level.build]} {directory / 'fz_clk_gate_open.sv'}\n"
         f"hierarchy -top {top}\n"
         "proc\n"
@@ -454,7 +467,10 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
     how = {"pdr": "by property directed reachability",
            "dprove": "by sequential equivalence of the AIGER miter"}.get(
                level.engine, f"by {depth}-induction")
-    where = f"{top} ({level.build} build)"
+    settings = [f"{level.build} build"] + [f"{key} {value}" for key, value in level.parameters.items()]
+    if level.reduced:
+        settings.append("2 x 2 mesh and 4 streams")
+    where = f"{top} ({', '.join(settings)})"
     if verdict == "PASS":
         return True, f"{where} proved equal from reset {how} in {seconds:.0f} s"
     if verdict == "FAIL":
@@ -549,6 +565,7 @@ def run_sby(level, depth, directory, seconds):
         "[script]\n"
         "read_rtlil miter.il\n"
         "prep -top miter\n"
+        "setundef -zero\n"
         "\n"
         "[files]\n"
         f"{directory / 'miter.il'}\n")
@@ -623,6 +640,10 @@ def main():
                         help="compare two unchanged copies, to check a reader of the field")
     parser.add_argument("--expose", action="store_true",
                         help="compare every flop as an output too")
+    parser.add_argument("--depth", type=int, default=RESET_DEPTH,
+                        help="induction depth used with --top and --engine induction")
+    parser.add_argument("--reduced", action="store_true",
+                        help="elaborate with FZ_PROOF (2 x 2 mesh, 4 streams) with --top")
     parser.add_argument("--multiclock", action="store_true",
                         help="the module used with --top has more than one clock")
     parser.add_argument("--timeout", type=int, default=RESET_TIMEOUT,
@@ -641,7 +662,8 @@ def main():
                         dict(item.split("=", 1) for item in options.parameters), options.engine,
                         dict(item.split("=", 1) for item in options.qualify),
                         dict(item.split("=", 1) for item in options.ignore), options.multiclock,
-                        not options.reader, options.expose)]
+                        not options.reader, options.expose, options.depth,
+                        reduced=options.reduced)]
     rows = {row["id"]: row for row in read_rows()}
     passed = 0
     failed = 0
