@@ -151,6 +151,15 @@ one clock. A step passes only when its engine reports a proof within 900 s,
 the limit of the mutant runner. A counterexample, an undecided answer or a
 time-out fails the step.
 
+The asynchronous resets are mapped to synchronous ones before the miter is
+built (``dv/mutants/equiv/sync_reset_map.v``), so a low reset loads the reset
+values at the next clock edge. The default model of the formal tools instead
+forces each flop's output to its reset value while the reset is low, and an
+induction step could then start from any state hidden behind that reset.
+Both models give the same outputs from the first cycle after the reset.
+Every output bit is compared, because no undefined bit is left in either copy
+when the miter is built.
+
 =====================  ==========================================================
 Option of a step       Effect
 =====================  ==========================================================
@@ -170,6 +179,13 @@ reader step            both copies are unchanged, so only the ignored inputs
 assertion step         the immediate assertions of a wrapper from
                        ``dv/mutants/equiv/`` are proved on the original
 multiclock             every clock is a free input (``multiclock on``)
+reduced                both copies are built with ``FZ_PROOF``, the proof
+                       configuration of the package (2 x 2 mesh, 4 streams)
+parameters             module parameters of the step, such as ``WINDOW``
+RAM cut                both copies read the same free data from the named RAM
+                       instances, and the proof compares what each RAM would
+                       act on instead: enable and write always, the address
+                       while enabled and the write data while writing
 =====================  ==========================================================
 
 A qualified output stands for a field that its interface leaves undefined

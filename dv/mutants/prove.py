@@ -20,6 +20,7 @@ RESET_MARK = "from reset"
 RESET_DEPTH = 20
 RESET_TIMEOUT = 900
 MITER_ONLY = False
+SYNC_RESET_MAP = ROOT / "dv" / "mutants" / "equiv" / "sync_reset_map.v"
 
 
 class Level:
@@ -28,7 +29,7 @@ class Level:
     def __init__(self, top, build="large", parameters=None, engine="pdr", qualified=None,
                  ignored=None, multiclock=False, mutate=True, expose=False, depth=RESET_DEPTH,
                  environment=None, monitors=None, assertion=None, invariants=None,
-                 reduced=False):
+                 reduced=False, cut=None, watch=None):
         self.top = top
         self.build = build
         self.parameters = parameters or {}
@@ -44,6 +45,8 @@ class Level:
         self.assertion = assertion
         self.invariants = invariants or []
         self.reduced = reduced
+        self.cut = cut or []
+        self.watch = watch or []
 
 
 # Register request (fz_reg_req_t): valid in bit 49 above write, address and data
@@ -55,6 +58,23 @@ STARTED = ["reg started_q;",
            "always @(posedge clk or negedge rst_n)",
            "  if (!rst_n) started_q <= 1'b0;",
            "  else if (walk_merge_start) started_q <= 1'b1;"]
+
+
+def ram_cut(*instances, qualified=None):
+    """Options that cut RAM instances out of a step.
+
+    Both copies read the same free data from each cut RAM, and the proof compares
+    every input the RAM would act on instead, its address only while enabled and
+    its write data only while writing.
+    """
+    watched = dict(qualified or {})
+    for ram in instances:
+        watched[f"{ram}.addr"] = f"`{ram}.enable`"
+        watched[f"{ram}.wdata"] = f"`{ram}.enable` && `{ram}.write`"
+    return {"cut": [f"{ram}.rdata" for ram in instances],
+            "watch": [f"{ram}.{port}" for ram in instances
+                      for port in ("enable", "write", "addr", "wdata")],
+            "qualified": watched}
 
 
 def exposed(top, build="small", **options):
@@ -88,19 +108,28 @@ RESET_LEVELS = {
             Level("fz_router_output", build="small", mutate=False,
                   ignored={"alloc_output_vc": "alloc_output_valid"})],
     "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
+    "M30": [exposed("fz_stream_inject", reduced=True, qualified={
+                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
+                "return_count_q": "return_q", "return_last_q": "return_q"}),
+            exposed("fz_stream_buffer", reduced=True, mutate=False,
+                    ignored={"inject_buffer_row": "inject_buffer_read"},
+                    **ram_cut("u_even_bank", "u_odd_bank"))],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
     "M42": [exposed("fz_lz_encoder", parameters={"WINDOW": 4},
                     qualified={"parse_equal_q": "parse_valid_q"})],
+    "M46": [exposed("fz_fuse_merge", reduced=True,
+                    **ram_cut("u_merge_ram", qualified={"next_tile_q": "next_any_q"}))],
     "M53": [Level("fz_node_regs", build="small",
                   qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
                   ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],}
 
 OPEN_LEVELS = {
-    "M07": [Level("fz_regs", build="small", qualified={
-                port: REQUEST_FIELDS.format(port)
-                for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}),
+    "M07": [exposed("fz_regs", qualified={
+                "window_req_q": "mask:{50{window_busy_q}}",
+                **{port: REQUEST_FIELDS.format(port)
+                   for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}}),
             exposed("fz_governor_tiles", mutate=False,
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
             exposed("fz_stream_stats", mutate=False,
@@ -111,24 +140,19 @@ OPEN_LEVELS = {
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M30": [exposed("fz_stream_inject", reduced=True, qualified={
-                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
-                "return_count_q": "return_q", "return_last_q": "return_q"}),
-            exposed("fz_stream_buffer", reduced=True, mutate=False,
-                    ignored={"inject_buffer_row": "inject_buffer_read"})],
     "M32": [Level("fz_governor", build="small", engine="dprove",
                   qualified={"gov_error_stream": "gov_error_valid"}),
             exposed("fz_stream_msg", mutate=False,
                   ignored={"gov_error_stream": "gov_error_valid"})],
     "M34": [Level("fz_governor", build="small", engine="dprove")],
     "M35": [Level("fz_governor", build="small", engine="dprove")],
-    "M46": [exposed("fz_fuse_merge", reduced=True, qualified={"next_tile_q": "next_any_q"})],
     "M47": [Level("fz_lz_decoder", build="small",
                   assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
             exposed("fz_fuse_merge", reduced=True, monitors=STARTED, environment={
-                "decoder_merge_valid": "started_q"}, qualified={
-                "merge_decoder_ready": "started_q && decoder_merge_valid",
-                "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
+                "decoder_merge_valid": "started_q"}, invariants=["started_q || (state_q == 3'd0)"],
+                    **ram_cut("u_merge_ram", qualified={
+                        "merge_decoder_ready": "started_q && decoder_merge_valid",
+                        "acc_count_q": "started_q"})),
             exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
 }
 
@@ -223,11 +247,14 @@ def read_design(copy, level, name, directory):
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
+        + "".join(f"expose -input w:{wire}\n" for wire in level.cut)
+        + "".join(f"expose w:{wire}\n" for wire in level.watch)
+        + "opt_clean\n"
         "memory -nomap\n"
         "memory_map\n"
         "opt_dff -nodffe -nosdff\n"
         "opt_clean\n"
-        f"{'expose -dff' + chr(10) if level.expose else ''}"
+        + f"{'expose -dff' + chr(10) if level.expose else ''}"
         f"rename {top} {name}_core\n"
         f"write_rtlil {directory / (name + '.il')}\n")
     with (directory / f"{name}.log").open("w") as out:
@@ -431,10 +458,11 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
         f"read_verilog -sv {directory / 'gate_view.v'}\n"
         "proc\n"
         "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        f"techmap -map {SYNC_RESET_MAP}\n"
         "setundef -zero -init\n"
         "setundef -zero -undriven\n"
         "setundef -zero\n"
-        "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
+        "miter -equiv -flatten -make_assert gold gate miter\n"
         "hierarchy -top miter\n"
         f"write_rtlil {directory / 'miter.il'}\n")
     with (directory / "miter.log").open("w") as out:
@@ -582,10 +610,11 @@ def run_dprove(directory, seconds):
         "read_verilog -sv gate_view.v\n"
         "proc\n"
         "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        f"techmap -map {SYNC_RESET_MAP}\n"
         "setundef -zero -init\n"
         "setundef -zero -undriven\n"
         "setundef -zero\n"
-        "miter -equiv -flatten -ignore_gold_x gold gate trigger_miter\n"
+        "miter -equiv -flatten gold gate trigger_miter\n"
         "hierarchy -top trigger_miter\n"
         "async2sync\n"
         "dffunmap\n"
