@@ -53,6 +53,13 @@ class Level:
 REQUEST_FIELDS = "mask:{{1'b1, {{49{{`{0}`[49]}}}}}}"
 
 
+# Streams of the 4-stream proof build that have left FREE, one bit per stream. The
+# flattened state array holds stream 0 in its top bits.
+OPENED_STREAMS = "mask:{" + ", ".join(
+    f"(`state_q`[{3 * (3 - stream) + 2}:{3 * (3 - stream)}] != 3'd0)"
+    for stream in reversed(range(4))) + "}"
+
+
 # Set from the cycle after the merge's first start
 STARTED = ["reg started_q;",
            "always @(posedge clk or negedge rst_n)",
@@ -114,46 +121,50 @@ RESET_LEVELS = {
             exposed("fz_stream_buffer", reduced=True, mutate=False,
                     ignored={"inject_buffer_row": "inject_buffer_read"},
                     **ram_cut("u_even_bank", "u_odd_bank"))],
+    "M32": [exposed("fz_governor", reduced=True, engine="induction", depth=1,
+                    qualified={"gov_error_stream": "gov_error_valid"}),
+            exposed("fz_stream_msg", reduced=True, engine="induction", depth=1, mutate=False,
+                    ignored={"gov_error_stream": "gov_error_valid"})],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
     "M42": [exposed("fz_lz_encoder", parameters={"WINDOW": 4},
                     qualified={"parse_equal_q": "parse_valid_q"})],
     "M46": [exposed("fz_fuse_merge", reduced=True,
                     **ram_cut("u_merge_ram", qualified={"next_tile_q": "next_any_q"}))],
+    "M47": [Level("fz_lz_decoder", build="small",
+                  assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
+            exposed("fz_fuse_merge", reduced=True, engine="induction", depth=1,
+                    monitors=STARTED, environment={
+                "decoder_merge_valid": "started_q"}, invariants=["started_q || (state_q == 3'd0)"],
+                    **ram_cut("u_merge_ram", qualified={
+                        "merge_decoder_ready": "started_q && decoder_merge_valid",
+                        "acc_count_q": "started_q"})),
+            exposed("fz_lz_decoder", parameters={"WINDOW": 4}, engine="induction", depth=1,
+                    mutate=False, ignored={"out_ready": "out_valid"})],
     "M53": [Level("fz_node_regs", build="small",
                   qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
                   ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],}
 
 OPEN_LEVELS = {
-    "M07": [exposed("fz_regs", qualified={
+    "M07": [exposed("fz_regs", engine="induction", depth=1, qualified={
                 "window_req_q": "mask:{50{window_busy_q}}",
                 **{port: REQUEST_FIELDS.format(port)
                    for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}}),
-            exposed("fz_governor_tiles", mutate=False,
+            exposed("fz_governor_tiles", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
-            exposed("fz_stream_stats", mutate=False,
+            exposed("fz_stream_stats", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_stream_req": REQUEST_FIELDS.format("regs_stream_req")}),
-            exposed("fz_fuse_regs", mutate=False,
+            exposed("fz_fuse_regs", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")}),
-            exposed("fz_fuse_prog", mutate=False,
+            exposed("fz_fuse_prog", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M32": [Level("fz_governor", build="small", engine="dprove",
-                  qualified={"gov_error_stream": "gov_error_valid"}),
-            exposed("fz_stream_msg", mutate=False,
-                  ignored={"gov_error_stream": "gov_error_valid"})],
-    "M34": [Level("fz_governor", build="small", engine="dprove")],
-    "M35": [Level("fz_governor", build="small", engine="dprove")],
-    "M47": [Level("fz_lz_decoder", build="small",
-                  assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
-            exposed("fz_fuse_merge", reduced=True, monitors=STARTED, environment={
-                "decoder_merge_valid": "started_q"}, invariants=["started_q || (state_q == 3'd0)"],
-                    **ram_cut("u_merge_ram", qualified={
-                        "merge_decoder_ready": "started_q && decoder_merge_valid",
-                        "acc_count_q": "started_q"})),
-            exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
+    "M34": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    qualified={"end_injected_q": OPENED_STREAMS})],
+    "M35": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    qualified={"mbist_q": OPENED_STREAMS})],
 }
 
 
@@ -360,6 +371,11 @@ def write_view(level, name, directory):
         else:
             connections.append(f"      .{verilog_name(port)}({verilog_name(port)})")
     body.extend(f"  {line}" for line in level.monitors)
+
+    # Compare each monitor flop too, so an induction step starts with them equal
+    for monitor in re.findall(r"^reg (\w+);", "\n".join(level.monitors), re.MULTILINE):
+        declarations.append(f"    output wire {monitor}_monitor")
+        body.append(f"  assign {monitor}_monitor = {monitor};")
     body.append(f"  {name}_core core (\n" + ",\n".join(connections) + "\n  );")
 
     # Qualify the outputs
