@@ -41,13 +41,10 @@ BOOT_STABLE_RESETS = [
 
 def first_read_tiles(build):
     """Tiles read in the first cycle after a reset: every tile of the small build, the
-    corners, the centre and the last tile of each hub of the large one."""
+    first and last tile of the large one, whose repair boot takes far longer."""
     if build.name == "small":
         return list(range(build.tiles))
-    grid = build.grid
-    last = build.tiles - 1
-    corners = [0, grid - 1, last - (grid - 1), last]
-    return sorted(set(corners + [build.tiles // 2 + grid // 2, 3, 7, last - 4]))
+    return [0, build.tiles - 1]
 
 
 def reset_values_case(build):

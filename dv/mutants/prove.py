@@ -60,6 +60,16 @@ OPENED_STREAMS = "mask:{" + ", ".join(
     for stream in reversed(range(4))) + "}"
 
 
+# Streams of the same build in FREE, and the governor's state moves, which never
+# reach a FREE stream
+FREE_STREAMS = "{" + ", ".join(
+    f"(`state_q`[{3 * (3 - stream) + 2}:{3 * (3 - stream)}] == 3'd0)"
+    for stream in reversed(range(4))) + "}"
+STATE_MOVES = ["admit_hit", "pause_hit", "paused_hit", "resume_hit", "timeout_hit", "release_hit"]
+NO_MOVE_WHILE_FREE = "((" + " | ".join(f"`{move}`" for move in STATE_MOVES) \
+    + f") & {FREE_STREAMS}) == 4'd0"
+
+
 # Set from the cycle after the merge's first start
 STARTED = ["reg started_q;",
            "always @(posedge clk or negedge rst_n)",
@@ -162,8 +172,10 @@ OPEN_LEVELS = {
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
     "M34": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
                     qualified={"end_injected_q": OPENED_STREAMS})],
     "M35": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
                     qualified={"mbist_q": OPENED_STREAMS})],
 }
 

@@ -173,6 +173,7 @@ def classify(row, seeds, budget):
     passed, failed = int(totals.group(1)), int(totals.group(2))
     if failed == 0 and passed > 0 and result.returncode == 0:
         return "survived", f"{passed} runs passed", seconds
+
     if re.search(r"^FAIL\s+\S+: timed out after", text, re.MULTILINE):
         return "timeout", "a run hit its wall-clock limit", seconds
 
@@ -188,6 +189,24 @@ def classify(row, seeds, budget):
         if named:
             return "killed", f"assertion {named[0]} failed", seconds
     return "unclassified", "the test failed without a check, assertion or watchdog report", seconds
+
+
+def provable(row):
+    return row["waiver"].startswith(EQUIVALENT) or row["id"] in prove.RESET_LEVELS
+
+
+def classify_and_prove(row, seeds, budget):
+    """Classify a row, and prove a provable survivor in the same job."""
+    status, detail, seconds = classify(row, seeds, budget)
+    proof = None
+    if status == "survived" and provable(row):
+        start = time.monotonic()
+        try:
+            proof = prove.prove_row(row)
+        except (OSError, RuntimeError, subprocess.SubprocessError) as error:
+            proof = (False, f"the proof did not run: {error}")
+        seconds += time.monotonic() - start
+    return status, detail, seconds, proof
 
 
 def main():
@@ -230,15 +249,20 @@ def main():
     BUILD.mkdir(parents=True, exist_ok=True)
 
     results = {}
+    proofs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(classify, row, options.seeds, options.budget): row
+        futures = {pool.submit(classify_and_prove, row, options.seeds, options.budget): row
                    for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, detail, seconds = future.result()
+            status, detail, seconds, proof = future.result()
             results[row["id"]] = (status, detail)
+            proofs[row["id"]] = proof
             print(f"{row['id']:4} {status:12} {row['unit']:12} {row['kind']:8} {row['test']:22} "
                   f"{detail} ({seconds:.0f} s)", flush=True)
+            if proof is not None:
+                print(f"{row['id']:4} {'equivalent' if proof[0] else 'not proved'}: {proof[1]}",
+                      flush=True)
 
     # Count kills, accepted survivors and failures
     passed = 0
@@ -252,15 +276,9 @@ def main():
             passed += 1
             if row["id"] in known:
                 known_killed.append(f"{row['id']} ({known[row['id']]})")
-        elif status == "survived" and (row["waiver"].startswith(EQUIVALENT)
-                                       or row["id"] in prove.RESET_LEVELS):
-            # Count an equivalent survivor only when its proof passes again
-            try:
-                proved, detail = prove.prove_row(row)
-            except (OSError, RuntimeError, subprocess.SubprocessError) as error:
-                proved, detail = False, f"the proof did not run: {error}"
-            print(f"{row['id']:4} {'equivalent' if proved else 'not proved'}: {detail}",
-                  flush=True)
+        elif status == "survived" and provable(row):
+            # Count an equivalent survivor only when its proof passed again in this run
+            proved, detail = proofs[row["id"]]
             if proved:
                 accepted.append(f"{row['id']} (equivalent)")
                 if row["id"] in known:
