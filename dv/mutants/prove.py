@@ -20,6 +20,7 @@ RESET_MARK = "from reset"
 RESET_DEPTH = 20
 RESET_TIMEOUT = 900
 MITER_ONLY = False
+SYNC_RESET_MAP = ROOT / "dv" / "mutants" / "equiv" / "sync_reset_map.v"
 
 
 class Level:
@@ -27,7 +28,8 @@ class Level:
 
     def __init__(self, top, build="large", parameters=None, engine="pdr", qualified=None,
                  ignored=None, multiclock=False, mutate=True, expose=False, depth=RESET_DEPTH,
-                 environment=None, monitors=None, assertion=None, invariants=None):
+                 environment=None, monitors=None, assertion=None, invariants=None,
+                 reduced=False, cut=None, watch=None):
         self.top = top
         self.build = build
         self.parameters = parameters or {}
@@ -42,10 +44,30 @@ class Level:
         self.monitors = monitors or []
         self.assertion = assertion
         self.invariants = invariants or []
+        self.reduced = reduced
+        self.cut = cut or []
+        self.watch = watch or []
 
 
 # Register request (fz_reg_req_t): valid in bit 49 above write, address and data
 REQUEST_FIELDS = "mask:{{1'b1, {{49{{`{0}`[49]}}}}}}"
+
+
+# Streams of the 4-stream proof build that have left FREE, one bit per stream. The
+# flattened state array holds stream 0 in its top bits.
+OPENED_STREAMS = "mask:{" + ", ".join(
+    f"(`state_q`[{3 * (3 - stream) + 2}:{3 * (3 - stream)}] != 3'd0)"
+    for stream in reversed(range(4))) + "}"
+
+
+# Streams of the same build in FREE, and the governor's state moves, which never
+# reach a FREE stream
+FREE_STREAMS = "{" + ", ".join(
+    f"(`state_q`[{3 * (3 - stream) + 2}:{3 * (3 - stream)}] == 3'd0)"
+    for stream in reversed(range(4))) + "}"
+STATE_MOVES = ["admit_hit", "pause_hit", "paused_hit", "resume_hit", "timeout_hit", "release_hit"]
+NO_MOVE_WHILE_FREE = "((" + " | ".join(f"`{move}`" for move in STATE_MOVES) \
+    + f") & {FREE_STREAMS}) == 4'd0"
 
 
 # Set from the cycle after the merge's first start
@@ -53,6 +75,23 @@ STARTED = ["reg started_q;",
            "always @(posedge clk or negedge rst_n)",
            "  if (!rst_n) started_q <= 1'b0;",
            "  else if (walk_merge_start) started_q <= 1'b1;"]
+
+
+def ram_cut(*instances, qualified=None):
+    """Options that cut RAM instances out of a step.
+
+    Both copies read the same free data from each cut RAM, and the proof compares
+    every input the RAM would act on instead, its address only while enabled and
+    its write data only while writing.
+    """
+    watched = dict(qualified or {})
+    for ram in instances:
+        watched[f"{ram}.addr"] = f"`{ram}.enable`"
+        watched[f"{ram}.wdata"] = f"`{ram}.enable` && `{ram}.write`"
+    return {"cut": [f"{ram}.rdata" for ram in instances],
+            "watch": [f"{ram}.{port}" for ram in instances
+                      for port in ("enable", "write", "addr", "wdata")],
+            "qualified": watched}
 
 
 def exposed(top, build="small", **options):
@@ -71,53 +110,73 @@ def exposed(top, build="small", **options):
 # not been proved yet. The mutant runner skips them, and this script runs them
 # when you name their rows.
 RESET_LEVELS = {
+    "M39": [Level("fz_node_mbist_engine", build="small", engine="dprove", qualified={
+                "engine_data_memory": "engine_data_issue",
+                "engine_ra_free_rows": "engine_ra_clear",
+                "engine_ra_free_cols": "engine_ra_clear"}),
+            Level("fz_node_mbist_data", build="small", engine="dprove", mutate=False,
+                  ignored={"engine_data_memory": "engine_data_issue"}),
+            Level("fz_node_ra_cam", build="small", engine="dprove", mutate=False,
+                  ignored={"engine_ra_free_rows": "engine_ra_clear",
+                           "engine_ra_free_cols": "engine_ra_clear"})],
     "M21": [Level("fz_router_alloc", build="small",
                   qualified={"alloc_output_vc": "mask:" + "{" + ", ".join(
                       f"{{2{{alloc_output_valid[{port}]}}}}" for port in reversed(range(5))) + "}"}),
             Level("fz_router_output", build="small", mutate=False,
                   ignored={"alloc_output_vc": "alloc_output_valid"})],
     "M26": [exposed("fz_port_merge", qualified={"to_stream_q": "busy_q"})],
+    "M30": [exposed("fz_stream_inject", reduced=True, qualified={
+                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
+                "return_count_q": "return_q", "return_last_q": "return_q"}),
+            exposed("fz_stream_buffer", reduced=True, mutate=False,
+                    ignored={"inject_buffer_row": "inject_buffer_read"},
+                    **ram_cut("u_even_bank", "u_odd_bank"))],
+    "M32": [exposed("fz_governor", reduced=True, engine="induction", depth=1,
+                    qualified={"gov_error_stream": "gov_error_valid"}),
+            exposed("fz_stream_msg", reduced=True, engine="induction", depth=1, mutate=False,
+                    ignored={"gov_error_stream": "gov_error_valid"})],
     "M38": [Level("fz_node_mbist_data", build="small",
                   qualified={"mbist_tile_mem_wdata": "mbist_tile_mem_read || mbist_tile_mem_write"})],
+    "M42": [exposed("fz_lz_encoder", parameters={"WINDOW": 4},
+                    qualified={"parse_equal_q": "parse_valid_q"})],
+    "M46": [exposed("fz_fuse_merge", reduced=True,
+                    **ram_cut("u_merge_ram", qualified={"next_tile_q": "next_any_q"}))],
+    "M47": [Level("fz_lz_decoder", build="small",
+                  assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
+            exposed("fz_fuse_merge", reduced=True, engine="induction", depth=1,
+                    monitors=STARTED, environment={
+                "decoder_merge_valid": "started_q"}, invariants=["started_q || (state_q == 3'd0)"],
+                    **ram_cut("u_merge_ram", qualified={
+                        "merge_decoder_ready": "started_q && decoder_merge_valid",
+                        "acc_count_q": "started_q"})),
+            exposed("fz_lz_decoder", parameters={"WINDOW": 4}, engine="induction", depth=1,
+                    mutate=False, ignored={"out_ready": "out_valid"})],
     "M53": [Level("fz_node_regs", build="small",
                   qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
                   ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],}
 
 OPEN_LEVELS = {
-    "M07": [Level("fz_regs", build="small", qualified={
-                port: REQUEST_FIELDS.format(port)
-                for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}),
-            exposed("fz_governor_tiles", mutate=False,
+    "M07": [exposed("fz_regs", engine="induction", depth=1, qualified={
+                "window_req_q": "mask:{50{window_busy_q}}",
+                **{port: REQUEST_FIELDS.format(port)
+                   for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}}),
+            exposed("fz_governor_tiles", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
-            exposed("fz_stream_stats", mutate=False,
+            exposed("fz_stream_stats", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_stream_req": REQUEST_FIELDS.format("regs_stream_req")}),
-            exposed("fz_fuse_regs", mutate=False,
+            exposed("fz_fuse_regs", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")}),
-            exposed("fz_fuse_prog", mutate=False,
+            exposed("fz_fuse_prog", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M30": [exposed("fz_stream_inject", qualified={
-                "inject_buffer_row": "inject_buffer_read", "pair_q": "busy_q",
-                "return_count_q": "return_q", "return_last_q": "return_q"}),
-            exposed("fz_stream_buffer", mutate=False,
-                  ignored={"inject_buffer_row": "inject_buffer_read"})],
-    "M32": [Level("fz_governor", build="small", engine="dprove",
-                  qualified={"gov_error_stream": "gov_error_valid"}),
-            exposed("fz_stream_msg", mutate=False,
-                  ignored={"gov_error_stream": "gov_error_valid"})],
-    "M34": [Level("fz_governor", build="small", engine="dprove")],
-    "M35": [Level("fz_governor", build="small", engine="dprove")],
-    "M42": [exposed("fz_lz_encoder", qualified={"parse_equal_q": "parse_valid_q"})],
-    "M46": [Level("fz_fuse_merge", build="small")],
-    "M47": [Level("fz_lz_decoder", build="small",
-                  assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
-            exposed("fz_fuse_merge", monitors=STARTED, environment={
-                "decoder_merge_valid": "started_q"}, qualified={
-                "merge_decoder_ready": "started_q && decoder_merge_valid",
-                "acc_count_q": "started_q"}, invariants=["started_q || (state_q == 3'd0)"]),
-            exposed("fz_lz_decoder", mutate=False, ignored={"out_ready": "out_valid"})],
+    "M34": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
+                    qualified={"end_injected_q": OPENED_STREAMS})],
+    "M35": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
+                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
+                    qualified={"mbist_q": OPENED_STREAMS})],
 }
 
 
@@ -203,18 +262,22 @@ def read_design(copy, level, name, directory):
     """Elaborate one copy of the sources and save it as RTLIL under the given name."""
     top = level.top
     overrides = " ".join(f"-G {key}={value}" for key, value in level.parameters.items())
+    reduced = "-D FZ_PROOF " if level.reduced else ""
     script = directory / f"{name}.ys"
     script.write_text(
-        f"read_slang -D SYNTHESIS {overrides} --top {top} "
+        f"read_slang -D SYNTHESIS {reduced}{overrides} --top {top} "
         f"-f {copy / BUILD_LISTS[level.build]} {directory / 'fz_clk_gate_open.sv'}\n"
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
+        + "".join(f"expose -input w:{wire}\n" for wire in level.cut)
+        + "".join(f"expose w:{wire}\n" for wire in level.watch)
+        + "opt_clean\n"
         "memory -nomap\n"
         "memory_map\n"
         "opt_dff -nodffe -nosdff\n"
         "opt_clean\n"
-        f"{'expose -dff' + chr(10) if level.expose else ''}"
+        + f"{'expose -dff' + chr(10) if level.expose else ''}"
         f"rename {top} {name}_core\n"
         f"write_rtlil {directory / (name + '.il')}\n")
     with (directory / f"{name}.log").open("w") as out:
@@ -320,6 +383,11 @@ def write_view(level, name, directory):
         else:
             connections.append(f"      .{verilog_name(port)}({verilog_name(port)})")
     body.extend(f"  {line}" for line in level.monitors)
+
+    # Compare each monitor flop too, so an induction step starts with them equal
+    for monitor in re.findall(r"^reg (\w+);", "\n".join(level.monitors), re.MULTILINE):
+        declarations.append(f"    output wire {monitor}_monitor")
+        body.append(f"  assign {monitor}_monitor = {monitor};")
     body.append(f"  {name}_core core (\n" + ",\n".join(connections) + "\n  );")
 
     # Qualify the outputs
@@ -418,10 +486,11 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
         f"read_verilog -sv {directory / 'gate_view.v'}\n"
         "proc\n"
         "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        f"techmap -map {SYNC_RESET_MAP}\n"
         "setundef -zero -init\n"
         "setundef -zero -undriven\n"
         "setundef -zero\n"
-        "miter -equiv -flatten -make_assert -ignore_gold_x gold gate miter\n"
+        "miter -equiv -flatten -make_assert gold gate miter\n"
         "hierarchy -top miter\n"
         f"write_rtlil {directory / 'miter.il'}\n")
     with (directory / "miter.log").open("w") as out:
@@ -454,7 +523,10 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
     how = {"pdr": "by property directed reachability",
            "dprove": "by sequential equivalence of the AIGER miter"}.get(
                level.engine, f"by {depth}-induction")
-    where = f"{top} ({level.build} build)"
+    settings = [f"{level.build} build"] + [f"{key} {value}" for key, value in level.parameters.items()]
+    if level.reduced:
+        settings.append("2 x 2 mesh and 4 streams")
+    where = f"{top} ({', '.join(settings)})"
     if verdict == "PASS":
         return True, f"{where} proved equal from reset {how} in {seconds:.0f} s"
     if verdict == "FAIL":
@@ -549,6 +621,7 @@ def run_sby(level, depth, directory, seconds):
         "[script]\n"
         "read_rtlil miter.il\n"
         "prep -top miter\n"
+        "setundef -zero\n"
         "\n"
         "[files]\n"
         f"{directory / 'miter.il'}\n")
@@ -565,10 +638,11 @@ def run_dprove(directory, seconds):
         "read_verilog -sv gate_view.v\n"
         "proc\n"
         "dffinit -ff $adff Q ARST_VALUE -ff $adffe Q ARST_VALUE\n"
+        f"techmap -map {SYNC_RESET_MAP}\n"
         "setundef -zero -init\n"
         "setundef -zero -undriven\n"
         "setundef -zero\n"
-        "miter -equiv -flatten -ignore_gold_x gold gate trigger_miter\n"
+        "miter -equiv -flatten gold gate trigger_miter\n"
         "hierarchy -top trigger_miter\n"
         "async2sync\n"
         "dffunmap\n"
@@ -623,6 +697,10 @@ def main():
                         help="compare two unchanged copies, to check a reader of the field")
     parser.add_argument("--expose", action="store_true",
                         help="compare every flop as an output too")
+    parser.add_argument("--depth", type=int, default=RESET_DEPTH,
+                        help="induction depth used with --top and --engine induction")
+    parser.add_argument("--reduced", action="store_true",
+                        help="elaborate with FZ_PROOF (2 x 2 mesh, 4 streams) with --top")
     parser.add_argument("--multiclock", action="store_true",
                         help="the module used with --top has more than one clock")
     parser.add_argument("--timeout", type=int, default=RESET_TIMEOUT,
@@ -641,7 +719,8 @@ def main():
                         dict(item.split("=", 1) for item in options.parameters), options.engine,
                         dict(item.split("=", 1) for item in options.qualify),
                         dict(item.split("=", 1) for item in options.ignore), options.multiclock,
-                        not options.reader, options.expose)]
+                        not options.reader, options.expose, options.depth,
+                        reduced=options.reduced)]
     rows = {row["id"]: row for row in read_rows()}
     passed = 0
     failed = 0
