@@ -26,7 +26,10 @@ module fz_router_link_props
   input logic       [NUM_PORTS-1:0][$clog2(UNICAST_DEPTH+1)-1:0] unicast_count_q,
   input logic       [NUM_PORTS-1:0][$clog2(ESCAPE_DEPTH+1)-1:0]  escape_count_q,
   input logic       [NUM_PORTS-1:0][$clog2(MCAST_DEPTH+1)-1:0]   mcast_count_q,
-  input logic       [NUM_PORTS-1:0][$clog2(RESP_DEPTH+1)-1:0]    resp_count_q
+  input logic       [NUM_PORTS-1:0][$clog2(RESP_DEPTH+1)-1:0]    resp_count_q,
+  input logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]  unicast_request_q,
+  input logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]  escape_request_q,
+  input logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]  resp_request_q
 );
 
   localparam int unsigned LOW_X = ROUTER_X * SPAN;
@@ -56,6 +59,7 @@ module fz_router_link_props
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               credits_exact;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               buffers_exact;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0]               framing_ok;
+  logic [NUM_PORTS-1:0]                            request_held;
   logic [NUM_PORTS-1:0]                            edge_quiet;
   logic                                            exit_ok;
 
@@ -139,6 +143,13 @@ module fz_router_link_props
     end
   end
 
+  // A wormhole VC buffer requests an output only while it holds a flit
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_request
+    assign request_held[p] = ((unicast_request_q[p] == '0) || (unicast_count_q[p] != '0))
+                          && ((escape_request_q[p] == '0) || (escape_count_q[p] != '0))
+                          && ((resp_request_q[p] == '0) || (resp_count_q[p] != '0));
+  end
+
   // Nothing leaves through a port without a neighbour, except the controller port
   assign edge_quiet[PORT_NORTH] = HAS_NORTH || !router_link_flit[PORT_NORTH].valid;
   assign edge_quiet[PORT_EAST] = HAS_EAST || !router_link_flit[PORT_EAST].valid;
@@ -186,6 +197,7 @@ module fz_router_link_props
       f_credits_exact: assert (&credits_exact);
       f_buffers_exact: assert (&buffers_exact);
       f_framing: assert (&framing_ok);
+      f_request_held: assert (&request_held);
       f_edges: assert (&edge_quiet);
       f_exit: assert (exit_ok);
     end
@@ -200,6 +212,8 @@ module fz_router_link_props
   p_framing: assert property (@(posedge clk) disable iff (!rst_n) &framing_ok)
   else $error("router (%0d,%0d): packet framing or length broken on an output", ROUTER_X,
               ROUTER_Y);
+  p_request_held: assert property (@(posedge clk) disable iff (!rst_n) &request_held)
+  else $error("router (%0d,%0d): wormhole VC requests with an empty buffer", ROUTER_X, ROUTER_Y);
   p_edges: assert property (@(posedge clk) disable iff (!rst_n) &edge_quiet)
   else $error("router (%0d,%0d): flit sent through an edge port", ROUTER_X, ROUTER_Y);
   p_exit: assert property (@(posedge clk) disable iff (!rst_n) exit_ok)
@@ -242,7 +256,16 @@ bind fz_router fz_router_link_props #(
                        g_input[0].u_input.u_mcast.count_q}),
   .resp_count_q       ({g_input[4].u_input.u_resp.count_q, g_input[3].u_input.u_resp.count_q,
                        g_input[2].u_input.u_resp.count_q, g_input[1].u_input.u_resp.count_q,
-                       g_input[0].u_input.u_resp.count_q})
+                       g_input[0].u_input.u_resp.count_q}),
+  .unicast_request_q  ({g_input[4].u_input.u_unicast.request_q, g_input[3].u_input.u_unicast.request_q,
+                       g_input[2].u_input.u_unicast.request_q, g_input[1].u_input.u_unicast.request_q,
+                       g_input[0].u_input.u_unicast.request_q}),
+  .escape_request_q   ({g_input[4].u_input.u_escape.request_q, g_input[3].u_input.u_escape.request_q,
+                       g_input[2].u_input.u_escape.request_q, g_input[1].u_input.u_escape.request_q,
+                       g_input[0].u_input.u_escape.request_q}),
+  .resp_request_q     ({g_input[4].u_input.u_resp.request_q, g_input[3].u_input.u_resp.request_q,
+                       g_input[2].u_input.u_resp.request_q, g_input[1].u_input.u_resp.request_q,
+                       g_input[0].u_input.u_resp.request_q})
 );
 
 `endif
