@@ -1,6 +1,8 @@
 // Single-clock wrapper for the mesh harness
 
-module fz_mesh2x2_single (
+module fz_mesh2x2_single #(
+  parameter QUIET = 0
+) (
   input         clk,
   input         rst_n,
   input [3:0]   inject_valid,
@@ -23,6 +25,7 @@ module fz_mesh2x2_single (
   fz_mesh2x2_formal u_mesh (
     .clk         (clk),
     .rst_n       (rst_n),
+    .quiet       (QUIET != 0),
     .inject_valid(inject_valid),
     .inject_vc   (inject_vc),
     .inject_data (inject_data),
