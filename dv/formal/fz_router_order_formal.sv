@@ -1,0 +1,318 @@
+// Router flit order harness
+
+module fz_router_order_formal
+  import fz_pkg::*;
+(
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [NUM_PORTS-1:0]              source_send,
+    input logic [NUM_PORTS-1:0][   VC_W-1:0] source_vc,
+    input logic [NUM_PORTS-1:0][        2:0] source_length,
+    input logic [NUM_PORTS-1:0][        3:0] source_addressing,
+    input logic [NUM_PORTS-1:0]              source_mark,
+    input logic                              source_watch,
+    input logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_credit,
+    input logic [         2:0]               watch_port_pick,
+    input logic [    VC_W-1:0]               watch_vc_pick,
+    input logic [         2:0]               watch_index_pick
+);
+
+  localparam int unsigned MESH = 2;
+  localparam int unsigned COUNT_W = CREDIT_W + 1;
+  localparam int unsigned SEQ_W = 3;
+
+  fz_flit_t   [NUM_PORTS-1:0] link_router_flit;
+  fz_credit_t [NUM_PORTS-1:0] router_link_credit;
+  fz_flit_t   [NUM_PORTS-1:0] router_link_flit;
+  fz_credit_t [NUM_PORTS-1:0] link_router_credit;
+
+  // Router (0,0) of a 2 x 2 mesh: North, East, West and Local carry traffic
+  fz_router #(
+      .ROUTER_X(0),
+      .ROUTER_Y(0),
+      .MESH_X  (MESH),
+      .MESH_Y  (MESH),
+      .SPAN    (1)
+  ) u_router (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .link_router_flit  (link_router_flit),
+      .router_link_credit(router_link_credit),
+      .router_link_flit  (router_link_flit),
+      .link_router_credit(link_router_credit)
+  );
+
+  logic                                           started_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] source_credits_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]              source_open_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  SEQ_W-1:0] source_seq_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  SEQ_W-1:0] source_last_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] sink_held_q;
+
+  logic [         2:0]                            watch_port;
+  logic [    VC_W-1:0]                            watch_vc;
+  logic [         2:0]                            watch_index;
+  logic                                           watch_sent_q;
+  logic                                           watch_open_q;
+  logic [         SEQ_W-1:0]                      watch_length_q;
+  logic [           SEQ_W:0]                      watch_count_q;
+  logic [     NUM_PORTS-1:0]                      out_seen_q;
+  logic [     NUM_PORTS-1:0]                      out_open_q;
+  logic [     NUM_PORTS-1:0][   VC_W-1:0]         out_vc_q;
+  logic [     NUM_PORTS-1:0][    SEQ_W:0]         out_count_q;
+
+  logic [     NUM_PORTS-1:0]                      source_on_watch;
+  logic [     NUM_PORTS-1:0]                      source_watch_head;
+
+  // Reset in the first cycle only
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  initial started_q = 1'b0;
+
+`ifdef FORMAL
+  always_comb begin
+    assume (rst_n == started_q);
+  end
+`endif
+
+  // Choose the watched port, VC and flit in reset, once per trace
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_port  <= watch_port_pick;
+      watch_vc    <= watch_vc_pick;
+      watch_index <= watch_index_pick;
+    end
+  end
+
+  // Sources send one flit per cycle, only with a credit
+  // Coordinates are 0 or 1. Router (0,0) only compares them with 0, so larger
+  // values route as 1 does. Bit 0 of the data marks the watched packet's head and its flit at the
+  // watched index. Every other head is unmarked and every other body flit is
+  // marked freely, so a flit that strays into the watched packet can be told.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [SEQ_W-1:0] seq;
+      logic [SEQ_W-1:0] last;
+      fz_header_t header;
+      seq = source_seq_q[p][source_vc[p]];
+      last = source_open_q[p][source_vc[p]] ? source_last_q[p][source_vc[p]] : source_length[p];
+      source_on_watch[p] = (watch_port == 3'(p)) && (source_vc[p] == watch_vc);
+      source_watch_head[p] = source_on_watch[p] && !watch_sent_q && source_watch
+                          && !source_open_q[p][source_vc[p]];
+      header = '0;
+      header.pkt_class = CLASS_SCAN;
+      header.length = source_length[p];
+      header.addressing = {4'(source_addressing[p][3]), 4'(source_addressing[p][2]),
+                           4'(source_addressing[p][1]), 4'(source_addressing[p][0]), 4'd0};
+      header.stream = STREAM_W'(source_watch_head[p]);
+      link_router_flit[p].valid = source_send[p] && started_q;
+      link_router_flit[p].vc = source_vc[p];
+      link_router_flit[p].head = !source_open_q[p][source_vc[p]];
+      link_router_flit[p].tail = (seq == last);
+      if (link_router_flit[p].head) begin
+        link_router_flit[p].data = header;
+      end else if (source_on_watch[p] && watch_open_q) begin
+        link_router_flit[p].data = FLIT_W'(seq == watch_index);
+      end else begin
+        link_router_flit[p].data = FLIT_W'(source_mark[p]);
+      end
+    end
+  end
+
+  // Keep the sources to the link rules
+`ifdef FORMAL
+  always_comb begin
+    assume (!source_send[PORT_SOUTH]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (source_send[p]) begin
+        assume (source_credits_q[p][source_vc[p]] != '0);
+        if (!source_open_q[p][source_vc[p]] && (source_vc[p] == VC_MCAST)) begin
+          assume (32'(source_credits_q[p][VC_MCAST]) >= 32'(source_length[p]) + 1);
+        end
+      end
+    end
+  end
+
+  // Send a multicast head only where it has a branch, as the XY tree does
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_branch
+    always_comb begin
+      if (link_router_flit[p].valid && link_router_flit[p].head && (source_vc[p] == VC_MCAST)) begin
+        assume (u_router.g_input[p].u_input.route_ports != '0);
+      end
+    end
+  end
+`endif
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          source_credits_q[p][v] <= COUNT_W'(vc_depth(v));
+          source_open_q[p][v] <= 1'b0;
+          source_seq_q[p][v] <= '0;
+          source_last_q[p][v] <= '0;
+        end
+      end
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          logic sent;
+          sent = link_router_flit[p].valid && (link_router_flit[p].vc == VC_W'(v));
+          source_credits_q[p][v] <= source_credits_q[p][v] - COUNT_W'(sent)
+                                  + COUNT_W'(router_link_credit[p][v]);
+          if (sent) begin
+            if (link_router_flit[p].tail) begin
+              source_open_q[p][v] <= 1'b0;
+              source_seq_q[p][v]  <= '0;
+            end else begin
+              source_open_q[p][v] <= 1'b1;
+              source_seq_q[p][v]  <= source_seq_q[p][v] + 1'b1;
+              if (link_router_flit[p].head) begin
+                source_last_q[p][v] <= source_length[p];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Count the watched packet's flits into the router
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_sent_q <= 1'b0;
+      watch_open_q <= 1'b0;
+      watch_length_q <= '0;
+      watch_count_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (link_router_flit[p].valid && source_on_watch[p]) begin
+          if (source_watch_head[p]) begin
+            watch_sent_q <= 1'b1;
+            watch_open_q <= !link_router_flit[p].tail;
+            watch_length_q <= source_length[p];
+            watch_count_q <= (SEQ_W + 1)'(1);
+          end else if (watch_open_q) begin
+            watch_open_q <= !link_router_flit[p].tail;
+            watch_count_q <= watch_count_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Sinks return a credit only for a flit they hold
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int v = 0; v < NUM_VCS; v++) begin
+        link_router_credit[p][v] = sink_credit[p][v] && (sink_held_q[p][v] != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sink_held_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          logic arrived;
+          arrived = router_link_flit[p].valid && (router_link_flit[p].vc == VC_W'(v));
+          sink_held_q[p][v] <= sink_held_q[p][v] + COUNT_W'(arrived)
+                             - COUNT_W'(link_router_credit[p][v]);
+        end
+      end
+    end
+  end
+
+  // Follow the watched packet on every output it leaves by
+  logic [NUM_PORTS-1:0] out_head;
+  logic [NUM_PORTS-1:0] out_body;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      out_head[p] = router_link_flit[p].valid && router_link_flit[p].head
+                 && router_link_flit[p].data[0];
+      out_body[p] = router_link_flit[p].valid && out_open_q[p]
+                 && (router_link_flit[p].vc == out_vc_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_seen_q <= '0;
+      out_open_q <= '0;
+      out_vc_q <= '0;
+      out_count_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (out_head[p]) begin
+          out_seen_q[p] <= 1'b1;
+          out_open_q[p] <= !router_link_flit[p].tail;
+          out_vc_q[p] <= router_link_flit[p].vc;
+          out_count_q[p] <= (SEQ_W + 1)'(1);
+        end else if (out_body[p]) begin
+          out_open_q[p] <= !router_link_flit[p].tail;
+          out_count_q[p] <= out_count_q[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Router empty: no flit in a buffer, in stage 2 or on a link
+  logic [NUM_PORTS-1:0] port_busy;
+  logic                 idle;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_busy
+    assign port_busy[p] = router_link_flit[p].valid || u_router.g_output[p].u_output.valid_s2_q
+                       || (u_router.g_input[p].u_input.vc_busy != '0);
+  end
+
+  assign idle = (port_busy == '0);
+
+  // Checks on the watched packet
+  logic [NUM_PORTS-1:0] head_once;
+  logic [NUM_PORTS-1:0] head_framed;
+  logic [NUM_PORTS-1:0] body_in_order;
+  logic [NUM_PORTS-1:0] all_delivered;
+  logic                 head_delivered;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      head_once[p] = !out_head[p] || (watch_sent_q && !out_seen_q[p]);
+      head_framed[p] = !out_head[p] || (router_link_flit[p].tail == (watch_length_q == '0));
+      body_in_order[p] = !out_body[p]
+                      || (!router_link_flit[p].head
+                          && (router_link_flit[p].data[0] == (out_count_q[p] == (SEQ_W + 1)'(watch_index)))
+                          && (router_link_flit[p].tail == (out_count_q[p] == (SEQ_W + 1)'(watch_length_q))));
+      all_delivered[p] = !idle || !out_seen_q[p] || (out_count_q[p] == watch_count_q);
+    end
+    head_delivered = !idle || !watch_sent_q || (out_seen_q != '0);
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n) begin
+      f_head_once: assert (&head_once);
+      f_head_framed: assert (&head_framed);
+      f_body_in_order: assert (&body_in_order);
+      f_all_delivered: assert (&all_delivered);
+      f_head_delivered: assert (head_delivered);
+    end
+  end
+`else
+  p_head_once: assert property (@(posedge clk) disable iff (!rst_n) &head_once)
+  else $error("watched head left an output twice, or without being sent");
+  p_head_framed: assert property (@(posedge clk) disable iff (!rst_n) &head_framed)
+  else $error("watched head left with the wrong tail flag");
+  p_body_in_order: assert property (@(posedge clk) disable iff (!rst_n) &body_in_order)
+  else $error("watched packet lost, repeated or reordered a flit on an output");
+  p_all_delivered: assert property (@(posedge clk) disable iff (!rst_n) &all_delivered)
+  else $error("router empty with watched flits missing on an output");
+  p_head_delivered: assert property (@(posedge clk) disable iff (!rst_n) head_delivered)
+  else $error("router empty and the watched head left by no output");
+`endif
+
+endmodule
