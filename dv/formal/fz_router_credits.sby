@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_router_formal.sv --top fz_router_formal
+read_slang --no-synthesis-define -DFORMAL -DFZ_ROUTER_INDUCTION fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_router_formal.sv --top fz_router_formal
 prep -top fz_router_formal
 
 [files]

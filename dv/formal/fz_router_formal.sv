@@ -46,6 +46,11 @@ module fz_router_formal
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][  SEQ_W-1:0] source_last_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][  TAG_W-1:0] source_tag_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] sink_held_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0]              sink_open_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  SEQ_W-1:0] sink_seq_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  SEQ_W-1:0] sink_last_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][ PORT_W-1:0] sink_source_q;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][  TAG_W-1:0] sink_tag_q;
 
   // Reset in the first cycle only
   always_ff @(posedge clk) begin
@@ -60,7 +65,8 @@ module fz_router_formal
 
   // Sources send one flit per cycle, only with a credit
   // A head carries its port and packet tag in the stream field and every body
-  // flit carries its port, tag and place in the packet.
+  // flit carries its port, tag and place in the packet, so the sinks can tell
+  // a lost, repeated or reordered flit.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [SEQ_W-1:0] seq;
@@ -142,13 +148,30 @@ module fz_router_formal
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sink_held_q <= '0;
+      sink_open_q <= '0;
+      sink_seq_q <= '0;
+      sink_last_q <= '0;
+      sink_source_q <= '0;
+      sink_tag_q <= '0;
     end else begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           logic arrived;
+          fz_header_t header;
           arrived = router_link_flit[p].valid && (router_link_flit[p].vc == VC_W'(v));
+          header  = fz_header_t'(router_link_flit[p].data);
           sink_held_q[p][v] <= sink_held_q[p][v] + COUNT_W'(arrived)
                              - COUNT_W'(link_router_credit[p][v]);
+          if (arrived) begin
+            sink_open_q[p][v] <= !router_link_flit[p].tail;
+            sink_seq_q[p][v]  <= sink_seq_q[p][v] + 1'b1;
+            if (router_link_flit[p].head) begin
+              sink_seq_q[p][v] <= 3'd1;
+              sink_last_q[p][v] <= header.length;
+              sink_source_q[p][v] <= header.stream[TAG_W+PORT_W-1:TAG_W];
+              sink_tag_q[p][v] <= header.stream[TAG_W-1:0];
+            end
+          end
         end
       end
     end
@@ -206,13 +229,36 @@ module fz_router_formal
     end
   end
 
-  // Credits within depth at both ends of the router
+  // Check every output link
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
+          logic arrived;
+          fz_header_t header;
+          logic [31:0] body;
+          arrived = router_link_flit[p].valid && (router_link_flit[p].vc == VC_W'(v));
+          header = fz_header_t'(router_link_flit[p].data);
+          body = router_link_flit[p].data;
+
+          // Credits within depth at both ends of the router
           assert (32'(sink_held_q[p][v]) <= vc_depth(v));
           assert (32'(source_credits_q[p][v]) <= vc_depth(v));
+
+`ifndef FZ_ROUTER_INDUCTION
+
+          // Heads only between packets, body flits only inside one
+          assert (!arrived || (router_link_flit[p].head == !sink_open_q[p][v]));
+
+          // Body flits in order, from the packet's own source, tail last
+          assert (!arrived || router_link_flit[p].head || (body[31:29] == sink_seq_q[p][v]));
+          assert (!arrived || router_link_flit[p].head ||
+                  (body[28:23] == {sink_source_q[p][v], sink_tag_q[p][v]}));
+          assert (!arrived || router_link_flit[p].head ||
+                  (router_link_flit[p].tail == (sink_seq_q[p][v] == sink_last_q[p][v])));
+          assert (!arrived || !router_link_flit[p].head ||
+                  (router_link_flit[p].tail == (header.length == '0)));
+`endif
         end
       end
     end
