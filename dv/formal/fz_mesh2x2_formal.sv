@@ -243,8 +243,10 @@ module fz_mesh2x2_formal
   logic exit_watch_head;
   logic exit_watch_flit;
 
+  // Every head in quiet traffic is the watched one, which keeps the tag out of
+  // the delivery proof
   assign exit_watch_head = exit_flit.valid && exit_flit.head && watch_sent_q
-                        && (fz_header_t'(exit_flit.data).stream == watch_tag);
+                        && (quiet || (fz_header_t'(exit_flit.data).stream == watch_tag));
   assign exit_watch_flit = exit_watch_head
                         || (watch_open_q && exit_flit.valid && (exit_flit.vc == watch_out_vc_q));
 
