@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 8
+depth 7
 timeout 600
 
 [engines]

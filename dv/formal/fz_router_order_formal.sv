@@ -9,7 +9,6 @@ module fz_router_order_formal
     input logic [NUM_PORTS-1:0][   VC_W-1:0] source_vc,
     input logic [NUM_PORTS-1:0][        2:0] source_length,
     input logic [NUM_PORTS-1:0][        3:0] source_addressing,
-    input logic [NUM_PORTS-1:0]              source_mark,
     input logic                              source_watch,
     input logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_credit,
     input logic [         2:0]               watch_port_pick,
@@ -88,9 +87,8 @@ module fz_router_order_formal
 
   // Sources send one flit per cycle, only with a credit
   // Coordinates are 0 or 1. Router (0,0) only compares them with 0, so larger
-  // values route as 1 does. Bit 0 of the data marks the watched packet's head and its flit at the
-  // watched index. Every other head is unmarked and every other body flit is
-  // marked freely, so a flit that strays into the watched packet can be told.
+  // values route as 1 does. Bit 0 of the data marks the watched packet's head
+  // and its flit at the watched index, and no other flit.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [SEQ_W-1:0] seq;
@@ -116,7 +114,7 @@ module fz_router_order_formal
       end else if (source_on_watch[p] && watch_open_q) begin
         link_router_flit[p].data = FLIT_W'(seq == watch_index);
       end else begin
-        link_router_flit[p].data = FLIT_W'(source_mark[p]);
+        link_router_flit[p].data = '0;
       end
     end
   end

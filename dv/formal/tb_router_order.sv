@@ -13,7 +13,6 @@ module tb_router_order;
   logic [NUM_PORTS-1:0][   VC_W-1:0] source_vc;
   logic [NUM_PORTS-1:0][        2:0] source_length;
   logic [NUM_PORTS-1:0][        3:0] source_addressing;
-  logic [NUM_PORTS-1:0]              source_mark;
   logic                              source_watch;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_credit;
   logic [         2:0]               watch_port_pick;
@@ -35,7 +34,6 @@ module tb_router_order;
       .source_vc        (source_vc),
       .source_length    (source_length),
       .source_addressing(source_addressing),
-      .source_mark      (source_mark),
       .source_watch     (source_watch),
       .sink_credit      (sink_credit),
       .watch_port_pick  (watch_port_pick),
@@ -76,7 +74,6 @@ module tb_router_order;
       source_vc[p] = vc;
       source_length[p] = 3'($urandom_range(7));
       source_addressing[p] = 4'($urandom);
-      source_mark[p] = 1'($urandom);
       // While draining, only finish the packets already started
       source_send[p] = rst_n && (traffic || !head) && (p != PORT_SOUTH)
                     && ($urandom_range(99) < 60)
