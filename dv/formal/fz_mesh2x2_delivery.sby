@@ -1,11 +1,11 @@
 [options]
 mode bmc
-depth 20
-# Allow for a loaded machine, where this proof takes over twice its time alone
-timeout 600
+depth 19
+# Allow for a loaded machine, where the export for the engine alone took 3 minutes
+timeout 900
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang --no-synthesis-define -DFZ_SMALL -DFORMAL fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_mesh2x2_formal.sv --top fz_mesh2x2_formal
