@@ -228,12 +228,62 @@ after reset, so the length of a trace no longer limits it. The harness's
 sources send only with a credit and start a multicast head only with room for
 the whole packet, and the sinks return a credit only for a flit they hold.
 
-``fz_router`` checks the framing and order of every packet as a bounded check
-of depth 8 from reset: heads only between packets, body flits in order and from
-their own packet, and the tail on flit ``length``. Order needs invariants over
-the contents of every buffer slot, which the induction does not have yet. The
-check takes about 140 s alone and more than twice that on a loaded machine, so
-its ``.sby`` file sets a time limit of 10 minutes.
+``fz_router_order`` checks that no flit of a packet is lost, repeated or
+reordered. Its harness ``fz_router_order_formal`` drives the North, East, West
+and Local inputs of router (0,0) from free sources that follow the same link
+rules, and every output has a sink that returns credits at free times, so
+every trace with back-pressure is included. One packet is watched. The
+harness picks an input port, a VC and a flit index in reset, and the watched
+packet is the first packet sent on that port and VC while a free input asks
+for it. Bit 0 of the data marks the watched packet's head and its flit at the
+watched index, and is clear in every other flit. Header coordinates are 0 or 1, which
+covers every route of router (0,0), because the router only compares them with
+its own coordinates. A multicast head is sent only to an input where it has at
+least one branch, as the XY tree does. An empty route would drop the packet,
+which the first run of the proof showed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - ``head_once``
+     - the watched head leaves each output at most once, and only after it was
+       sent
+   * - ``head_framed``
+     - the watched head carries the tail flag exactly when its length is 0
+   * - ``body_in_order``
+     - on an output that has sent the watched head, every later flit of the
+       same output VC up to the tail belongs to the packet, in order: the mark
+       is set on exactly the watched index and the tail on flit ``length``
+   * - ``all_delivered``
+     - whenever the router is empty (no flit in an input buffer, in stage 2 or
+       on an output link), every output that sent the watched head has sent as
+       many of its flits as the source has sent
+   * - ``head_delivered``
+     - whenever the router is empty and the watched head has been sent, it has
+       left by at least one output
+
+Because the port, the VC, the index and the packet are free, every flit of
+every packet in every trace is checked. A flit that is lost, repeated or
+replaced by a flit of another packet is the marked one in some trace, where
+the mark arrives at the wrong place or not at all. A lost tail or an extra
+flit also shows as a wrong tail or a wrong count once the router is empty,
+and a head of another packet on the watched output VC breaks the order at
+once.
+
+The check is bounded at 7 steps from reset (steps 0 to 6). A flit sent in
+the first cycle after reset is on an output link 3 cycles later, so the check
+follows up to four flits of a packet through the router on each input, and an
+empty router after a short packet. On a loaded machine step 7 was still
+undecided after 5 minutes of solving with yices, and at the 10-minute limit
+with ``abc bmc3``.
+
+``fz_router`` is the earlier form of the order check and stays beside it. Its
+harness is the credit harness, whose sources tag every body flit with its
+port, packet and place, and its sinks check framing and order on every output
+VC at once. It is bounded at 8 steps and takes about 140 s alone, so its
+``.sby`` file sets a time limit of 10 minutes.
 
 Both proofs replace the clock gates of the input ports by a pass-through, so
 every input port is clocked every cycle. The gates are covered by the router
@@ -241,19 +291,22 @@ and mesh simulations only.
 
 The credit and framing properties are also the router link properties
 (``fz_router_link_props``), which are bound into every router and run in
-simulation by the ``mesh_props_small`` test (see below). The router checker of
-the unit tests asserts the credit bound and the framing as well.
+simulation by the ``mesh_props_small`` test (see below), together with the
+request invariant (``p_request_held``). The router checker of the unit tests
+asserts the credit bound and the framing as well. The ``router_order`` test
+runs the order harness in simulation with its concurrent assertions.
 
 Mesh delivery
 -------------
 
-``fz_mesh2x2_delivery`` connects four ``fz_router`` instances as a 2 x 2 mesh
-(``MESH_X = MESH_Y = 2``, ``SPAN = 1``). Every Local input has a free injector
-that keeps a credit counter per VC as a link sender does (the credit is
-registered once before it counts), sends whole packets on each VC, starts a
-multicast head only with room for the whole packet, and keeps header
-coordinates inside the mesh. Every Local output and the West output of router
-(0,0) is a sink that accepts every flit and returns its credit at once.
+Two proofs connect four ``fz_router`` instances as a 2 x 2 mesh (``MESH_X =
+MESH_Y = 2``, ``SPAN = 1``) in the harness ``fz_mesh2x2_formal``. Every Local
+input has a free injector that keeps a credit counter per VC as a link sender
+does (the credit is registered once before it counts), sends whole packets on
+each VC, starts a multicast head only with room for the whole packet, and
+keeps header coordinates inside the mesh. Every Local output and the West
+output of router (0,0) is a sink that accepts every flit and returns its
+credit at once.
 
 One packet is watched. It is the only packet whose header carries the watched
 tag (stream field), and the tag, an exit router and a flit index are chosen
@@ -275,24 +328,50 @@ freely once per trace. The checks are:
      - the watched flit leaves with the data it was injected with
    * - ``delivered``
      - the watched flit leaves an exit it is addressed to within
-       ``DELIVERY_BOUND`` cycles of its injection
+       ``DELIVERY_BOUND`` (9) cycles of its injection
    * - ``credits``
      - no injector counter exceeds its VC depth
    * - ``edges``
      - nothing leaves an edge port without a neighbour, except the West port of
        router (0,0)
 
-The router link properties are bound into the four routers as well.
+``fz_mesh2x2_traffic`` checks every property but ``delivered`` under free
+traffic on every injector, with the router link properties bound into the four
+routers as well. It is a bounded check of depth 7 from reset (steps 0 to 6),
+which lets a flit injected in the first cycle after reset cross one router and
+reach the next. Depth 8 was undecided after 5 minutes.
 
-The proof runs on one clock, with the clock gates replaced by a pass-through as
-in the router proofs, so each step is one cycle. It is a bounded check of
-depth 7 from reset (steps 0 to 6), which takes about 130 s alone. Depth 8
-was undecided after 5 minutes. Like the router check, it has a time limit of
-10 minutes of its own to allow for a loaded machine. Every property above is checked on every trace of that
-length, which lets a flit injected in the first cycle after reset cross one
-router and reach the next. ``delivered`` can fire only for a flit that has
-waited ``DELIVERY_BOUND`` (24) cycles, which no trace of 7 cycles reaches, so
-the delivery bound is not shown by the proof.
+``fz_mesh2x2_delivery`` checks ``delivered`` alone, under quiet traffic: the
+watched packet is the only packet in the mesh (the harness's ``quiet`` input
+drops every other flit at the injectors). The bound follows from the pipeline.
+A flit written into an input buffer at the end of cycle t is requested in
+that edge, granted in cycle t + 1, read through the crossbar in cycle t + 2
+and is on the output link in cycle t + 3, where the next router writes it. A
+flit therefore leaves the exit 3 cycles per router after its injection, and
+every path of the 2 x 2 mesh passes at most three routers (two hops and the
+exit, or for a response from (1,1) the routers (0,1) and (0,0) and the West
+port). The credit loop of 4 cycles is covered by the 4 credits of a wormhole
+VC, so a packet alone never waits for a credit, and a multicast head always
+finds room for its packet in an empty mesh. The watched flit is thus on the
+exit link 9 cycles after its injection, and ``delivered`` fires when it has
+waited 9 cycles without being seen, one cycle later than that.
+
+The quiet mesh keeps its reset state until the first flit arrives, so the
+proof starts the watched packet in the first cycle after reset, and a packet
+that starts later takes the same steps shifted in time. Its body flits are
+then sent at free times. The check is bounded at 19 steps from reset (steps 0
+to 18) and runs on ``abc bmc3``. ``delivered`` fires 10 steps after a late
+flit's injection, so the proof shows the bound for every flit injected by step
+8, which takes in every flit of an 8-flit packet sent at one flit a cycle. Only
+``delivered`` is asserted, and in quiet traffic every head is the watched one,
+which leaves the payload and the tag out of the proof. Delivery under competing traffic is not
+shown (see the known gaps).
+
+Both proofs run on one clock, with the clock gates replaced by a pass-through
+as in the router proofs, so each step is one cycle. Each sets a time limit of
+its own to allow for a loaded machine, 10 minutes for the traffic proof and 15
+for the delivery proof, whose netlist export for the engine alone took 3
+minutes there.
 
 LZ round trip
 -------------
@@ -363,20 +442,19 @@ Simulation twins
    * - governor proofs
      - ``fz_governor_props``
      - ``governor_props_small``
-   * - router proofs
-     - ``fz_router_link_props`` (credits, framing), and the router checker of
-       the unit tests
+   * - ``fz_router_credits``
+     - ``fz_router_link_props`` (``p_credits_exact``, ``p_buffers_exact``,
+       ``p_request_held``), and the router checker of the unit tests
      - ``mesh_props_small``, the router tests
-   * - ``fz_mesh2x2_delivery``: ``wrong_exit``, ``framing``, ``credits``,
-       ``edges``
-     - ``fz_router_link_props`` (``p_exit``, ``p_framing``,
-       ``p_credits_exact``, ``p_edges``), checked at every router rather than
-       for one watched packet
-     - ``mesh_props_small``
-   * - ``fz_mesh2x2_delivery``: ``duplicate``, ``data``, ``delivered``
-     - none
-     - the mesh testbench's scoreboard checks that every packet is delivered
-       once with its words and that the mesh drains, in procedural code
+   * - ``fz_router_order``
+     - ``fz_router_order_formal`` (``p_head_once``, ``p_head_framed``,
+       ``p_body_in_order``, ``p_all_delivered``, ``p_head_delivered``)
+     - ``router_order``
+   * - ``fz_mesh2x2_traffic``, ``fz_mesh2x2_delivery``
+     - ``fz_mesh2x2_formal`` (``p_wrong_exit``, ``p_duplicate``,
+       ``p_framing``, ``p_data``, ``p_delivered``, ``p_credits``,
+       ``p_edges``), and ``fz_router_link_props`` at every router
+     - ``mesh2x2_props_small``, ``mesh_props_small``
    * - ``fz_lz_roundtrip``
      - ``fz_lz_roundtrip_checker``
      - ``lz_roundtrip``
@@ -385,9 +463,20 @@ Simulation twins
      - the MBIST tests
 
 ``mesh_props_small`` runs the small mesh testbench (``tb_mesh``, seeds 1 to 3)
-with ``fz_router_link_props`` bound into every router. The three watched-packet
-properties have no concurrent form, because the stream field that marks the
-watched packet in the proof is shared by many packets in simulation.
+with ``fz_router_link_props`` bound into every router.
+
+The order and delivery harnesses hold their properties in both forms, so the
+simulation runs the same expressions as the proof. ``router_order`` drives
+``fz_router_order_formal`` from ``tb_router_order`` for 300 episodes per seed.
+Each episode resets the router, picks the watched port, VC and index, runs 150
+cycles of random traffic with the sinks returning credits half of the time,
+then finishes the open packets with every credit returned until the router is
+empty, where the two delivery checks apply. ``mesh2x2_props_small`` drives
+``fz_mesh2x2_formal`` from ``tb_mesh2x2_props`` for 400 episodes per seed,
+every second one in quiet traffic, with the watched tag kept off every other
+header. Both use the real clock gates. The watched packet is what keeps the
+properties to one expression each, so the simulation checks one packet per
+episode.
 
 Results
 -------
@@ -526,12 +615,39 @@ the RTL, on the same machine:
    * - ``fz_lz_roundtrip``
      - 44 steps, ``abc bmc3``
      - not run, the model has undefined bits the engine refuses
-   * - ``fz_mesh2x2_delivery``
-     - 8 steps, yices
+   * - ``fz_mesh2x2_traffic``
+     - 8 steps, yices (then named ``fz_mesh2x2_delivery``)
      - step 7 undecided at 300 s (steps 0 to 6 in 90 s)
-   * - ``fz_mesh2x2_delivery``
+   * - ``fz_mesh2x2_traffic``
      - 12 steps, yices
      - step 7 reached at 145 s, undecided at 300 s
+   * - ``fz_mesh2x2_traffic``
+     - 30 steps, ``abc bmc3``
+     - the netlist export for the engine did not finish within 400 s
+   * - ``fz_router_order``
+     - a multicast head allowed into an input where it has no branch
+     - FAIL at step 3: the router drops such a packet, so the harness now
+       sends a multicast head only where it has a branch
+   * - ``fz_router_order``
+     - 8 steps, yices
+     - steps 0 to 6 in 3 min, step 7 undecided after another 5 min
+   * - ``fz_router_order``
+     - 8 steps, ``abc bmc3``
+     - frames 0 to 6 in 56 s of solving, frame 7 undecided at the 10-minute
+       limit
+   * - ``fz_router_order``
+     - unbounded, ``abc pdr``
+     - undecided at frame 5 after 8 minutes of solving
+   * - ``fz_mesh2x2_delivery``
+     - quiet traffic with the watched packet starting at any step, 20 steps,
+       yices, with the tag compare still in the proof
+     - steps 0 to 12 in 4 min, step 13 undecided 3 min later when stopped
+   * - ``fz_mesh2x2_delivery``
+     - as above with the start in the first cycle after reset
+     - steps 0 to 16 within the 10-minute limit, step 17 undecided
+   * - ``fz_mesh2x2_delivery``
+     - the same at 16 steps, run again
+     - steps 0 to 13 in 4.5 min, step 14 undecided at the 10-minute limit
 
 Known gaps
 ----------
@@ -550,20 +666,30 @@ Known gaps
   steps.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
-* The router's flit order and framing are a bounded check of 8 cycles. An
-  induction would need invariants over the contents of every buffer slot.
+* The router's flit order is a bounded check, of 8 steps in ``fz_router``
+  and 7 in ``fz_router_order``, which carries about one packet per input
+  through the router. It does not reach two 8-flit packets of every VC, which
+  needs about 20 steps (16 flits on one input at one flit a cycle, plus the
+  3-cycle pipeline). The watched-packet check at 8 steps was undecided (see
+  the runs above), and ``abc pdr`` on it was undecided at frame 5 after 8
+  minutes of solving, when it was stopped. An induction would need invariants that tie every
+  buffer slot, both output stages and the output VC owners to the watched
+  packet's place in its stream.
 * The router and mesh proofs replace the clock gates by a pass-through.
-* The mesh proof is bounded at 7 cycles, which is shorter than its delivery
-  bound, so delivery within 24 cycles is not shown. A run at 16 cycles ended
-  in a counterexample that came from the wrapper, whose watched tag was read
-  as a free input on every cycle. The wrapper now reads it once per trace.
+* Mesh delivery is shown only for the watched packet alone in the mesh, with
+  the bound of 9 cycles that the pipeline gives. Under free traffic no bound
+  is shown. In the ``mesh2x2_props_small`` simulation under busy traffic a
+  watched flit waited up to 86 cycles (seed 4), far beyond the former bound of
+  24. A multicast head waits for room for its whole packet without bidding,
+  so a stream of short multicast packets from another input that keeps the
+  downstream buffer from draining could hold it back without limit. This
+  comes from reading the RTL and has not been run.
+* ``fz_mesh2x2_traffic`` is bounded at 7 steps, so its checks cover one
+  router hop of a flit injected in the first cycle after reset.
 * The redundancy analysis proof covers up to four fails, not five.
 * The round trip is bounded at 30 steps, which covers neither every message
   nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
   reading of the encoder and decoder.
-* ``duplicate``, ``data`` and ``delivered`` of the mesh proof have no
-  concurrent twin, see above. Neither has the router proof's invariant that a
-  wormhole VC buffer requests only while it holds a flit.
 * The weight queue of ``fz_governor_weight`` (an ``fz_fifo``) refuses a push
   until its first clock edge after reset, and the weight unit does not look
   at the refusal. An OPEN in the first cycle after reset would then be queued

@@ -73,6 +73,15 @@ Unit tests
    * - ``mesh_large``, ``mesh_small``
      - Multicast and unicast delivery from the controller's port to every
        node port of both builds, with node stand-ins.
+   * - ``mesh_props_small``, ``router_order``, ``mesh2x2_props_small``
+     - The router and mesh properties of ``make formal`` as concurrent
+       assertions: the link properties (credits, buffer counts, framing, the
+       request invariant, edges and exits) at every router of the small mesh
+       testbench, the watched-packet order and delivery checks of router
+       (0,0) over 300 reset episodes of random traffic under back-pressure,
+       and the watched-packet checks of a 2 x 2 mesh over 400 episodes, half
+       of them with the watched packet alone, where it must leave within 9
+       cycles of injection.
    * - ``node``
      - Double buffering at every divisor, packets of one to seven words in
        both record formats at divisor 2 without a lost strobe, slot and
