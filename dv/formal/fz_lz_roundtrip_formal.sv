@@ -6,6 +6,7 @@ module fz_lz_roundtrip_formal
     parameter int unsigned WINDOW = 8,
     parameter int unsigned BYTES = 12,
     parameter int unsigned BOUND = 40,
+    parameter int unsigned ENCODE_BOUND = 19,
     localparam int unsigned MESSAGE_W = 8 * BYTES,
     localparam int unsigned STREAM_W = 32 * ((9 * BYTES + 31) / 32),
     localparam int unsigned STREAM_WORDS = STREAM_W / 32,
@@ -19,7 +20,7 @@ module fz_lz_roundtrip_formal
 );
 
   logic started_q = 1'b0;
-  logic [MESSAGE_W-1:0] message_q;
+  logic [MESSAGE_W-1:0] message_value;
   logic [BYTE_INDEX_W-1:0] fed_q;
   logic [STREAM_W-1:0] stream_q;
   logic [BIT_COUNT_W-1:0] stream_bits_q;
@@ -49,9 +50,34 @@ module fz_lz_roundtrip_formal
   logic decoder_busy;
   logic [13:0] token_value;
   logic [BIT_COUNT_W-1:0] token_bits;
+  logic [7:0] in_byte;
+
+  // Take the message once in the proofs, in the reset cycle, and hold it
+`ifdef FORMAL
+  logic [MESSAGE_W-1:0] message_held;
+
+  always_ff @(posedge clk) begin
+    if (!started_q) begin
+      message_held <= message;
+    end
+  end
+
+  assign message_value = message_held;
+`else
+  assign message_value = message;
+`endif
 
   // Encoder fed one byte a cycle
   assign encoder_in_valid = rst_n && started_q && (fed_q < BYTE_INDEX_W'(BYTES));
+
+  always_comb begin
+    in_byte = '0;
+    for (int index = 0; index < BYTES; index++) begin
+      if (fed_q == BYTE_INDEX_W'(index)) begin
+        in_byte = message_value[8*index+:8];
+      end
+    end
+  end
 
   fz_lz_encoder #(
       .WINDOW(WINDOW)
@@ -60,7 +86,7 @@ module fz_lz_roundtrip_formal
       .rst_n         (rst_n),
       .in_valid      (encoder_in_valid),
       .in_ready      (encoder_in_ready),
-      .in_byte       (message[8*fed_q+:8]),
+      .in_byte       (in_byte),
       .in_last       (fed_q == BYTE_INDEX_W'(BYTES - 1)),
       .token_valid   (token_valid),
       .token_ready   (1'b1),
@@ -79,8 +105,14 @@ module fz_lz_roundtrip_formal
   // Decoder fed the packed words, zeros after them
   assign decoder_start = encoded_q && !decoding_q;
   assign word_valid = decoding_q;
-  assign word_data = (word_index_q < BYTE_INDEX_W'(STREAM_WORDS))
-                   ? stream_q[32*word_index_q+:32] : 32'h0;
+  always_comb begin
+    word_data = '0;
+    for (int word = 0; word < STREAM_WORDS; word++) begin
+      if (word_index_q == BYTE_INDEX_W'(word)) begin
+        word_data = stream_q[32*word+:32];
+      end
+    end
+  end
 
   fz_lz_decoder #(
       .WINDOW      (WINDOW),
@@ -102,7 +134,6 @@ module fz_lz_roundtrip_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      message_q <= '0;
       fed_q <= '0;
       stream_q <= '0;
       stream_bits_q <= '0;
@@ -114,7 +145,6 @@ module fz_lz_roundtrip_formal
       done_q <= 1'b0;
       cycle_q <= '0;
     end else begin
-      message_q <= message;
       if (cycle_q != CYCLE_W'(BOUND)) begin
         cycle_q <= cycle_q + 1'b1;
       end
@@ -152,32 +182,25 @@ module fz_lz_roundtrip_formal
 
 `ifdef FORMAL
   always @* begin
-    // Hold reset in the first cycle only, and keep the message
+    // Hold reset in the first cycle only
     if (!started_q) begin
       assume (!rst_n);
     end else begin
       assume (rst_n);
-      assume (message == message_q || cycle_q == '0);
-    end
-
-    // Keep the high half of every byte at zero. The encoder and decoder only copy bytes
-    // and compare them for equality (the window compare is gated by its valid flags), so
-    // any message maps onto one with bytes of 0 to 15 by renaming its nonzero values, and
-    // the round trip of one gives the round trip of the other.
-    for (int index = 0; index < BYTES; index++) begin
-      assume (message[8*index+4+:4] == '0);
     end
   end
 
   // The decoded bytes equal the message, and decoding ends within the bound
+`ifndef FZ_LZ_ENCODE_ONLY
   always @(posedge clk) begin
     if (started_q && rst_n && done_q) begin
-      assert (decoded_q == message);
+      assert (decoded_q == message_value);
     end
     if (started_q && rst_n && (cycle_q == CYCLE_W'(BOUND))) begin
       assert (done_q);
     end
   end
+`endif
 `endif
 
 endmodule

@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof under dv/formal and report one line per proof.
+# Formal proof runner
 
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 formal_dir="$root/dv/formal"
 build_dir="$root/build/formal"
-time_limit=${FORMAL_TIMEOUT:-300}
+time_limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-2}
 # Optional command put in front of every proof, such as a job slot wrapper
 read -r -a wrapper <<< "${FORMAL_WRAPPER:-}"
@@ -14,16 +14,23 @@ read -r -a wrapper <<< "${FORMAL_WRAPPER:-}"
 mkdir -p "$build_dir"
 
 # Check the tools first, so a missing one fails rather than skips
-for tool in sby yosys yosys-smtbmc timeout; do
+for tool in sby yosys yosys-smtbmc yosys-abc timeout /usr/bin/time; do
   if ! command -v "$tool" > /dev/null; then
-    echo "FAIL  (all)  $tool not found"
+    echo "FAIL    (all)  $tool not found"
     echo "0 passed, 1 failed"
     exit 1
   fi
 done
+if ! [[ $jobs =~ ^[1-9][0-9]*$ && $time_limit =~ ^[1-9][0-9]*$ ]]; then
+  echo "FAIL    (all)  FORMAL_JOBS and FORMAL_TIMEOUT must be positive integers"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
+# Collect the proofs, and fail on a name in FORMAL_ONLY that has no .sby file
 shopt -s nullglob
 proofs=()
+unknown=()
 for sby_file in "$formal_dir"/*.sby; do
   name=$(basename "$sby_file" .sby)
   if [ -n "${FORMAL_ONLY:-}" ] && [[ ! " $FORMAL_ONLY " =~ " $name " ]]; then
@@ -31,8 +38,13 @@ for sby_file in "$formal_dir"/*.sby; do
   fi
   proofs+=("$name")
 done
-if [ ${#proofs[@]} -eq 0 ]; then
-  echo "FAIL  (all)  no .sby files in dv/formal"
+for name in ${FORMAL_ONLY:-}; do
+  if [ ! -f "$formal_dir/$name.sby" ]; then
+    unknown+=("$name")
+  fi
+done
+if [ ${#proofs[@]} -eq 0 ] && [ ${#unknown[@]} -eq 0 ]; then
+  echo "FAIL    (all)  no .sby files in dv/formal"
   echo "0 passed, 1 failed"
   exit 1
 fi
@@ -60,7 +72,7 @@ own_limit_of() {
 
 # Run one proof and write its result line
 run_proof() {
-  local name=$1 work="$build_dir/$1" start code seconds verdict note scope limit outer own
+  local name=$1 work="$build_dir/$1" start code seconds verdict note scope limit outer own memory
   scope=$(scope_of "$formal_dir/$name.sby")
   limit=$time_limit
   outer=$time_limit
@@ -71,10 +83,18 @@ run_proof() {
     outer=$((own + 60))
   fi
   start=$(date +%s)
+  rm -f "$build_dir/$name.memory"
   (cd "$formal_dir" \
-    && "${wrapper[@]}" timeout "$outer" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
+    && "${wrapper[@]}" /usr/bin/time -q -f '%M' -o "$build_dir/$name.memory" \
+      timeout "$outer" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
+  memory=$(tail -n 1 "$build_dir/$name.memory" 2>/dev/null)
+  if [[ $memory =~ ^[0-9]+$ ]]; then
+    memory="$((memory / 1024)) MB"
+  else
+    memory="? MB"
+  fi
 
   # Read the verdict SymbiYosys writes, and treat anything else as a failure
   verdict=UNKNOWN
@@ -93,15 +113,18 @@ run_proof() {
     PASS | FAIL) ;;
     *) verdict=UNKNOWN ;;
   esac
-  printf '%-7s %-26s %-36s %5d s  %s\n' "$verdict" "$name" "$scope" "$seconds" "$note" \
-    > "$build_dir/$name.result"
+  printf '%-7s %-28s %-34s %5d s %7s  %s\n' "$verdict" "$name" "$scope" "$seconds" \
+    "$memory" "$note" > "$build_dir/$name.result"
+  cat "$build_dir/$name.result"
 }
 
 echo "running ${#proofs[@]} proofs, $jobs at a time, ${time_limit} s each unless a proof sets more"
 start_all=$(date +%s)
-rm -f "$build_dir"/*.result
+for name in "${proofs[@]}"; do
+  rm -f "$build_dir/$name.result"
+done
 
-# Run the proofs in parallel and print each line as it ends
+# Run the proofs side by side and print each line as its proof ends
 running=0
 for name in "${proofs[@]}"; do
   run_proof "$name" &
@@ -113,8 +136,14 @@ for name in "${proofs[@]}"; do
 done
 wait
 
+# Count the verdicts again from the result files
 passed=0
 failed=0
+echo "summary:"
+for name in "${unknown[@]}"; do
+  echo "UNKNOWN $name  no such proof"
+  failed=$((failed + 1))
+done
 for name in "${proofs[@]}"; do
   if [ -f "$build_dir/$name.result" ]; then
     line=$(cat "$build_dir/$name.result")

@@ -12,6 +12,7 @@ module tb_lz_roundtrip;
   logic [8*BYTES-1:0] message;
   int unsigned finished;
   int unsigned longest;
+  int unsigned longest_encode;
 
   initial clk = 1'b0;
   always #(PERIOD / 2) clk = ~clk;
@@ -49,6 +50,7 @@ module tb_lz_roundtrip;
     $display("tb_lz_roundtrip: seed %0d, %0d messages of %0d bytes, window 8", seed, RUNS, BYTES);
     finished = 0;
     longest  = 0;
+    longest_encode = 0;
     for (int run = 0; run < RUNS; run++) begin
       int unsigned cycles;
       rst_n   = 1'b0;
@@ -59,13 +61,17 @@ module tb_lz_roundtrip;
       while (!u_harness.done_q && cycles < BOUND + 2) begin
         @(negedge clk);
         cycles++;
+        if (!u_harness.encoded_q && cycles > longest_encode) longest_encode = cycles;
       end
       if (u_harness.done_q && u_harness.decoded_q == message) finished++;
 
       // Let the bound checker see the finished run before the next reset
       repeat (2) @(negedge clk);
       if (cycles > longest) longest = cycles;
-      if (run % 1000 == 999) $display("%0d messages done, longest %0d cycles", run + 1, longest);
+      if (run % 1000 == 999) begin
+        $display("%0d messages done, longest %0d cycles, longest encode %0d cycles", run + 1,
+                 longest, longest_encode + 1);
+      end
     end
     if (finished == RUNS) begin
       $display("RESULT: PASS (%0d messages decoded, longest %0d cycles)", finished, longest);

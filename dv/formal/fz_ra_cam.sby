@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --no-synthesis-define --unroll-limit=100000 -DFORMAL fz_pkg.sv fz_ra_proof_pkg.sv fz_node_ra_cam.sv fz_ra_cam_formal.sv --top fz_ra_cam_formal
+prep -top fz_ra_cam_formal
+
+[files]
+../../rtl/fz_pkg.sv
+../../rtl/fz_node_ra_cam.sv
+fz_ra_proof_pkg.sv
+fz_ra_cam_formal.sv
