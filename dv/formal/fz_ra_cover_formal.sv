@@ -8,7 +8,9 @@ module fz_ra_cover_formal
     input cam_state_t cam,
     input fail_map_t  fail_map,
     input logic [1:0] free_rows,
-    input logic [1:0] free_cols
+    input logic [1:0] free_cols,
+    input logic [ROWS-1:0]   witness_rows,
+    input logic [DATA_W-1:0] witness_cols
 );
 
   logic                        started_q;
@@ -17,6 +19,8 @@ module fz_ra_cover_formal
   fail_map_t                   fail_map_q;
   logic [1:0]                  free_rows_q;
   logic [1:0]                  free_cols_q;
+  logic [ROWS-1:0]             witness_rows_q;
+  logic [DATA_W-1:0]           witness_cols_q;
   logic                        cover_start;
   logic                        cover_done;
   logic                        cover_unrepairable;
@@ -34,6 +38,8 @@ module fz_ra_cover_formal
       fail_map_q <= fail_map;
       free_rows_q <= free_rows;
       free_cols_q <= free_cols;
+      witness_rows_q <= witness_rows;
+      witness_cols_q <= witness_cols;
     end
   end
 
@@ -73,39 +79,14 @@ module fz_ra_cover_formal
       .cover_col          (cover_col)
   );
 
-  // Search every set of spare rows and columns for a cover, and check that every cover
-  // holds the must-repair rows and columns, as the CAM proof shows
-  logic              cover_exists;
-  logic              cam_state_held;
-  logic [ROWS-1:0]   must_row_set;
-  logic [DATA_W-1:0] must_col_set;
+  // Test a free set of spare rows and columns as a cover. The solver tries every set.
+  logic witness_covers;
+  logic cam_state_held;
 
-  assign must_row_set = must_rows(cam_q);
-  assign must_col_set = must_cols(cam_q);
-
-  always_comb begin
-    cover_exists = 1'b0;
-    cam_state_held = state_ok(cam_q, fail_map_q, free_rows_q, free_cols_q);
-    for (int rows = 0; rows < (1 << ROWS); rows++) begin
-      for (int cols = 0; cols < (1 << DATA_W); cols++) begin
-        logic covered;
-        covered = ($countones(ROWS'(rows)) <= free_rows_q) &&
-                  ($countones(DATA_W'(cols)) <= free_cols_q);
-        for (int row = 0; row < ROWS; row++) begin
-          if (!rows[row] && ((fail_map_q[row] & ~DATA_W'(cols)) != '0)) begin
-            covered = 1'b0;
-          end
-        end
-        if (covered) begin
-          cover_exists = 1'b1;
-          if (cam_q.unrepairable || ((must_row_set & ~ROWS'(rows)) != '0) ||
-              ((must_col_set & ~DATA_W'(cols)) != '0)) begin
-            cam_state_held = 1'b0;
-          end
-        end
-      end
-    end
-  end
+  assign witness_covers = covers(fail_map_q, free_rows_q, free_cols_q, witness_rows_q,
+                                 witness_cols_q);
+  assign cam_state_held = state_ok(cam_q, fail_map_q, free_rows_q, free_cols_q) &&
+      cover_ok(cam_q, fail_map_q, free_rows_q, free_cols_q, witness_rows_q, witness_cols_q);
 
   // Check that the record covers the map with no more than the free spares
   logic record_covers;
@@ -145,7 +126,7 @@ module fz_ra_cover_formal
   // Repairable exactly when a cover exists, and then the record is one
   always @(posedge clk) begin
     if (rst_n && cover_done) begin
-      assert (cover_unrepairable == !cover_exists);
+      assert (!(cover_unrepairable && witness_covers));
     end
     if (rst_n && cover_done && !cover_unrepairable) begin
       assert (record_covers);

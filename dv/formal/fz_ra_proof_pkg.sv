@@ -83,7 +83,8 @@ package fz_ra_proof_pkg;
 
   // Unless the memory is marked unrepairable, the entries hold exactly the fails outside the
   // must-repair rows and columns, each entry holds one row with one or two distinct columns,
-  // and the must-repair lists are distinct and within the free spares
+  // and the must-repair lists are distinct and within the free spares. Entries are taken
+  // lowest first and hold distinct rows, so no more entries than rows are ever valid.
   function automatic logic state_ok(input cam_state_t cam, input fail_map_t fail_map,
                                     input logic [1:0] free_rows, input logic [1:0] free_cols);
     logic            result;
@@ -119,6 +120,9 @@ package fz_ra_proof_pkg;
       end
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (cam.entry_valid[entry]) begin
+          if (entry >= ROWS) begin
+            result = 1'b0;
+          end
           if (cam.entry_col_valid[entry] == '0) begin
             result = 1'b0;
           end
