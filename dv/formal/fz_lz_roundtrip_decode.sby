@@ -3,7 +3,7 @@ mode bmc
 depth 21
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define -DFORMAL fz_pkg.sv fz_lz_decoder.sv fz_lz_decode_formal.sv --top fz_lz_decode_formal
