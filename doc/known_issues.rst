@@ -28,12 +28,6 @@ Failing tests
        wait too. Open-loop pacing and closed-loop pacing by lag reports (not
        kept, see the design review) were tried. No more pacing work is
        planned for this case.
-   * - ``top_budget_decrease_large``
-     - The first of six decreases took 890 cycles against the stream control
-       chapter's bound of 567 (seed 1), because the paused responses wait
-       behind another stream's fail entries on the response VC and the bound
-       has no term for them. ``top_budget_decrease_quiet_large``, the same
-       case without fail entries, stays within the bound at every decrease.
 
 Missed and unmeasured targets
 -----------------------------
@@ -237,9 +231,7 @@ Weaknesses found by reasoning
        request is high, would be taken for it.
    * - Test node
      - ``CAPTURE_PERIOD`` resets to 1, so a window must be one cycle longer
-       than the acknowledge path to capture in every pattern from reset. The
-       top-level shared-hub cases use 10-cycle windows against a 9-cycle
-       acknowledge and do not read the capture error counts.
+       than the acknowledge path to capture in every pattern from reset.
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle,
        as the single reset synchronizer in ``fz_top`` gives. Nothing checks
@@ -320,7 +312,18 @@ Weaknesses found by reasoning
    * - Top-level testbench
      - The budget polls sample about every 12 cycles, so the per-cycle
        invariant rests on the governor's checker. The decrease bound is
-       checked at six write times of one stream mix.
+       checked at six write times of one stream mix. Its backlog term is
+       counted from the fail entries at egress, so it can differ from the
+       response sink's count by the change in the 64-word egress buffer over
+       a window, up to 21 entries either way.
+   * - Top-level testbench
+     - After a core reset the first TAP register access has its Update-DR at
+       the second ``tck`` edge, the earliest from Pause-DR. An access at the
+       first edge and an injection push in the first ``tck`` cycle are not
+       made. ``top_reset_open_small`` and ``top_reset_open_large`` cannot
+       show the governor's first-cycle change, because an OPEN reaches the
+       governor no earlier than the second cycle after reset, so the
+       governor unit test covers it.
    * - Top-level testbench
      - ``top_budget_utilization_large`` checks strobe counts and stream
        windows, not the order of streams at a shared tile, which the model
