@@ -217,8 +217,9 @@ and try a step at another module with ``--top``, ``--build``, ``--engine``,
 Each step leaves its files in ``build/mutants/proofs/<row>_<module>/``.
 
 The mutant runner proves every survivor that has an entry in
-``RESET_LEVELS`` or an ``equivalent:`` waiver, right after its test has
-passed. The steps tried for rows that are not proved yet are kept in
+``RESET_LEVELS`` or an ``equivalent:`` waiver right after its test has
+passed, in the same job, so the proofs share the ``-j`` jobs with the tests.
+The steps tried for rows that are not proved yet are kept in
 ``OPEN_LEVELS``. The runner skips them, and ``prove.py`` runs them when you
 name their rows. A proved row counts as passed. A row whose proof fails, is undecided
 or does not run counts as failed, unless it is listed in
@@ -227,107 +228,113 @@ or does not run counts as failed, unless it is listed in
 Results
 -------
 
-The nineteen survivors of the check at ``ef3b2cf`` were worked at commit
-``105fa93`` and later. Each proof step below was run once with
-``dv/mutants/prove.py`` and a limit of 300 s, in the small build. The
-mutant runner itself was run only on single rows.
+The ten survivors of the last check and the two waived rows were worked at
+commit ``1eebed7`` and later. Each proof below was run with
+``dv/mutants/prove.py`` and a limit of 600 s per step, and each kill with
+``dv/mutants/run.py`` on the row alone. The times are those of single runs on
+a shared machine.
 
-=====  ===============================================================
+=====  ====================================================================
 Row    Result
-=====  ===============================================================
-M17    killed by ``top_stream_reset_state_small`` (130 failed checks)
-M33    killed by ``top_payload_small`` (an error event for stream 0)
-M21    proved: ``fz_router_alloc`` with the output VC compared only
-       while its output is valid (2 s), then the reader
-       ``fz_router_output`` (7 s)
-M38    proved: ``fz_node_mbist_data`` with ``mem_wdata`` compared only
-       while ``mem_read`` or ``mem_write`` is high (7 s)
-M53    proved: ``fz_node_regs`` with the response length compared only
-       for a read request (6 s), then the reader ``fz_node_resp``
-       (3 s)
-M39    not equivalent, waiver proposed (see the known issues chapter)
-M44    timing only, waiver proposed (see the known issues chapter)
-M07    undecided at ``fz_regs`` after 300 s, reader steps not run
-M20    undecided at ``fz_governor_weight`` after 300 s
-M22    undecided at ``fz_governor`` after 300 s (induction with every
-       flop compared)
-M26    proved: ``fz_port_merge`` with every flop compared and
-       ``to_stream_q`` compared inside a packet (18 s)
-M30    undecided at ``fz_stream_inject`` after 300 s, with and without
-       every flop compared
-M32    no answer: the AIGER miter of ``fz_governor`` took 160 s and
-       4 GB to write
-M34    undecided at ``fz_governor`` after 300 s
-M35    undecided at ``fz_governor`` after 300 s
-M42    undecided at ``fz_lz_encoder`` after 300 s
-M46    induction failed at depth 2 at ``fz_fuse_merge``, no answer by
-       property directed reachability
-M47    decoder step proved (3 s), merge step undecided after 300 s
-M49    counterexample at ``fz_tap`` with both clocks free, not
-       analysed
-=====  ===============================================================
+=====  ====================================================================
+M49    killed by ``tap`` (2 of 550 checks failed), see below
+M57    killed by ``top_reset_values_small`` (16 tile words read 0x0f in the
+       first cycle after reset)
+M39    proved, and no longer waived: ``fz_node_mbist_engine`` with the memory
+       select compared only while an operation is issued and the free spares
+       only while the analysis is cleared (49 s), then the readers
+       ``fz_node_mbist_data`` (7 s) and ``fz_node_ra_cam`` (37 s)
+M42    proved at ``fz_lz_encoder`` with ``WINDOW`` 4, the smallest window
+       that elaborates, every flop compared and the compare register only
+       while the parse stage is valid (69 s)
+M30    proved at ``fz_stream_inject`` on the reduced build (145 s), then the
+       reader ``fz_stream_buffer`` with both banks cut (15 s)
+M46    proved at ``fz_fuse_merge`` on the reduced build with the merge RAM
+       cut and the next tile compared only while its valid is set (245 s)
+M47    proved: the decoder raises no valid before its first start (6 s),
+       ``fz_fuse_merge`` on the reduced build with the decoder's valid held
+       low until the first start (108 s), and the reader ``fz_lz_decoder``
+       with ``WINDOW`` 4 ignores ``out_ready`` without a valid (29 s)
+M32    proved at ``fz_governor`` on the reduced build with the error stream
+       compared only with its valid (133 s), then the reader
+       ``fz_stream_msg`` (4 s)
+M34    open: at ``fz_governor`` on the reduced build, with every flop
+       compared and the flag compared only for streams outside FREE,
+       1-induction and 4-induction fail from unreachable states in which a
+       stale admission pick moves a FREE stream on. The invariant that no
+       state move reaches a FREE stream is not 4-inductive either, and
+       property directed reachability gave no answer within 600 s
+M35    open: needs the same proof as M34 with the MBIST flag, not run on its
+       own
+M07    open: ``fz_regs`` with the request fields compared only while valid
+       (26 s) and the readers ``fz_governor_tiles`` (4 s) and
+       ``fz_stream_stats`` (234 s) are proved. ``fz_fuse_regs`` loads its
+       read data and error from the address in every cycle, and
+       ``fz_ctrl`` selects the repair window's response by that address, so
+       the chain still needs a step for the responses
+M44    waived, timing only (see the waiver column)
+=====  ====================================================================
 
-The last full check ran at commit ``ef3b2cf`` with ``make mutants`` over the
-50 rows. 29 were killed, M19 and M29 were proved equivalent, and 19 survive.
-The 19 are listed as known in ``dv/known_failures.txt`` and in the known
-issues chapter, each with its reason. No row is waived.
+The reduced build is ``FZ_PROOF`` in the small build, with a 2 x 2 mesh and
+4 streams. It was used where the step at the full small build did not finish
+within 300 s in the earlier runs. The governor rows were worked after the
+governor was split into modules at ``9004805``. Their lines stayed in
+``rtl/fz_governor.sv`` and only their numbers changed, as the table's comment
+lines record.
 
-The first check was run at commit ``ec81586`` with ``make mutants`` (the first two
-seeds of each test, three rows at a time). The Verilator build of the tests
-was not run.
+M49 changes the clear of the TAP injection path's pending abandon flag while
+the core is not ready (line 144), not its reset value. The counterexample of
+the proof at ``fz_tap`` starts in the reset state with ``trst_n`` high, which
+is the state right after ``trst_n``. The mutant sets the flag in the two
+``tck`` cycles before the core-ready flag rises. It then captures a free
+count of 0, pushes an abandon entry that the core side discards because no
+packet is open, and captures a free count of 15 until the pop has crossed back, which differs at ``tdo``.
+This is a real difference, not an effect of the proof's first cycle. After
+``trst_n`` the TAP cannot reach the injection register in time, because the
+instruction resets to IDCODE, but after a core reset it can. The ``tap`` test
+now captures the injection status at 48 offsets after a core reset and
+checks that the free count reads 0 or 16 while nothing is pushed, which kills
+the mutant. The unmutated TAP passes, so the RTL needed no change.
 
-===  ===========  =======  ============================================
-Row  Unit         Kind     Result
-===  ===========  =======  ============================================
-M01  stream_ctrl  control  killed (stream_ctrl)
-M02  regs         control  killed (regs_large, high word latch)
-M03  hub          control  killed (hub_large)
-M04  stream_ctrl  control  killed (stream_ctrl, bridge packet VC)
-M05  hub          control  killed (hub_large)
-M06  stream_ctrl  control  killed (stream_ctrl)
-M07  regs         control  survived, open
-M08  regs         control  killed (regs_large, window edges)
-M09  stream_ctrl  control  killed (stream_ctrl)
-M10  resp_sink    control  killed (resp_sink)
-M11  stream_ctrl  control  killed (stream_ctrl, bridge beside a stream)
-M12  router       control  killed (router_mcast_rect_2x2)
-M13  node         control  killed (node)
-M14  port_bridge  control  killed (port_bridge_large)
-M15  resp_sink    control  survived, open
-M16  router       data     killed (router_mcast_rect_2x2, exact credit)
-M17  stream_ctrl  data     survived, open
-M18  regs         data     killed (regs_large)
-M19  port_bridge  data     survived, proved equivalent
-M20  governor     data     survived, open
-M21  router       data     survived, open
-M22  governor     data     survived, open
-M23  stream_ctrl  data     killed (stream_ctrl)
-M24  port_bridge  data     killed (port_bridge_large)
-M25  stream_ctrl  data     killed (stream_ctrl)
-M26  port_bridge  data     survived, open
-M28  node         data     killed (node)
-M30  stream_ctrl  data     survived, open
-M31  hub          data     killed (hub_large)
-===  ===========  =======  ============================================
+M57 and M39 were approached through the reset values that software can read.
+The register chapter now gives the reset value of every tile table word, the
+stream window and the MBIST registers. ``top_reset_values_small`` and
+``_large`` read ``STATUS`` and one tile word in the first cycle after each of
+several core resets, and the MBIST unit test reads every MBIST register after
+reset. The type field of M57 is visible there. M39 is not, because
+``MBIST_STATUS`` bits 7:4 now come from a copy of the memory under test, and
+the row was proved equivalent instead.
 
-The run closed with ``20 passed, 1 failed`` in 113 s of wall-clock time. The
-one failure was M29, whose line had moved (``line gone``). M29 was then
-removed from the table with ``--prune``, so 29 rows remain. Of those, 20 were
-killed, M19 was proved equivalent again, and eight survivors are open and
-listed as known in ``dv/known_failures.txt``. No row is waived.
+The whole table was then run with ``dv/mutants/run.py -j 1`` in two halves,
+M03 to M35 at commit ``2460aca`` and M36 to M60 at ``f1210dd``, with the
+simulator command of ``make mutants``. The RTL is the same at both commits.
 
-M02, M04, M08, M11 and M16 were killed by new directed checks. The expected
-values come from the register, stream control and router chapters: the high
-word latched at the low read with a carry and a write between the reads, the
-repair window ending below ``0x0800``, class 2 on VC 2 and classes 3 and 4 on
-VC 0, every bridge flit on the link once while a stream sends, and a
-multicast head leaving with exactly 8 credits for an 8-flit packet.
+.. list-table::
+   :header-rows: 1
 
-The proof from reset gave a counterexample at the module's ports for M07
-(``fz_regs``), M15 (``fz_resp_sink``), M22 (``fz_governor_weight``) and M30
-(``fz_stream_inject``). In each case the outputs differ only in fields that
-are undefined while their valid is low, so no test can expect a value there.
-The proofs at the parents that would mask them, M17 at ``fz_stream_ctrl`` and
-M20 and M22 at ``fz_governor``, were not run. The proofs of M20 at
-``fz_governor_weight``, M21 at ``fz_router`` and M26 at ``fz_port_merge`` had
-not finished when the table was written and were stopped.
+   * - Result
+     - M03 to M35
+     - M36 to M60
+   * - killed
+     - 16
+     - 18
+   * - proved equivalent
+     - 6
+     - 6
+   * - waived
+     - 0
+     - 1
+   * - known survivors
+     - 3
+     - 0
+   * - closing line
+     - 16 passed, 0 failed
+     - 18 passed, 0 failed
+   * - wall-clock time
+     - 1,075 s
+     - 717 s
+
+Of the 50 rows, 34 are killed, 12 are proved equivalent (M19, M21, M26, M29,
+M30, M32, M38, M39, M42, M46, M47 and M53), M44 is waived and M07, M34 and M35
+survive as known survivors. The halves took 1,792 s together at one job. The
+time of ``make mutants`` at ``-j 3`` was not measured.

@@ -433,3 +433,10 @@ sources in consecutive cycles, the interrupt causes, a reset during a
 window access and an access in the first cycle after reset. Saturation and the
 cycle counter carry are reached by loading a count close to the limit into the
 counter from the testbench.
+
+The reset values of the windows are read at the top level by
+``dv/top/top_reset_values_small.test`` and ``_large.test``. Each core reset
+there is followed by one read in the first cycle after it, of ``STATUS`` or of
+a tile table word, and the stream window is read before any stream is opened.
+The MBIST unit test ``dv/mbist/mbist.test`` reads every MBIST register after
+reset and ``MBIST_STATUS`` again after a reset in mid-run.

@@ -166,9 +166,9 @@ requests, repair chains and register values against it.
    * - ``top_reset_values_small``, ``top_reset_values_large``
      - Reset values of the register chapter: ``STATUS`` and a tile table word
        read in the first cycle after a core reset (every tile of the small
-       build, eight tiles of the large one, one reset each), ``LIVE_BUDGET``,
-       the controller and programmer registers after the repair boot, and the
-       counts of every stream never opened.
+       build, the first and last tile of the large one, one reset each),
+       ``LIVE_BUDGET``, the controller and programmer registers after the
+       repair boot, and the counts of every stream never opened.
    * - ``top_tap_basic_small``
      - IDCODE after ``trst_n``, after the five-``tms`` reset and after a
        ``trst_n`` in mid-shift, the IR capture value, the BYPASS delay, every
