@@ -288,7 +288,8 @@ the proof at ``fz_tap`` starts in the reset state with ``trst_n`` high, which
 is the state right after ``trst_n``. The mutant sets the flag in the two
 ``tck`` cycles before the core-ready flag rises. It then captures a free
 count of 0, pushes an abandon entry that the core side discards because no
-packet is open, and captures a free count of 15 until the pop has crossed back, which differs at ``tdo``.
+packet is open, and captures a free count of 15 until the pop has crossed
+back, which differs at ``tdo``.
 This is a real difference, not an effect of the proof's first cycle. After
 ``trst_n`` the TAP cannot reach the injection register in time, because the
 instruction resets to IDCODE, but after a core reset it can. The ``tap`` test
