@@ -339,3 +339,8 @@ Of the 50 rows, 34 are killed, 12 are proved equivalent (M19, M21, M26, M29,
 M30, M32, M38, M39, M42, M46, M47 and M53), M44 is waived and M07, M34 and M35
 survive as known survivors. The halves took 1,792 s together at one job. The
 time of ``make mutants`` at ``-j 3`` was not measured.
+
+After the governor gained its queue module, M32 to M35, M57 and M58 were run
+again at commit ``e3d59b3`` with ``-j 2``. M33, M57 and M58 were killed, M32
+was proved again, M34 and M35 survived as known, and the run closed with
+``3 passed, 0 failed`` after 192 s.
