@@ -86,26 +86,18 @@ waived (see the mutant chapter).
      - State
    * - M07
      - Window request fields of the register file read all ones from reset
-       while valid is low. The proof at ``fz_regs`` was undecided at 300 s.
-   * - M30
-     - The stream buffer's read row reads 3 from reset while no read is made.
-       The proof at ``fz_stream_inject`` was undecided at 300 s.
-   * - M32, M34, M35
-     - Reset values of the governor's error event stream, end-marker flag and
-       MBIST flag, each read only after it is loaded. The proofs at
-       ``fz_governor`` were undecided or did not run to an answer.
-   * - M42
-     - Clear value of an encoder compare register, used only while its stage
-       is valid. The proof was undecided at 300 s.
-   * - M46, M47
-     - Reset values of the fuse merge's next tile and byte count. The proofs
-       at ``fz_fuse_merge`` were undecided.
-   * - M49
-     - Reset value of the TAP injection path's pending abandon flag. The proof
-       at ``fz_tap`` gave a counterexample that has not been analysed.
-   * - M57
-     - Reset value of the tile table's type field, which the register chapter
-       does not give, so no test reads it before repair-done.
+       while valid is low. ``fz_regs`` and the readers ``fz_governor_tiles``
+       and ``fz_stream_stats`` are proved. ``fz_fuse_regs`` loads read data
+       from the address every cycle and ``fz_ctrl`` selects the repair
+       response by that address, so a response step is still missing.
+   * - M34, M35
+     - Reset values of the governor's end-marker and MBIST flags, read only
+       outside ``FREE``. The proof on the 2 x 2 mesh build was not decided:
+       induction fails from unreachable states with a stale admission pick,
+       and property directed reachability gave no answer in 600 s.
+
+The proofs of M30, M32, M46 and M47 run on the ``FZ_PROOF`` build (2 x 2
+mesh, 4 streams), and M42 and the decoder step of M47 at a window of 4 bytes.
 
 Features with open parts
 ------------------------
