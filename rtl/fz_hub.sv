@@ -237,10 +237,19 @@ module fz_hub
   end
 
   // Return request credits as buffer slots free
-  assign hub_router_credit[VC_UNICAST] = ucast_pop[0];
-  assign hub_router_credit[VC_ESCAPE] = ucast_pop[1];
-  assign hub_router_credit[VC_MCAST] = mcast_credit;
-  assign hub_router_credit[VC_RESP] = 1'b0;
+  // The credits leave from a flop, so the hub's multicast release and node
+  // handshakes stay off the router's room flags. The loop this adds is
+  // covered by the buffer depths in the package.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hub_router_credit <= '0;
+    end else begin
+      hub_router_credit[VC_UNICAST] <= ucast_pop[0];
+      hub_router_credit[VC_ESCAPE] <= ucast_pop[1];
+      hub_router_credit[VC_MCAST] <= mcast_credit;
+      hub_router_credit[VC_RESP] <= 1'b0;
+    end
+  end
 
   // Response merge
   fz_hub_merge #(

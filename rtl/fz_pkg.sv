@@ -64,10 +64,15 @@ package fz_pkg;
   localparam logic [VC_W-1:0] VC_MCAST = 2'd2;
   localparam logic [VC_W-1:0] VC_RESP = 2'd3;
 
-  localparam int unsigned UNICAST_DEPTH = 4;
-  localparam int unsigned ESCAPE_DEPTH = 4;
-  localparam int unsigned MCAST_DEPTH = 12;
-  localparam int unsigned RESP_DEPTH = 4;
+  // Size the VC buffers for the credit loop
+  // A credit leaves a router or hub from a register, so the loop from a grant to
+  // the next grant on the same slot is 5 cycles. A buffer at least that deep
+  // carries one flit per cycle, and the multicast VC adds one whole packet.
+  localparam int unsigned CREDIT_LOOP = 5;
+  localparam int unsigned UNICAST_DEPTH = CREDIT_LOOP;
+  localparam int unsigned ESCAPE_DEPTH = CREDIT_LOOP;
+  localparam int unsigned MCAST_DEPTH = MAX_PKT_FLITS + CREDIT_LOOP;
+  localparam int unsigned RESP_DEPTH = CREDIT_LOOP;
   localparam int unsigned CREDIT_W = 4;
 
   function automatic int unsigned vc_depth(input int unsigned vc);

@@ -22,28 +22,29 @@ module fz_router
   localparam int unsigned PORT_W = $clog2(NUM_PORTS);
   localparam int unsigned ROOM_W = MCAST_DEPTH;
 
-  logic     [NUM_PORTS-1:0]                            input_clk;
-  logic     [NUM_PORTS-1:0]                            input_gate_busy;
-  logic     [NUM_PORTS-1:0]                            input_gate_enable;
+  logic       [NUM_PORTS-1:0]                            input_clk;
+  logic       [NUM_PORTS-1:0]                            input_gate_busy;
+  logic       [NUM_PORTS-1:0]                            input_gate_enable;
 
-  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0]             output_input_owned_next;
-  logic     [NUM_PORTS-1:0][  NUM_VCS-1:0][ROOM_W-1:0] output_input_room_next;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]             output_input_owned_next;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0][ROOM_W-1:0] output_input_room_next;
 
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_request;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0][  VC_W-1:0] input_alloc_vc;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_head;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_tail;
-  logic     [NUM_PORTS-1:0][NUM_PORTS-1:0]             alloc_input_grant;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_request;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0][SLOT_W-1:0] input_alloc_slot;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0][  VC_W-1:0] input_alloc_vc;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_head;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             input_alloc_tail;
+  logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]             alloc_input_grant;
 
-  logic     [NUM_PORTS-1:0]                            alloc_output_valid;
-  logic     [NUM_PORTS-1:0][   PORT_W-1:0]             alloc_output_input;
-  logic     [NUM_PORTS-1:0][   SLOT_W-1:0]             alloc_output_slot;
-  logic     [NUM_PORTS-1:0][     VC_W-1:0]             alloc_output_vc;
-  logic     [NUM_PORTS-1:0]                            alloc_output_head;
-  logic     [NUM_PORTS-1:0]                            alloc_output_tail;
+  logic       [NUM_PORTS-1:0]                            alloc_output_valid;
+  logic       [NUM_PORTS-1:0][   PORT_W-1:0]             alloc_output_input;
+  logic       [NUM_PORTS-1:0][   SLOT_W-1:0]             alloc_output_slot;
+  logic       [NUM_PORTS-1:0][     VC_W-1:0]             alloc_output_vc;
+  logic       [NUM_PORTS-1:0]                            alloc_output_head;
+  logic       [NUM_PORTS-1:0]                            alloc_output_tail;
 
-  fz_flit_t [NUM_PORTS-1:0][    SLOTS-1:0]             input_output_slots;
+  fz_flit_t   [NUM_PORTS-1:0][    SLOTS-1:0]             input_output_slots;
+  fz_credit_t [NUM_PORTS-1:0]                            input_link_credit;
 
   // Input ports behind their clock gates
   // The gate opens in reset, while a flit arrives or the buffers hold flits. Credits that
@@ -69,7 +70,7 @@ module fz_router
         .clk                    (input_clk[p]),
         .rst_n                  (rst_n),
         .link_input_flit        (link_router_flit[p]),
-        .input_link_credit      (router_link_credit[p]),
+        .input_link_credit      (input_link_credit[p]),
         .output_input_owned_next(output_input_owned_next),
         .output_input_room_next (output_input_room_next),
         .input_alloc_request    (input_alloc_request[p]),
@@ -81,6 +82,19 @@ module fz_router
         .input_output_slots     (input_output_slots[p]),
         .input_gate_busy        (input_gate_busy[p])
     );
+  end
+
+  // Register the credits sent upstream
+  // Every credit leaves the router from a flop, so the upstream room flags get
+  // nearly a whole period across the link. The register adds a cycle to the
+  // credit loop, which the buffer depths in the package cover. It runs on the
+  // free clock because an input's gate may close in the cycle after its pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      router_link_credit <= '0;
+    end else begin
+      router_link_credit <= input_link_credit;
+    end
   end
 
   // Separable allocation, output side
