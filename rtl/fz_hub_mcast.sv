@@ -33,6 +33,8 @@ module fz_hub_mcast
     logic [NODES-1:0]  mask;
   } mcast_entry_t;
 
+  localparam int unsigned ENTRY_W = $bits(mcast_entry_t);
+
   mcast_entry_t                          slot_q             [DEPTH];
   logic         [  DEPTH-1:0]            write_ptr_q;
   logic         [  DEPTH-1:0]            base_ptr_q;
@@ -44,7 +46,10 @@ module fz_hub_mcast
   logic         [  NODES-1:0][DEPTH-1:0] read_ptr_now;
   logic                                  buffer_empty;
   logic                                  buffer_full;
+  // Only the tail and the mask of the base slot are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   mcast_entry_t                          base_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
   mcast_entry_t [  NODES-1:0]            read_entry;
   logic         [  NODES-1:0]            pending_now;
   logic         [  NODES-1:0]            branch_present;
@@ -80,17 +85,18 @@ module fz_hub_mcast
   end
 
   // Read the base slot and each branch slot
+  // Each bit is an AND-OR across one column of slots, written as a reduction so
+  // that synthesis builds a tree. A loop of conditional ORs over the slots
+  // became a chain of DEPTH multiplexers on the path into the credit.
   always_comb begin
-    base_entry = '0;
-    read_entry = '0;
-    for (int index = 0; index < DEPTH; index++) begin
-      if (base_ptr_q[index]) begin
-        base_entry |= slot_q[index];
+    for (int bit_index = 0; bit_index < ENTRY_W; bit_index++) begin
+      logic [DEPTH-1:0] column;
+      for (int index = 0; index < DEPTH; index++) begin
+        column[index] = slot_q[index][bit_index];
       end
+      base_entry[bit_index] = |(column & base_ptr_q);
       for (int node = 0; node < NODES; node++) begin
-        if (read_ptr_now[node][index]) begin
-          read_entry[node] |= slot_q[index];
-        end
+        read_entry[node][bit_index] = |(column & read_ptr_now[node]);
       end
     end
   end
