@@ -14,6 +14,18 @@ set tap_input_min 500
 set tap_output_max [expr {round(0.20 * $tck_period)}]
 set tap_output_min -200
 
+# Budgets of the mesh links between two blocks. Each link signal leaves its
+# block from a flop (the controller's response credit through one decode
+# gate), so the sender keeps a short launch budget, the wire between the blocks
+# and their clock skew take a fixed allowance, and the receiver gets the rest
+# of the period. The three add up to one period, so the two halves of a path
+# between cluster tiles, or between the controller and the mesh, are closed
+# together without being timed as one.
+set link_launch_max 250
+set link_wire_max 250
+set link_input_max [expr {$link_launch_max + $link_wire_max}]
+set link_output_max [expr {$clk_period - $link_launch_max}]
+
 # Bits of one fz_tile_sts_t element and the place of capture_ack in it
 set tile_sts_width 86
 set capture_ack_bit 77
@@ -37,22 +49,30 @@ if {$have_tck} {
 set tap_input_names {tms tdi}
 set tap_output_names {tdo tdo_en}
 set reset_names {rst_n trst_n}
+set link_names {link_tile_flit link_tile_credit tile_link_flit tile_link_credit
+                ctrl_mesh_flit mesh_ctrl_credit mesh_ctrl_flit ctrl_mesh_credit}
 set tap_inputs {}
+set link_inputs {}
 set core_inputs {}
 foreach port [all_inputs -no_clocks] {
   set base [regsub {\[.*} [get_full_name $port] {}]
   if {$base in $tap_input_names} {
     lappend tap_inputs $port
+  } elseif {$base in $link_names} {
+    lappend link_inputs $port
   } elseif {$base ni $reset_names} {
     lappend core_inputs $port
   }
 }
 set tap_outputs {}
+set link_outputs {}
 set core_outputs {}
 foreach port [all_outputs] {
   set base [regsub {\[.*} [get_full_name $port] {}]
   if {$base in $tap_output_names} {
     lappend tap_outputs $port
+  } elseif {$base in $link_names} {
+    lappend link_outputs $port
   } else {
     lappend core_outputs $port
   }
@@ -64,6 +84,16 @@ set_input_delay -clock clk -max $core_input_max $core_inputs
 set_input_delay -clock clk -min $core_input_min $core_inputs
 set_output_delay -clock clk -max $core_output_max $core_outputs
 set_output_delay -clock clk -min $core_output_min $core_outputs
+
+# Apply link port delays
+if {[llength $link_inputs] > 0} {
+  set_input_delay -clock clk -max $link_input_max $link_inputs
+  set_input_delay -clock clk -min $core_input_min $link_inputs
+}
+if {[llength $link_outputs] > 0} {
+  set_output_delay -clock clk -max $link_output_max $link_outputs
+  set_output_delay -clock clk -min $core_output_min $link_outputs
+}
 
 # Apply TAP port delays. The tester drives tms and tdi from the falling edge
 # of tck and samples tdo at the rising edge, as the TAP drives tdo from its
