@@ -18,6 +18,10 @@ else ifeq ($(FZ_BLOCK),ctrl)
   export DESIGN_NAME = fz_ctrl
   export DESIGN_NICKNAME = fz_ctrl
   FZ_FILE_LIST = rtl/fz_large_ctrl.f
+else ifeq ($(FZ_BLOCK),pair)
+  export DESIGN_NAME = fz_mesh_pair
+  export DESIGN_NICKNAME = fz_pair
+  FZ_FILE_LIST = syn/fz_mesh_pair.f
 else
   $(error FZ_BLOCK must be small, cluster or ctrl, not '$(FZ_BLOCK)')
 endif
