@@ -714,6 +714,7 @@ module tb_router_mesh
     router_packet east;
     router_packet north;
     router_packet corner;
+    int unsigned fill_flits;
     int unsigned east_router;
     int unsigned north_router;
     int unsigned corner_router;
@@ -727,11 +728,19 @@ module tb_router_mesh
     corner_router = MX + 1;
     sink_hold[east_router] = 1'b1;
     sink_hold[north_router] = 1'b1;
+    // Fill the held router's input VC and its sink, one full packet and the rest
+    fill_flits = 2 * UNICAST_DEPTH;
     east = make_unicast(CTRL, SPAN, 0, MAX_PAYLOAD_FLITS);
-    north = make_unicast(CTRL, 0, SPAN, MAX_PAYLOAD_FLITS);
-    corner = make_unicast(CTRL, SPAN, SPAN, 3);
     enqueue(east);
+    if (fill_flits > MAX_PKT_FLITS) begin
+      enqueue(make_unicast(CTRL, SPAN, 0, fill_flits - MAX_PKT_FLITS - 1));
+    end
+    north = make_unicast(CTRL, 0, SPAN, MAX_PAYLOAD_FLITS);
     enqueue(north);
+    if (fill_flits > MAX_PKT_FLITS) begin
+      enqueue(make_unicast(CTRL, 0, SPAN, fill_flits - MAX_PKT_FLITS - 1));
+    end
+    corner = make_unicast(CTRL, SPAN, SPAN, 3);
     enqueue(corner);
     repeat (200) @(posedge clk);
     check(corner.done_at[corner_router], "escape: corner packet not delivered past the stall");
