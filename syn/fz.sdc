@@ -20,8 +20,10 @@ set tap_output_min -200
 # and their clock skew take a fixed allowance, and the receiver gets the rest
 # of the period. The three add up to one period, so the two halves of a path
 # between cluster tiles, or between the controller and the mesh, are closed
-# together without being timed as one.
-set link_launch_max 250
+# together without being timed as one. The launch budget holds the clock tree
+# delay to the launching flop (the layout estimate charges about 150 ps),
+# its clock to output delay and one output buffer.
+set link_launch_max 400
 set link_wire_max 250
 set link_input_max [expr {$link_launch_max + $link_wire_max}]
 set link_output_max [expr {$clk_period - $link_launch_max}]
