@@ -565,19 +565,19 @@ are fixed.
      - Switching
      - Routing
    * - 0 unicast adaptive
-     - 4 flits
+     - 5 flits
      - wormhole
      - any productive direction, the one with more free credits
    * - 1 unicast escape
-     - 4 flits
+     - 5 flits
      - wormhole
      - XY
    * - 2 multicast
-     - 12 flits
+     - 13 flits
      - virtual cut-through
      - XY tree over the rectangle
    * - 3 response
-     - 4 flits
+     - 5 flits
      - wormhole
      - XY to router (0,0), then West to the controller
 
@@ -611,11 +611,14 @@ head bids only for an output VC that no other packet holds and that has room
 for one flit. A multicast head bids on a branch only when that branch's VC is
 not held and has room for the whole packet.
 
-The credit for a freed slot is sent upstream in the cycle of the grant and is
-registered once, in the upstream router's room flags. The credit loop is
-4 cycles, so a 4-flit VC carries one flit per cycle, and the 12-flit multicast
-VC (one 8-flit packet plus the loop) carries back-to-back 8-flit packets
-without a gap.
+The credit for a freed slot is registered at the router or hub that frees it
+and reaches the upstream side in the cycle after the grant, where it enters
+the room flags. Every signal between two cluster tiles, and between the
+controller and router (0,0), therefore leaves its block from a flop. The
+credit loop is 5 cycles, so a 5-flit VC carries one flit per cycle, and the
+13-flit multicast VC (one 8-flit packet plus the loop) carries back-to-back
+8-flit packets without a gap. The controller's injection credits and the
+hub's multicast input take the same depths.
 
 Errors at ingress
 -----------------

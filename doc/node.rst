@@ -33,6 +33,14 @@ The node is built from these modules:
    * - ``fz_node_resp``
      - response packetizer
 
+The cluster tile gives each node its tile coordinates as the parameters
+``TILE_X`` and ``TILE_Y``, which fill the source address of every response.
+Keep them as parameters. When they were input ports tied to constants, the
+nodes of a cluster tile became one repeated module, and synthesis kept the
+response header bits of the low X and Y coordinate bits as registers with
+logic in every node, including the nodes where the bit is a constant zero.
+With parameters those bits are constants in the nodes where they are zero.
+
 Packet slots
 ------------
 
