@@ -66,27 +66,29 @@ module fz_node_ra_cover
     return (candidate == 0) ? 2'd0 : (candidate <= ENTRIES) ? 2'd1 : 2'd2;
   endfunction
 
+  // Spare totals of a fitting candidate, from none to every spare row and column
+  localparam int unsigned TOTALS = 2 * SPARES + 1;
+
   logic                               stage1_valid_q;
   logic                               stage2_valid_q;
   logic                               stage3_valid_q;
   logic                               done_q;
-  logic [     SLOTS-1:0]              stage1_slot_valid_q;
-  logic [     SLOTS-1:0][ENTRIES-1:0] earlier_entries_q;
-  logic [           1:0]              rows_left_q;
-  logic [           1:0]              cols_left_q;
+  logic [  SLOTS-1:0]                 stage1_slot_valid_q;
+  logic [  SLOTS-1:0][   ENTRIES-1:0] earlier_entries_q;
+  logic [        1:0]                 rows_left_q;
+  logic [        1:0]                 cols_left_q;
   logic                               must_over_q;
-  logic [CANDIDATES-1:0]              fits_q;
-  logic [CANDIDATES-1:0][        2:0] total_q;
+  logic [ TOTALS-1:0][CANDIDATES-1:0] fits_total_q;
   logic                               found_q;
-  logic [   ENTRIES-1:0]              chosen_q;
+  logic [ENTRIES-1:0]                 chosen_q;
   logic                               unrepairable_q;
-  logic [    SPARES-1:0]              row_valid_q;
-  logic [    SPARES-1:0][  ROW_W-1:0] row_q;
-  logic [    SPARES-1:0][FIELD_W-1:0] col_q;
+  logic [ SPARES-1:0]                 row_valid_q;
+  logic [ SPARES-1:0][     ROW_W-1:0] row_q;
+  logic [ SPARES-1:0][   FIELD_W-1:0] col_q;
 
-  logic [     SLOTS-1:0]              slot_valid;
-  logic [     SLOTS-1:0][  COL_W-1:0] slot_col;
-  logic [     SLOTS-1:0][ENTRIES-1:0] earlier_entries;
+  logic [  SLOTS-1:0]                 slot_valid;
+  logic [  SLOTS-1:0][     COL_W-1:0] slot_col;
+  logic [  SLOTS-1:0][   ENTRIES-1:0] earlier_entries;
 
   // Mark for every slot the entries holding its column in an earlier slot
   always_comb begin
@@ -169,13 +171,19 @@ module fz_node_ra_cover
     end
   end
 
+  // Register each fitting candidate under its spare total
+  // The one-hot by total keeps the compare with the best total out of the
+  // next stage, whose selection fans out to every candidate.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fits_q  <= '0;
-      total_q <= '0;
+      fits_total_q <= '0;
     end else if (stage1_valid_q) begin
-      fits_q  <= fits & {CANDIDATES{!must_over_q}};
-      total_q <= total;
+      for (int value = 0; value < TOTALS; value++) begin
+        for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
+          fits_total_q[value][candidate] <= fits[candidate] && !must_over_q &&
+              (32'(total[candidate]) == value);
+        end
+      end
     end
   end
 
@@ -186,29 +194,22 @@ module fz_node_ra_cover
   /* verilator lint_off UNUSEDSIGNAL */
   fz_count_below_t                  match_below;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            [           4:0] total_seen;
-  logic            [           2:0] best_total;
+  logic            [    TOTALS-1:0] total_seen;
+  logic            [    TOTALS-1:0] best_total;
   logic                             found;
   logic            [CANDIDATES-1:0] match;
   logic            [CANDIDATES-1:0] pick;
   entry_set_t                       chosen;
 
   always_comb begin
-    total_seen = '0;
-    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      if (fits_q[candidate]) begin
-        total_seen[total_q[candidate]] = 1'b1;
-      end
+    for (int value = 0; value < TOTALS; value++) begin
+      total_seen[value] = |fits_total_q[value];
     end
-    best_total = 3'd4;
-    for (int value = 4; value >= 0; value--) begin
-      if (total_seen[value]) begin
-        best_total = 3'(value);
-      end
-    end
+    best_total = total_seen & ~(total_seen - 1'b1);
     found = |total_seen;
-    for (int candidate = 0; candidate < CANDIDATES; candidate++) begin
-      match[candidate] = fits_q[candidate] && (total_q[candidate] == best_total);
+    match = '0;
+    for (int value = 0; value < TOTALS; value++) begin
+      match |= fits_total_q[value] & {CANDIDATES{best_total[value]}};
     end
     match_below = count_below(MEM_DATA_W'(match));
     pick = match & ~match_below.one[CANDIDATES-1:0];
