@@ -614,7 +614,8 @@ not held and has room for the whole packet.
 The credit for a freed slot is registered at the router or hub that frees it
 and reaches the upstream side in the cycle after the grant, where it enters
 the room flags. Every signal between two cluster tiles, and between the
-controller and router (0,0), therefore leaves its block from a flop. The
+controller and router (0,0), therefore leaves its block from a flop (the
+controller's response credit through one decode gate after it). The
 credit loop is 5 cycles, so a 5-flit VC carries one flit per cycle, and the
 13-flit multicast VC (one 8-flit packet plus the loop) carries back-to-back
 8-flit packets without a gap. The controller's injection credits and the
