@@ -84,12 +84,11 @@ module fz_cluster_tile
 
       assign tile_hub_type[NODE] = tile_sts[NODE].tile_type;
 
-      fz_node #(
-        .TILE_X(COORD_W'(ROUTER_X * SPAN + node_x)),
-        .TILE_Y(COORD_W'(ROUTER_Y * SPAN + node_y))
-      ) u_node (
+      fz_node u_node (
         .clk           (clk),
         .rst_n         (rst_n),
+        .tile_x        (COORD_W'(ROUTER_X * SPAN + node_x)),
+        .tile_y        (COORD_W'(ROUTER_Y * SPAN + node_y)),
         .hub_node_flit (hub_node_flit[NODE]),
         .node_hub_ready(node_hub_ready[NODE]),
         .node_hub_flit (node_hub_flit[NODE]),

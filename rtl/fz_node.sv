@@ -2,15 +2,13 @@
 
 module fz_node
   import fz_pkg::*;
-#(
-    // Keep the coordinates as parameters. Tied ports make the nodes of a
-    // cluster tile one repeated module, and synthesis then keeps the header
-    // bits that are constant in some instances only as registers with logic.
-    parameter logic [COORD_W-1:0] TILE_X = '0,
-    parameter logic [COORD_W-1:0] TILE_Y = '0
-) (
+(
     input logic clk,
     input logic rst_n,
+
+    // Tile coordinates, tied to constants by the cluster tile
+    input logic [COORD_W-1:0] tile_x,
+    input logic [COORD_W-1:0] tile_y,
 
     // Hub side
     input  fz_flit_t hub_node_flit,
@@ -377,12 +375,11 @@ module fz_node
   );
 
   // Responses
-  fz_node_resp #(
-      .TILE_X(TILE_X),
-      .TILE_Y(TILE_Y)
-  ) u_resp (
+  fz_node_resp u_resp (
       .clk                    (gated_clk),
       .rst_n                  (rst_n),
+      .tile_x                 (tile_x),
+      .tile_y                 (tile_y),
       .node_hub_flit          (node_hub_flit),
       .hub_node_ready         (hub_node_ready),
       .compare_resp_valid     (compare_resp_valid),

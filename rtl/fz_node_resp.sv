@@ -2,12 +2,13 @@
 
 module fz_node_resp
   import fz_pkg::*;
-#(
-    parameter logic [COORD_W-1:0] TILE_X = '0,
-    parameter logic [COORD_W-1:0] TILE_Y = '0
-) (
+(
     input logic clk,
     input logic rst_n,
+
+    // Source address of every response
+    input logic [COORD_W-1:0] tile_x,
+    input logic [COORD_W-1:0] tile_y,
 
     // Hub side
     output fz_flit_t node_hub_flit,
@@ -110,8 +111,8 @@ module fz_node_resp
       field_d.subtype = RESP_PAUSED;
       length_d = 3'd0;
     end
-    address_d.tx = TILE_X;
-    address_d.ty = TILE_Y;
+    address_d.tx = tile_x;
+    address_d.ty = tile_y;
     address_d.field = field_d;
     header_d.pkt_class = CLASS_RESPONSE;
     header_d.length = length_d;

@@ -3,21 +3,20 @@
 module fz_node
   import fz_pkg::*;
   import tb_mesh_pkg::*;
-#(
-  parameter logic [COORD_W-1:0] TILE_X = '0,
-  parameter logic [COORD_W-1:0] TILE_Y = '0
-) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  fz_flit_t     hub_node_flit,
-  output logic         node_hub_ready,
-  output fz_flit_t     node_hub_flit,
-  input  logic         hub_node_ready,
-  output fz_tile_ctl_t node_tile_ctl,
-  input  fz_tile_sts_t tile_node_sts
+(
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic [COORD_W-1:0] tile_x,
+  input  logic [COORD_W-1:0] tile_y,
+  input  fz_flit_t           hub_node_flit,
+  output logic               node_hub_ready,
+  output fz_flit_t           node_hub_flit,
+  input  logic               hub_node_ready,
+  output fz_tile_ctl_t       node_tile_ctl,
+  input  fz_tile_sts_t       tile_node_sts
 );
 
-  localparam int unsigned TILE = int'(TILE_Y) * TILE_GRID_DIM + int'(TILE_X);
+  int unsigned tile;
 
   logic        in_packet_q;
   logic        accept_q;
@@ -26,6 +25,7 @@ module fz_node
   mesh_packet  resp_current;
   int unsigned resp_index;
 
+  assign tile = int'(tile_y) * TILE_GRID_DIM + int'(tile_x);
   assign node_tile_ctl = '0;
   assign node_hub_ready = in_packet_q || accept_q;
 
@@ -38,24 +38,24 @@ module fz_node
     checks++;
     delivered++;
     if (pkt_class <= 3'(CLASS_MC_WRITE)) begin
-      if ((expect_mcast[TILE].size() == 0) || !same_words(expect_mcast[TILE][0].words, rx_words)) begin
-        report_error($sformatf("tile %0d got an unexpected multicast packet, header %08h", TILE,
+      if ((expect_mcast[tile].size() == 0) || !same_words(expect_mcast[tile][0].words, rx_words)) begin
+        report_error($sformatf("tile %0d got an unexpected multicast packet, header %08h", tile,
                                rx_words[0]));
       end else begin
-        void'(expect_mcast[TILE].pop_front());
+        void'(expect_mcast[tile].pop_front());
       end
       return;
     end
     found = 1'b0;
-    for (int index = 0; index < expect_ucast[TILE].size(); index++) begin
-      if (!found && same_words(expect_ucast[TILE][index].words, rx_words)) begin
-        expect_ucast[TILE].delete(index);
+    for (int index = 0; index < expect_ucast[tile].size(); index++) begin
+      if (!found && same_words(expect_ucast[tile][index].words, rx_words)) begin
+        expect_ucast[tile].delete(index);
         found = 1'b1;
         break;
       end
     end
     if (!found) begin
-      report_error($sformatf("tile %0d got an unexpected unicast packet, header %08h", TILE,
+      report_error($sformatf("tile %0d got an unexpected unicast packet, header %08h", tile,
                              rx_words[0]));
     end
   endtask
@@ -74,15 +74,15 @@ module fz_node
     tag = rx_words[0][5:0];
     if (pkt_class == 3'(CLASS_UC_READ)) begin
       response = new();
-      response.words.push_back({3'(CLASS_RESPONSE), count + 3'd1, TILE_X, TILE_Y,
+      response.words.push_back({3'(CLASS_RESPONSE), count + 3'd1, tile_x, tile_y,
                                 4'(RESP_READ_DATA), addr, tag});
       for (int word = 0; word <= int'(count); word++) begin
-        response.words.push_back(standin_read_word(TILE, addr + 8'(word)));
+        response.words.push_back(standin_read_word(tile, addr + 8'(word)));
       end
       resp_queue.push_back(response);
     end else if ((pkt_class == 3'(CLASS_UC_WRITE)) && rx_words[0][17]) begin
       response = new();
-      response.words.push_back({3'(CLASS_RESPONSE), 3'd0, TILE_X, TILE_Y, 4'(RESP_WRITE_ACK),
+      response.words.push_back({3'(CLASS_RESPONSE), 3'd0, tile_x, tile_y, 4'(RESP_WRITE_ACK),
                                 addr, tag});
       resp_queue.push_back(response);
     end
@@ -99,11 +99,11 @@ module fz_node
       if (hub_node_flit.valid && node_hub_ready) begin
         if (hub_node_flit.head) begin
           if (in_packet_q) begin
-            report_error($sformatf("tile %0d got a head inside a packet", TILE));
+            report_error($sformatf("tile %0d got a head inside a packet", tile));
           end
           rx_words.delete();
         end else if (!in_packet_q) begin
-          report_error($sformatf("tile %0d got a body flit outside a packet", TILE));
+          report_error($sformatf("tile %0d got a body flit outside a packet", tile));
         end
         rx_words.push_back(hub_node_flit.data);
         if (hub_node_flit.tail) begin
@@ -129,7 +129,7 @@ module fz_node
         if (node_hub_flit.valid && hub_node_ready) begin
           resp_index++;
         end else if (resp_index != 0) begin
-          report_error($sformatf("hub refused tile %0d inside a response", TILE));
+          report_error($sformatf("hub refused tile %0d inside a response", tile));
         end
         if (resp_index == resp_current.words.size()) begin
           resp_current = null;

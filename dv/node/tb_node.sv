@@ -90,12 +90,11 @@ module tb_node;
   fz_tile_ctl_t node_tile_ctl;
   fz_tile_sts_t tile_node_sts;
 
-  fz_node #(
-    .TILE_X(TILE_X),
-    .TILE_Y(TILE_Y)
-  ) u_dut (
+  fz_node u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
+    .tile_x        (TILE_X),
+    .tile_y        (TILE_Y),
     .hub_node_flit (hub_node_flit),
     .node_hub_ready(node_hub_ready),
     .node_hub_flit (node_hub_flit),
@@ -120,12 +119,11 @@ module tb_node;
   fz_tile_ctl_t peer_tile_ctl;
   fz_tile_sts_t peer_tile_sts;
 
-  fz_node #(
-    .TILE_X(PEER_X),
-    .TILE_Y(PEER_Y)
-  ) u_peer (
+  fz_node u_peer (
     .clk           (clk),
     .rst_n         (rst_n),
+    .tile_x        (PEER_X),
+    .tile_y        (PEER_Y),
     .hub_node_flit (peer_hub_flit),
     .node_hub_ready(peer_hub_ready),
     .node_hub_flit (peer_resp_flit),
