@@ -33,13 +33,14 @@ The node is built from these modules:
    * - ``fz_node_resp``
      - response packetizer
 
-The cluster tile gives each node its tile coordinates as the parameters
-``TILE_X`` and ``TILE_Y``, which fill the source address of every response.
-Keep them as parameters. When they were input ports tied to constants, the
-nodes of a cluster tile became one repeated module, and synthesis kept the
-response header bits of the low X and Y coordinate bits as registers with
-logic in every node, including the nodes where the bit is a constant zero.
-With parameters those bits are constants in the nodes where they are zero.
+The cluster tile ties each node's ``tile_x`` and ``tile_y`` inputs to its
+tile coordinates, which fill the source address of every response. The
+coordinates are inserted into the header as it leaves the node, never
+registered. Synthesis builds the nodes of a cluster tile as one module, so a
+registered copy of the coordinates was kept as flops with logic in every node,
+also where a coordinate bit is a constant zero. The inputs stay ports, because
+the top-level testbench builds the node once as a Verilator library for all
+its instances.
 
 Packet slots
 ------------

@@ -70,6 +70,8 @@ module fz_node_resp
   fz_resp_field_t               field_d;
   logic           [        2:0] length_d;
   logic           [ FLIT_W-1:0] payload_word;
+  fz_header_t                   header_out;
+  fz_ucast_addr_t               address_out;
 
   // Pick the next response, one packet at a time
   assign request[SOURCE_FAIL] = compare_resp_valid;
@@ -111,8 +113,8 @@ module fz_node_resp
       field_d.subtype = RESP_PAUSED;
       length_d = 3'd0;
     end
-    address_d.tx = tile_x;
-    address_d.ty = tile_y;
+    address_d.tx = '0;
+    address_d.ty = '0;
     address_d.field = field_d;
     header_d.pkt_class = CLASS_RESPONSE;
     header_d.length = length_d;
@@ -161,13 +163,24 @@ module fz_node_resp
     end
   end
 
+  // Fill the source address from the tied coordinates after the register. A
+  // registered copy would be kept as flops in every node, because synthesis
+  // builds the nodes of a cluster tile as one module.
+  always_comb begin
+    header_out = fz_header_t'(header_q);
+    address_out = fz_ucast_addr_t'(header_out.addressing);
+    address_out.tx = tile_x;
+    address_out.ty = tile_y;
+    header_out.addressing = address_out;
+  end
+
   always_comb begin
     node_hub_flit = '0;
     node_hub_flit.valid = sending_q;
     node_hub_flit.vc = VC_RESP;
     node_hub_flit.head = (flit_index_q == '0);
     node_hub_flit.tail = last_flit;
-    node_hub_flit.data = (flit_index_q == '0) ? header_q : payload_word;
+    node_hub_flit.data = (flit_index_q == '0) ? header_out : payload_word;
   end
 
   // Release the source with the tail
