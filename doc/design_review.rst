@@ -25,8 +25,10 @@ First review
        8-flit cut-through multicast buffer with a 4-cycle credit loop lets a
        packet leave only every 11 cycles, so about 15% of strobes are lost.
      - high
-     - Multicast buffers hold one packet plus the credit loop (12 flits) at
-       router inputs, at the hub input and in the injection credit count.
+     - Multicast buffers hold one packet plus the credit loop at router
+       inputs, at the hub input and in the injection credit count (12 flits,
+       and 13 since credits leave each block from a register and the loop
+       takes 5 cycles).
      - ``router_mcast_rate`` (back-to-back 8-flit packets through a chain of
        routers, 512 flits in 512 cycles at every Local port), ``hub_large``
        and ``hub_small`` (512 flits in 512 cycles), and the four-type

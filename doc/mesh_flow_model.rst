@@ -107,7 +107,7 @@ properties, and a cover that is never hit fails the run:
 What the model leaves out
 -------------------------
 
-* Time. Pipeline stages, the 4-cycle credit loop and the 3-cycle hop are not
+* Time. Pipeline stages, the 5-cycle credit loop and the 3-cycle hop are not
   modelled, and neither is the one flit per cycle per input port and per
   output. Throughput is measured by the router testbench instead.
 * Depths and lengths are scaled: 2 flits for the unicast and response VCs,
