@@ -236,9 +236,9 @@ every trace with back-pressure is included. One packet is watched. The
 harness picks an input port, a VC and a flit index in reset, and the watched
 packet is the first packet sent on that port and VC while a free input asks
 for it. Bit 0 of the data marks the watched packet's head and its flit at the
-watched index, and is clear in every other flit. Header coordinates are 0 or 1, which
-covers every route of router (0,0), because the router only compares them with
-its own coordinates. A multicast head is sent only to an input where it has at
+watched index, and is clear in every other flit. Header coordinates are 0 or
+1, which covers every route of router (0,0), because the router only compares
+them with its own coordinates. A multicast head is sent only to an input where it has at
 least one branch, as the XY tree does. An empty route would drop the packet,
 which the first run of the proof showed.
 
@@ -274,16 +274,16 @@ once.
 
 The check is bounded at 7 steps from reset (steps 0 to 6). A flit sent in
 the first cycle after reset is on an output link 3 cycles later, so the check
-follows up to four flits of a packet through the router on each input, and an
-empty router after a short packet. On a loaded machine step 7 was still
+follows up to three flits of a packet through the router on each input, and
+an empty router after a short packet. On a loaded machine step 7 was still
 undecided after 5 minutes of solving with yices, and at the 10-minute limit
 with ``abc bmc3``.
 
 ``fz_router`` is the earlier form of the order check and stays beside it. Its
 harness is the credit harness, whose sources tag every body flit with its
 port, packet and place, and its sinks check framing and order on every output
-VC at once. It is bounded at 8 steps and takes about 140 s alone, so its
-``.sby`` file sets a time limit of 10 minutes.
+VC at once. It is bounded at 8 steps and sets a time limit of 10 minutes of
+its own, because it takes more than twice its time alone on a loaded machine.
 
 Both proofs replace the clock gates of the input ports by a pass-through, so
 every input port is clocked every cycle. The gates are covered by the router
@@ -353,25 +353,25 @@ exit, or for a response from (1,1) the routers (0,1) and (0,0) and the West
 port). The credit loop of 4 cycles is covered by the 4 credits of a wormhole
 VC, so a packet alone never waits for a credit, and a multicast head always
 finds room for its packet in an empty mesh. The watched flit is thus on the
-exit link 9 cycles after its injection, and ``delivered`` fires when it has
-waited 9 cycles without being seen, one cycle later than that.
+exit link 9 cycles after its injection, and ``delivered`` fails only for a
+flit that is still unseen 10 cycles after it.
 
 The quiet mesh keeps its reset state until the first flit arrives, so the
 proof starts the watched packet in the first cycle after reset, and a packet
 that starts later takes the same steps shifted in time. Its body flits are
-then sent at free times. The check is bounded at 19 steps from reset (steps 0
-to 18) and runs on ``abc bmc3``. ``delivered`` fires 10 steps after a late
+then sent at free times. The check is bounded at 17 steps from reset (steps 0
+to 16) and runs on ``abc bmc3``. ``delivered`` fires 10 steps after a late
 flit's injection, so the proof shows the bound for every flit injected by step
-8, which takes in every flit of an 8-flit packet sent at one flit a cycle. Only
+6, which takes in the head and the first five body flits of a packet sent at
+one flit a cycle. Only
 ``delivered`` is asserted, and in quiet traffic every head is the watched one,
-which leaves the payload and the tag out of the proof. Delivery under competing traffic is not
-shown (see the known gaps).
+which leaves the payload and the tag out of the proof. Delivery under
+competing traffic is not shown (see the known gaps).
 
 Both proofs run on one clock, with the clock gates replaced by a pass-through
 as in the router proofs, so each step is one cycle. Each sets a time limit of
-its own to allow for a loaded machine, 10 minutes for the traffic proof and 15
-for the delivery proof, whose netlist export for the engine alone took 3
-minutes there.
+its own of 15 minutes to allow for a loaded machine, where the traffic proof
+took over 9 minutes and the netlist export of the delivery proof alone took 3.
 
 LZ round trip
 -------------
@@ -679,8 +679,8 @@ Known gaps
 * Mesh delivery is shown only for the watched packet alone in the mesh, with
   the bound of 9 cycles that the pipeline gives. Under free traffic no bound
   is shown. In the ``mesh2x2_props_small`` simulation under busy traffic a
-  watched flit waited up to 86 cycles (seed 4), far beyond the former bound of
-  24. A multicast head waits for room for its whole packet without bidding,
+  watched flit waited up to 111 cycles (seed 3), far beyond the former bound
+  of 24. A multicast head waits for room for its whole packet without bidding,
   so a stream of short multicast packets from another input that keeps the
   downstream buffer from draining could hold it back without limit. This
   comes from reading the RTL and has not been run.

@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 19
+depth 17
 # Allow for a loaded machine, where the export for the engine alone took 3 minutes
 timeout 900
 

@@ -93,6 +93,12 @@ module fz_mesh2x2_formal
   // injectors away in the delivery proof.
   logic [ROUTERS-1:0] inject_allowed;
   logic [ROUTERS-1:0] inject_head;
+  fz_header_t [ROUTERS-1:0] inject_header;
+  fz_header_t               exit_header;
+
+  for (genvar r = 0; r < ROUTERS; r++) begin : g_header
+    assign inject_header[r] = fz_header_t'(inject_data[r]);
+  end
 
   always_comb begin
     for (int r = 0; r < ROUTERS; r++) begin
@@ -101,7 +107,7 @@ module fz_mesh2x2_formal
       inject_flit[r].vc = inject_vc[r];
       inject_flit[r].data = inject_data[r];
       inject_flit[r].head = inject_head[r];
-      inject_flit[r].tail = inject_flit[r].head ? (fz_header_t'(inject_data[r]).length == '0)
+      inject_flit[r].tail = inject_flit[r].head ? (inject_header[r].length == '0)
                                                 : (inject_left_q[r][inject_vc[r]] == 4'd1);
     end
   end
@@ -125,7 +131,7 @@ module fz_mesh2x2_formal
                                - CREDIT_W'(sent);
           if (sent) begin
             inject_left_q[r][v] <= inject_flit[r].head
-                                 ? 4'(fz_header_t'(inject_data[r]).length)
+                                 ? 4'(inject_header[r].length)
                                  : inject_left_q[r][v] - 1'b1;
           end
         end
@@ -190,11 +196,11 @@ module fz_mesh2x2_formal
   for (genvar r = 0; r < ROUTERS; r++) begin : g_watch_head
     assign inject_head[r] = (inject_left_q[r][inject_vc[r]] == '0);
     assign inject_allowed[r] = (inject_head[r] && !watch_sent_q
-                                && (fz_header_t'(inject_data[r]).stream == watch_tag))
+                                && (inject_header[r].stream == watch_tag))
                             || (watch_in_open_q && (watch_source_q == 2'(r))
                                 && (inject_vc[r] == watch_vc_q));
     assign inject_watch_head[r] = inject_flit[r].valid && inject_flit[r].head
-                               && (fz_header_t'(inject_data[r]).stream == watch_tag);
+                               && (inject_header[r].stream == watch_tag);
   end
 
   // Record the watched packet and its flit under watch at injection
@@ -245,8 +251,9 @@ module fz_mesh2x2_formal
 
   // Every head in quiet traffic is the watched one, which keeps the tag out of
   // the delivery proof
+  assign exit_header = fz_header_t'(exit_flit.data);
   assign exit_watch_head = exit_flit.valid && exit_flit.head && watch_sent_q
-                        && (quiet || (fz_header_t'(exit_flit.data).stream == watch_tag));
+                        && (quiet || (exit_header.stream == watch_tag));
   assign exit_watch_flit = exit_watch_head
                         || (watch_open_q && exit_flit.valid && (exit_flit.vc == watch_out_vc_q));
 
@@ -305,8 +312,10 @@ module fz_mesh2x2_formal
     reset_done_q <= started_q;
   end
 
+`ifdef FORMAL
   initial started_q = 1'b0;
   initial reset_done_q = 1'b0;
+`endif
 
 `ifdef FORMAL
   always @* begin

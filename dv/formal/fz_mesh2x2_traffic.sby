@@ -1,8 +1,8 @@
 [options]
 mode bmc
 depth 7
-# Allow for a loaded machine, where this proof takes over twice its time alone
-timeout 600
+# Allow for a loaded machine, where this proof took over 9 minutes
+timeout 900
 
 [engines]
 smtbmc yices

@@ -68,7 +68,9 @@ module fz_router_order_formal
     started_q <= 1'b1;
   end
 
+`ifdef FORMAL
   initial started_q = 1'b0;
+`endif
 
 `ifdef FORMAL
   always_comb begin

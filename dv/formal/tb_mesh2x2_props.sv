@@ -120,6 +120,7 @@ module tb_mesh2x2_props;
     for (int r = 0; r < ROUTERS; r++) begin
       logic [VC_W-1:0]     vc;
       logic [STREAM_W-1:0] stream;
+      fz_header_t          header;
       bit                  head;
       bit                  send;
       bit                  watch_now;
@@ -142,7 +143,7 @@ module tb_mesh2x2_props;
         vc = VC_W'($urandom_range(NUM_VCS - 1));
       end
       head = (u_mesh.inject_left_q[r][vc] == '0);
-      send = (credit_of(r, vc) != 0) && ($urandom_range(99) < (quiet ? 80 : 60));
+      send = (credit_of(r, int'(vc)) != 0) && ($urandom_range(99) < (quiet ? 80 : 60));
       stream = STREAM_W'($urandom);
       if (head) begin
         if (watch_now) begin
@@ -153,7 +154,8 @@ module tb_mesh2x2_props;
           stream = stream + 1'b1;
         end
         inject_data[r] = random_header(vc, stream);
-        if ((vc == VC_MCAST) && (credit_of(r, vc) <= int'(fz_header_t'(inject_data[r]).length))) begin
+        header = fz_header_t'(inject_data[r]);
+        if ((vc == VC_MCAST) && (credit_of(r, int'(vc)) <= int'(header.length))) begin
           send = 1'b0;
         end
       end
