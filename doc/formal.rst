@@ -442,9 +442,10 @@ Simulation twins
    * - governor proofs
      - ``fz_governor_props``
      - ``governor_props_small``
-   * - ``fz_router_credits``
+   * - ``fz_router_credits``, ``fz_router``
      - ``fz_router_link_props`` (``p_credits_exact``, ``p_buffers_exact``,
-       ``p_request_held``), and the router checker of the unit tests
+       ``p_request_held``, ``p_framing``), and the router checker of the unit
+       tests, whose testbenches also check order within each packet
      - ``mesh_props_small``, the router tests
    * - ``fz_router_order``
      - ``fz_router_order_formal`` (``p_head_once``, ``p_head_framed``,
@@ -493,7 +494,12 @@ were undecided at their 300 s limit, as they were before the RTL changes. That
 run took 1,195 s of wall time, most of it spent waiting for job slots, and
 ended with 4 passed and 3 failed. The times below are SymbiYosys's own elapsed
 times, without the wait for a job slot. The governor rows are from the second
-run and the others from the full run. Every time-out counts as a failure.
+run and the others from the full run, except the router and mesh rows. Those
+come from runs of ``make formal`` with ``FORMAL_ONLY`` set to the router and
+mesh proofs, two at a time, on the same machine under a load average of about
+40, after the watched-packet proofs were added. SymbiYosys counted 27 s,
+244 s, 142 s, 239 s and 249 s of process time for the five, in the order of
+the table. Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -542,17 +548,27 @@ run and the others from the full run. Every time-out counts as a failure.
      - k-induction, length 4
      - yices
      - PASS
-     - 14 s
+     - 39 s
    * - ``fz_router``
      - bounded, 8 steps
      - yices
      - PASS
-     - 136 s
-   * - ``fz_mesh2x2_delivery``
+     - 469 s
+   * - ``fz_router_order``
      - bounded, 7 steps
      - yices
      - PASS
-     - 126 s
+     - 149 s
+   * - ``fz_mesh2x2_traffic``
+     - bounded, 7 steps
+     - yices
+     - PASS
+     - 348 s
+   * - ``fz_mesh2x2_delivery``
+     - bounded, 17 steps, quiet traffic
+     - ``abc bmc3``
+     - PASS
+     - 339 s
    * - ``fz_lz_roundtrip``
      - bounded, 30 steps
      - yices, bitwuzla
@@ -648,6 +664,16 @@ the RTL, on the same machine:
    * - ``fz_mesh2x2_delivery``
      - the same at 16 steps, run again
      - steps 0 to 13 in 4.5 min, step 14 undecided at the 10-minute limit
+   * - ``fz_mesh2x2_delivery``
+     - as now, 16 steps, ``abc bmc3``
+     - PASS in 296 s
+   * - ``fz_mesh2x2_delivery``
+     - as now, 20 steps, ``abc bmc3``
+     - frames 0 to 18 (19 steps) within the 10-minute limit, frame 19
+       undecided
+   * - ``fz_mesh2x2_delivery``
+     - as now, 19 steps, ``abc bmc3``, in a run of five proofs
+     - frames 0 to 17 in 15 min, frame 18 undecided at the limit
 
 Known gaps
 ----------
