@@ -236,9 +236,9 @@ every trace with back-pressure is included. One packet is watched. The
 harness picks an input port, a VC and a flit index in reset, and the watched
 packet is the first packet sent on that port and VC while a free input asks
 for it. Bit 0 of the data marks the watched packet's head and its flit at the
-watched index, and is clear in every other flit. Header coordinates are 0 or 1, which
-covers every route of router (0,0), because the router only compares them with
-its own coordinates. A multicast head is sent only to an input where it has at
+watched index, and is clear in every other flit. Header coordinates are 0 or
+1, which covers every route of router (0,0), because the router only compares
+them with its own coordinates. A multicast head is sent only to an input where it has at
 least one branch, as the XY tree does. An empty route would drop the packet,
 which the first run of the proof showed.
 
@@ -274,16 +274,16 @@ once.
 
 The check is bounded at 7 steps from reset (steps 0 to 6). A flit sent in
 the first cycle after reset is on an output link 3 cycles later, so the check
-follows up to four flits of a packet through the router on each input, and an
-empty router after a short packet. On a loaded machine step 7 was still
+follows up to three flits of a packet through the router on each input, and
+an empty router after a short packet. On a loaded machine step 7 was still
 undecided after 5 minutes of solving with yices, and at the 10-minute limit
 with ``abc bmc3``.
 
 ``fz_router`` is the earlier form of the order check and stays beside it. Its
 harness is the credit harness, whose sources tag every body flit with its
 port, packet and place, and its sinks check framing and order on every output
-VC at once. It is bounded at 8 steps and takes about 140 s alone, so its
-``.sby`` file sets a time limit of 10 minutes.
+VC at once. It is bounded at 8 steps and sets a time limit of 10 minutes of
+its own, because it takes more than twice its time alone on a loaded machine.
 
 Both proofs replace the clock gates of the input ports by a pass-through, so
 every input port is clocked every cycle. The gates are covered by the router
@@ -353,25 +353,25 @@ exit, or for a response from (1,1) the routers (0,1) and (0,0) and the West
 port). The credit loop of 4 cycles is covered by the 4 credits of a wormhole
 VC, so a packet alone never waits for a credit, and a multicast head always
 finds room for its packet in an empty mesh. The watched flit is thus on the
-exit link 9 cycles after its injection, and ``delivered`` fires when it has
-waited 9 cycles without being seen, one cycle later than that.
+exit link 9 cycles after its injection, and ``delivered`` fails only for a
+flit that is still unseen 10 cycles after it.
 
 The quiet mesh keeps its reset state until the first flit arrives, so the
 proof starts the watched packet in the first cycle after reset, and a packet
 that starts later takes the same steps shifted in time. Its body flits are
-then sent at free times. The check is bounded at 19 steps from reset (steps 0
-to 18) and runs on ``abc bmc3``. ``delivered`` fires 10 steps after a late
+then sent at free times. The check is bounded at 17 steps from reset (steps 0
+to 16) and runs on ``abc bmc3``. ``delivered`` fires 10 steps after a late
 flit's injection, so the proof shows the bound for every flit injected by step
-8, which takes in every flit of an 8-flit packet sent at one flit a cycle. Only
+6, which takes in the head and the first five body flits of a packet sent at
+one flit a cycle. Only
 ``delivered`` is asserted, and in quiet traffic every head is the watched one,
-which leaves the payload and the tag out of the proof. Delivery under competing traffic is not
-shown (see the known gaps).
+which leaves the payload and the tag out of the proof. Delivery under
+competing traffic is not shown (see the known gaps).
 
 Both proofs run on one clock, with the clock gates replaced by a pass-through
 as in the router proofs, so each step is one cycle. Each sets a time limit of
-its own to allow for a loaded machine, 10 minutes for the traffic proof and 15
-for the delivery proof, whose netlist export for the engine alone took 3
-minutes there.
+its own of 15 minutes to allow for a loaded machine, where the traffic proof
+took over 9 minutes and the netlist export of the delivery proof alone took 3.
 
 LZ round trip
 -------------
@@ -442,9 +442,10 @@ Simulation twins
    * - governor proofs
      - ``fz_governor_props``
      - ``governor_props_small``
-   * - ``fz_router_credits``
+   * - ``fz_router_credits``, ``fz_router``
      - ``fz_router_link_props`` (``p_credits_exact``, ``p_buffers_exact``,
-       ``p_request_held``), and the router checker of the unit tests
+       ``p_request_held``, ``p_framing``), and the router checker of the unit
+       tests, whose testbenches also check order within each packet
      - ``mesh_props_small``, the router tests
    * - ``fz_router_order``
      - ``fz_router_order_formal`` (``p_head_once``, ``p_head_framed``,
@@ -493,7 +494,12 @@ were undecided at their 300 s limit, as they were before the RTL changes. That
 run took 1,195 s of wall time, most of it spent waiting for job slots, and
 ended with 4 passed and 3 failed. The times below are SymbiYosys's own elapsed
 times, without the wait for a job slot. The governor rows are from the second
-run and the others from the full run. Every time-out counts as a failure.
+run and the others from the full run, except the router and mesh rows. Those
+come from runs of ``make formal`` with ``FORMAL_ONLY`` set to the router and
+mesh proofs, two at a time, on the same machine under a load average of about
+40, after the watched-packet proofs were added. SymbiYosys counted 27 s,
+244 s, 142 s, 239 s and 249 s of process time for the five, in the order of
+the table. Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -542,17 +548,27 @@ run and the others from the full run. Every time-out counts as a failure.
      - k-induction, length 4
      - yices
      - PASS
-     - 14 s
+     - 39 s
    * - ``fz_router``
      - bounded, 8 steps
      - yices
      - PASS
-     - 136 s
-   * - ``fz_mesh2x2_delivery``
+     - 469 s
+   * - ``fz_router_order``
      - bounded, 7 steps
      - yices
      - PASS
-     - 126 s
+     - 149 s
+   * - ``fz_mesh2x2_traffic``
+     - bounded, 7 steps
+     - yices
+     - PASS
+     - 348 s
+   * - ``fz_mesh2x2_delivery``
+     - bounded, 17 steps, quiet traffic
+     - ``abc bmc3``
+     - PASS
+     - 339 s
    * - ``fz_lz_roundtrip``
      - bounded, 30 steps
      - yices, bitwuzla
@@ -648,6 +664,16 @@ the RTL, on the same machine:
    * - ``fz_mesh2x2_delivery``
      - the same at 16 steps, run again
      - steps 0 to 13 in 4.5 min, step 14 undecided at the 10-minute limit
+   * - ``fz_mesh2x2_delivery``
+     - as now, 16 steps, ``abc bmc3``
+     - PASS in 296 s
+   * - ``fz_mesh2x2_delivery``
+     - as now, 20 steps, ``abc bmc3``
+     - frames 0 to 18 (19 steps) within the 10-minute limit, frame 19
+       undecided
+   * - ``fz_mesh2x2_delivery``
+     - as now, 19 steps, ``abc bmc3``, in a run of five proofs
+     - frames 0 to 17 in 15 min, frame 18 undecided at the limit
 
 Known gaps
 ----------
@@ -679,8 +705,8 @@ Known gaps
 * Mesh delivery is shown only for the watched packet alone in the mesh, with
   the bound of 9 cycles that the pipeline gives. Under free traffic no bound
   is shown. In the ``mesh2x2_props_small`` simulation under busy traffic a
-  watched flit waited up to 86 cycles (seed 4), far beyond the former bound of
-  24. A multicast head waits for room for its whole packet without bidding,
+  watched flit waited up to 111 cycles (seed 3), far beyond the former bound
+  of 24. A multicast head waits for room for its whole packet without bidding,
   so a stream of short multicast packets from another input that keeps the
   downstream buffer from draining could hold it back without limit. This
   comes from reading the RTL and has not been run.
