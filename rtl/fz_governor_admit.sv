@@ -53,7 +53,7 @@ module fz_governor_admit
   logic [STREAMS-1:0]    listed_q;
   logic [STREAMS-1:0]    tried_q;
   logic                  pick_valid_q;
-  logic [STREAM_W-1:0]   pick_stream_q;
+  logic [STREAMS-1:0]    pick_onehot_q;
 
   logic                  check_valid_q;
   logic [STREAM_W-1:0]   check_stream_q;
@@ -65,6 +65,9 @@ module fz_governor_admit
   logic [STREAMS-1:0]    weight_fit;
   logic                  pick_found;
   logic [STREAM_W-1:0]   pick_stream;
+  logic                  pick_listed;
+  logic [BUDGET_W-1:0]   pick_weight;
+  logic                  pick_aged;
   logic [NUM_TILES-1:0]  pick_set;
   fz_mcast_addr_t        pick_addr;
   logic                  remove_q;
@@ -89,20 +92,30 @@ module fz_governor_admit
 
   // Examine the oldest listed stream not yet tried in this round. A stream that does not fit
   // by weight is left out unless it is aged, because an aged stream must be seen to block.
+  // A candidate always has an oldest one, because the age matrix orders every opened stream,
+  // so the search for any candidate skips the age pick.
   assign admit_age_candidate = listed_q & ~tried & (weight_fit | gov_aged);
-  assign pick_found = (age_admit_pick != '0);
+  assign pick_found = (admit_age_candidate != '0);
 
+  // Read the picked stream by its one-hot, so the pick reaches a register without an encoder
   always_comb begin
     pick_stream = '0;
+    pick_listed = 1'b0;
+    pick_weight = '0;
+    pick_aged = 1'b0;
+    pick_addr = '0;
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (age_admit_pick[stream]) begin
+      if (pick_onehot_q[stream]) begin
         pick_stream |= STREAM_W'(stream);
       end
+      pick_listed |= pick_onehot_q[stream] && listed_q[stream];
+      pick_weight |= gov_weight[stream] & {BUDGET_W{pick_onehot_q[stream]}};
+      pick_aged |= pick_onehot_q[stream] && gov_aged[stream];
+      pick_addr |= gov_addr[stream] & {$bits(fz_mcast_addr_t){pick_onehot_q[stream]}};
     end
   end
 
   // Tile set of the picked stream
-  assign pick_addr = gov_addr[pick_stream_q];
 
   always_comb begin
     for (int tile = 0; tile < NUM_TILES; tile++) begin
@@ -172,18 +185,18 @@ module fz_governor_admit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
-      pick_stream_q <= '0;
+      pick_onehot_q <= '0;
       check_valid_q <= 1'b0;
       check_stream_q <= '0;
       check_weight_q <= '0;
       check_aged_q <= 1'b0;
     end else begin
       pick_valid_q <= pick_found && !remove && !block && !gov_release_valid;
-      pick_stream_q <= pick_stream;
-      check_valid_q <= pick_valid_q && !remove && !block && listed_q[pick_stream_q];
-      check_stream_q <= pick_stream_q;
-      check_weight_q <= gov_weight[pick_stream_q];
-      check_aged_q <= gov_aged[pick_stream_q];
+      pick_onehot_q <= age_admit_pick;
+      check_valid_q <= pick_valid_q && !remove && !block && pick_listed;
+      check_stream_q <= pick_stream;
+      check_weight_q <= pick_weight;
+      check_aged_q <= pick_aged;
     end
   end
 

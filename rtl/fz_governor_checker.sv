@@ -23,6 +23,7 @@ module fz_governor_checker
   input logic [STREAMS-1:0]    listed_q,
   input logic [STREAM_W-1:0]   admit_stream,
   input logic [STREAMS-1:0]    age_admit_pick,
+  input logic [STREAMS-1:0]    admit_age_candidate,
   input logic                  dist_gov_repair_done,
   input fz_reg_req_t           regs_gov_req,
   input fz_reg_rsp_t           gov_regs_rsp
@@ -73,6 +74,10 @@ module fz_governor_checker
   a_pick_one: assert property (@(posedge clk) disable iff (!rst_n)
     $onehot0(age_admit_pick));
 
+  // Any candidate has an oldest one, which the walk takes as found without the age pick
+  a_candidate_picked: assert property (@(posedge clk) disable iff (!rst_n)
+    (admit_age_candidate != '0) == (age_admit_pick != '0));
+
   // Register window answers once per request
   a_tile_answer: assert property (@(posedge clk) disable iff (!rst_n)
     gov_regs_rsp.ready |=> !gov_regs_rsp.ready);
@@ -100,6 +105,7 @@ bind fz_governor fz_governor_checker u_checker (
   .listed_q             (u_admit.listed_q),
   .admit_stream         (admit_stream),
   .age_admit_pick       (age_admit_pick),
+  .admit_age_candidate  (admit_age_candidate),
   .dist_gov_repair_done (dist_gov_repair_done),
   .regs_gov_req         (regs_gov_req),
   .gov_regs_rsp         (gov_regs_rsp)

@@ -53,30 +53,27 @@ module fz_governor_release
     return weight;
   endfunction
 
-  logic                 complete_pick_valid_q;
-  logic [STREAM_W-1:0]  complete_pick_stream_q;
-  logic [STREAMS-1:0]   complete_pick_onehot_q;
-  logic [BUDGET_W-1:0]  complete_pick_weight_q;
-  logic                 clear_pick_valid_q;
-  logic [STREAM_W-1:0]  clear_pick_stream_q;
-  logic [STREAMS-1:0]   clear_pick_onehot_q;
-  logic [BUDGET_W-1:0]  clear_pick_weight_q;
+  logic                 release_valid_q;
+  logic [STREAM_W-1:0]  release_stream_q;
+  logic [STREAMS-1:0]   release_onehot_q;
+  logic [BUDGET_W-1:0]  release_weight_q;
+  logic                 release_by_clear_q;
   logic [STREAMS-1:0]   release_hit;
   logic [STREAMS-1:0]   complete_ready;
   logic [STREAMS-1:0]   complete_first;
-  logic                 release_by_clear;
+  logic                 complete_found;
   logic                 clear_pending_q;
   logic [STREAM_W-1:0]  clear_stream_q;
   logic                 clear_ready;
 
-  assign release_hit = release_onehot & {STREAMS{release_valid}};
+  assign release_hit = release_onehot_q & {STREAMS{release_valid_q}};
 
-  // Find the streams with every done response in. The lowest stream number is picked a cycle
-  // ahead with its weight, so the release that follows reaches the totals from registers.
+  // Find the streams with every done response in, lowest stream number first
   assign complete_ready = gov_done_none
                         & (((gov_admitted | gov_pausing | gov_paused) & gov_end_injected)
                            | (gov_error & gov_held))
                         & ~release_hit;
+  assign complete_found = (complete_ready != '0);
 
   always_comb begin
     complete_first = '0;
@@ -88,40 +85,41 @@ module fz_governor_release
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      complete_pick_valid_q <= 1'b0;
-      complete_pick_stream_q <= '0;
-      complete_pick_onehot_q <= '0;
-      complete_pick_weight_q <= '0;
-    end else begin
-      complete_pick_valid_q <= (complete_ready != '0);
-      complete_pick_stream_q <= encode(complete_first);
-      complete_pick_onehot_q <= complete_first;
-      complete_pick_weight_q <= pick_weight(complete_first, gov_weight);
-    end
-  end
-
-  // Release by a write of 0 to the state word when no finished stream is picked. The pick
-  // is made a cycle ahead as well, and nothing can release or reopen the stream in between,
-  // because it stays in error and held.
+  // Release by a write of 0 to the state word when no finished stream is found. Nothing can
+  // release or reopen the stream before the release applies, because it stays in error and
+  // held.
   assign clear_ready = clear_pending_q && !stats_gov_clear_valid
                     && gov_error[clear_stream_q] && gov_held[clear_stream_q]
-                    && !release_hit[clear_stream_q] && (complete_ready == '0);
+                    && !release_hit[clear_stream_q] && !complete_found;
 
+  // Pick the release a cycle ahead with its weight, so that it reaches the totals and the
+  // state table from registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clear_pick_valid_q <= 1'b0;
-      clear_pick_stream_q <= '0;
-      clear_pick_onehot_q <= '0;
-      clear_pick_weight_q <= '0;
+      release_valid_q <= 1'b0;
+      release_by_clear_q <= 1'b0;
+      release_stream_q <= '0;
+      release_onehot_q <= '0;
+      release_weight_q <= '0;
     end else begin
-      clear_pick_valid_q <= clear_ready;
-      clear_pick_stream_q <= clear_stream_q;
-      clear_pick_onehot_q <= STREAMS'(1) << clear_stream_q;
-      clear_pick_weight_q <= gov_weight[clear_stream_q];
+      release_valid_q <= complete_found || clear_ready;
+      release_by_clear_q <= clear_ready;
+      if (clear_ready) begin
+        release_stream_q <= clear_stream_q;
+        release_onehot_q <= STREAMS'(1) << clear_stream_q;
+        release_weight_q <= gov_weight[clear_stream_q];
+      end else begin
+        release_stream_q <= encode(complete_first);
+        release_onehot_q <= complete_first;
+        release_weight_q <= pick_weight(complete_first, gov_weight);
+      end
     end
   end
+
+  assign release_valid = release_valid_q;
+  assign release_stream = release_stream_q;
+  assign release_onehot = release_onehot_q;
+  assign release_weight = release_weight_q;
 
   // Keep the clear request until its release or until the stream leaves its hold
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,19 +129,10 @@ module fz_governor_release
     end else if (stats_gov_clear_valid) begin
       clear_pending_q <= 1'b1;
       clear_stream_q <= stats_gov_clear_stream;
-    end else if ((release_by_clear && (clear_pick_stream_q == clear_stream_q))
+    end else if ((release_by_clear_q && (release_stream_q == clear_stream_q))
                  || !gov_held[clear_stream_q]) begin
       clear_pending_q <= 1'b0;
     end
-  end
-
-  // Select the release of this cycle
-  always_comb begin
-    release_valid = complete_pick_valid_q || clear_pick_valid_q;
-    release_by_clear = !complete_pick_valid_q && clear_pick_valid_q;
-    release_stream = release_by_clear ? clear_pick_stream_q : complete_pick_stream_q;
-    release_onehot = release_by_clear ? clear_pick_onehot_q : complete_pick_onehot_q;
-    release_weight = release_by_clear ? clear_pick_weight_q : complete_pick_weight_q;
   end
 
   // Class of the released stream, from its registered one-hot rather than a read of the

@@ -12,8 +12,9 @@ module fz_governor_release_checker
   input logic [STREAMS-1:0]  release_onehot,
   input logic                release_charged,
   input logic                release_pausing,
-  input logic                complete_pick_valid_q,
-  input logic                clear_pick_valid_q
+  input logic                release_by_clear_q,
+  input logic [STREAMS-1:0]  gov_error,
+  input logic [STREAMS-1:0]  gov_held
 );
 
   // The released stream's one-hot matches its number
@@ -24,9 +25,9 @@ module fz_governor_release_checker
   a_release_class: assert property (@(posedge clk) disable iff (!rst_n)
     release_valid |-> !(release_charged && release_pausing));
 
-  // A clear is picked only when no finished stream is
-  a_clear_alone: assert property (@(posedge clk) disable iff (!rst_n)
-    clear_pick_valid_q |-> !complete_pick_valid_q);
+  // A release by a state word write finds its stream still in error and held
+  a_clear_held: assert property (@(posedge clk) disable iff (!rst_n)
+    release_valid && release_by_clear_q |-> gov_error[release_stream] && gov_held[release_stream]);
 
 endmodule
 
@@ -38,8 +39,9 @@ bind fz_governor_release fz_governor_release_checker u_checker (
   .release_onehot       (release_onehot),
   .release_charged      (release_charged),
   .release_pausing      (release_pausing),
-  .complete_pick_valid_q(complete_pick_valid_q),
-  .clear_pick_valid_q   (clear_pick_valid_q)
+  .release_by_clear_q   (release_by_clear_q),
+  .gov_error            (gov_error),
+  .gov_held             (gov_held)
 );
 
 `endif

@@ -42,70 +42,73 @@ module fz_governor_totals
   output logic [STREAMS-1:0]               weight_ok_q
 );
 
-  localparam int unsigned TOTAL_W = BUDGET_W + 2;
+  localparam int unsigned TOTAL_W = BUDGET_W + 1;
 
   logic [BUDGET_W:0]    pausing_q;
-  logic [TOTAL_W-1:0]   charged_add;
-  logic [TOTAL_W-1:0]   charged_sub;
-  logic [TOTAL_W-1:0]   pausing_add;
-  logic [TOTAL_W-1:0]   pausing_sub;
-  logic [TOTAL_W-1:0]   total_add;
-  logic [TOTAL_W-1:0]   total_sub;
-  logic [TOTAL_W-1:0]   total_next;
-  logic [TOTAL_W-1:0]   charged_next;
-  logic [BUDGET_W:0]    total_admitted;
-  logic [BUDGET_W:0]    charged_admitted;
+  logic [TOTAL_W-1:0]   release_charged_weight;
+  logic [TOTAL_W-1:0]   release_pausing_weight;
+  logic [TOTAL_W-1:0]   timeout_move;
+  logic [TOTAL_W-1:0]   charged_kept;
+  logic [TOTAL_W-1:0]   charged_paused;
+  logic [TOTAL_W-1:0]   charged_resumed;
+  logic [TOTAL_W-1:0]   charged_admitted;
+  logic [TOTAL_W-1:0]   pausing_kept;
+  logic [TOTAL_W-1:0]   pausing_added;
+  logic [TOTAL_W-1:0]   pausing_left;
+  logic [TOTAL_W-1:0]   pausing_both;
+  logic [TOTAL_W-1:0]   total_kept;
+  logic [TOTAL_W-1:0]   total_resumed;
+  logic [TOTAL_W-1:0]   total_admitted;
+  logic [TOTAL_W-1:0]   total_kept_paused;
+  logic [TOTAL_W-1:0]   total_resumed_paused;
+  logic [TOTAL_W-1:0]   total_admitted_paused;
   logic [BUDGET_W-1:0]  live_next;
   logic                 live_update;
 
-  // Collect the changes of this cycle. Admitted and error streams that hold their tiles are
-  // charged, pausing streams are counted apart, and the total holds both.
-  always_comb begin
-    charged_add = '0;
-    charged_sub = '0;
-    pausing_add = '0;
-    pausing_sub = '0;
-    total_add = '0;
-    total_sub = '0;
-    if (resume_apply) begin
-      charged_add += TOTAL_W'(resume_weight);
-      total_add += TOTAL_W'(resume_weight);
-    end
-    if (pause_apply) begin
-      charged_sub += TOTAL_W'(pause_weight);
-      pausing_add += TOTAL_W'(pause_weight);
-    end
-    if (paused_apply) begin
-      pausing_sub += TOTAL_W'(paused_weight);
-      total_sub += TOTAL_W'(paused_weight);
-    end
-    if (timeout_valid && timeout_pausing) begin
-      charged_add += TOTAL_W'(timeout_weight);
-      pausing_sub += TOTAL_W'(timeout_weight);
-    end
-    if (release_valid) begin
-      if (release_charged) begin
-        charged_sub += TOTAL_W'(release_weight);
-        total_sub += TOTAL_W'(release_weight);
-      end else if (release_pausing) begin
-        pausing_sub += TOTAL_W'(release_weight);
-        total_sub += TOTAL_W'(release_weight);
-      end
-    end
-  end
+  // Take the changes that registers decide. A release leaves the total of its class, and a
+  // timeout while pausing moves the stream back to the charged total.
+  assign release_charged_weight = (release_valid && release_charged) ? TOTAL_W'(release_weight) : '0;
+  assign release_pausing_weight = (release_valid && release_pausing) ? TOTAL_W'(release_weight) : '0;
+  assign timeout_move = (timeout_valid && timeout_pausing) ? TOTAL_W'(timeout_weight) : '0;
 
-  // Add an admission's weight beside the other changes and select at the end, because the
-  // admission decision itself needs most of the cycle
-  assign total_next = TOTAL_W'(total_q) + total_add - total_sub;
-  assign charged_next = TOTAL_W'(charged_q) + charged_add - charged_sub;
-  assign total_admitted = (BUDGET_W + 1)'(total_next + TOTAL_W'(admit_weight));
-  assign charged_admitted = (BUDGET_W + 1)'(charged_next + TOTAL_W'(admit_weight));
+  // Add every outcome of the pause, paused, resume and admission decisions beside each other
+  // and select at the end, because those decisions need most of the cycle. A pause, a resume
+  // and an admission never meet in one cycle: a pause needs a pending decrease and a resume
+  // a paused stream that waits, and either holds admission.
+  assign charged_kept = TOTAL_W'(charged_q) + timeout_move - release_charged_weight;
+  assign charged_paused = TOTAL_W'(charged_q) + timeout_move - release_charged_weight
+                        - TOTAL_W'(pause_weight);
+  assign charged_resumed = TOTAL_W'(charged_q) + timeout_move - release_charged_weight
+                         + TOTAL_W'(resume_weight);
+  assign charged_admitted = TOTAL_W'(charged_q) + timeout_move - release_charged_weight
+                          + TOTAL_W'(admit_weight);
 
-  assign pausing_weight = pausing_q[BUDGET_W-1:0];
+  assign pausing_kept = TOTAL_W'(pausing_q) - timeout_move - release_pausing_weight;
+  assign pausing_added = TOTAL_W'(pausing_q) - timeout_move - release_pausing_weight
+                       + TOTAL_W'(pause_weight);
+  assign pausing_left = TOTAL_W'(pausing_q) - timeout_move - release_pausing_weight
+                      - TOTAL_W'(paused_weight);
+  assign pausing_both = TOTAL_W'(pausing_q) - timeout_move - release_pausing_weight
+                      + TOTAL_W'(pause_weight) - TOTAL_W'(paused_weight);
+
+  assign total_kept = TOTAL_W'(total_q) - release_charged_weight - release_pausing_weight;
+  assign total_resumed = TOTAL_W'(total_q) - release_charged_weight - release_pausing_weight
+                       + TOTAL_W'(resume_weight);
+  assign total_admitted = TOTAL_W'(total_q) - release_charged_weight - release_pausing_weight
+                        + TOTAL_W'(admit_weight);
+  assign total_kept_paused = TOTAL_W'(total_q) - release_charged_weight - release_pausing_weight
+                           - TOTAL_W'(paused_weight);
+  assign total_resumed_paused = TOTAL_W'(total_q) - release_charged_weight
+                              - release_pausing_weight + TOTAL_W'(resume_weight)
+                              - TOTAL_W'(paused_weight);
+  assign total_admitted_paused = TOTAL_W'(total_q) - release_charged_weight
+                               - release_pausing_weight + TOTAL_W'(admit_weight)
+                               - TOTAL_W'(paused_weight);
 
   // Follow a raised target at once and a lower one once the totals fit
   assign live_update = !budget_pending_q || (total_q <= (BUDGET_W + 1)'(target_q));
   assign live_next = live_update ? target_q : live_q;
+  assign pausing_weight = pausing_q[BUDGET_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,9 +117,34 @@ module fz_governor_totals
       total_q <= '0;
       live_q <= '0;
     end else begin
-      total_q <= admit_valid ? total_admitted : total_next[BUDGET_W:0];
-      charged_q <= admit_valid ? charged_admitted : charged_next[BUDGET_W:0];
-      pausing_q <= (BUDGET_W + 1)'(TOTAL_W'(pausing_q) + pausing_add - pausing_sub);
+      // Select the charged total
+      if (pause_apply) begin
+        charged_q <= charged_paused;
+      end else if (resume_apply) begin
+        charged_q <= charged_resumed;
+      end else if (admit_valid) begin
+        charged_q <= charged_admitted;
+      end else begin
+        charged_q <= charged_kept;
+      end
+
+      // Select the pausing total
+      case ({pause_apply, paused_apply})
+        2'b10: pausing_q <= pausing_added;
+        2'b01: pausing_q <= pausing_left;
+        2'b11: pausing_q <= pausing_both;
+        default: pausing_q <= pausing_kept;
+      endcase
+
+      // Select the total of both
+      if (resume_apply) begin
+        total_q <= paused_apply ? total_resumed_paused : total_resumed;
+      end else if (admit_valid) begin
+        total_q <= paused_apply ? total_admitted_paused : total_admitted;
+      end else begin
+        total_q <= paused_apply ? total_kept_paused : total_kept;
+      end
+
       if (live_update) begin
         live_q <= target_q;
       end

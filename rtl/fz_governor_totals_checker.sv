@@ -14,7 +14,10 @@ module fz_governor_totals_checker
   input logic [BUDGET_W-1:0]              target_q,
   input logic                             budget_pending_q,
   input logic [STREAMS-1:0]               weight_ok_q,
-  input logic [STREAMS-1:0][BUDGET_W-1:0] gov_weight
+  input logic [STREAMS-1:0][BUDGET_W-1:0] gov_weight,
+  input logic                             pause_apply,
+  input logic                             resume_apply,
+  input logic                             admit_valid
 );
 
   // Admitted and pausing totals within the live budget, and the total their sum
@@ -31,6 +34,11 @@ module fz_governor_totals_checker
       weight_ok_q[stream] == (gov_weight[stream] <= live_q));
   end
 
+  // At most one of a pause, a resume and an admission per cycle, which the total selects
+  // rely on
+  a_one_change: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({pause_apply, resume_apply, admit_valid}));
+
 endmodule
 
 bind fz_governor_totals fz_governor_totals_checker u_checker (
@@ -43,7 +51,10 @@ bind fz_governor_totals fz_governor_totals_checker u_checker (
   .target_q        (target_q),
   .budget_pending_q(budget_pending_q),
   .weight_ok_q     (weight_ok_q),
-  .gov_weight      (gov_weight)
+  .gov_weight      (gov_weight),
+  .pause_apply     (pause_apply),
+  .resume_apply    (resume_apply),
+  .admit_valid     (admit_valid)
 );
 
 `endif
