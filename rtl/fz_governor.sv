@@ -144,6 +144,8 @@ module fz_governor
   logic                           release_charged;
   logic                           release_pausing;
   logic                           release_error;
+  logic                           release_next_valid;
+  logic [STREAMS-1:0]             release_next_onehot;
 
   logic [STREAMS-1:0]             pause_candidate;
   logic [STREAMS-1:0]             pause_youngest;
@@ -364,28 +366,30 @@ module fz_governor
     .release_weight        (release_weight),
     .release_charged       (release_charged),
     .release_pausing       (release_pausing),
-    .release_error         (release_error)
+    .release_error         (release_error),
+    .release_next_valid    (release_next_valid),
+    .release_next_onehot   (release_next_onehot)
   );
 
   // Completion timeout
   fz_governor_timeout u_timeout (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .regs_gov_timeout  (regs_ctrl_cfg.stream_timeout),
-    .gov_admitted      (admitted),
-    .gov_pausing       (pausing),
-    .gov_end_injected  (end_injected_q),
-    .gov_now           (now_q),
-    .gov_end_stamp     (end_stamp_q),
-    .gov_weight        (weight_q),
-    .gov_touched       (touched),
-    .gov_release_valid (release_valid),
-    .gov_release_onehot(release_onehot),
-    .timeout_valid     (timeout_valid),
-    .timeout_stream    (timeout_stream),
-    .timeout_pausing   (timeout_pausing),
-    .scan_onehot_q     (scan_onehot_q),
-    .scan_weight_q     (scan_weight_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .regs_gov_timeout       (regs_ctrl_cfg.stream_timeout),
+    .gov_admitted           (admitted),
+    .gov_pausing            (pausing),
+    .gov_end_injected       (end_injected_q),
+    .gov_now                (now_q),
+    .gov_end_stamp          (end_stamp_q),
+    .gov_weight             (weight_q),
+    .gov_touched            (touched),
+    .gov_release_next_valid (release_next_valid),
+    .gov_release_next_onehot(release_next_onehot),
+    .timeout_valid          (timeout_valid),
+    .timeout_stream         (timeout_stream),
+    .timeout_pausing        (timeout_pausing),
+    .scan_onehot_q          (scan_onehot_q),
+    .scan_weight_q          (scan_weight_q)
   );
 
   // Streams whose state an event of this cycle may move, left to the next scan

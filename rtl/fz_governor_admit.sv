@@ -51,7 +51,8 @@ module fz_governor_admit
 );
 
   logic [STREAMS-1:0]    listed_q;
-  logic [STREAMS-1:0]    tried_q;
+  logic [STREAMS-1:0]    tried_before_q;
+  logic                  release_q;
   logic                  pick_valid_q;
   logic [STREAMS-1:0]    pick_onehot_q;
 
@@ -74,6 +75,7 @@ module fz_governor_admit
   logic                  block_q;
   logic                  empty_q;
   logic                  round_over;
+  logic [STREAMS-1:0]    tried_so_far;
   logic [STREAMS-1:0]    tried;
   logic                  remove;
   logic                  conflict;
@@ -156,13 +158,18 @@ module fz_governor_admit
   // streams through registered flags in the next cycle, which gives the same candidates as
   // clearing the register and keeps these decisions off the 64 flops.
   assign round_over = remove_q || block_q || empty_q;
-  assign tried = round_over ? '0 : tried_q;
+  assign tried = round_over ? '0 : tried_so_far;
+
+  // Add the pick of the previous cycle from its own register, so the age pick does not reach
+  // the tried streams in the cycle it is made. A release of that cycle cleared them.
+  assign tried_so_far = tried_before_q | (pick_onehot_q & {STREAMS{!release_q}});
 
   // Listed streams and the streams tried in this round
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       listed_q <= '0;
-      tried_q <= '0;
+      tried_before_q <= '0;
+      release_q <= 1'b0;
       remove_q <= 1'b0;
       block_q <= 1'b0;
       empty_q <= 1'b0;
@@ -177,7 +184,8 @@ module fz_governor_admit
           listed_q[stream] <= 1'b0;
         end
       end
-      tried_q <= gov_release_valid ? '0 : (tried | age_admit_pick);
+      tried_before_q <= gov_release_valid ? '0 : tried;
+      release_q <= gov_release_valid;
     end
   end
 

@@ -27,7 +27,11 @@ module fz_governor_release
   output logic [BUDGET_W-1:0]              release_weight,
   output logic                             release_charged,
   output logic                             release_pausing,
-  output logic                             release_error
+  output logic                             release_error,
+
+  // Release of the next cycle, for the completion timeout
+  output logic                             release_next_valid,
+  output logic [STREAMS-1:0]               release_next_onehot
 );
 
   // Convert a one-hot to a stream number
@@ -102,19 +106,21 @@ module fz_governor_release
       release_onehot_q <= '0;
       release_weight_q <= '0;
     end else begin
-      release_valid_q <= complete_found || clear_ready;
+      release_valid_q <= release_next_valid;
       release_by_clear_q <= clear_ready;
+      release_onehot_q <= release_next_onehot;
       if (clear_ready) begin
         release_stream_q <= clear_stream_q;
-        release_onehot_q <= STREAMS'(1) << clear_stream_q;
         release_weight_q <= gov_weight[clear_stream_q];
       end else begin
         release_stream_q <= encode(complete_first);
-        release_onehot_q <= complete_first;
         release_weight_q <= pick_weight(complete_first, gov_weight);
       end
     end
   end
+
+  assign release_next_valid = complete_found || clear_ready;
+  assign release_next_onehot = clear_ready ? STREAMS'(1) << clear_stream_q : complete_first;
 
   assign release_valid = release_valid_q;
   assign release_stream = release_stream_q;

@@ -20,9 +20,9 @@ module fz_governor_timeout
   // Streams that an event of this cycle may move
   input  logic [STREAMS-1:0]               gov_touched,
 
-  // Release of this cycle
-  input  logic                             gov_release_valid,
-  input  logic [STREAMS-1:0]               gov_release_onehot,
+  // Release of the next cycle
+  input  logic                             gov_release_next_valid,
+  input  logic [STREAMS-1:0]               gov_release_next_onehot,
 
   // Timed-out stream
   output logic                             timeout_valid,
@@ -47,6 +47,7 @@ module fz_governor_timeout
   logic                   scan_eligible_q;
   logic                   scan_pausing_q;
   logic                   scan_touched;
+  logic                   scan_released;
 
   // Scan one stream per cycle. The age subtract and the compare are split into 16-bit
   // halves over two stages each to keep the carry chains short.
@@ -103,7 +104,7 @@ module fz_governor_timeout
       scan_weight_q <= gov_weight[scan_stream_q[3]];
       scan_eligible_q <= ((gov_admitted[scan_stream_q[3]] && gov_end_injected[scan_stream_q[3]])
                           || gov_pausing[scan_stream_q[3]])
-                      && !scan_touched;
+                      && !scan_touched && !scan_released;
       scan_pausing_q <= gov_pausing[scan_stream_q[3]];
     end
   end
@@ -114,10 +115,12 @@ module fz_governor_timeout
   // the apply decisions come late in the cycle.
   assign scan_touched = gov_touched[scan_stream_q[3]];
 
-  // Decide a timeout from registers, apart from the stream's own release in this cycle
+  // Leave out a stream that is released in the cycle of its timeout. The release is picked a
+  // cycle ahead, so it is checked at the join and the timeout comes from registers alone.
+  assign scan_released = gov_release_next_valid && gov_release_next_onehot[scan_stream_q[3]];
+
   assign timeout_stream = scan_stream_q[4];
   assign timeout_pausing = scan_pausing_q;
-  assign timeout_valid = scan_valid_q[4] && scan_eligible_q
-                      && !(gov_release_valid && ((gov_release_onehot & scan_onehot_q) != '0));
+  assign timeout_valid = scan_valid_q[4] && scan_eligible_q;
 
 endmodule

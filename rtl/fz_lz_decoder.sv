@@ -55,6 +55,7 @@ module fz_lz_decoder
   logic [DISTANCE_W-1:0] copy_distance_q;
   logic [BYTE_COUNT_W-1:0] position_q;
   logic [BYTE_COUNT_W-1:0] remain_q;
+  logic remain_some_q;
   logic out_valid_q;
   logic [2:0] out_count_q;
   logic [31:0] out_data_q;
@@ -134,9 +135,11 @@ module fz_lz_decoder
     end
   end
 
-  // Execute a literal in one cycle and a match at up to four bytes a cycle
+  // Execute a literal in one cycle and a match at up to four bytes a cycle. Whether bytes
+  // remain is kept in a flop of its own, because the token take and the buffer shift wait on
+  // it.
   assign stall = out_valid_q && !out_ready;
-  assign execute_take = !stall && !copy_active_q && token_valid_q && (remain_q != '0);
+  assign execute_take = !stall && !copy_active_q && token_valid_q && remain_some_q;
   assign emit = !stall && (copy_active_q || execute_take);
   assign match_length = (BYTE_COUNT_W'(token_q.length) > remain_q) ? LENGTH_W'(remain_q)
                                                                   : token_q.length;
@@ -195,16 +198,19 @@ module fz_lz_decoder
       copy_distance_q <= '0;
       position_q <= '0;
       remain_q <= '0;
+      remain_some_q <= 1'b0;
     end else if (start) begin
       copy_active_q <= 1'b0;
       position_q <= '0;
       remain_q <= start_bytes;
+      remain_some_q <= (start_bytes != '0);
     end else if (emit) begin
       copy_active_q <= (emit_length > LENGTH_W'(emit_count)) && (copy_active_q || token_q.is_match);
       copy_left_q <= emit_length - LENGTH_W'(emit_count);
       copy_distance_q <= emit_distance;
       position_q <= position_q + BYTE_COUNT_W'(emit_count);
       remain_q <= remain_q - BYTE_COUNT_W'(emit_count);
+      remain_some_q <= (remain_q != BYTE_COUNT_W'(emit_count));
     end
   end
 
@@ -241,6 +247,6 @@ module fz_lz_decoder
   assign out_valid = out_valid_q;
   assign out_count = out_count_q;
   assign out_data = out_data_q;
-  assign busy = (remain_q != '0) || out_valid_q;
+  assign busy = remain_some_q || out_valid_q;
 
 endmodule

@@ -11,7 +11,9 @@ module fz_lz_decoder_checker (
   input logic        out_ready,
   input logic [2:0]  out_count,
   input logic [31:0] out_data,
-  input logic        busy
+  input logic        busy,
+  input logic        remain_some_q,
+  input logic        remain_any
 );
 
   // Decoded bytes hold until taken, one to four at a time
@@ -26,6 +28,10 @@ module fz_lz_decoder_checker (
   a_busy_output: assert property (@(posedge clk) disable iff (!rst_n)
     out_valid |-> busy);
 
+  // The flop for bytes left follows the byte count
+  a_remain_some: assert property (@(posedge clk) disable iff (!rst_n)
+    remain_some_q == remain_any);
+
 endmodule
 
 bind fz_lz_decoder fz_lz_decoder_checker u_checker (
@@ -37,7 +43,9 @@ bind fz_lz_decoder fz_lz_decoder_checker u_checker (
   .out_ready (out_ready),
   .out_count (out_count),
   .out_data  (out_data),
-  .busy      (busy)
+  .busy         (busy),
+  .remain_some_q(remain_some_q),
+  .remain_any   (remain_q != '0)
 );
 
 `endif
