@@ -20,12 +20,18 @@ Running the proofs
 ------------------
 
 You run every proof with ``make formal``, which calls ``dv/formal/run.sh``.
-Each ``.sby`` file under ``dv/formal`` runs in ``build/formal/<proof>``, two at
-a time, and its log goes to ``build/formal/<proof>.out``. The script prints one
-line per proof with its verdict, its kind and depth, and its run time, then the
-wall time and a last line of the form ``N passed, N failed``. It exits non-zero
-unless every proof passed. A proof that is undecided when its time limit
-expires, a missing tool or a missing status file counts as a failure.
+Each ``.sby`` file under ``dv/formal`` is one proof. It runs in
+``build/formal/<proof>``, ``FORMAL_JOBS`` at a time, and its log goes to
+``build/formal/<proof>.out``. Every proof uses one engine, so it takes one
+core. The script prints a line for each proof as it ends, with its verdict,
+its kind and depth, its run time and the peak memory of its largest process,
+then the same lines again as a summary, the wall time and a last line of the
+form ``N passed, N failed``. It exits non-zero unless every proof passed.
+
+Only a ``PASS`` that SymbiYosys writes counts as a pass. A proof that fails,
+is undecided when its time limit expires, cannot start or writes no status is
+a failure, and so is a missing tool or a name in ``FORMAL_ONLY`` that has no
+``.sby`` file.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +40,7 @@ expires, a missing tool or a missing status file counts as a failure.
      - Default
      - Meaning
    * - ``FORMAL_TIMEOUT``
-     - 300
+     - 600
      - time limit of each proof in seconds, unless its ``.sby`` file sets a
        longer ``timeout`` in its options
    * - ``FORMAL_JOBS``
@@ -47,6 +53,9 @@ expires, a missing tool or a missing status file counts as a failure.
      - none
      - command put in front of every proof, such as a job-slot wrapper of the
        host
+
+For example, ``FORMAL_ONLY="fz_ra_cam fz_ra_cover" dv/formal/run.sh`` runs the
+two redundancy analysis proofs.
 
 Governor budget invariant
 -------------------------
@@ -91,15 +100,24 @@ in the same cycle. The budget invariant is unbounded only once all six proofs
 pass. ``fz_governor_totals_bmc`` checks every property from reset as a bounded
 check, so the budget is shown at least to its depth while a part is open.
 
+The proofs run on the governor as it is split into modules. The property
+module is bound into ``fz_governor`` and reads the stream table there, the
+totals and live budget in ``fz_governor_totals``, the release picks in
+``fz_governor_release`` and the timeout scan in ``fz_governor_timeout``. Each
+proof uses one engine.
+
 All of them run with ``FZ_PROOF`` defined on top of the small build, which
 gives the package four streams on a 2 x 2 tile grid. The governor takes every
 size from the package, so the logic is the same as in the builds, with
 narrower stream numbers, a 4-entry weight queue and a 4 x 4 age matrix. The
-budget and weight widths are those of the builds. Every invariant below is
-stated per stream or per pair of streams and follows a rule of the stream
-control chapter that is also stated per stream, so nothing in them depends on
-the number of streams. The proofs do not cover logic that only exists at the
-larger sizes, such as the wider one-hot encoders and the 64 x 64 age matrix.
+budget and weight widths are those of the builds (a 16-bit budget and 8-bit
+tile weights), because the package has no proof setting for them yet. At
+these widths the three sum parts are undecided (see the known gaps). Every
+invariant below is stated per stream or per pair of streams and follows a rule
+of the stream control chapter that is also stated per stream, so nothing in
+them depends on the number of streams. The proofs do not cover logic that only
+exists at the larger sizes, such as the wider one-hot encoders and the 64 x 64
+age matrix.
 
 The inputs are free, with these constraints from the interface:
 
@@ -297,59 +315,137 @@ the delivery bound is not shown by the proof.
 LZ round trip
 -------------
 
-``fz_lz_roundtrip`` feeds a free 12-byte message, held constant from reset
-release, into ``fz_lz_encoder`` at an 8-byte window, packs its tokens into the
-fuse bit stream and decodes that stream with ``fz_lz_decoder`` at the same
-window. Two one-expression assertions are checked:
+The round trip of ``fz_lz_encoder`` and ``fz_lz_decoder`` at an 8-byte window
+is proved for every 12-byte message of full bytes, in two parts that meet at
+the token stream. The harness ``fz_lz_roundtrip_formal`` feeds the message to
+the encoder one byte a cycle from reset release, packs each token into the
+fuse bit stream as it leaves the encoder (a literal in 9 bits, a match in 14,
+bit 0 first), and starts the decoder on the packed words once the last token
+is in. In the proofs the message is taken in the reset cycle and held, so
+every message is covered without an assumption per cycle.
+
+``fz_lz_roundtrip_encode`` checks the encoder's tokens against the message
+with the properties of ``fz_lz_token_props``, which keeps the number of
+message bytes the tokens have covered so far. It is a bounded check of depth
+22, which reaches the bound below and every token before it.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Statement
-   * - round trip
-     - once the decoder has given 12 bytes and is idle, they equal the message
-   * - bound
-     - 40 cycles after reset release the decoder has given all 12 bytes
+   * - ``p_literal``
+     - a literal equals the message byte at the current position
+   * - ``p_distance``
+     - a match reaches back at most to the first byte and at most 8 bytes
+   * - ``p_copy``
+     - every byte a match covers equals the byte its distance behind it
+   * - ``p_reach``
+     - no token covers bytes past the end of the message
+   * - ``p_last``
+     - the last-token flag is set exactly on the token that ends at byte 12
+   * - ``p_one_session``
+     - no token follows the last one
+   * - ``p_ended``
+     - the last token has been taken by 19 cycles after reset release
+   * - ``p_at_reset``
+     - until the decoder is first started or given a word, every register of
+       the decoder but its history holds its reset value
 
-The harness ``fz_lz_roundtrip_formal`` holds the message and the packing. Its
-bound checker ``fz_lz_roundtrip_checker`` states both properties as concurrent
-assertions, which the ``lz_roundtrip`` test runs on 3,000 random and periodic
-messages per seed. The longest round trip seen there is 36 cycles.
+``fz_lz_roundtrip_decode`` (harness ``fz_lz_decode_formal``) gives the
+decoder a free 128-bit stream in place of the encoder's, started in the
+first cycle after reset. The harness reads the stream one token a cycle and
+assumes that every token meets the four token properties above for a free
+12-byte message, that the tokens end at byte 12 and that the bits past the
+last token are zero, as the packing leaves them. It then asserts that the
+decoder gives the message and has finished 18 cycles after its start. The
+check is bounded at depth 21, which covers that bound.
 
-The message bytes are kept at 0 to 15. The encoder and the decoder only copy
-bytes and compare them for equality, and the window compare is gated by its
-valid flags, so the zeros shifted in while the encoder flushes are never
-compared. Any message can be mapped onto one with bytes of 0 to 15 by renaming
-its nonzero values, which takes at most 12 values, and the round trip of the
-renamed message gives the round trip of the original. The argument rests on
-that reading of the two units and has to be checked again when either
-changes. The check is bounded at 30 steps (steps 0 to 29), with yices and
-bitwuzla run side by side, the largest depth that decided within 5 minutes.
-It shows the round trip only for messages decoded by step 29, which is
-shorter than the longest round trip seen in simulation (36 cycles), and it
-does not reach the 40-cycle bound. A depth of 44 would cover both. The
-``abc`` engines cannot run the proof, because the model keeps undefined bits
-that their netlist export refuses.
+Together the two parts give the round trip for every message. The encoder
+part shows that the stream the encoder gives is one that the decoder part
+allows, and ``p_at_reset`` shows that the idle cycles before the decoder's
+start in the round trip leave it as it is after reset, apart from its
+history, which the decoder part leaves free. The decoder is started at most
+19 cycles after reset release and finishes at most 18 cycles after its start,
+so the round trip ends within 37 cycles of reset release, which is inside the
+40-cycle bound.
+
+The simulation test ``lz_roundtrip`` runs the same harness on 3,000 random and
+periodic messages per seed, with ``fz_lz_token_props`` and
+``fz_lz_decoder_idle_props`` bound in and the round trip and the 40-cycle
+bound asserted by ``fz_lz_roundtrip_checker``. The longest round trip seen
+there is 36 cycles, and the longest encode 19 cycles. The decoder part's
+assumption on the stream has no simulation form. In simulation the decoder
+only sees streams that the encoder gave.
 
 Redundancy analysis
 -------------------
 
-``fz_ra`` checks the fail CAM and the cover of redundancy analysis at 4 rows
-and 5 IOs against an exhaustive search over every set of spare rows and
-columns, for up to five fails and any free spares. Once the cover is done, its
-verdict must be unrepairable exactly when no cover exists, and a repairable
-record must cover the fail map with no more than the free spares. The bound
-checker of the MBIST tests asserts the same property in simulation.
+Redundancy analysis is proved at 4 rows and 5 IOs with 8 CAM entries, for any
+number of fails in any order and timing and any free spares (0 to 2 rows and 0
+to 2 columns). The proof is split where ``fz_node_ra_cam`` hands its state to
+``fz_node_ra_cover``. Both harnesses take the sizes and the checks they share
+from ``fz_ra_proof_pkg``.
 
-The check is bounded at 13 steps from reset (steps 0 to 12) with the ``abc
-bmc3`` engine. Five fails on consecutive cycles reach the verdict at step 13,
-so the proof covers every trace of up to four fails and not five. The
-exhaustive search over the spares (16 row sets times 32 column sets) is
-combinational, and the solver has to show it equal to the CAM and cover for
-every set of fails, which is what makes the last step slow. The prefix count
-in the package unrolls past the front end's default loop limit at this size,
-so the script raises the limit.
+``fz_ra_cam`` proves by k-induction of length 2 that the CAM state stands for
+the fail map of the fails it has applied, in every cycle after the clear. The
+harness ``fz_ra_cam_formal`` clears the CAM with free spares after reset and
+then gives it nonzero fails in any cycle, back to back or apart. It follows
+each fail through the CAM's pick and apply stages and adds it to its own fail
+map in the cycle the CAM applies it. A free set of spare rows and columns,
+taken in the reset cycle, stands for every possible cover. The properties are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - state
+     - unless the memory is marked unrepairable, the entries hold exactly the
+       fails outside the must-repair rows and columns, no entry holds a
+       must-repair row or column, each valid entry holds one row with one or
+       two distinct columns, no two valid entries share a row, only entries 0
+       to 3 are ever valid, and the must-repair lists are distinct and within
+       the free spares
+   * - cover
+     - every cover of the fail map within the free spares holds every
+       must-repair row and column, and a memory marked unrepairable has no
+       cover
+   * - pick stage
+     - the pick stage holds the row, the four lowest failing IOs and the
+       overflow flag of the fail in it
+   * - apply stage
+     - the apply stage holds the row and IOs of its fail, and its match
+       results, with the writes of the fail ahead added, equal compares of the
+       fail with the current CAM state
+
+The pick and apply stage properties are what make the induction go through
+with back-to-back fails. Without them the induction step starts from stage
+registers that disagree with the state.
+
+``fz_ra_cover`` starts the cover on a free CAM state, held through the cover
+as the CAM holds it, and checks the verdict and the record in the cycle the
+cover is done, as a bounded check of depth 7. The harness
+``fz_ra_cover_formal`` takes a free fail map and a free set of spare rows and
+columns, and assumes the state property for the map and the cover property
+for that set. It asserts that an unrepairable verdict leaves the set short of
+a cover of the map within the free spares, which the solver checks for every
+set, and that a repairable record covers the map with no more than the free
+spares. Since a repairable record is itself a cover, the two together give
+repairable exactly when a cover exists.
+
+The CAM proof takes the state at every cycle after the clear, so it covers the
+state at the cover's start whatever the fails were. The cover proof then
+covers every state the CAM proof allows, which gives the verdict for any
+number of fails.
+
+The bound checker of the MBIST tests (``dv/mbist/fz_node_mbist_checker.sv``)
+asserts the verdict and the record against an exhaustive search in
+simulation. ``fz_ra_cam_props`` holds the state, pick stage and apply stage
+properties as concurrent assertions and is bound into the CAM of the
+redundancy analysis testbench by the ``ra_props`` test, at 12-bit rows and 72
+IOs. It keeps its own map of the applied fails. The cover property and the
+limit of entries 0 to 3, which holds only at 4 rows, are not checked there.
 
 Simulation twins
 ----------------
@@ -377,12 +473,22 @@ Simulation twins
      - none
      - the mesh testbench's scoreboard checks that every packet is delivered
        once with its words and that the mesh drains, in procedural code
-   * - ``fz_lz_roundtrip``
-     - ``fz_lz_roundtrip_checker``
+   * - ``fz_lz_roundtrip_encode``
+     - ``fz_lz_token_props``, ``fz_lz_decoder_idle_props``
      - ``lz_roundtrip``
-   * - ``fz_ra``
+   * - ``fz_lz_roundtrip_decode``
+     - ``fz_lz_roundtrip_checker`` (round trip and bound), on streams the
+       encoder gave
+     - ``lz_roundtrip``
+   * - ``fz_ra_cover``
      - the MBIST checker
      - the MBIST tests
+   * - ``fz_ra_cam``: state, pick stage, apply stage
+     - ``fz_ra_cam_props`` (``p_state``, ``p_pick``, ``p_apply``)
+     - ``ra_props``
+   * - ``fz_ra_cam``: cover
+     - none
+     - none
 
 ``mesh_props_small`` runs the small mesh testbench (``tb_mesh``, seeds 1 to 3)
 with ``fz_router_link_props`` bound into every router. The three watched-packet
@@ -392,19 +498,16 @@ watched packet in the proof is shared by many packets in simulation.
 Results
 -------
 
-The last full run of ``make formal`` (``FORMAL_JOBS=2``,
-``FORMAL_TIMEOUT=300``, each proof behind the host's job-slot wrapper) took 649
-s of wall time on a shared 8-core machine with other jobs running, and ended
-with 9 passed and 3 failed. In that run ``scan_current`` still allowed a stream
-held in ``ERROR``, and ``fz_governor_charged`` and ``fz_governor_pausing``
-failed their induction step from such a state. The seven governor proofs were
-then run again with ``FORMAL_ONLY`` and the invariants now in the file.
-Structure, live, budget and the bounded check passed, and the three sum parts
-were undecided at their 300 s limit, as they were before the RTL changes. That
-run took 1,195 s of wall time, most of it spent waiting for job slots, and
-ended with 4 passed and 3 failed. The times below are SymbiYosys's own elapsed
-times, without the wait for a job slot. The governor rows are from the second
-run and the others from the full run. Every time-out counts as a failure.
+The last full run of ``dv/formal/run.sh`` (what ``make formal`` calls), with
+``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=600`` on a shared 8-core machine with
+other jobs running, took 1,854 s of wall time and ended with 11 passed and 3
+failed. The three failures are the governor sum parts, undecided at their
+600 s limit. The largest peak memory of a single process was 894 MB
+(``fz_mesh2x2_delivery``), and no other proof went past 300 MB. The times below
+are those the script printed for each proof, from its start to its end. The
+router and mesh rows are from an earlier run. In this run ``fz_router`` passed
+in 332 s, ``fz_router_credits`` in 50 s and ``fz_mesh2x2_delivery`` in 410 s.
+Every time-out counts as a failure.
 
 .. list-table::
    :header-rows: 1
@@ -418,37 +521,37 @@ run and the others from the full run. Every time-out counts as a failure.
      - k-induction, length 1
      - yices
      - PASS
-     - 2 s
+     - 10 s
    * - ``fz_governor_charged``
      - k-induction, length 1
-     - yices, bitwuzla
+     - bitwuzla
      - undecided (time-out)
-     - over 300 s
+     - over 600 s
    * - ``fz_governor_pausing``
      - k-induction, length 1
-     - yices, bitwuzla
+     - bitwuzla
      - undecided (time-out)
-     - over 300 s
+     - over 600 s
    * - ``fz_governor_both``
      - k-induction, length 1
-     - yices, bitwuzla
+     - bitwuzla
      - undecided (time-out)
-     - over 300 s
+     - over 600 s
    * - ``fz_governor_live``
      - k-induction, length 1
-     - yices, bitwuzla
+     - bitwuzla
      - PASS
-     - 22 s
+     - 291 s
    * - ``fz_governor_budget``
      - k-induction, length 1
-     - yices, bitwuzla
+     - bitwuzla
      - PASS
-     - 2 s
+     - 12 s
    * - ``fz_governor_totals_bmc``
      - bounded, 17 steps
      - yices
      - PASS
-     - 21 s
+     - 99 s
    * - ``fz_router_credits``
      - k-induction, length 4
      - yices
@@ -464,16 +567,26 @@ run and the others from the full run. Every time-out counts as a failure.
      - yices
      - PASS
      - 126 s
-   * - ``fz_lz_roundtrip``
-     - bounded, 30 steps
-     - yices, bitwuzla
+   * - ``fz_lz_roundtrip_encode``
+     - bounded, 22 steps
+     - bitwuzla
      - PASS
-     - 47 s
-   * - ``fz_ra``
-     - bounded, 13 steps
-     - abc bmc3
+     - 51 s
+   * - ``fz_lz_roundtrip_decode``
+     - bounded, 21 steps
+     - bitwuzla
      - PASS
-     - 150 s
+     - 329 s
+   * - ``fz_ra_cam``
+     - k-induction, length 2
+     - bitwuzla
+     - PASS
+     - 107 s
+   * - ``fz_ra_cover``
+     - bounded, 7 steps
+     - bitwuzla
+     - PASS
+     - 85 s
 
 Other runs made while the proofs were set up and later brought up to date with
 the RTL, on the same machine:
@@ -494,9 +607,6 @@ the RTL, on the same machine:
        ``scan_order`` and ``early_idle``
      - FAIL in the induction step in 2 s, from a pausing stream that is held in
        ``ERROR`` and timed out again, base case passed
-   * - ``fz_ra``
-     - the front end's default loop limit
-     - elaboration fails in the package's prefix count
    * - ``fz_governor_charged``, ``pausing``, ``both``
      - exact sums, yices and bitwuzla, 10 min each
      - undecided
@@ -512,20 +622,63 @@ the RTL, on the same machine:
    * - ``fz_governor_totals_bmc``
      - 40 steps, yices
      - steps 0 to 16 in 31 s, step 17 undecided after 3 min
+   * - governor totals against one register per stream (a harness of
+       ``fz_governor_totals`` alone, not kept)
+     - k-induction, bitwuzla and yices, 10 min each
+     - undecided
+   * - ``fz_governor_charged``
+     - a local copy of the package with a 4-bit budget and 2-bit tile weights
+       under ``FZ_PROOF``, bitwuzla
+     - PASS in 145 s
+   * - ``fz_governor_both``
+     - the same package copy, bitwuzla
+     - undecided after 5 min
+   * - ``fz_lz_roundtrip_encode``
+     - encode bound of 18 cycles in place of 19
+     - FAIL (``p_ended``)
+   * - ``fz_lz_roundtrip_encode``
+     - the token properties reading the match distance one byte too far, in a
+       copy (a deliberate test bug)
+     - FAIL at step 11 (``p_copy``)
+   * - ``fz_lz_roundtrip_encode``
+     - ``abc bmc3``
+     - step 17 reached in 76 s, each step about twice as slow as the one
+       before
+   * - ``fz_lz_roundtrip_decode``
+     - decode bound of 20 cycles, depth 22
+     - PASS in 516 s
+   * - ``fz_lz_roundtrip_decode``
+     - yices
+     - step 11 undecided after 1 min
+   * - old ``fz_ra`` (CAM and cover from reset in one harness)
+     - 14 steps, a free cover in place of the search, bitwuzla or ``abc
+       bmc3``
+     - undecided at step 13 after 5 min with bitwuzla, and at step 12 after 4
+       min with ``abc bmc3``
+   * - ``fz_ra_cam``
+     - bounded from reset, 10 steps, ``abc bmc3``
+     - step 8 undecided after 1 min, when the run was stopped
+   * - ``fz_ra_cam``
+     - the fail ahead's must-repair row left out of ``row_is_must``, in a copy
+       of ``fz_node_ra_cam`` (a deliberate test bug)
+     - FAIL in the induction step (apply stage property); ``ra_props`` on the
+       same copy fails ``p_apply`` and ``p_state``
+   * - ``fz_ra_cam``
+     - a column made must-repair only past the free rows rather than at them,
+       in a copy (a deliberate test bug)
+     - PASS. The change only leaves more columns to the cover, which finds
+       them, so the verdict does not change
+   * - ``fz_ra_cover``
+     - a candidate taken to fit only with fewer rows than are left, in a copy
+       of ``fz_node_ra_cover`` (a deliberate test bug)
+     - FAIL at step 6 (an unrepairable verdict with a cover)
+   * - ``fz_ra_cover``
+     - without the limit of entries 0 to 3 in the state property
+     - undecided after 5 min with bitwuzla and after 2 min with ``abc bmc3``
    * - ``fz_router_credits``
      - without the request invariant
      - FAIL in the induction step from an unreachable state (an empty buffer
        that requests), base case passed
-   * - ``fz_ra``
-     - 14 steps, ``abc bmc3``
-     - steps 0 to 12 in 168 s, step 13 undecided after 10 min
-   * - ``fz_lz_roundtrip``
-     - 44 steps, yices and bitwuzla, bytes of 0 to 15
-     - step 31 reached in 257 s in the full run and in 156 s alone, and
-       undecided at 300 s both times
-   * - ``fz_lz_roundtrip``
-     - 44 steps, ``abc bmc3``
-     - not run, the model has undefined bits the engine refuses
    * - ``fz_mesh2x2_delivery``
      - 8 steps, yices
      - step 7 undecided at 300 s (steps 0 to 6 in 90 s)
@@ -537,17 +690,21 @@ Known gaps
 ----------
 
 * The three sum parts of the governor proof (``fz_governor_charged``,
-  ``fz_governor_pausing``, ``fz_governor_both``) were undecided after 10
-  minutes each with yices and bitwuzla side by side, in both the exact and the
-  modular form. ``abc pdr`` on all the totals together was undecided after 10
-  minutes, and on the charged and both parts after 3.5 minutes. The other
-  parts pass, so the budget invariant is unbounded only on the condition that
-  the sums hold. ``total_wraps_both`` is an identity between the adders of the
-  three totals that holds term by term for any events, and it was still
-  undecided after 5 minutes with every event and weight that reaches the
-  totals cut free, so the open step is the solvers' handling of the adders
-  rather than a missing invariant. From reset the bounded check holds for 17
-  steps.
+  ``fz_governor_pausing``, ``fz_governor_both``) are undecided at the builds'
+  budget and weight widths, so the budget invariant is unbounded only on the
+  condition that the sums hold. From reset the bounded check holds for 17
+  steps. Each part needs the solver to show that an adder tree over the
+  streams moves by the sum of the cycle's changes, which is a rearrangement of
+  additions. The solvers are slow at that for wide adders. On its own, the
+  identity that one of four 17-bit terms grows by a value while the sum grows
+  by the same value took 38 s with bitwuzla, and the same identity for the
+  totals against one register per stream and every change of a cycle was
+  undecided after 10 minutes with bitwuzla and with yices. With a local copy
+  of the package that narrows the budget to 4 bits and the tile weight to 2
+  bits when ``FZ_PROOF`` is defined, ``fz_governor_charged`` passed in 145 s
+  with bitwuzla, and ``fz_governor_both`` was still undecided after 5 minutes.
+  The package has no such setting, so the committed proofs run at the builds'
+  widths.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
 * The router's flit order and framing are a bounded check of 8 cycles. An
@@ -557,10 +714,13 @@ Known gaps
   bound, so delivery within 24 cycles is not shown. A run at 16 cycles ended
   in a counterexample that came from the wrapper, whose watched tag was read
   as a free input on every cycle. The wrapper now reads it once per trace.
-* The redundancy analysis proof covers up to four fails, not five.
-* The round trip is bounded at 30 steps, which covers neither every message
-  nor the 40-cycle bound. Its reduction to bytes of 0 to 15 rests on a
-  reading of the encoder and decoder.
+* Redundancy analysis is proved at 4 rows, 5 IOs and 8 entries only. At 4
+  rows no more than 4 entries are ever valid, so the cover's candidates that
+  hold entries 4 to 7 are not reached. The CAM's cover property (every cover
+  holds the must-repair rows and columns) has no simulation form.
+* The LZ decoder part allows only streams whose tokens a correct encoder may
+  give, and has no simulation form of that assumption. Both LZ parts run at
+  an 8-byte window and 12-byte messages only.
 * ``duplicate``, ``data`` and ``delivered`` of the mesh proof have no
   concurrent twin, see above. Neither has the router proof's invariant that a
   wormhole VC buffer requests only while it holds a flit.

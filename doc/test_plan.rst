@@ -123,8 +123,14 @@ Unit tests
        contents, and no repair flit may leave before every CRC is checked.
    * - ``lz_roundtrip``
      - The RTL encoder and decoder at an 8-byte window on 3,000 random and
-       periodic 12-byte messages, with the round trip property of ``make
-       formal`` as a bound checker.
+       periodic 12-byte messages, with the token properties of the encoder,
+       the decoder's reset state until its start, the round trip and the
+       40-cycle bound of ``make formal`` as bound checkers. The longest encode
+       and the longest round trip are reported.
+   * - ``ra_props``
+     - The redundancy analysis testbench (``tb_ra``) with the CAM's state,
+       pick stage and apply stage properties of ``make formal`` bound into the
+       CAM as assertions.
 
 Top-level tests
 ---------------
