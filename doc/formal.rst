@@ -627,12 +627,18 @@ the RTL, on the same machine:
      - k-induction, bitwuzla and yices, 10 min each
      - undecided
    * - ``fz_governor_charged``
+     - a local copy of the package with an 8-bit budget and 4-bit tile
+       weights under ``FZ_PROOF``, yices
+     - undecided after 2 min, when the run was stopped
+   * - ``fz_governor_charged``, ``pausing``, ``both``, ``live``
      - a local copy of the package with a 4-bit budget and 2-bit tile weights
        under ``FZ_PROOF``, bitwuzla
-     - PASS in 145 s
-   * - ``fz_governor_both``
-     - the same package copy, bitwuzla
-     - undecided after 5 min
+     - charged PASS in 145 s, pausing in 59 s, both in 319 s, live FAIL in
+       the induction step (pausing weights that wrap the 5-bit totals)
+   * - ``fz_governor_charged``, ``pausing``, ``both``, ``live``,
+       ``budget``, ``structure``
+     - the same with a 5-bit budget
+     - PASS in 31 s, 31 s, 327 s, 2 s, 2 s and 2 s
    * - ``fz_lz_roundtrip_encode``
      - encode bound of 18 cycles in place of 19
      - FAIL (``p_ended``)
@@ -699,12 +705,18 @@ Known gaps
   identity that one of four 17-bit terms grows by a value while the sum grows
   by the same value took 38 s with bitwuzla, and the same identity for the
   totals against one register per stream and every change of a cycle was
-  undecided after 10 minutes with bitwuzla and with yices. With a local copy
-  of the package that narrows the budget to 4 bits and the tile weight to 2
-  bits when ``FZ_PROOF`` is defined, ``fz_governor_charged`` passed in 145 s
-  with bitwuzla, and ``fz_governor_both`` was still undecided after 5 minutes.
-  The package has no such setting, so the committed proofs run at the builds'
-  widths.
+  undecided after 10 minutes with bitwuzla and with yices. The sums stay
+  exact only while four of the largest weights fit in the totals, which
+  needs a budget of at least 5 bits with 2-bit tile weights at this size.
+  With a local copy of the package that narrows the budget to 5 bits and the
+  tile weight to 2 bits when ``FZ_PROOF`` is defined, every induction part
+  passed with bitwuzla: ``fz_governor_charged`` and ``fz_governor_pausing``
+  in 31 s each, ``fz_governor_both`` in 327 s, and ``fz_governor_live``,
+  ``fz_governor_budget`` and ``fz_governor_structure`` in 2 s each. The
+  bounded check was not run at those widths. With a 4-bit budget,
+  ``fz_governor_live`` failed its induction step, from a state with pausing
+  weights that wrap the 5-bit totals. The package has no such setting, so the
+  committed proofs run at the builds' widths.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
 * The router's flit order and framing are a bounded check of 8 cycles. An
