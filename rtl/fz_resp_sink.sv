@@ -66,22 +66,29 @@ module fz_resp_sink
   logic [2:0]               word_q;
   logic [31:0]              done_q [DONE_WORDS];
   sink_action_e             action;
+  fz_credit_t               credit_d;
+  fz_credit_t               credit_q;
 
   // Capture the link and credit every flit straight back
+  always_comb begin
+    credit_d = '0;
+    if (mesh_ctrl_flit.valid) begin
+      credit_d[mesh_ctrl_flit.vc] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flit_q <= '0;
+      credit_q <= '0;
     end else begin
       flit_q <= mesh_ctrl_flit;
+      credit_q <= credit_d;
     end
   end
 
-  always_comb begin
-    ctrl_mesh_credit = '0;
-    if (flit_q.valid) begin
-      ctrl_mesh_credit[flit_q.vc] = 1'b1;
-    end
-  end
+  // Send the credit from a flop, as every signal into the mesh leaves
+  assign ctrl_mesh_credit = credit_q;
 
   // Classify a response at its header
   assign header = fz_header_t'(flit_q.data);
