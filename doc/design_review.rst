@@ -356,3 +356,83 @@ pacing is open loop again (see the known issues).
      - The stated report latency left out three terms.
      - low
      - Restated. Loop removed.
+
+Review of the merged design
+---------------------------
+
+Once every unit ran at the top level, the merged design was read again
+against the requirements, the house rules and the synthesis reports. The
+faults below came from that reading and from the timing runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - ``fz_governor.sv`` held about 650 lines of logic, past the rule that
+       splits a module at about 600.
+     - low
+     - The pause, paused and resume picks, the release picks, the
+       completion timeout, the totals and the weight queue are modules of
+       their own, each with its bound checker. ``fz_node_shifter.sv`` (704
+       lines, about 230 of them ports and declarations) was read the same
+       way and stays whole.
+     - ``governor_small``, ``governor_large`` and the top-level budget tests,
+       whose logs matched those of the unsplit design line for line, and the
+       governor proofs on the split design.
+   * - M2
+     - An OPEN in the first cycle after a core reset met a weight queue that
+       refused a push until its first clock edge, so the stream was queued
+       but never weighed.
+     - high
+     - The queue takes a push from the first cycle, and the checker asserts
+       that it takes every OPEN.
+     - ``governor_small`` and ``governor_large`` (phase 13, an OPEN in the
+       cycle the reset ends), ``top_reset_open_small`` and
+       ``top_reset_open_large``.
+   * - M3
+     - The decrease bound counted no other response traffic, so a pause
+       behind another stream's fail entries took 890 cycles against a bound
+       of 567.
+     - medium
+     - The bound gains a term of one cycle per response flit that the sink
+       takes ahead of the last paused response, which a tester can count at
+       egress.
+     - ``top_budget_decrease_large`` (checks each decrease against the bound
+       with the counted backlog), ``top_budget_decrease_quiet_large``.
+   * - M4
+     - The shared-hub cases used 10-cycle capture windows against a 9-cycle
+       acknowledge, so most windows counted capture errors, and the tests did
+       not read those counts.
+     - low
+     - The windows are 11 cycles, which capture from reset, and the tests
+       check the fail, overflow and capture error counts.
+     - ``top_shared_hub_large``, ``top_shared_hub_variant_large``.
+   * - M5
+     - A credit left a cluster tile combinationally from the stage 1 grant
+       and entered the neighbour's room flags, so a path across two tiles
+       had no constraint as one.
+     - high
+     - Every credit leaves its router, hub or the response sink from a
+       flop. The credit loop is 5 cycles and the VCs hold 5 flits (13 for
+       multicast). The link ports get launch, wire and capture budgets that
+       add up to the period.
+     - ``router_unicast_rate``, ``router_mcast_rate`` and ``hub_large`` (1.00
+       flit per cycle), and the two-tile block of ``make synth-block
+       FZ_BLOCK=pair`` timed with ``syn/pair_links.tcl``.
+   * - M6
+     - With the node's tile coordinates as ports tied at the cluster tile,
+       synthesis kept the coordinate bits of the response header as flops
+       with logic in every node, also where a bit is constant zero.
+     - low
+     - The coordinates are inserted into the header as it leaves the node,
+       after the register, and stay ports for the node's Verilator library.
+     - ``make synth-block FZ_BLOCK=cluster`` (no coordinate bit of
+       ``u_resp.header_q`` left in the netlist), ``node`` and the top-level
+       tests.
+
