@@ -382,9 +382,10 @@ faults below came from that reading and from the timing runs.
        their own, each with its bound checker. ``fz_node_shifter.sv`` (704
        lines, about 230 of them ports and declarations) was read the same
        way and stays whole.
-     - ``governor_small``, ``governor_large`` and the top-level budget tests,
-       whose logs matched those of the unsplit design line for line, and the
-       governor proofs on the split design.
+     - ``governor_small``, ``governor_large`` and
+       ``top_budget_utilization_large``, whose logs matched those of the
+       unsplit design line for line, the other top-level budget tests, and
+       the governor proofs on the split design.
    * - M2
      - An OPEN in the first cycle after a core reset met a weight queue that
        refused a push until its first clock edge, so the stream was queued
