@@ -2,7 +2,7 @@
 
 # Blocks of make synth and make pnr, as named in syn/config.mk
 SYNTH_BLOCKS ?= small cluster ctrl
-PNR_BLOCKS ?= small
+PNR_BLOCKS ?= cluster ctrl small
 
 SYNTH := gatesyn
 SYNTH_VERSION := gatesyn --version
@@ -53,12 +53,78 @@ synth-block:
 	  || { tail -20 $(out)/time.log; exit 1; }
 	@grep "^time:" $(out)/time.log
 
-# Lay out each block from its synthesized netlist with the stock flow
+# Layout settings of make pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(SYNTH_ROOT)/orfs_$(1)/results/asap7/$(2)/base
+
+# Lay out each block, prove it against its RTL and print the table. A block that
+# fails does not stop the others, so that the table shows every block.
 pnr: synth-tools
-	@for block in $(PNR_BLOCKS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-block FZ_BLOCK=$$block || exit 1; \
-	  $(call ORFS,$$block) OPENROAD_EXE=$$(command -v $(LAYOUT)) NUM_CORES=$$(nproc) \
-	    > $(SYNTH_ROOT)/orfs_$$block.log 2>&1 \
-	    || { tail -30 $(SYNTH_ROOT)/orfs_$$block.log; exit 1; }; \
-	done
-	python3 syn/report.py --layout $(foreach block,$(PNR_BLOCKS),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME))
+	@command -v $(LAYOUT) > /dev/null || { echo "pnr: layout tool missing"; exit 1; }
+	@command -v $(EQUIV) > /dev/null || { echo "pnr: equivalence checker missing"; exit 1; }
+	@failed=""; \
+	for block in $(PNR_BLOCKS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-block FZ_BLOCK=$$block \
+	    || failed="$$failed $$block"; \
+	done; \
+	python3 syn/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(SYNTH_ROOT)/orfs_$(block)) || failed="$$failed report"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# Synthesize one block and run the stock flow on its netlist. The copies of the
+# netlist and the SDC are given to make as old files, because the flow would
+# otherwise run its own synthesis step again.
+.PHONY: pnr-block pnr-layout
+pnr-block: synth-block
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-layout FZ_BLOCK=$(FZ_BLOCK)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block FZ_BLOCK=$(FZ_BLOCK)
+
+pnr-layout:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
+	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
+	@echo "pnr: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD) on $(PNR_CORES) cores"
+	@rm -rf $(foreach dir,results logs reports objects,$(work)/$(dir)/asap7/$(nick)) $(work)/equivalence.txt
+	@mkdir -p $(results)
+	@git rev-parse HEAD > $(work)/commit.txt
+	cp -p $(SYNTH_ROOT)/$(nick)/$(top).v $(results)/1_2_yosys.v
+	cp -p syn/fz.sdc $(results)/1_2_yosys.sdc
+	$(call ORFS,$(FZ_BLOCK)) -o $(results)/1_2_yosys.v -o $(results)/1_2_yosys.sdc \
+	  OPENROAD_EXE=$$(command -v $(LAYOUT)) NUM_CORES=$(PNR_CORES) finish \
+	  > $(work)/flow.log 2>&1 || { tail -30 $(work)/flow.log; exit 1; }
+	@echo "pnr: $(FZ_BLOCK) routed, log in $(work)/flow.log"
+
+# Equivalence of the routed netlist to the RTL
+EQUIV_WALL ?= 3600
+EQUIV_THREADS ?= 4
+EQUIV_RSS_GB ?= 7
+EQUIV_BOXES := --blackbox fakeram7_2048x39 --blackbox fakeram7_256x32
+
+# The checker refuses inputs in its working folder and paths through links,
+# so the reference, the netlist and the synthesis stages are copied one folder
+# below it. Every clock is named, and with two clocks the pulse rule is off.
+.PHONY: equiv-block
+equiv-block:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
+	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
+	$(eval dir := $(work)/equiv)
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_NLDM_LIB_FILES))
+	@echo "equiv: $(FZ_BLOCK) ($(top)), routed netlist against the RTL"
+	@rm -rf $(dir) $(work)/equivalence.txt
+	@mkdir -p $(dir)/in
+	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(work)/equivalence.txt; exit 1; }
+	$(SYNTH) ref --top $(top) -f $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) $(EQUIV_BOXES) \
+	  --findings $(dir)/in/ref.found -o $(dir)/in/ref.v > $(dir)/ref.log 2>&1 \
+	  || { tail -20 $(dir)/ref.log; echo error > $(work)/equivalence.txt; exit 1; }
+	cp $(results)/6_final.v $(dir)/in/net.v
+	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/in/stages
+	@if grep -q "^ *input tck;" $(dir)/in/net.v; then clocks="'clk', 'tck'"; rule="control_rule: off"; \
+	  else clocks="'clk'"; rule=""; fi; \
+	  sed -e "s|@TOP@|$(top)|" -e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" \
+	    -e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
+	    -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
+	    tools/equiv.job > $(dir)/job.yaml
+	@cd $(dir) && { $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > status.txt; }; \
+	  python3 $(CURDIR)/tools/equiv_result.py $(dir)/report.json $$(cat $(dir)/status.txt) $(work)/equivalence.txt

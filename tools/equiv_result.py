@@ -1,0 +1,52 @@
+#!/usr/bin/env python3
+"""Read the report of one eqcheck run and write the verdict for the layout report."""
+
+import argparse
+import json
+import sys
+from pathlib import Path
+
+# Exit codes of eqcheck
+VERDICTS = {0: "pass", 1: "fail", 2: "undecided", 3: "refused", 4: "refused", 5: "error"}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("report", type=Path, help="report_json of the run")
+    parser.add_argument("status", type=int, help="exit code of eqcheck")
+    parser.add_argument("verdict", type=Path, help="file that gets one word: pass, fail, undecided, ...")
+    parser.add_argument("--objects", type=int, default=50, help="open or differing points listed per reason")
+    args = parser.parse_args()
+
+    verdict = VERDICTS.get(args.status, "error")
+    try:
+        report = json.loads(args.report.read_text())
+    except (OSError, ValueError) as error:
+        print(f"equiv: no readable report ({error})")
+        report = None
+        verdict = "error" if verdict == "pass" else verdict
+
+    # Only exit 0 with a report that says so passes
+    if report is not None:
+        print(f"equiv: exit {args.status}, verdict {report.get('verdict')}, {report.get('why', '')}")
+        if verdict == "pass" and report.get("verdict") != "EQUIVALENT":
+            verdict = "error"
+        for reason in report.get("reasons", []):
+            objects = reason.get("objects", [])
+            print(f"equiv: {reason.get('code')}: {reason.get('detail')} ({reason.get('objects_count', 0)} points)")
+            for item in objects[:args.objects]:
+                print(f"equiv:   {item}")
+        comparison = report.get("comparison", {})
+        for difference in comparison.get("differences", [])[:args.objects]:
+            print(f"equiv:   difference {difference}")
+        claim = report.get("claim")
+        if claim:
+            print(f"equiv: claim: {claim}")
+
+    args.verdict.write_text(f"{verdict}\n")
+    print(f"equiv: {verdict}")
+    return 0 if verdict == "pass" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
