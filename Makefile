@@ -3,6 +3,7 @@
 include tools/flow.mk
 include tools/synth.mk
 include tools/diag.mk
+include tools/gate.mk
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c

@@ -393,6 +393,24 @@ listed with its fault and the cells in which the log and the prediction
 differ. ``doc/tile_model.rst`` describes the netlist, the fault list and the
 prediction.
 
+Gate-level runs
+---------------
+
+``make gate-sim`` runs outside CI, on the small build's netlist from ``make
+synth`` with the kit's cell models. ``make gate-reset`` starts the netlist
+from unknown values in every register and RAM word, holds ``rst_n`` and
+``trst_n`` low for 16 clocks, releases them and checks on each of the next
+400 clocks that every control output is 0 or 1. These are the AXI4-Stream
+valid and ready, ``pready``, ``pslverr``, ``irq``, ``tdo_en``, the fuse
+macro's read enable and program pulse, and each tile's scan enable, shift
+strobe, capture request, memory read and write, and repair shift and update.
+``make gate-top`` runs the top-level testbench on the netlist with the case
+``backpressure_small``, which boots from a blank fuse array and sends one
+scan stream with failing slots to every tile under egress backpressure. Its
+expected values come from the reference model, as in the RTL run. The bound
+checkers of the RTL modules are left out, because the flat netlist has none
+of those modules.
+
 Simulation under Verilator
 --------------------------
 

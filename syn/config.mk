@@ -49,3 +49,6 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# Write the slack of each corner and the unrouted net count
+export POST_FINAL_REPORT_TCL = $(FZ_ROOT)/syn/final_corners.tcl

@@ -2,7 +2,6 @@
 """Synthesis and timing summary of Fitzroy-PSN blocks."""
 
 import argparse
-import json
 import re
 import sys
 from pathlib import Path
@@ -64,30 +63,10 @@ def read_paths(path, count):
     return sorted(paths)[:count]
 
 
-def read_layout(block_dir, nickname):
-    """Read the final metrics of the stock flow."""
-    metrics = sorted(block_dir.parent.glob(f"orfs_*/logs/asap7/{nickname}/base/6_report.json"))
-    if not metrics:
-        raise ReportError(f"{block_dir}: no layout metrics")
-    data = json.loads(metrics[-1].read_text())
-    wanted = {
-        "setup WC": "finish__timing__setup__ws",
-        "hold": "finish__timing__hold__ws",
-        "DRC": "detailedroute__route__drc_errors",
-    }
-    result = {}
-    for label, key in wanted.items():
-        if key not in data:
-            raise ReportError(f"{metrics[-1]}: no {key}")
-        result[label] = data[key]
-    return result
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("blocks", nargs="+", type=Path, help="build folder of each block")
     parser.add_argument("--paths", type=int, default=10, help="worst paths listed for a block that misses")
-    parser.add_argument("--layout", action="store_true", help="add the results of the layout")
     args = parser.parse_args()
 
     rows = []
@@ -100,8 +79,6 @@ def main():
             commit_file = block_dir / "commit.txt"
             commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
             row = {"block": block_dir.name, "commit": commit, **synth, **timing}
-            if args.layout:
-                row["layout"] = read_layout(block_dir, block_dir.name)
             rows.append(row)
             if min(timing["setup_slack WC"], synth["setup_slack_synth"], synth["setup_slack_layout"]) < 0:
                 failing.append((block_dir.name, read_paths(block_dir / "timing_paths_wc.txt", args.paths)))
@@ -125,9 +102,6 @@ def main():
             f"{row['hold_slack WC']:.1f}",
             f"{row['hold_slack BC']:.1f}",
         ]))
-        if "layout" in row:
-            layout = row["layout"]
-            print(f"  layout: setup {layout['setup WC']}, hold {layout['hold']}, DRC {layout['DRC']}")
     print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate, setup synth has")
     print("wires by fan-out at the slow corner, and the corner columns have no wires.")
 
