@@ -103,6 +103,9 @@ EQUIV_BOXES := --blackbox fakeram7_2048x39 --blackbox fakeram7_256x32
 # The checker refuses inputs in its working folder and paths through links,
 # so the reference, the netlist and the synthesis stages are copied one folder
 # below it. Every clock is named, and with two clocks the pulse rule is off.
+# The resets are named too. Without them the checker found no relation between
+# the registers of the cluster tile in 2,670 s, because the netlist may then
+# start in states that the RTL lacks.
 .PHONY: equiv-block
 equiv-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
@@ -121,8 +124,8 @@ equiv-block:
 	cp $(results)/6_final.v $(dir)/in/net.v
 	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/in/stages
 	@if grep -q "^ *input tck;" $(dir)/in/net.v; then clocks="'clk', 'tck'"; rule="control_rule: off"; \
-	  else clocks="'clk'"; rule=""; fi; \
-	  sed -e "s|@TOP@|$(top)|" -e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" \
+	  resets="rst_n: 0, trst_n: 0"; else clocks="'clk'"; rule=""; resets="rst_n: 0"; fi; \
+	  sed -e "s|@TOP@|$(top)|" -e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" -e "s|@RESETS@|$$resets|" \
 	    -e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
 	    -e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
 	    tools/equiv.job > $(dir)/job.yaml
