@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 21
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
