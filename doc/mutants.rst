@@ -186,6 +186,9 @@ RAM cut                both copies read the same free data from the named RAM
                        instances, and the proof compares what each RAM would
                        act on instead: enable and write always, the address
                        while enabled and the write data while writing
+cone                   only the watched wires of the module are compared, fed
+                       by its cut wires as inputs, and the rest of the module
+                       is removed
 =====================  ==========================================================
 
 A qualified output stands for a field that its interface leaves undefined
@@ -196,6 +199,13 @@ the field, and shows that the reader's outputs and flops do not depend on the
 field while the valid is low. Together the two steps show that the fault does
 not reach the parent. Which module reads a field was found by reading the
 parent's connections, and the script names it in the step.
+
+A cone step proves the glue logic between two modules inside a parent that
+is too large for a miter. The wires between the glue and its neighbours are
+cut, so they become inputs of the step, and the wires it drives are watched.
+Each cut input may be ignored under the condition that a step at the
+neighbour proves, and each watched output is qualified by the condition that
+the next step takes as given.
 
 An environment condition stands for a property of a neighbour, and an
 assertion step proves that property on the neighbour. M47 uses both: the
@@ -258,20 +268,11 @@ M47    proved: the decoder raises no valid before its first start (6 s),
 M32    proved at ``fz_governor`` on the reduced build with the error stream
        compared only with its valid (133 s), then the reader
        ``fz_stream_msg`` (4 s)
-M34    open: at ``fz_governor`` on the reduced build, with every flop
-       compared and the flag compared only for streams outside FREE,
-       1-induction and 4-induction fail from unreachable states in which a
-       stale admission pick moves a FREE stream on. The invariant that no
-       state move reaches a FREE stream is not 4-inductive either, and
-       property directed reachability gave no answer within 600 s
-M35    open: needs the same proof as M34 with the MBIST flag, not run on its
-       own
-M07    open: ``fz_regs`` with the request fields compared only while valid
-       (26 s) and the readers ``fz_governor_tiles`` (4 s) and
-       ``fz_stream_stats`` (234 s) are proved. ``fz_fuse_regs`` loads its
-       read data and error from the address in every cycle, and
-       ``fz_ctrl`` selects the repair window's response by that address, so
-       the chain still needs a step for the responses
+M34    proved at ``fz_governor`` on the reduced build by 1-induction, with
+       every flop compared, the flag compared only for streams outside
+       FREE and the invariants below (101 s)
+M35    proved by the same step with the MBIST flag (90 s)
+M07    proved in six steps, see below
 M44    waived, timing only (see the waiver column)
 =====  ====================================================================
 
@@ -281,6 +282,51 @@ within 300 s in the earlier runs. The governor rows were worked after the
 governor was split into modules at ``9004805``. Their lines stayed in
 ``rtl/fz_governor.sv`` and only their numbers changed, as the table's comment
 lines record.
+
+M34 and M35 change the reset value of a stream's end-marker and MBIST flags.
+Both flags are loaded by the OPEN that takes the stream out of FREE, and the
+governor reads them only for streams in ADMITTED, PAUSING or PAUSED. The flag
+is therefore compared only for streams outside FREE, and the proof must show
+that no stream leaves FREE without an OPEN. Earlier tries failed from
+unreachable states in which a stale pick named a FREE stream. The step now
+proves, with the miter, that every pick and pipeline entry that can move a
+stream names a stream outside FREE. These are the admission list, the four
+weight stages, the live entries of the weight queue (with its pointers and
+count kept consistent), the pause, paused and resume picks, the completion and
+clear picks of the release unit and an eligible timeout. Each of them is set
+only from a stream that is already outside FREE, and a stream returns to FREE
+only at a reset, so together they hold by induction of length 1.
+
+M07 changes the reset value of the register file's window request, so the
+address, write and data fields read all ones until the first window access.
+Every valid bit and every flop that depends on them are unchanged. The steps
+follow the request to each of its readers and the response back.
+
+=======================  =============================================  ======
+Step                     Claim                                          Time
+=======================  =============================================  ======
+``fz_regs``, mutated     request fields equal while valid, with the     9 s
+                         repair response free unless it is read
+``fz_governor_tiles``    ignores its request fields while not valid     2 s
+``fz_stream_stats``      ignores its request fields while not valid     116 s
+``fz_fuse_regs``         ignores its request fields while not valid,    2 s
+                         and its response is equal in ready while
+                         valid and in error and data while also ready
+``fz_fuse_prog``         ignores its request fields while not valid     109 s
+``fz_ctrl``, cone        the repair window's select and split give an   8 s
+                         equal response under the same conditions
+=======================  =============================================  ======
+
+The register file reads the repair response only while its request is valid,
+and its error and data only while it is also ready, so the first step takes
+the response as free at every other time. The fuse reader loads its read data
+and error from the address in every cycle, which is why its response is
+qualified in the same way. The first step also proves that the window's busy
+flag and the valid bit of the unmutated request agree. Without that invariant
+the induction starts from a busy window with a low valid, in which the
+response would be read although it is free. Every step runs on the small
+build, the first at its full size and the other five with ``FZ_PROOF``, and
+each is decided by induction of length 1.
 
 M49 changes the clear of the TAP injection path's pending abandon flag while
 the core is not ready (line 144), not its reset value. The counterexample of

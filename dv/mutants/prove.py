@@ -29,7 +29,7 @@ class Level:
     def __init__(self, top, build="large", parameters=None, engine="pdr", qualified=None,
                  ignored=None, multiclock=False, mutate=True, expose=False, depth=RESET_DEPTH,
                  environment=None, monitors=None, assertion=None, invariants=None,
-                 reduced=False, cut=None, watch=None):
+                 reduced=False, cut=None, watch=None, cone=False):
         self.top = top
         self.build = build
         self.parameters = parameters or {}
@@ -47,10 +47,15 @@ class Level:
         self.reduced = reduced
         self.cut = cut or []
         self.watch = watch or []
+        self.cone = cone
 
 
 # Register request (fz_reg_req_t): valid in bit 49 above write, address and data
 REQUEST_FIELDS = "mask:{{1'b1, {{49{{`{0}`[49]}}}}}}"
+
+# Register response (fz_reg_rsp_t) as its requester reads it: ready in bit 33 while the
+# request is valid, then error and read data while ready
+WINDOW_RESPONSE = "mask:{{{1}, {{33{{{1} && `{0}`[33]}}}}}}"
 
 
 # Streams of the 4-stream proof build that have left FREE, one bit per stream. The
@@ -60,14 +65,39 @@ OPENED_STREAMS = "mask:{" + ", ".join(
     for stream in reversed(range(4))) + "}"
 
 
-# Streams of the same build in FREE, and the governor's state moves, which never
-# reach a FREE stream
+# Streams of the same build in FREE, one bit per stream
 FREE_STREAMS = "{" + ", ".join(
     f"(`state_q`[{3 * (3 - stream) + 2}:{3 * (3 - stream)}] == 3'd0)"
     for stream in reversed(range(4))) + "}"
-STATE_MOVES = ["admit_hit", "pause_hit", "paused_hit", "resume_hit", "timeout_hit", "release_hit"]
-NO_MOVE_WHILE_FREE = "((" + " | ".join(f"`{move}`" for move in STATE_MOVES) \
-    + f") & {FREE_STREAMS}) == 4'd0"
+
+
+def none_free(streams):
+    """A condition that no stream of a one-hot or mask is in FREE."""
+    return f"(({streams}) & {FREE_STREAMS}) == 4'd0"
+
+
+# Every pick, list and pipeline entry that can move a stream's state names a stream that
+# has left FREE. A stream leaves FREE only by an OPEN and never returns before a reset, so
+# each of these holds in the cycle after it is set. The weight stages hold stream 0 in the
+# top bits, like the state array, and a queue entry is live while its distance from the
+# read pointer is below the count.
+QUEUE = "u_weight.u_queue"
+NO_PICK_OF_FREE = [
+    none_free("`u_admit.listed_q`"),
+    *(f"!`u_weight.stage_valid_q`[{stage}] || "
+      + none_free(f"4'd1 << `u_weight.stage_stream_q`[{2 * (3 - stage) + 1}:{2 * (3 - stage)}]")
+      for stage in range(4)),
+    f"(`{QUEUE}.count_q` <= 3'd4) && "
+    f"(`{QUEUE}.write_ptr_q` == `{QUEUE}.read_ptr_q` + `{QUEUE}.count_q`[1:0])",
+    *(f"({{1'b0, 2'd{entry} - `{QUEUE}.read_ptr_q`}} >= `{QUEUE}.count_q`) || "
+      + none_free(f"4'd1 << `{QUEUE}.storage_q[{entry}]`")
+      for entry in range(4)),
+    none_free("`u_decrease.pause_pick_q`"),
+    none_free("`u_decrease.paused_pick_q`"),
+    none_free("`u_decrease.resume_pick_q`"),
+    none_free("`u_release.complete_pick_onehot_q`"),
+    "!`u_release.clear_pick_valid_q` || " + none_free("`u_release.clear_pick_onehot_q`"),
+    "!`u_timeout.scan_eligible_q` || " + none_free("`u_timeout.scan_onehot_q`")]
 
 
 # Set from the cycle after the merge's first start
@@ -109,6 +139,12 @@ def exposed(top, build="small", **options):
 # hides a difference at the ports. OPEN_LEVELS holds the steps of rows that have
 # not been proved yet. The mutant runner skips them, and this script runs them
 # when you name their rows.
+#
+# A cone step keeps only the watched wires of a large parent as outputs, fed by its cut
+# wires, to prove the glue between the modules of the other steps. M07's repair response
+# returns to the mutated register file, which takes it as an ignored input under the
+# condition that the response steps prove. The request comes from registers, so each
+# claim in a cycle rests on the other one in earlier cycles only.
 RESET_LEVELS = {
     "M39": [Level("fz_node_mbist_engine", build="small", engine="dprove", qualified={
                 "engine_data_memory": "engine_data_issue",
@@ -154,29 +190,44 @@ RESET_LEVELS = {
     "M53": [Level("fz_node_regs", build="small",
                   qualified={"regs_resp_length": "regs_resp_request && regs_resp_read"}),
             Level("fz_node_resp", build="small", mutate=False,
-                  ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],}
-
-OPEN_LEVELS = {
+                  ignored={"regs_resp_length": "regs_resp_request && regs_resp_read"})],
     "M07": [exposed("fz_regs", engine="induction", depth=1, qualified={
                 "window_req_q": "mask:{50{window_busy_q}}",
                 **{port: REQUEST_FIELDS.format(port)
-                   for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}}),
+                   for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}},
+                    ignored={"repair_regs_rsp": WINDOW_RESPONSE.format(
+                        "repair_regs_rsp", "`regs_repair_req`[49]")},
+                    invariants=["window_busy_q == `window_req_q`[49]"]),
             exposed("fz_governor_tiles", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
             exposed("fz_stream_stats", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_stream_req": REQUEST_FIELDS.format("regs_stream_req")}),
             exposed("fz_fuse_regs", reduced=True, engine="induction", depth=1, mutate=False,
-                    ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")}),
+                    ignored={"regs_reader_req": REQUEST_FIELDS.format("regs_reader_req")},
+                    qualified={"reader_regs_rsp": WINDOW_RESPONSE.format(
+                        "reader_regs_rsp", "`regs_reader_req`[49]"),
+                        "rdata_q": "ready_q", "error_q": "ready_q"}),
             exposed("fz_fuse_prog", reduced=True, engine="induction", depth=1, mutate=False,
-                    ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")})],
+                    ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")}),
+            Level("fz_ctrl", build="small", reduced=True, engine="induction", depth=1,
+                  mutate=False, cone=True,
+                  cut=["regs_repair_req", "reader_regs_rsp", "prog_regs_rsp"],
+                  watch=["repair_regs_rsp", "regs_reader_req", "regs_prog_req"],
+                  ignored={"regs_repair_req": REQUEST_FIELDS.format("regs_repair_req"),
+                           "reader_regs_rsp": WINDOW_RESPONSE.format(
+                               "reader_regs_rsp", "`regs_reader_req`[49]")},
+                  qualified={"repair_regs_rsp": WINDOW_RESPONSE.format(
+                      "repair_regs_rsp", "`regs_repair_req`[49]"),
+                      **{port: REQUEST_FIELDS.format(port)
+                         for port in ("regs_reader_req", "regs_prog_req")}})],
+    "M34": [exposed("fz_governor", reduced=True, engine="induction", depth=1,
+                    invariants=NO_PICK_OF_FREE, qualified={"end_injected_q": OPENED_STREAMS})],
+    "M35": [exposed("fz_governor", reduced=True, engine="induction", depth=1,
+                    invariants=NO_PICK_OF_FREE, qualified={"mbist_q": OPENED_STREAMS})],}
+
+OPEN_LEVELS = {
     "M20": [exposed("fz_governor_weight", qualified={"row_q": "state_q != 2'd0"})],
     "M22": [Level("fz_governor", build="small", engine="dprove")],
-    "M34": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
-                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
-                    qualified={"end_injected_q": OPENED_STREAMS})],
-    "M35": [exposed("fz_governor", reduced=True, engine="induction", depth=4,
-                    watch=STATE_MOVES, invariants=[NO_MOVE_WHILE_FREE],
-                    qualified={"mbist_q": OPENED_STREAMS})],
 }
 
 
@@ -270,6 +321,7 @@ def read_design(copy, level, name, directory):
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
+        + (f"delete -port {top}/o:*\n" if level.cone else "")
         + "".join(f"expose -input w:{wire}\n" for wire in level.cut)
         + "".join(f"expose w:{wire}\n" for wire in level.watch)
         + "opt_clean\n"
