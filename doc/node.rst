@@ -33,6 +33,15 @@ The node is built from these modules:
    * - ``fz_node_resp``
      - response packetizer
 
+The cluster tile ties each node's ``tile_x`` and ``tile_y`` inputs to its
+tile coordinates, which fill the source address of every response. The
+coordinates are inserted into the header as it leaves the node, never
+registered. Synthesis builds the nodes of a cluster tile as one module, so a
+registered copy of the coordinates was kept as flops with logic in every node,
+also where a coordinate bit is a constant zero. The inputs stay ports, because
+the top-level testbench builds the node once as a Verilator library for all
+its instances.
+
 Packet slots
 ------------
 

@@ -135,8 +135,14 @@ Unit tests
        contents, and no repair flit may leave before every CRC is checked.
    * - ``lz_roundtrip``
      - The RTL encoder and decoder at an 8-byte window on 3,000 random and
-       periodic 12-byte messages, with the round trip property of ``make
-       formal`` as a bound checker.
+       periodic 12-byte messages, with the token properties of the encoder,
+       the decoder's reset state until its start, the round trip and the
+       40-cycle bound of ``make formal`` as bound checkers. The longest encode
+       and the longest round trip are reported.
+   * - ``ra_props``
+     - The redundancy analysis testbench (``tb_ra``) with the CAM's state,
+       pick stage and apply stage properties of ``make formal`` bound into the
+       CAM as assertions.
 
 Top-level tests
 ---------------
@@ -472,8 +478,9 @@ Simulation under Verilator
 --------------------------
 
 Coverage is measured with Verilator, so every testbench also builds and runs
-there. ``make test`` keeps the default simulator. You run the whole suite
-under Verilator with::
+there. ``make test`` keeps the default simulator, and in CI every manifest
+runs under Verilator once, in the coverage builds of ``make coverage``. You
+run the whole suite under Verilator without coverage with::
 
    python3 dv/run_tests.py --sim verilator -j 2
 
@@ -485,11 +492,18 @@ given). A manifest that says ``verilator: no`` is skipped and reported.
 ``--coverage`` builds separate models with coverage for ``make coverage``,
 which ``doc/coverage.rst`` describes.
 
+The runner starts the builds and runs with the longest manifest timeouts
+first, under either simulator, and queues a model's runs as soon as its build
+ends. A long top-level run therefore does not start last and hold up the end
+of the suite.
+
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
 the time of each model's Verilation and C++ compile and the peak memory of the
-build's largest process. Every warning is fatal,
-and the model is built with these options:
+build's largest process. Every warning is fatal. Verilator writes the C++ and
+exits, and the runner then compiles it with make and the model's own makefile,
+so that Verilator's memory is free during the compile. The model is built with
+these options:
 
 .. list-table::
    :header-rows: 1
@@ -497,9 +511,9 @@ and the model is built with these options:
 
    * - Option
      - Reason
-   * - ``--binary --timing --assert``
+   * - ``--main --exe --timing --assert``
      - The testbenches use delays and events, and the checkers' assertions
-       must run.
+       must run. The model is a binary with Verilator's own ``main``.
    * - ``--timescale 1ns/1ps``
      - A file without a time unit takes the testbenches' unit.
    * - ``--x-initial unique``, ``--x-assign fast``
@@ -507,14 +521,14 @@ and the model is built with these options:
        ``+verilator+rand+reset+2`` and ``+verilator+seed+N`` with its own
        seed, which gives the random start state that a ``random_state``
        manifest asks for, here to the whole testbench.
-   * - ``-j 4``
+   * - ``-j 4``, ``make -j 4``
      - Four Verilation threads and four C++ compile jobs, so that a build
        leaves room on a shared machine.
    * - ``--output-groups 0``, ``--output-split-cfuncs 2000``
      - Many small C++ files instead of a few large groups. With the default
        grouping and ``-Os``, one group of nine files of the small top-level
        model compiled alone for over 13 minutes.
-   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1``
+   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1`` on the make command
      - A lower C++ optimization than the default ``-Os``, for a shorter
        compile. Its share of the gain was not measured alone. No run of the
        small build's top-level model takes a minute.
@@ -522,7 +536,7 @@ and the model is built with these options:
 The top-level testbench (``fz_top_tb``) links the test node (``fz_node``) and
 the tile model's arithmetic core (``fz_tile_core``) as Verilator libraries of
 their own. The runner Verilates and compiles each of them once with
-``--lib-create`` and the options above, from the module's own files and the
+``--cc --lib-create`` and the options above, from the module's own files and the
 shared files it needs (both listed in ``dv/run_tests.py``), and prints a
 ``BUILD`` line for each. The testbench's own build then reads the library's
 wrapper in place of the module's files, and the node's bound checker is
@@ -557,10 +571,10 @@ the random state (seed 2 of every small top-level manifest). The node's random
 start is exercised by its own unit testbench, which builds it flat.
 
 Coverage points inside a library land in the testbench's coverage file with
-the instance names of the testbench. This was seen on a small example with
-``--coverage``, not yet on the coverage flow. A coverage build must give
-``--coverage`` to the library builds too, which an option added to the
-runner's shared Verilator options does.
+the instance names of the testbench. The coverage runs of the small build's
+top-level part show the node's files in the merged figures. A coverage build
+must give ``--coverage`` to the library builds too, which the runner's shared
+Verilator options do.
 
 Verilator's own hierarchical Verilation (``--hierarchical``) is not used. It
 binds the node's checker into the block's wrapper in the testbench's build,

@@ -6,7 +6,7 @@ A manifest holds "key: value" lines:
   top:           testbench module
   files:         file list (.f), relative to the repository root
   seeds:         space-separated seeds, one run each
-  args:          plusargs for every run (optional)
+  args:          plusargs for every run, with {seed} replaced by the seed (optional)
   build:         small or large (small adds +define+FZ_SMALL)
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
@@ -25,10 +25,12 @@ run folder.
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -51,7 +53,6 @@ VERILATOR_BUILD_TIMEOUT = 3600
 VERILATOR_SPLIT = 20000
 VERILATOR_SPLIT_CFUNCS = 2000
 VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
-VERILATOR_REPORT = re.compile(r"Walltime [\d.]+ s \(elab=([\d.]+), cvt=([\d.]+), bld=([\d.]+)\)")
 
 # Modules that a testbench links as Verilator libraries of their own. Each library
 # is Verilated and compiled once and serves every instance, which keeps the large
@@ -251,8 +252,6 @@ def verilator_options(options):
                # Compile many small files instead of a few large groups
                "--output-groups", "0", "--output-split", str(VERILATOR_SPLIT),
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
-    for variable in VERILATOR_MAKE_FLAGS:
-        command += ["-MAKEFLAGS", variable]
     if options.coverage:
         command += ["--coverage-line", "--coverage-user"]
     return command
@@ -268,41 +267,55 @@ def coverage_files(options):
     return lines
 
 
-def run_verilator(command, directory, log, label, options):
-    """Run one Verilator build, fail on any error and print its times and peak memory."""
-    command = shlex.split(options.build_wrapper) + command
+def run_step(command, directory, out, deadline):
+    """Run one build step until the deadline and return its exit code, peak memory and time."""
     start = time.monotonic()
+    process = subprocess.Popen(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
+                               stdin=subprocess.DEVNULL, start_new_session=True)
+    expired = threading.Event()
+
+    # Stop the step's compilers with it, which a kill of make alone leaves running
+    def expire():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(max(0.0, deadline - start), expire)
+    timer.start()
+    try:
+        # Reap the step here to read the peak memory of its largest process
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+    return (None if expired.is_set() else os.waitstatus_to_exitcode(status),
+            usage.ru_maxrss / 1e6, time.monotonic() - start)
+
+
+def run_verilator(command, make_file, directory, log, label, options):
+    """Verilate, then compile the C++ with make, and print the times and peak memory.
+
+    The C++ compile runs after Verilator has exited, rather than under its
+    --build, so that Verilator's own memory is given back before the compile.
+    """
+    wrapper = shlex.split(options.build_wrapper)
+    deadline = time.monotonic() + options.build_timeout
+    compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
+                       "-j", str(options.build_jobs)] + VERILATOR_MAKE_FLAGS
+    times = []
+    peak = 0.0
     with open(log, "w") as out:
-        process = subprocess.Popen(command, cwd=directory, stdout=out,
-                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
-        expired = threading.Event()
-
-        def expire():
-            expired.set()
-            process.kill()
-
-        timer = threading.Timer(options.build_timeout, expire)
-        timer.start()
-        try:
-            # Reap the build here to read the peak memory of its largest process
-            _, status, usage = os.wait4(process.pid, 0)
-        finally:
-            timer.cancel()
-        process.returncode = os.waitstatus_to_exitcode(status)
-    if expired.is_set():
-        raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
-                           f"see {log.relative_to(ROOT)}")
-    if process.returncode != 0:
-        raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
-    seconds = time.monotonic() - start
-    peak = usage.ru_maxrss / 1e6
-    report = ""
-    for line in log.read_text(errors="replace").splitlines():
-        match = VERILATOR_REPORT.search(line)
-        if match:
-            verilate = float(match.group(1)) + float(match.group(2))
-            report = f", Verilation {verilate:.0f} s, C++ {float(match.group(3)):.0f} s"
-    print(f"BUILD {label} ({seconds:.0f} s{report}, peak {peak:.1f} GB)", flush=True)
+        for step in (command, compile_command):
+            out.write("$ " + shlex.join(wrapper + step) + "\n")
+            out.flush()
+            code, memory, seconds = run_step(wrapper + step, directory, out, deadline)
+            peak = max(peak, memory)
+            times.append(seconds)
+            if code is None:
+                raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
+                                   f"see {log.relative_to(ROOT)}")
+            if code != 0:
+                raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
+    print(f"BUILD {label} ({sum(times):.0f} s, Verilation {times[0]:.0f} s, C++ {times[1]:.0f} s, "
+          f"peak {peak:.1f} GB)", flush=True)
 
 
 def library_files(paths):
@@ -327,13 +340,13 @@ def verilator_library(module, file_list, directory, options):
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned
         + coverage_files(options)) + "\n")
-    command = ["verilator", "--cc", "--build"] + verilator_options(options)
+    command = ["verilator", "--cc"] + verilator_options(options)
     if "start" in VERILATOR_LIBRARIES[module]:
         command[command.index("--x-initial") + 1] = VERILATOR_LIBRARIES[module]["start"]
     command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
                 "-Mdir", str(obj)]
-    run_verilator(command, directory, directory / f"verilator_{module}.log",
-                  f"{directory.name} {module}", options)
+    run_verilator(command, obj / f"V{module}.mk", directory,
+                  directory / f"verilator_{module}.log", f"{directory.name} {module}", options)
 
     # Replace the module's own files with the library's wrapper and archive
     lines = [line for line in model_lines if line not in set(owned)]
@@ -351,12 +364,12 @@ def verilator_build(manifest, file_list, directory, options):
     if libraries:
         file_list.write_text(str(ROOT / VERILATOR_LIBRARY_WAIVERS) + "\n" + file_list.read_text())
     obj = directory / "obj"
-    command = ["verilator", "--binary"] + verilator_options(options)
+    command = ["verilator", "--main", "--exe"] + verilator_options(options)
     command += ["-f", str(file_list)] + coverage_files(options)
     command += ["--top-module", manifest["top"],
                 "-Mdir", str(obj), "-o", "sim"]
-    run_verilator(command, directory, directory / "verilator_build.log", directory.name,
-                  options)
+    run_verilator(command, obj / f"V{manifest['top']}.mk", directory,
+                  directory / "verilator_build.log", directory.name, options)
     return obj / "sim"
 
 
@@ -369,7 +382,9 @@ def execute(run, options, builds):
     log_path = run.directory / "sim.log"
     try:
         file_list = write_file_list(run)
-        args = absolute_plusargs(run.manifest["args"]) + [f"+seed={run.seed}"]
+        # Put the seed in a case file name, so that the file is found from the run folder
+        args = [arg.replace("{seed}", run.seed) for arg in run.manifest["args"]]
+        args = absolute_plusargs(args) + [f"+seed={run.seed}"]
         if options.sim == "verilator":
             binary = builds[run.name].result()
             start = time.monotonic()
@@ -445,6 +460,67 @@ def run_model_tests():
         tail = "\n".join(output.splitlines()[-LOG_TAIL_LINES:])
         return passed, failed, known, tail
     return passed, failed, known, summary.strip("= ")
+
+
+def schedule(runs, options, report):
+    """Run every build and run on options.jobs workers.
+
+    A model's runs are queued when its build ends, so no worker waits on a build.
+    Every queued build goes ahead of every run, and builds and runs are each taken
+    in the order of their manifests' timeouts, the longest first. The large
+    top-level model is therefore built first and its long runs start as soon as
+    the last build has started.
+    """
+    ready = []
+    waiting = {}
+    builds = {}
+    order = 0
+
+    def queue(priority, kind, task):
+        nonlocal order
+        heapq.heappush(ready, (kind, -priority, order, task))
+        order += 1
+
+    if options.sim == "verilator":
+        # Share one model among the manifests that build the same testbench
+        for run in runs:
+            key = verilator_key(run.manifest)
+            waiting.setdefault(key, []).append(run)
+        for key, users in waiting.items():
+            first = users[0]
+            directory = BUILD / verilator_folder(first.manifest, options.coverage)
+            directory.mkdir(parents=True, exist_ok=True)
+
+            def build(run=first, directory=directory):
+                model = Run(directory.name, run.manifest, "")
+                model.directory = directory
+                file_list = write_file_list(model)
+                return verilator_build(run.manifest, file_list, directory, options)
+
+            queue(max(user.manifest["timeout"] for user in users), 0, ("build", key, build))
+    else:
+        for run in runs:
+            queue(run.manifest["timeout"], 1, ("run", None, run))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        active = {}
+        while ready or active:
+            while ready and len(active) < max(1, options.jobs):
+                _, _, _, (kind, key, work) = heapq.heappop(ready)
+                if kind == "build":
+                    active[pool.submit(work)] = (kind, key)
+                else:
+                    active[pool.submit(execute, work, options, builds)] = (kind, key)
+            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, key = active.pop(future)
+                if kind == "build":
+                    # A failed build fails each of its runs with the build's error
+                    for run in waiting[key]:
+                        builds[run.name] = future
+                        queue(run.manifest["timeout"], 1, ("run", key, run))
+                else:
+                    report(future.result())
 
 
 def main():
@@ -550,42 +626,24 @@ def main():
     for name, reason in skipped:
         print(f"SKIP  {name}: {reason}", flush=True)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        builds = {}
-        if options.sim == "verilator":
-            # Share one model among the manifests that build the same testbench
-            shared = {}
-            for run in runs:
-                key = verilator_key(run.manifest)
-                if key not in shared:
-                    directory = BUILD / verilator_folder(run.manifest, options.coverage)
-                    directory.mkdir(parents=True, exist_ok=True)
+    def report(run):
+        nonlocal passed, failed
+        reason = known_reason(known, run.name, run.seed)
+        if run.status == "pass":
+            passed += 1
+            print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
+            if reason:
+                unexpected_passes.append((run.label, reason))
+        elif reason:
+            known_failed.append((run.label, reason))
+            print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
+        else:
+            failed += 1
+            print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
+            for line in log_tail(run):
+                print(f"      {line}")
 
-                    def build(run=run, directory=directory):
-                        model = Run(directory.name, run.manifest, "")
-                        model.directory = directory
-                        file_list = write_file_list(model)
-                        return verilator_build(run.manifest, file_list, directory, options)
-
-                    shared[key] = pool.submit(build)
-                builds[run.name] = shared[key]
-        futures = [pool.submit(execute, run, options, builds) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run = future.result()
-            reason = known_reason(known, run.name, run.seed)
-            if run.status == "pass":
-                passed += 1
-                print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
-                if reason:
-                    unexpected_passes.append((run.label, reason))
-            elif reason:
-                known_failed.append((run.label, reason))
-                print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
-            else:
-                failed += 1
-                print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
-                for line in log_tail(run):
-                    print(f"      {line}")
+    schedule(runs, options, report)
 
     if not options.patterns and not options.no_model and model_tests_present():
         model_passed, model_failed, model_known, detail = run_model_tests()

@@ -51,9 +51,10 @@ module fz_governor_admit
 );
 
   logic [STREAMS-1:0]    listed_q;
-  logic [STREAMS-1:0]    tried_q;
+  logic [STREAMS-1:0]    tried_before_q;
+  logic                  release_q;
   logic                  pick_valid_q;
-  logic [STREAM_W-1:0]   pick_stream_q;
+  logic [STREAMS-1:0]    pick_onehot_q;
 
   logic                  check_valid_q;
   logic [STREAM_W-1:0]   check_stream_q;
@@ -65,12 +66,16 @@ module fz_governor_admit
   logic [STREAMS-1:0]    weight_fit;
   logic                  pick_found;
   logic [STREAM_W-1:0]   pick_stream;
+  logic                  pick_listed;
+  logic [BUDGET_W-1:0]   pick_weight;
+  logic                  pick_aged;
   logic [NUM_TILES-1:0]  pick_set;
   fz_mcast_addr_t        pick_addr;
   logic                  remove_q;
   logic                  block_q;
   logic                  empty_q;
   logic                  round_over;
+  logic [STREAMS-1:0]    tried_so_far;
   logic [STREAMS-1:0]    tried;
   logic                  remove;
   logic                  conflict;
@@ -89,20 +94,30 @@ module fz_governor_admit
 
   // Examine the oldest listed stream not yet tried in this round. A stream that does not fit
   // by weight is left out unless it is aged, because an aged stream must be seen to block.
+  // A candidate always has an oldest one, because the age matrix orders every opened stream,
+  // so the search for any candidate skips the age pick.
   assign admit_age_candidate = listed_q & ~tried & (weight_fit | gov_aged);
-  assign pick_found = (age_admit_pick != '0);
+  assign pick_found = (admit_age_candidate != '0);
 
+  // Read the picked stream by its one-hot, so the pick reaches a register without an encoder
   always_comb begin
     pick_stream = '0;
+    pick_listed = 1'b0;
+    pick_weight = '0;
+    pick_aged = 1'b0;
+    pick_addr = '0;
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (age_admit_pick[stream]) begin
+      if (pick_onehot_q[stream]) begin
         pick_stream |= STREAM_W'(stream);
       end
+      pick_listed |= pick_onehot_q[stream] && listed_q[stream];
+      pick_weight |= gov_weight[stream] & {BUDGET_W{pick_onehot_q[stream]}};
+      pick_aged |= pick_onehot_q[stream] && gov_aged[stream];
+      pick_addr |= gov_addr[stream] & {$bits(fz_mcast_addr_t){pick_onehot_q[stream]}};
     end
   end
 
   // Tile set of the picked stream
-  assign pick_addr = gov_addr[pick_stream_q];
 
   always_comb begin
     for (int tile = 0; tile < NUM_TILES; tile++) begin
@@ -143,13 +158,18 @@ module fz_governor_admit
   // streams through registered flags in the next cycle, which gives the same candidates as
   // clearing the register and keeps these decisions off the 64 flops.
   assign round_over = remove_q || block_q || empty_q;
-  assign tried = round_over ? '0 : tried_q;
+  assign tried = round_over ? '0 : tried_so_far;
+
+  // Add the pick of the previous cycle from its own register, so the age pick does not reach
+  // the tried streams in the cycle it is made. A release of that cycle cleared them.
+  assign tried_so_far = tried_before_q | (pick_onehot_q & {STREAMS{!release_q}});
 
   // Listed streams and the streams tried in this round
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       listed_q <= '0;
-      tried_q <= '0;
+      tried_before_q <= '0;
+      release_q <= 1'b0;
       remove_q <= 1'b0;
       block_q <= 1'b0;
       empty_q <= 1'b0;
@@ -164,7 +184,8 @@ module fz_governor_admit
           listed_q[stream] <= 1'b0;
         end
       end
-      tried_q <= gov_release_valid ? '0 : (tried | age_admit_pick);
+      tried_before_q <= gov_release_valid ? '0 : tried;
+      release_q <= gov_release_valid;
     end
   end
 
@@ -172,18 +193,18 @@ module fz_governor_admit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
-      pick_stream_q <= '0;
+      pick_onehot_q <= '0;
       check_valid_q <= 1'b0;
       check_stream_q <= '0;
       check_weight_q <= '0;
       check_aged_q <= 1'b0;
     end else begin
       pick_valid_q <= pick_found && !remove && !block && !gov_release_valid;
-      pick_stream_q <= pick_stream;
-      check_valid_q <= pick_valid_q && !remove && !block && listed_q[pick_stream_q];
-      check_stream_q <= pick_stream_q;
-      check_weight_q <= gov_weight[pick_stream_q];
-      check_aged_q <= gov_aged[pick_stream_q];
+      pick_onehot_q <= age_admit_pick;
+      check_valid_q <= pick_valid_q && !remove && !block && pick_listed;
+      check_stream_q <= pick_stream;
+      check_weight_q <= pick_weight;
+      check_aged_q <= pick_aged;
     end
   end
 
