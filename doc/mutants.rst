@@ -292,8 +292,8 @@ unreachable states in which a stale pick named a FREE stream. The step now
 proves, with the miter, that every pick and pipeline entry that can move a
 stream names a stream outside FREE. These are the admission list, the four
 weight stages, the live entries of the weight queue (with its pointers and
-count kept consistent), the pause, paused and resume picks, the completion and
-clear picks of the release unit and an eligible timeout. Each of them is set
+count kept consistent), the pause, paused and resume picks, the registered
+release pick and an eligible timeout. Each of them is set
 only from a stream that is already outside FREE, and a stream returns to FREE
 only at a reset, so together they hold by induction of length 1.
 

@@ -95,8 +95,7 @@ NO_PICK_OF_FREE = [
     none_free("`u_decrease.pause_pick_q`"),
     none_free("`u_decrease.paused_pick_q`"),
     none_free("`u_decrease.resume_pick_q`"),
-    none_free("`u_release.complete_pick_onehot_q`"),
-    "!`u_release.clear_pick_valid_q` || " + none_free("`u_release.clear_pick_onehot_q`"),
+    none_free("`u_release.release_onehot_q`"),
     "!`u_timeout.scan_eligible_q` || " + none_free("`u_timeout.scan_onehot_q`")]
 
 
