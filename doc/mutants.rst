@@ -231,9 +231,9 @@ The mutant runner proves every survivor that has an entry in
 passed, in the same job, so the proofs share the ``-j`` jobs with the tests.
 The steps tried for rows that are not proved yet are kept in
 ``OPEN_LEVELS``. The runner skips them, and ``prove.py`` runs them when you
-name their rows. A proved row counts as passed. A row whose proof fails, is undecided
-or does not run counts as failed, unless it is listed in
-``dv/known_failures.txt``.
+name their rows. A proved row is listed with the waived rows and counts as
+neither passed nor failed. A row whose proof fails, is undecided or does not
+run counts as failed, unless it is listed in ``dv/known_failures.txt``.
 
 Results
 -------
@@ -299,20 +299,21 @@ only at a reset, so together they hold by induction of length 1.
 
 M07 changes the reset value of the register file's window request, so the
 address, write and data fields read all ones until the first window access.
-Every valid bit and every flop that depends on them are unchanged. The steps
-follow the request to each of its readers and the response back.
+The valid of each window's request still resets low, because no window is
+selected before that access. The steps follow the request to each of its
+readers and the response back.
 
 =======================  =============================================  ======
 Step                     Claim                                          Time
 =======================  =============================================  ======
-``fz_regs``, mutated     request fields equal while valid, with the     9 s
+``fz_regs``, mutated     request fields equal while valid, with the     11 s
                          repair response free unless it is read
-``fz_governor_tiles``    ignores its request fields while not valid     2 s
-``fz_stream_stats``      ignores its request fields while not valid     116 s
+``fz_governor_tiles``    ignores its request fields while not valid     3 s
+``fz_stream_stats``      ignores its request fields while not valid     142 s
 ``fz_fuse_regs``         ignores its request fields while not valid,    2 s
                          and its response is equal in ready while
                          valid and in error and data while also ready
-``fz_fuse_prog``         ignores its request fields while not valid     109 s
+``fz_fuse_prog``         ignores its request fields while not valid     89 s
 ``fz_ctrl``, cone        the repair window's select and split give an   8 s
                          equal response under the same conditions
 =======================  =============================================  ======
