@@ -239,7 +239,7 @@ Results
 -------
 
 The ten survivors of the last check and the two waived rows were worked at
-commit ``1eebed7`` and later. Each proof below was run with
+commit ``1eebed7`` and later, and M07, M34 and M35 were closed at ``e4dead2``. Each proof below was run with
 ``dv/mutants/prove.py`` and a limit of 600 s per step, and each kill with
 ``dv/mutants/run.py`` on the row alone. The times are those of single runs on
 a shared machine.
@@ -270,8 +270,8 @@ M32    proved at ``fz_governor`` on the reduced build with the error stream
        ``fz_stream_msg`` (4 s)
 M34    proved at ``fz_governor`` on the reduced build by 1-induction, with
        every flop compared, the flag compared only for streams outside
-       FREE and the invariants below (101 s)
-M35    proved by the same step with the MBIST flag (90 s)
+       FREE and the invariants below (129 s)
+M35    proved by the same step with the MBIST flag (135 s)
 M07    proved in six steps, see below
 M44    waived, timing only (see the waiver column)
 =====  ====================================================================
@@ -293,9 +293,9 @@ proves, with the miter, that every pick and pipeline entry that can move a
 stream names a stream outside FREE. These are the admission list, the four
 weight stages, the live entries of the weight queue (with its pointers and
 count kept consistent), the pause, paused and resume picks, the registered
-release pick and an eligible timeout. Each of them is set
-only from a stream that is already outside FREE, and a stream returns to FREE
-only at a reset, so together they hold by induction of length 1.
+release pick and an eligible timeout. Each of them is set only from a stream
+that is already outside FREE, and a stream returns to FREE only at a reset,
+so together they hold by induction of length 1.
 
 M07 changes the reset value of the register file's window request, so the
 address, write and data fields read all ones until the first window access.
@@ -306,15 +306,15 @@ readers and the response back.
 =======================  =============================================  ======
 Step                     Claim                                          Time
 =======================  =============================================  ======
-``fz_regs``, mutated     request fields equal while valid, with the     11 s
+``fz_regs``, mutated     request fields equal while valid, with the     15 s
                          repair response free unless it is read
-``fz_governor_tiles``    ignores its request fields while not valid     3 s
-``fz_stream_stats``      ignores its request fields while not valid     142 s
-``fz_fuse_regs``         ignores its request fields while not valid,    2 s
+``fz_governor_tiles``    ignores its request fields while not valid     2 s
+``fz_stream_stats``      ignores its request fields while not valid     194 s
+``fz_fuse_regs``         ignores its request fields while not valid,    3 s
                          and its response is equal in ready while
                          valid and in error and data while also ready
-``fz_fuse_prog``         ignores its request fields while not valid     89 s
-``fz_ctrl``, cone        the repair window's select and split give an   8 s
+``fz_fuse_prog``         ignores its request fields while not valid     178 s
+``fz_ctrl``, cone        the repair window's select and split give an   17 s
                          equal response under the same conditions
 =======================  =============================================  ======
 
@@ -382,12 +382,21 @@ simulator command of ``make mutants``. The RTL is the same at both commits.
      - 1,075 s
      - 717 s
 
-Of the 50 rows, 34 are killed, 12 are proved equivalent (M19, M21, M26, M29,
-M30, M32, M38, M39, M42, M46, M47 and M53), M44 is waived and M07, M34 and M35
-survive as known survivors. The halves took 1,792 s together at one job. The
-time of ``make mutants`` at ``-j 3`` was not measured.
+In that run 34 of the 50 rows were killed, 12 were proved equivalent (M19,
+M21, M26, M29, M30, M32, M38, M39, M42, M46, M47 and M53), M44 was waived and
+M07, M34 and M35 survived as known survivors. The halves took 1,792 s
+together at one job. The time of ``make mutants`` at ``-j 3`` was not
+measured.
 
 After the governor gained its queue module, M32 to M35, M57 and M58 were run
 again at commit ``e3d59b3`` with ``-j 2``. M33, M57 and M58 were killed, M32
 was proved again, M34 and M35 survived as known, and the run closed with
 ``3 passed, 0 failed`` after 192 s.
+
+M07, M34 and M35 were then run with ``dv/mutants/run.py -j 1 M07 M34 M35`` at
+commit ``e4dead2``, after the governor's timing change had moved their lines.
+Each survived its test (2 seeds) and was proved again in the same run, and the
+times in the tables above are from that run. The run closed with
+``0 passed, 0 failed`` in under 14 minutes, because a proved row counts as
+neither. With the earlier runs, 34 of the 50 rows are killed, 15 are proved
+equivalent and M44 is waived, and no row is left as a known survivor.
