@@ -75,29 +75,11 @@ Checks outside CI
 Mutant survivors
 ----------------
 
-These rows survive their catching test and are neither proved equivalent nor
-waived (see the mutant chapter).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 88
-
-   * - Row
-     - State
-   * - M07
-     - Window request fields of the register file read all ones from reset
-       while valid is low. ``fz_regs`` and the readers ``fz_governor_tiles``
-       and ``fz_stream_stats`` are proved. ``fz_fuse_regs`` loads read data
-       from the address every cycle and ``fz_ctrl`` selects the repair
-       response by that address, so a response step is still missing.
-   * - M34, M35
-     - Reset values of the governor's end-marker and MBIST flags, read only
-       outside ``FREE``. The proof on the 2 x 2 mesh build was not decided:
-       induction fails from unreachable states with a stale admission pick,
-       and property directed reachability gave no answer in 600 s.
-
-The proofs of M30, M32, M46 and M47 run on the ``FZ_PROOF`` build (2 x 2
-mesh, 4 streams), and M42 and the decoder step of M47 at a window of 4 bytes.
+No mutant row survives without a proof or a waiver. M44 is waived for a
+decoder stall timing that the repair path chapter does not define (see the
+mutant chapter). The proofs of M30, M32, M34, M35, M46, M47 and five of the
+six M07 steps run on the ``FZ_PROOF`` build (2 x 2 mesh, 4 streams), and M42
+and the decoder step of M47 at a window of 4 bytes.
 
 Features with open parts
 ------------------------
