@@ -47,8 +47,14 @@ package fz_pkg;
   localparam int unsigned STREAM_START_CREDITS = 4;
   localparam int unsigned EGRESS_WORDS = 64;
   localparam int unsigned READ_TIMEOUT_CYCLES = 1 << 20;
+  // The governor proofs narrow the budget and weights, whose 17-bit sums the solvers cannot decide
+`ifdef FZ_PROOF_NARROW
+  localparam int unsigned WEIGHT_W = 2;
+  localparam int unsigned BUDGET_W = 5;
+`else
   localparam int unsigned WEIGHT_W = 8;
   localparam int unsigned BUDGET_W = 16;
+`endif
   localparam int unsigned APB_ADDR_W = 16;
 
   // Link and flit

@@ -24,16 +24,16 @@ module fz_governor_props
   input fz_stream_state_e                 state_q [STREAMS],
   input logic [STREAMS-1:0]               held_q,
   input logic [STREAMS-1:0][BUDGET_W-1:0] weight_q,
-  input logic                             complete_pick_valid_q,
-  input logic [STREAM_W-1:0]              complete_pick_stream_q,
-  input logic [BUDGET_W-1:0]              complete_pick_weight_q,
-  input logic                             clear_pick_valid_q,
-  input logic [STREAM_W-1:0]              clear_pick_stream_q,
-  input logic [BUDGET_W-1:0]              clear_pick_weight_q,
+  input logic                             release_valid_q,
+  input logic                             release_by_clear_q,
+  input logic [STREAM_W-1:0]              release_stream_q,
+  input logic [BUDGET_W-1:0]              release_weight_q,
+  input logic [STREAMS-1:0]               release_onehot_q,
   input logic [STREAMS-1:0]               listed_q,
   input logic                             check_valid_q,
   input logic [STREAM_W-1:0]              check_stream_q,
   input logic [BUDGET_W-1:0]              check_weight_q,
+  input logic [STREAMS-1:0]               admit_pick_q,
   input logic [WEIGHT_STAGES-1:0]         weight_stage_valid_q,
   input logic [STREAM_W-1:0]              weight_stage_stream_q [WEIGHT_STAGES],
   input logic [STREAM_W-1:0]              queue_storage_q [STREAMS],
@@ -47,6 +47,9 @@ module fz_governor_props
   input logic [BUDGET_W-1:0]              paused_weight_q,
   input logic [STREAMS-1:0]               resume_pick_q,
   input logic [BUDGET_W-1:0]              resume_weight_q,
+  input logic                             pause_apply,
+  input logic                             resume_apply,
+  input logic                             admit_valid,
   input logic [STREAM_W-1:0]              timeout_stream,
   input logic [BUDGET_W-1:0]              scan_weight_q,
   input logic [BUDGET_W-1:0]              weight_result_q,
@@ -58,13 +61,11 @@ module fz_governor_props
   input logic                             scan_eligible_q,
   input logic                             scan_pausing_q,
   input logic [STREAMS-1:0]               scan_onehot_q,
-  input logic [STREAMS-1:0]               complete_pick_onehot_q,
-  input logic [STREAMS-1:0]               clear_pick_onehot_q,
   input logic [STREAM_W-1:0]              scan_index_q,
   input logic [STREAM_W-1:0]              scan_stream_q [SCAN_STAGES]
 );
 
-  // Largest weight the weight unit can give: an 8-bit tile weight times every tile
+  // Largest weight the weight unit can give: the largest tile weight times every tile
   localparam int unsigned WEIGHT_LIMIT = ((1 << WEIGHT_W) - 1) * NUM_TILES;
 
   logic [STREAMS-1:0] charged;
@@ -100,6 +101,7 @@ module fz_governor_props
   logic               weight_ok_current;
   logic               scan_current;
   logic               release_onehot_current;
+  logic               one_change;
 
   // Count charged and pausing streams
   always_comb begin
@@ -154,7 +156,8 @@ module fz_governor_props
   always_comb begin
     pick_weights = ((pause_pick_q & (pause_pick_q - 1'b1)) == '0)
                 && ((paused_pick_q & (paused_pick_q - 1'b1)) == '0)
-                && ((resume_pick_q & (resume_pick_q - 1'b1)) == '0);
+                && ((resume_pick_q & (resume_pick_q - 1'b1)) == '0)
+                && ((admit_pick_q & (admit_pick_q - 1'b1)) == '0);
     for (int stream = 0; stream < STREAMS; stream++) begin
       if (pause_pick_q[stream] && (state_q[stream] == STREAM_ADMITTED)
           && (pause_weight_q != weight_q[stream])) begin
@@ -176,6 +179,9 @@ module fz_governor_props
   end
 
   assign state_known = &known;
+
+  // One pause, resume or admission per cycle at most, which the totals select from
+  assign one_change = (32'(pause_apply) + 32'(resume_apply) + 32'(admit_valid) <= 1);
 
   // Weights within the range of the weight unit
   always_comb begin
@@ -239,14 +245,11 @@ module fz_governor_props
   assign charged_wraps_sum = (charged_q == (BUDGET_W + 1)'(charged_sum));
   assign pausing_wraps_sum = (pausing_q == (BUDGET_W + 1)'(pausing_sum));
   assign total_wraps_both = (total_q == (BUDGET_W + 1)'(charged_q + pausing_q));
-  assign complete_charged = (!complete_pick_valid_q
-                          || ((charged[complete_pick_stream_q] || paused_or_pausing[complete_pick_stream_q])
-                              && (complete_pick_weight_q == weight_q[complete_pick_stream_q])))
-                         && (!clear_pick_valid_q
-                             || (!complete_pick_valid_q
-                                 && (state_q[clear_pick_stream_q] == STREAM_ERROR)
-                                 && held_q[clear_pick_stream_q]
-                                 && (clear_pick_weight_q == weight_q[clear_pick_stream_q])));
+  assign complete_charged = !release_valid_q
+                         || ((release_weight_q == weight_q[release_stream_q])
+                             && (release_by_clear_q
+                                 ? ((state_q[release_stream_q] == STREAM_ERROR) && held_q[release_stream_q])
+                                 : (charged[release_stream_q] || paused_or_pausing[release_stream_q])));
   assign held_in_error = ((held_q & ~in_error) == '0);
   assign check_weight_current = !(check_valid_q && listed_q[check_stream_q])
                              || (check_weight_q == weight_q[check_stream_q]);
@@ -278,12 +281,9 @@ module fz_governor_props
     end
   end
 
-  // Release picks carry the one-hot of their stream
-  assign release_onehot_current = (!complete_pick_valid_q
-                                   || (complete_pick_onehot_q
-                                       == (STREAMS'(1) << complete_pick_stream_q)))
-                               && (!clear_pick_valid_q
-                                   || (clear_pick_onehot_q == (STREAMS'(1) << clear_pick_stream_q)));
+  // The release pick carries the one-hot of its stream
+  assign release_onehot_current = !release_valid_q
+                               || (release_onehot_q == (STREAMS'(1) << release_stream_q));
 
   // Count the cycles since reset, up to the depth of the scan
   logic [AGE_W-1:0] age_q;
@@ -328,9 +328,10 @@ module fz_governor_props
   end
 
   // An eligible timeout names its stream by a one-hot, and the stream is still in the state
-  // the join stage saw
+  // the join stage saw and is not being released
   assign scan_current = !scan_eligible_q
                      || ((scan_onehot_q == (STREAMS'(1) << timeout_stream))
+                         && !(release_valid_q && ((release_onehot_q & scan_onehot_q) != '0))
                          && (((state_q[timeout_stream] == STREAM_ADMITTED)
                               && end_injected_q[timeout_stream])
                              || (state_q[timeout_stream] == STREAM_PAUSING))
@@ -404,6 +405,7 @@ module fz_governor_props
       a_early_idle: assume (early_idle);
       a_scan_order: assume (scan_order);
       a_release_onehot: assume (release_onehot_current);
+      a_one_change: assume (one_change);
 `else
       f_complete_charged: assert (complete_charged);
       f_streams_placed: assert (streams_placed);
@@ -421,6 +423,7 @@ module fz_governor_props
       f_early_idle: assert (early_idle);
       f_scan_order: assert (scan_order);
       f_release_onehot: assert (release_onehot_current);
+      f_one_change: assert (one_change);
 `endif
       // The weight unit's result is cut free in the proofs, within the unit's range
       a_weight_result: assume (32'(weight_result_q) <= WEIGHT_LIMIT);
@@ -453,6 +456,7 @@ module fz_governor_props
   p_early_idle: assert property (@(posedge clk) disable iff (!rst_n) early_idle);
   p_scan_order: assert property (@(posedge clk) disable iff (!rst_n) scan_order);
   p_release_onehot: assert property (@(posedge clk) disable iff (!rst_n) release_onehot_current);
+  p_one_change: assert property (@(posedge clk) disable iff (!rst_n) one_change);
   p_weight_result: assert property (@(posedge clk) disable iff (!rst_n)
                                     32'(weight_result_q) <= WEIGHT_LIMIT);
 `endif
@@ -470,16 +474,16 @@ bind fz_governor fz_governor_props u_props (
   .state_q               (state_q),
   .held_q                (held_q),
   .weight_q              (weight_q),
-  .complete_pick_valid_q (u_release.complete_pick_valid_q),
-  .complete_pick_stream_q(u_release.complete_pick_stream_q),
-  .complete_pick_weight_q(u_release.complete_pick_weight_q),
-  .clear_pick_valid_q    (u_release.clear_pick_valid_q),
-  .clear_pick_stream_q   (u_release.clear_pick_stream_q),
-  .clear_pick_weight_q   (u_release.clear_pick_weight_q),
+  .release_valid_q       (u_release.release_valid_q),
+  .release_by_clear_q    (u_release.release_by_clear_q),
+  .release_stream_q      (u_release.release_stream_q),
+  .release_weight_q      (u_release.release_weight_q),
+  .release_onehot_q      (u_release.release_onehot_q),
   .listed_q              (u_admit.listed_q),
   .check_valid_q         (u_admit.check_valid_q),
   .check_stream_q        (u_admit.check_stream_q),
   .check_weight_q        (u_admit.check_weight_q),
+  .admit_pick_q          (u_admit.pick_onehot_q),
   .weight_stage_valid_q  (u_weight.stage_valid_q),
   .weight_stage_stream_q (u_weight.stage_stream_q),
   .queue_storage_q       (u_weight.u_queue.storage_q),
@@ -493,6 +497,9 @@ bind fz_governor fz_governor_props u_props (
   .paused_weight_q       (paused_weight_q),
   .resume_pick_q         (resume_pick_q),
   .resume_weight_q       (resume_weight_q),
+  .pause_apply           (pause_apply),
+  .resume_apply          (resume_apply),
+  .admit_valid           (admit_valid),
   .timeout_stream        (timeout_stream),
   .scan_weight_q         (scan_weight_q),
   .weight_result_q       (u_weight.result_weight_q),
@@ -504,8 +511,6 @@ bind fz_governor fz_governor_props u_props (
   .scan_eligible_q       (u_timeout.scan_eligible_q),
   .scan_pausing_q        (u_timeout.scan_pausing_q),
   .scan_onehot_q         (scan_onehot_q),
-  .complete_pick_onehot_q(u_release.complete_pick_onehot_q),
-  .clear_pick_onehot_q   (u_release.clear_pick_onehot_q),
   .scan_index_q          (u_timeout.scan_index_q),
   .scan_stream_q         (u_timeout.scan_stream_q)
 );
