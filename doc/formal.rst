@@ -96,28 +96,73 @@ reachable state. The four totals parts each take all four totals invariants as
 held in the cycle before and show their own for the cycle after, so together
 they show that the four hold after any cycle in which they held, which is
 induction of length 1 for their conjunction. The budget is then read off them
-in the same cycle. The budget invariant is unbounded only once all six proofs
-pass. ``fz_governor_totals_bmc`` checks every property from reset as a bounded
-check, so the budget is shown at least to its depth while a part is open.
+in the same cycle. With all six passing, the budget invariant holds in every
+reachable state of the proof configuration. ``fz_governor_totals_bmc`` checks
+the budget, the exact sums and the totals from reset as a bounded check of 17
+steps, with the structural invariants assumed, so a fault in the totals shows
+up there as a trace from reset rather than only as a failed induction step.
 
-The proofs run on the governor as it is split into modules. The property
-module is bound into ``fz_governor`` and reads the stream table there, the
-totals and live budget in ``fz_governor_totals``, the release picks in
-``fz_governor_release`` and the timeout scan in ``fz_governor_timeout``. Each
-proof uses one engine.
+The property module is bound into ``fz_governor`` and reads the stream table
+there, the totals and live budget in ``fz_governor_totals``, the release pick
+in ``fz_governor_release``, the admission pick in ``fz_governor_admit``, the
+weight queue in ``fz_governor_queue`` and the timeout scan in
+``fz_governor_timeout``. A release by completion and a release by a state word
+write share one pick register, and a flag tells them apart. Each proof uses
+one engine.
 
-All of them run with ``FZ_PROOF`` defined on top of the small build, which
-gives the package four streams on a 2 x 2 tile grid. The governor takes every
-size from the package, so the logic is the same as in the builds, with
-narrower stream numbers, a 4-entry weight queue and a 4 x 4 age matrix. The
-budget and weight widths are those of the builds (a 16-bit budget and 8-bit
-tile weights), because the package has no proof setting for them yet. At
-these widths the three sum parts are undecided (see the known gaps). Every
-invariant below is stated per stream or per pair of streams and follows a rule
-of the stream control chapter that is also stated per stream, so nothing in
-them depends on the number of streams. The proofs do not cover logic that only
-exists at the larger sizes, such as the wider one-hot encoders and the 64 x 64
-age matrix.
+Proof configuration
+~~~~~~~~~~~~~~~~~~~
+
+Every governor proof runs on top of the small build with ``FZ_PROOF`` and
+``FZ_PROOF_NARROW`` defined. ``FZ_PROOF`` gives the package four streams on a
+2 x 2 tile grid, and ``FZ_PROOF_NARROW`` narrows the budget to 5 bits and the
+tile weight to 2 bits. The other proofs that define ``FZ_PROOF``, such as the
+mutant proofs, keep the builds' widths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Size
+     - Builds
+     - Governor proofs
+   * - streams
+     - 64
+     - 4
+   * - tiles
+     - 16 (small) or 256 (large)
+     - 4
+   * - budget and live budget
+     - 16 bits
+     - 5 bits
+   * - tile weight
+     - 8 bits
+     - 2 bits
+   * - admitted, pausing and total sums
+     - 17 bits
+     - 6 bits
+   * - largest stream weight
+     - 4,080 (small) or 65,280 (large)
+     - 12
+
+The governor takes every size and width from the package, so the proofs run
+the same logic as the builds. The totals are the same adders and compares at
+any width, and the narrow widths keep the property because every sum the
+proof can reach fits them: four streams of the largest weight add up to 48,
+which the 6-bit totals hold without a carry out. The solvers decide the sum
+parts at these widths within their limits, while at the builds' widths the
+three sum parts were undecided after 10 minutes (see the other runs below).
+A budget of 4 bits is too narrow, because the 5-bit totals can then wrap, and
+``fz_governor_live`` fails its induction step from such a state.
+
+Every invariant below is stated per stream or per pair of streams and follows
+a rule of the stream control chapter that is also stated per stream, so
+nothing in them depends on the number of streams. The proofs do not cover
+logic that only exists at the larger sizes and widths, such as the wider
+one-hot encoders, the 64 x 64 age matrix and the carries of the wider budget
+and totals.
+
+Constraints and cuts
+~~~~~~~~~~~~~~~~~~~~
 
 The inputs are free, with these constraints from the interface:
 
@@ -145,11 +190,15 @@ The proofs' script cuts four groups of signals free: the completion timeout
 flags, the pass counts of the aging rule, the outputs of the tile table and the
 results of the weight unit. A cut signal can take any value in any cycle, which
 includes every value the logic could give it, so a pass holds for the real
-logic as well. The weight result is kept within the weight unit's own range, an
-8-bit tile weight times the number of tiles (1,020 at this size), which the
-simulation twin asserts on the real signal. The cuts take the model from 903
-to 581 flip-flop bits, counted over the flattened model after the script, the
-harness and the property module included.
+logic as well. The weight result is kept within the weight unit's own range,
+the largest tile weight times the number of tiles (12 in the proofs), which the
+simulation twin asserts on the real signal. The logic that changes the totals
+is not cut. The cuts take the model from 793 to 396 flip-flop bits, counted
+over the flattened model after the script, the harness and the property module
+included.
+
+Properties
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -160,12 +209,11 @@ harness and the property module included.
      - ``ADMITTED_WEIGHT + PAUSING_WEIGHT <= LIVE_BUDGET`` as seen by the
        register file
    * - ``total_in_live``
-     - the 17-bit admitted and pausing totals add up to at most the live
-       budget
+     - the admitted and pausing totals add up to at most the live budget
    * - ``total_is_sum``, ``charged_wraps_sum``
      - the admitted total equals the sum of the weights of streams in
        ``ADMITTED`` and of held streams in ``ERROR``, exactly and modulo the
-       17-bit width of the total
+       width of the total
    * - ``pausing_is_sum``, ``pausing_wraps_sum``
      - the pausing total equals the sum of the weights of streams in
        ``PAUSING``, exactly and modulo the width
@@ -175,9 +223,9 @@ harness and the property module included.
    * - ``total_at_most_live``
      - the total that admission compares is at most the live budget
    * - ``complete_charged``
-     - a stream picked for release is charged, pausing or paused and its
-       picked weight is its weight, and a stream picked for release by a state
-       word write is held in ``ERROR``
+     - the picked weight of a valid release pick is its stream's weight, a
+       stream picked by completion is charged, pausing or paused, and a stream
+       picked by a state word write is held in ``ERROR``
    * - ``streams_placed``
      - a stream sits in at most one of the weight queue, the four stages of the
        weight pipeline and the admission list, and only while it is ``QUEUED``
@@ -193,12 +241,15 @@ harness and the property module included.
      - the age matrix orders every pair of opened streams one way and never
        both ways, so each age pick is one stream at most
    * - ``pick_weights``
-     - the pause, paused and resume picks are one stream at most, and each
-       pick's registered weight, like the weight read for a timeout, is the
-       weight of its stream while the stream is in the state the pick applies
-       to
+     - the pause, paused, resume and admission picks are one stream at most,
+       and each pause, paused and resume pick's registered weight, like the
+       weight read for a timeout, is the weight of its stream while the stream
+       is in the state the pick applies to
    * - ``weights_in_range``
      - every stream weight is within the weight unit's range
+   * - ``one_change``
+     - at most one of a pause, a resume and an admission applies in a cycle,
+       which the totals rely on when they select among their sums
    * - ``target_copied``
      - the registered budget target is the ``BUDGET`` field of the register
        file one cycle earlier
@@ -209,13 +260,13 @@ harness and the property module included.
      - each stream's registered weight compare is set exactly when its weight
        is at most the live budget
    * - ``release_onehot``
-     - the one-hot of a valid release pick, by completion or by a state word
-       write, is that of its stream number
+     - the one-hot of a valid release pick is that of its stream number
    * - ``scan_current``
      - while the completion timeout's join stage holds an eligible stream, its
-       one-hot is that of the last stage's stream, and that stream is admitted
-       with its end marker injected or is pausing, with the registered pausing
-       flag equal to its state
+       one-hot is that of the last stage's stream, that stream is not the
+       stream of a valid release pick, and it is admitted with its end marker
+       injected or is pausing, with the registered pausing flag equal to its
+       state
    * - ``scan_order``
      - once the timeout scan has filled, its five stages hold the five streams
        before the scan index, in order
@@ -225,10 +276,11 @@ harness and the property module included.
        the eligible flag are empty, each for as long as its place in the
        pipeline allows
 
-The sixteen from ``complete_charged`` on are the structural invariants. The concurrent forms of every
-property are run in simulation by the ``governor_props_small`` test, which
-binds ``fz_governor_props`` into the governor testbench of the small build (64
-streams, 16 tiles).
+The seventeen from ``complete_charged`` on are the structural invariants. The
+concurrent forms of every property are run in simulation by the
+``governor_props_small`` test, which binds ``fz_governor_props`` into the
+governor testbench of the small build (64 streams, 16 tiles) at the builds'
+widths.
 
 Router credits and flit order
 -----------------------------
@@ -591,14 +643,19 @@ Results
 The last full run of ``dv/formal/run.sh`` (what ``make formal`` calls), with
 ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=600`` on a shared 8-core machine with
 other jobs running, took 1,854 s of wall time and ended with 11 passed and 3
-failed. The three failures are the governor sum parts, undecided at their
-600 s limit. The largest peak memory of a single process was 894 MB
+failed. The three failures were the governor sum parts, undecided at their
+600 s limit at the builds' widths. The largest peak memory of a single process was 894 MB
 (``fz_mesh2x2_delivery``), and no other proof went past 300 MB. The times below
 are those the script printed for each proof, from its start to its end. The
 router and mesh rows come from runs with ``FORMAL_ONLY`` set to the router
 and mesh proofs, two at a time, under a load average of about 40. In this run ``fz_router`` passed
 in 332 s, ``fz_router_credits`` in 50 s and ``fz_mesh2x2_delivery`` in 410 s.
 Every time-out counts as a failure.
+
+The governor rows come from a later run of the seven governor proofs alone, at
+the proof widths and two at a time under a load average of about 45. It took
+335 s of wall time and ended with 7 passed, and no governor proof went past
+50 MB.
 
 .. list-table::
    :header-rows: 1
@@ -612,37 +669,37 @@ Every time-out counts as a failure.
      - k-induction, length 1
      - yices
      - PASS
-     - 10 s
+     - 12 s
    * - ``fz_governor_charged``
      - k-induction, length 1
      - bitwuzla
-     - undecided (time-out)
-     - over 600 s
+     - PASS
+     - 184 s
    * - ``fz_governor_pausing``
      - k-induction, length 1
      - bitwuzla
-     - undecided (time-out)
-     - over 600 s
+     - PASS
+     - 206 s
    * - ``fz_governor_both``
      - k-induction, length 1
      - bitwuzla
-     - undecided (time-out)
-     - over 600 s
+     - PASS
+     - 45 s
    * - ``fz_governor_live``
      - k-induction, length 1
      - bitwuzla
      - PASS
-     - 291 s
+     - 12 s
    * - ``fz_governor_budget``
      - k-induction, length 1
      - bitwuzla
      - PASS
-     - 12 s
+     - 10 s
    * - ``fz_governor_totals_bmc``
      - bounded, 17 steps
      - yices
      - PASS
-     - 99 s
+     - 128 s
    * - ``fz_router_credits``
      - k-induction, length 4
      - yices
@@ -709,37 +766,69 @@ the RTL, on the same machine:
      - FAIL in the induction step in 2 s, from a pausing stream that is held in
        ``ERROR`` and timed out again, base case passed
    * - ``fz_governor_charged``, ``pausing``, ``both``
-     - exact sums, yices and bitwuzla, 10 min each
+     - the builds' widths, exact sums, yices and bitwuzla, 10 min each
      - undecided
    * - ``fz_governor_charged``, ``pausing``, ``both``
-     - modular sums, yices and bitwuzla, 10 min each
+     - the builds' widths, modular sums, yices and bitwuzla, 10 min each
      - undecided
    * - all governor totals together
-     - ``abc pdr``, 10 min
+     - the builds' widths, ``abc pdr``, 10 min
      - undecided at frame 4
    * - ``fz_governor_both``
-     - every event and weight cut free, 5 min
+     - the builds' widths, every event and weight cut free, 5 min
      - undecided
    * - ``fz_governor_totals_bmc``
-     - 40 steps, yices
+     - the builds' widths, 40 steps, yices
      - steps 0 to 16 in 31 s, step 17 undecided after 3 min
    * - governor totals against one register per stream (a harness of
        ``fz_governor_totals`` alone, not kept)
-     - k-induction, bitwuzla and yices, 10 min each
+     - the builds' widths, k-induction, bitwuzla and yices, 10 min each
      - undecided
    * - ``fz_governor_charged``
-     - a local copy of the package with an 8-bit budget and 4-bit tile
-       weights under ``FZ_PROOF``, yices
+     - an 8-bit budget and 4-bit tile weights, yices
      - undecided after 2 min, when the run was stopped
    * - ``fz_governor_charged``, ``pausing``, ``both``, ``live``
-     - a local copy of the package with a 4-bit budget and 2-bit tile weights
-       under ``FZ_PROOF``, bitwuzla
+     - a 4-bit budget and 2-bit tile weights, bitwuzla
      - charged PASS in 145 s, pausing in 59 s, both in 319 s, live FAIL in
        the induction step (pausing weights that wrap the 5-bit totals)
    * - ``fz_governor_charged``, ``pausing``, ``both``, ``live``,
        ``budget``, ``structure``
-     - the same with a 5-bit budget
+     - the proof widths, on the governor before its last timing changes
      - PASS in 31 s, 31 s, 327 s, 2 s, 2 s and 2 s
+   * - ``fz_governor_structure``
+     - the proof widths, without the admission pick in ``pick_weights``
+     - FAIL in the induction step (``check_weight``, from an admission pick
+       with two bits set), base case passed
+   * - ``fz_governor_charged``, ``pausing``
+     - the proof widths, ``scan_current`` without the release pick
+     - FAIL in the induction step, from a timeout and a release of the same
+       stream in one cycle, base case passed
+   * - ``fz_governor_charged``
+     - an admission that drops the release of the same cycle from the
+       admitted total, in a copy of ``fz_governor_totals`` (a deliberate test
+       bug)
+     - FAIL in the induction step (``charged_wraps_sum``).
+       ``fz_governor_totals_bmc`` on the same copy fails at step 13
+       (``total_is_sum``, ``total_is_both``)
+   * - ``fz_governor_pausing``
+     - a pause and a paused move in one cycle that leave the paused weight in
+       the pausing total, in a copy (a deliberate test bug)
+     - FAIL in the induction step (``pausing_wraps_sum``)
+   * - ``fz_governor_live``
+     - the live budget taking a lower target at once, in a copy (a
+       deliberate test bug)
+     - FAIL in the induction step (``total_at_most_live``)
+   * - ``fz_governor_totals_bmc``
+     - the proof widths, 60 steps, yices, beside another proof
+     - steps 0 to 17 in 375 s, step 18 undecided at the 10-minute limit
+   * - ``fz_governor_totals_bmc``
+     - the proof widths, 60 steps, bitwuzla, beside another proof
+     - steps 0 to 17 in 351 s, step 18 undecided at the 10-minute limit
+   * - ``fz_governor_totals_bmc``
+     - the proof widths, 40 steps, ``abc bmc3``, beside another proof
+     - frames 0 to 16 in 139 s of solving, each about three times as slow
+       as the one before, and frame 17 undecided when the run was stopped
+       26 s later
    * - ``fz_lz_roundtrip_encode``
      - encode bound of 18 cycles in place of 19
      - FAIL (``p_ended``)
@@ -843,28 +932,21 @@ the RTL, on the same machine:
 Known gaps
 ----------
 
-* The three sum parts of the governor proof (``fz_governor_charged``,
-  ``fz_governor_pausing``, ``fz_governor_both``) are undecided at the builds'
-  budget and weight widths, so the budget invariant is unbounded only on the
-  condition that the sums hold. From reset the bounded check holds for 17
-  steps. Each part needs the solver to show that an adder tree over the
-  streams moves by the sum of the cycle's changes, which is a rearrangement of
-  additions. The solvers are slow at that for wide adders. On its own, the
-  identity that one of four 17-bit terms grows by a value while the sum grows
-  by the same value took 38 s with bitwuzla, and the same identity for the
-  totals against one register per stream and every change of a cycle was
-  undecided after 10 minutes with bitwuzla and with yices. The sums stay
-  exact only while four of the largest weights fit in the totals, which
-  needs a budget of at least 5 bits with 2-bit tile weights at this size.
-  With a local copy of the package that narrows the budget to 5 bits and the
-  tile weight to 2 bits when ``FZ_PROOF`` is defined, every induction part
-  passed with bitwuzla: ``fz_governor_charged`` and ``fz_governor_pausing``
-  in 31 s each, ``fz_governor_both`` in 327 s, and ``fz_governor_live``,
-  ``fz_governor_budget`` and ``fz_governor_structure`` in 2 s each. The
-  bounded check was not run at those widths. With a 4-bit budget,
-  ``fz_governor_live`` failed its induction step, from a state with pausing
-  weights that wrap the 5-bit totals. The package has no such setting, so the
-  committed proofs run at the builds' widths.
+* The governor budget invariant is proved unbounded only at the proof widths,
+  a 5-bit budget and 2-bit tile weights with 6-bit totals, on four streams
+  and four tiles. The carries of the budget and totals above those bits and
+  stream weights above 12 are not reached. At the
+  builds' widths the three sum parts (``fz_governor_charged``,
+  ``fz_governor_pausing``, ``fz_governor_both``) were undecided after 10
+  minutes with bitwuzla and with yices, and no governor proof runs at those
+  widths now, so there the invariant rests on the ``governor_props_small``
+  simulation and the totals checker's assertions (``a_total_width``,
+  ``a_total_sum``) in simulation.
+* The bounded governor check covers 17 steps from reset. At the proof widths
+  yices and bitwuzla each reached 18 steps in about 6 minutes beside another
+  proof, and the 19th was undecided at 10 minutes. The depth stays at 17,
+  which took 128 s under a load average of about 45, to keep a margin to the
+  600 s limit.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
 * The router's flit order is a bounded check, of 8 steps in ``fz_router``

@@ -55,7 +55,9 @@ Unit tests
        admitted (R9),
        aging with a pass counted for every older queued stream, a stream aged
        behind an older one blocking younger streams, and the budget
-       properties of ``make formal`` as assertions.
+       properties of ``make formal`` as assertions. ``governor_props_small``
+       checks them at the builds' widths (16-bit budget, 8-bit tile weights),
+       which the proofs narrow to 5 and 2 bits.
    * - ``resp_sink``
      - Egress drops when the buffer is full, reserved read data, internal
        consumers.
