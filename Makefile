@@ -201,9 +201,9 @@ CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
 share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
 	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
-CI_COVERAGE_JOBS ?= $(call share,5,5)
+CI_COVERAGE_JOBS ?= $(call share,4,5)
 CI_COVERAGE_BUILD_JOBS ?= $(call share,4,8)
-CI_TEST_JOBS ?= $(call share,3,2)
+CI_TEST_JOBS ?= $(call share,4,3)
 CI_FORMAL_JOBS ?= $(call share,2,2)
 CI_MUTANT_JOBS ?= $(call share,2,2)
 CI_LINT_JOBS ?= $(call share,2,2)
@@ -219,8 +219,14 @@ define lane
 	echo "ci: $(1) ended after $$(( $$(date +%s) - start )) s"
 endef
 
+# CI leaves out the large build's top-level part, whose model alone takes about
+# half an hour to build and run. Its modules are those of the small build at
+# the large parameters, which the unit and mesh parts run.
+CI_COVERAGE_PARTS ?= units mesh top_small
+
 ci-coverage:
 	$(call lane,coverage,nice -n 5 $(MAKE) --no-print-directory coverage \
+	  COVERAGE_PARTS="$(CI_COVERAGE_PARTS)" \
 	  COVERAGE_JOBS=$(CI_COVERAGE_JOBS) COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS))
 
 ci-formal:

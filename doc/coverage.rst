@@ -433,24 +433,16 @@ with a peak of 2.7 GB (see the known issues), and its runs took 21 s to 621 s.
 CI time
 -------
 
-The CI schedule has not been timed as a whole. The expected wall time on an
-unloaded 8-core machine with 24 GB is 40 to 50 minutes, set by the coverage
-lane. Its longest chain is the large top-level model (Verilation of about
-4 to 8 minutes and a compile of 710 files on 4 jobs) followed by the longest
-of its runs, which took 621 s without coverage. The other lanes run beside
-it. The last CI run took 21 minutes on an unloaded machine with the lint,
-tests, synthesis lint and mutants one after another, and the large build's
-lint alone takes 754 s, which leaves about 8 minutes for the tests at 8 jobs,
-the synthesis lint and the mutants. The test lane therefore needs about 20 to
-30 minutes at 2 jobs. The proofs took 649 s in the last full run with 2 at a
-time. In the lint lane the large build's Verilator lint (754 s) runs on one
-job, and the other eight lint checks take about 135 s of processor time on
-the second. These were measured one at a time with ``/usr/bin/time -v`` on a
-loaded machine: the Verilator lint of the small build took 97 s and 0.9 GB,
-of the large controller 22 s and of the large cluster tile 10 s, and slang
-4 s over the four builds. The expected peak is about 20 GB: about 12 GB for the coverage builds,
-2.4 GB for each large-build simulation of the test lane, up to 2 GB for each
-proof and 6.4 GB for the large build's lint, which waits for 8 GB of free
-memory. On 2 cores the same work is expected to take well over the 120-minute
-limit of one CI run, because the coverage builds and runs alone are estimated
-at four to five hours of processor time.
+``make ci`` runs the ``units``, ``mesh`` and ``top_small`` parts. The large
+build's top-level part is left out of CI, because its model alone takes about
+half an hour to build and run and did not fit in memory beside the other CI
+parts on a loaded machine. Its modules are those of the small build at the
+large parameters, and the large parameters are run by the unit and mesh parts
+(``hub_large``, ``governor_large``, ``regs_large``, ``mesh_large`` and the
+other ``_large`` unit manifests). Run it with ``make coverage
+COVERAGE_PARTS=top_large``.
+
+The lanes take their jobs from the machine's cores and memory, so a machine
+with 2 cores runs every lane on one job. The wall time of a whole ``.ci/run``
+is given in the README's results table with the commit it was measured on.
+
