@@ -217,7 +217,8 @@ Router credits and flit order
 
 ``fz_router_credits`` proves by k-induction of length 4 that, for every port
 and VC of router (0,0) of a 2 x 2 mesh, the credits of the upstream sender plus
-the flits in the input buffer equal the VC depth, and that the thermometer of
+the flits in the input buffer, plus the credit in the router's credit register
+(one cycle after the pop), equal the VC depth, and that the thermometer of
 free downstream slots, plus the flits in the two output stages and in the
 downstream sink, equals the depth too. It also proves that a wormhole VC
 buffer requests an output only while it holds a flit. Without that invariant
@@ -350,8 +351,8 @@ and is on the output link in cycle t + 3, where the next router writes it. A
 flit therefore leaves the exit 3 cycles per router after its injection, and
 every path of the 2 x 2 mesh passes at most three routers (two hops and the
 exit, or for a response from (1,1) the routers (0,1) and (0,0) and the West
-port). The credit loop of 4 cycles is covered by the 4 credits of a wormhole
-VC, so a packet alone never waits for a credit, and a multicast head always
+port). The credit loop of 5 cycles (``CREDIT_LOOP``) is covered by the 5
+credits of a wormhole VC, so a packet alone never waits for a credit, and a multicast head always
 finds room for its packet in an empty mesh. The watched flit is thus on the
 exit link 9 cycles after its injection, and ``delivered`` fails only for a
 flit that is still unseen 10 cycles after it.

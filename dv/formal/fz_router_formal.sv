@@ -220,7 +220,8 @@ module fz_router_formal
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
-          assert (32'(source_credits_q[p][v]) + buffered[p][v] == vc_depth(v));
+          assert (32'(source_credits_q[p][v]) + buffered[p][v] + 32'(router_link_credit[p][v])
+                  == vc_depth(v));
           assert (owed[p][v] == vc_depth(v));
           assert (room_shape[p][v]);
           assert (request_held[p][v]);

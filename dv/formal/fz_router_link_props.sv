@@ -122,7 +122,7 @@ module fz_router_link_props
       assign credits_exact[p][v] = (32'($countones(room_q[p][v])) + 32'(staged) + 32'(on_link)
                                     + 32'(sent_q[p][v]) == vc_depth(v))
                                 && ((room_q[p][v] & (room_q[p][v] + 1'b1)) == '0);
-      assign buffers_exact[p][v] = (buffered[p][v] == held_q[p][v])
+      assign buffers_exact[p][v] = (buffered[p][v] + COUNT_W'(router_link_credit[p][v]) == held_q[p][v])
                                 && (32'(held_q[p][v]) <= vc_depth(v));
 
       // Head only between packets, tail on flit length + 1
