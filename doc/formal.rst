@@ -280,15 +280,108 @@ an empty router after a short packet. On a loaded machine step 7 was still
 undecided after 5 minutes of solving with yices, and at the 10-minute limit
 with ``abc bmc3``.
 
+Four reduced proofs take the same harness deeper. Each fixes the watched port
+to Local, holds the North, East and West inputs idle and sends on one VC only,
+while the sinks keep their free credits. The watched packet is then any packet
+of that VC, so that another packet can go ahead of it on the same VC. ``abc``
+runs ``scorr`` on the model first, which merges registers that are equal or
+constant in every reachable state, and then ``bmc3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - VC
+     - Depth
+     - Flits followed on one input
+   * - ``fz_router_order_unicast``
+     - unicast
+     - 12
+     - 8
+   * - ``fz_router_order_escape``
+     - escape
+     - 12
+     - 8
+   * - ``fz_router_order_mcast``
+     - multicast
+     - 11
+     - 7
+   * - ``fz_router_order_resp``
+     - response
+     - 14
+     - 10
+
+The flits followed are those sent from step 1 on that reach an output link by
+the last step when no sink holds back a credit. A depth of 12 therefore
+carries one maximum-length packet through the router, and back-pressure
+shortens that. Two maximum-length packets of one VC need about 20 steps, which
+none of the proofs reaches. From step 8 on, each step takes two to three times
+the solving time of the one before. In trial runs on a loaded machine the
+unicast proof spent 215 s on steps 0 to 11 and the multicast proof 177 s on
+steps 0 to 10, so by that rate one more step would take either proof past the
+10-minute limit on a loaded machine. The reduced
+harness with all four VCs on the Local input was still in frame 3 of ``abc
+pdr`` (after ``scorr``) when it was stopped after about 5 minutes, so no
+unbounded form was reached either. A k-induction would need invariants that
+place every flit of the watched packet in the input buffer, stage 2 or an
+output link, and these have not been written.
+
 ``fz_router`` is the earlier form of the order check and stays beside it. Its
 harness is the credit harness, whose sources tag every body flit with its
 port, packet and place, and its sinks check framing and order on every output
 VC at once. It is bounded at 8 steps and sets a time limit of 10 minutes of
 its own, because it takes more than twice its time alone on a loaded machine.
 
-Both proofs replace the clock gates of the input ports by a pass-through, so
-every input port is clocked every cycle. The gates are covered by the router
-and mesh simulations only.
+Every router proof replaces the clock gates of the input ports by a
+pass-through, so every input port is clocked every cycle. The gates are
+covered by the router and mesh simulations only.
+
+The wall times below were measured by ``dv/formal/run.sh`` (``make formal``),
+two proofs at a time, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Depth
+     - Engine
+     - Time
+   * - ``fz_router_credits``
+     - k-induction
+     - 4
+     - ``smtbmc yices``
+     - 20 s
+   * - ``fz_router``
+     - bounded
+     - 8
+     - ``smtbmc yices``
+     - 266 s
+   * - ``fz_router_order``
+     - bounded
+     - 7
+     - ``smtbmc yices``
+     - 187 s
+   * - ``fz_router_order_unicast``
+     - bounded
+     - 12
+     - ``abc bmc3``
+     - 379 s
+   * - ``fz_router_order_escape``
+     - bounded
+     - 12
+     - ``abc bmc3``
+     - 376 s
+   * - ``fz_router_order_mcast``
+     - bounded
+     - 11
+     - ``abc bmc3``
+     - 124 s
+   * - ``fz_router_order_resp``
+     - bounded
+     - 14
+     - ``abc bmc3``
+     - 178 s
 
 The credit and framing properties are also the router link properties
 (``fz_router_link_props``), which are bound into every router and run in
@@ -373,6 +466,9 @@ Both proofs run on one clock, with the clock gates replaced by a pass-through
 as in the router proofs, so each step is one cycle. Each sets a time limit of
 its own of 15 minutes to allow for a loaded machine, where the traffic proof
 took over 9 minutes and the netlist export of the delivery proof alone took 3.
+The last run of ``dv/formal/run.sh`` (``make formal``), two proofs at a time,
+took 326 s for ``fz_mesh2x2_traffic`` (``smtbmc yices``) and 319 s for
+``fz_mesh2x2_delivery`` (``abc bmc3``).
 
 LZ round trip
 -------------

@@ -81,8 +81,9 @@ Unit tests
        assertions: the link properties (credits, buffer counts, framing, the
        request invariant, edges and exits) at every router of the small mesh
        testbench, the watched-packet order and delivery checks of router
-       (0,0) over 300 reset episodes of random traffic under back-pressure,
-       and the watched-packet checks of a 2 x 2 mesh over 400 episodes, half
+       (0,0) over 300 reset episodes of random traffic under back-pressure
+       (the reduced order proofs run the same checks with traffic on the
+       Local input and one VC only), and the watched-packet checks of a 2 x 2 mesh over 400 episodes, half
        of them with the watched packet alone, where it must leave within 9
        cycles of injection.
    * - ``node``

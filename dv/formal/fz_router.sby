@@ -3,7 +3,7 @@ bmc
 
 # Bounded proof of router (0,0) of a 2 x 2 mesh, 8 cycles from reset.
 # Eight cycles let at most four flits leave by one output, so the bound is too
-# short to show a credit overrun of a 4-flit VC. A depth of 10 did not finish
+# short to show a credit overrun of a 5-flit VC. A depth of 10 did not finish
 # within 45 minutes.
 [options]
 mode bmc

@@ -20,6 +20,28 @@ module fz_router_order_formal
   localparam int unsigned COUNT_W = CREDIT_W + 1;
   localparam int unsigned SEQ_W = 3;
 
+  // Watched port, sending ports and VC
+  // A reduced proof fixes the watched port, holds every other input idle and
+  // sends on one VC only. The solver then has far fewer choices per cycle, and
+  // the proof reaches a depth that the full traffic cannot.
+`ifdef FZ_ORDER_WATCH_PORT
+  localparam bit FIXED_WATCH = 1'b1;
+  localparam logic [2:0] WATCH_PORT = 3'(`FZ_ORDER_WATCH_PORT);
+  localparam logic [NUM_PORTS-1:0] SENDING = NUM_PORTS'(1 << `FZ_ORDER_WATCH_PORT);
+`else
+  localparam bit FIXED_WATCH = 1'b0;
+  localparam logic [2:0] WATCH_PORT = 3'(PORT_LOCAL);
+  localparam logic [NUM_PORTS-1:0] SENDING = ~NUM_PORTS'(1 << PORT_SOUTH);
+`endif
+
+`ifdef FZ_ORDER_VC
+  localparam bit ONE_VC = 1'b1;
+  localparam logic [VC_W-1:0] ORDER_VC = VC_W'(`FZ_ORDER_VC);
+`else
+  localparam bit ONE_VC = 1'b0;
+  localparam logic [VC_W-1:0] ORDER_VC = VC_W'(VC_UNICAST);
+`endif
+
   fz_flit_t   [NUM_PORTS-1:0] link_router_flit;
   fz_credit_t [NUM_PORTS-1:0] router_link_credit;
   fz_flit_t   [NUM_PORTS-1:0] router_link_flit;
@@ -49,7 +71,9 @@ module fz_router_order_formal
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] sink_held_q;
 
   logic [         2:0]                            watch_port;
+  logic [         2:0]                            watch_port_q;
   logic [    VC_W-1:0]                            watch_vc;
+  logic [    VC_W-1:0]                            watch_vc_q;
   logic [         2:0]                            watch_index;
   logic                                           watch_sent_q;
   logic                                           watch_open_q;
@@ -60,6 +84,7 @@ module fz_router_order_formal
   logic [     NUM_PORTS-1:0][   VC_W-1:0]         out_vc_q;
   logic [     NUM_PORTS-1:0][    SEQ_W:0]         out_count_q;
 
+  logic [     NUM_PORTS-1:0][   VC_W-1:0]         send_vc;
   logic [     NUM_PORTS-1:0]                      source_on_watch;
   logic [     NUM_PORTS-1:0]                      source_watch_head;
 
@@ -81,10 +106,17 @@ module fz_router_order_formal
   // Choose the watched port, VC and flit in reset, once per trace
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      watch_port  <= watch_port_pick;
-      watch_vc    <= watch_vc_pick;
-      watch_index <= watch_index_pick;
+      watch_port_q <= watch_port_pick;
+      watch_vc_q   <= watch_vc_pick;
+      watch_index  <= watch_index_pick;
     end
+  end
+
+  assign watch_port = FIXED_WATCH ? WATCH_PORT : watch_port_q;
+  assign watch_vc = ONE_VC ? ORDER_VC : watch_vc_q;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_send_vc
+    assign send_vc[p] = ONE_VC ? ORDER_VC : source_vc[p];
   end
 
   // Sources send one flit per cycle, only with a credit
@@ -96,20 +128,20 @@ module fz_router_order_formal
       logic [SEQ_W-1:0] seq;
       logic [SEQ_W-1:0] last;
       fz_header_t header;
-      seq = source_seq_q[p][source_vc[p]];
-      last = source_open_q[p][source_vc[p]] ? source_last_q[p][source_vc[p]] : source_length[p];
-      source_on_watch[p] = (watch_port == 3'(p)) && (source_vc[p] == watch_vc);
+      seq = source_seq_q[p][send_vc[p]];
+      last = source_open_q[p][send_vc[p]] ? source_last_q[p][send_vc[p]] : source_length[p];
+      source_on_watch[p] = (watch_port == 3'(p)) && (send_vc[p] == watch_vc);
       source_watch_head[p] = source_on_watch[p] && !watch_sent_q && source_watch
-                          && !source_open_q[p][source_vc[p]];
+                          && !source_open_q[p][send_vc[p]];
       header = '0;
       header.pkt_class = CLASS_SCAN;
       header.length = source_length[p];
       header.addressing = {4'(source_addressing[p][3]), 4'(source_addressing[p][2]),
                            4'(source_addressing[p][1]), 4'(source_addressing[p][0]), 4'd0};
       header.stream = STREAM_W'(source_watch_head[p]);
-      link_router_flit[p].valid = source_send[p] && started_q;
-      link_router_flit[p].vc = source_vc[p];
-      link_router_flit[p].head = !source_open_q[p][source_vc[p]];
+      link_router_flit[p].valid = source_send[p] && started_q && SENDING[p];
+      link_router_flit[p].vc = send_vc[p];
+      link_router_flit[p].head = !source_open_q[p][send_vc[p]];
       link_router_flit[p].tail = (seq == last);
       if (link_router_flit[p].head) begin
         link_router_flit[p].data = header;
@@ -127,8 +159,8 @@ module fz_router_order_formal
     assume (!source_send[PORT_SOUTH]);
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (source_send[p]) begin
-        assume (source_credits_q[p][source_vc[p]] != '0);
-        if (!source_open_q[p][source_vc[p]] && (source_vc[p] == VC_MCAST)) begin
+        assume (source_credits_q[p][send_vc[p]] != '0);
+        if (!source_open_q[p][send_vc[p]] && (send_vc[p] == VC_MCAST)) begin
           assume (32'(source_credits_q[p][VC_MCAST]) >= 32'(source_length[p]) + 1);
         end
       end
@@ -138,7 +170,7 @@ module fz_router_order_formal
   // Send a multicast head only where it has a branch, as the XY tree does
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_branch
     always_comb begin
-      if (link_router_flit[p].valid && link_router_flit[p].head && (source_vc[p] == VC_MCAST)) begin
+      if (link_router_flit[p].valid && link_router_flit[p].head && (send_vc[p] == VC_MCAST)) begin
         assume (u_router.g_input[p].u_input.route_ports != '0);
       end
     end

@@ -1,0 +1,25 @@
+# Router flit order, Local input and response VC only
+[options]
+mode bmc
+depth 14
+timeout 600
+
+[engines]
+abc scorr; dc2; bmc3
+
+[script]
+read_slang --no-synthesis-define -DFORMAL -DFZ_ORDER_WATCH_PORT=4 -DFZ_ORDER_VC=3 fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_router_order_formal.sv --top fz_router_order_formal
+prep -top fz_router_order_formal
+
+[files]
+../../rtl/fz_pkg.sv
+fz_router_formal_gate.sv
+../../rtl/fz_rr_arb.sv
+../../rtl/fz_router_route.sv
+../../rtl/fz_router_vc.sv
+../../rtl/fz_router_mcast.sv
+../../rtl/fz_router_input.sv
+../../rtl/fz_router_alloc.sv
+../../rtl/fz_router_output.sv
+../../rtl/fz_router.sv
+fz_router_order_formal.sv
