@@ -321,8 +321,9 @@ unicast proof spent 215 s on steps 0 to 11 and the multicast proof 177 s on
 steps 0 to 10, so by that rate one more step would take either proof past the
 10-minute limit on a loaded machine. The reduced
 harness with all four VCs on the Local input was still in frame 3 of ``abc
-pdr`` (after ``scorr``) when it was stopped after about 5 minutes, so no
-unbounded form was reached either. A k-induction would need invariants that
+pdr`` (after ``scorr``) when it was stopped after about 5 minutes, and the
+one-VC harnesses of the unicast and response VCs were in frames 5 and 6 after
+8 minutes, so no unbounded form was reached either. A k-induction would need invariants that
 place every flit of the watched packet in the input buffer, stage 2 or an
 output link, and these have not been written.
 
