@@ -287,7 +287,8 @@ Router credits and flit order
 
 ``fz_router_credits`` proves by k-induction of length 4 that, for every port
 and VC of router (0,0) of a 2 x 2 mesh, the credits of the upstream sender plus
-the flits in the input buffer equal the VC depth, and that the thermometer of
+the flits in the input buffer, plus the credit in the router's credit register
+(one cycle after the pop), equal the VC depth, and that the thermometer of
 free downstream slots, plus the flits in the two output stages and in the
 downstream sink, equals the depth too. It also proves that a wormhole VC
 buffer requests an output only while it holds a flit. Without that invariant
@@ -349,15 +350,109 @@ an empty router after a short packet. On a loaded machine step 7 was still
 undecided after 5 minutes of solving with yices, and at the 10-minute limit
 with ``abc bmc3``.
 
+Four reduced proofs take the same harness deeper. Each fixes the watched port
+to Local, holds the North, East and West inputs idle and sends on one VC only,
+while the sinks keep their free credits. The watched packet is then any packet
+of that VC, so that another packet can go ahead of it on the same VC. ``abc``
+runs ``scorr`` on the model first, which merges registers that are equal or
+constant in every reachable state, and then ``bmc3``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - VC
+     - Depth
+     - Flits followed on one input
+   * - ``fz_router_order_unicast``
+     - unicast
+     - 12
+     - 8
+   * - ``fz_router_order_escape``
+     - escape
+     - 12
+     - 8
+   * - ``fz_router_order_mcast``
+     - multicast
+     - 11
+     - 7
+   * - ``fz_router_order_resp``
+     - response
+     - 14
+     - 10
+
+The flits followed are those sent from step 1 on that reach an output link by
+the last step when no sink holds back a credit. A depth of 12 therefore
+carries one maximum-length packet through the router, and back-pressure
+shortens that. Two maximum-length packets of one VC need about 20 steps, which
+none of the proofs reaches. From step 8 on, each step takes two to three times
+the solving time of the one before. In trial runs on a loaded machine the
+unicast proof spent 215 s on steps 0 to 11 and the multicast proof 177 s on
+steps 0 to 10, so by that rate one more step would take either proof past the
+10-minute limit on a loaded machine. The reduced
+harness with all four VCs on the Local input was still in frame 3 of ``abc
+pdr`` (after ``scorr``) when it was stopped after about 5 minutes, and the
+one-VC harnesses of the unicast and response VCs were in frames 5 and 6 after
+8 minutes, so no unbounded form was reached either. A k-induction would need invariants that
+place every flit of the watched packet in the input buffer, stage 2 or an
+output link, and these have not been written.
+
 ``fz_router`` is the earlier form of the order check and stays beside it. Its
 harness is the credit harness, whose sources tag every body flit with its
 port, packet and place, and its sinks check framing and order on every output
 VC at once. It is bounded at 8 steps and sets a time limit of 10 minutes of
 its own, because it takes more than twice its time alone on a loaded machine.
 
-Both proofs replace the clock gates of the input ports by a pass-through, so
-every input port is clocked every cycle. The gates are covered by the router
-and mesh simulations only.
+Every router proof replaces the clock gates of the input ports by a
+pass-through, so every input port is clocked every cycle. The gates are
+covered by the router and mesh simulations only.
+
+The wall times below were measured by ``dv/formal/run.sh`` (``make formal``),
+two proofs at a time, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Kind
+     - Depth
+     - Engine
+     - Time
+   * - ``fz_router_credits``
+     - k-induction
+     - 4
+     - ``smtbmc yices``
+     - 20 s
+   * - ``fz_router``
+     - bounded
+     - 8
+     - ``smtbmc yices``
+     - 266 s
+   * - ``fz_router_order``
+     - bounded
+     - 7
+     - ``smtbmc yices``
+     - 187 s
+   * - ``fz_router_order_unicast``
+     - bounded
+     - 12
+     - ``abc bmc3``
+     - 379 s
+   * - ``fz_router_order_escape``
+     - bounded
+     - 12
+     - ``abc bmc3``
+     - 376 s
+   * - ``fz_router_order_mcast``
+     - bounded
+     - 11
+     - ``abc bmc3``
+     - 124 s
+   * - ``fz_router_order_resp``
+     - bounded
+     - 14
+     - ``abc bmc3``
+     - 178 s
 
 The credit and framing properties are also the router link properties
 (``fz_router_link_props``), which are bound into every router and run in
@@ -420,8 +515,8 @@ and is on the output link in cycle t + 3, where the next router writes it. A
 flit therefore leaves the exit 3 cycles per router after its injection, and
 every path of the 2 x 2 mesh passes at most three routers (two hops and the
 exit, or for a response from (1,1) the routers (0,1) and (0,0) and the West
-port). The credit loop of 4 cycles is covered by the 4 credits of a wormhole
-VC, so a packet alone never waits for a credit, and a multicast head always
+port). The credit loop of 5 cycles (``CREDIT_LOOP``) is covered by the 5
+credits of a wormhole VC, so a packet alone never waits for a credit, and a multicast head always
 finds room for its packet in an empty mesh. The watched flit is thus on the
 exit link 9 cycles after its injection, and ``delivered`` fails only for a
 flit that is still unseen 10 cycles after it.
@@ -442,6 +537,9 @@ Both proofs run on one clock, with the clock gates replaced by a pass-through
 as in the router proofs, so each step is one cycle. Each sets a time limit of
 its own of 15 minutes to allow for a loaded machine, where the traffic proof
 took over 9 minutes and the netlist export of the delivery proof alone took 3.
+The last run of ``dv/formal/run.sh`` (``make formal``), two proofs at a time,
+took 326 s for ``fz_mesh2x2_traffic`` (``smtbmc yices``) and 319 s for
+``fz_mesh2x2_delivery`` (``abc bmc3``).
 
 LZ round trip
 -------------
