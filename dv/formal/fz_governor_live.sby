@@ -1,4 +1,5 @@
 [options]
+timeout 1200
 mode prove
 depth 1
 

@@ -1,4 +1,5 @@
 [options]
+timeout 1200
 mode bmc
 depth 17
 

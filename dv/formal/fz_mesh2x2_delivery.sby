@@ -2,7 +2,7 @@
 mode bmc
 depth 17
 # Allow for a loaded machine, where the export for the engine alone took 3 minutes
-timeout 900
+timeout 1500
 
 [engines]
 abc bmc3

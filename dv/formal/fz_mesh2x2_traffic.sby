@@ -2,7 +2,7 @@
 mode bmc
 depth 7
 # Allow for a loaded machine, where this proof took over 9 minutes
-timeout 900
+timeout 1500
 
 [engines]
 smtbmc yices

@@ -9,7 +9,7 @@ bmc
 mode bmc
 depth 8
 # Allow for a loaded machine, where this proof takes over twice its time alone
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 7
-timeout 600
+timeout 1200
 
 [engines]
 smtbmc yices

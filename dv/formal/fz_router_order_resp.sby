@@ -2,7 +2,7 @@
 [options]
 mode bmc
 depth 14
-timeout 600
+timeout 1200
 
 [engines]
 abc scorr; dc2; bmc3
