@@ -48,6 +48,46 @@ Missed and unmeasured targets
    * - Release layout (``make pnr``)
      - Not run on any block, and the equivalence step is not written.
 
+Proofs short of their aim
+-------------------------
+
+Every proof of ``make formal`` passes and runs in CI. These fall short of what
+was asked of them (see the formal proofs chapter).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Proof
+     - State
+   * - Router flit order
+     - Bounded. ``fz_router_order`` runs every driven input and VC to depth 7
+       and ``fz_router`` to depth 8. The reduced proofs on the Local input
+       and one VC reach depth 12 (unicast, escape), 11 (multicast) and 14
+       (response). None carries two maximum-length packets of every VC under
+       back-pressure (about 20 steps), after two attempts. Each further step
+       took two to three times as long as the one before, and property
+       directed reachability was undecided after about 8 minutes. Contention
+       between inputs is proved to depth 7 and 8 only, and beyond that
+       checked by the ``router_order`` simulation.
+   * - Governor budget invariant
+     - Proved without a bound at a 5-bit budget and 2-bit tile weights (four
+       streams, four tiles), and bounded from reset at 17 steps. At the
+       builds' widths the sum parts are undecided after 10 minutes, so there
+       the invariant rests on ``governor_props_small`` and the totals
+       checker.
+   * - 2 x 2 mesh delivery
+     - The 9-cycle bound is proved for a packet alone in the mesh (17 steps).
+       Under competing traffic no bound is shown, and in
+       ``mesh2x2_props_small`` a watched flit waited up to 111 cycles. A
+       multicast head waits for room for its whole packet without bidding,
+       so short multicast packets from another input could hold it back
+       without limit (from reading the RTL, not run).
+   * - Redundancy analysis
+     - Proved for any number of fails at 4 rows, 5 IOs and 8 entries. At 4
+       rows no more than 4 entries are valid, so cover candidates of entries
+       4 to 7 are not reached.
+
 Checks outside CI
 -----------------
 
@@ -57,17 +97,11 @@ Checks outside CI
 
    * - Check
      - State
-   * - ``make formal``
-     - Outside CI, because three governor sum parts (``fz_governor_charged``,
-       ``fz_governor_pausing``, ``fz_governor_both``) are undecided after 10
-       minutes, so the budget invariant is unbounded only on the condition
-       that they hold. The 2 x 2 mesh proof reaches 7 of its 24 delivery
-       cycles, the router's flit order is bounded at 8 cycles, the round trip
-       at 30 of its 40 steps and redundancy analysis at four fails.
-   * - ``make coverage``
-     - Outside CI. Measured over the unit tests only (98.9% of lines, 97.7%
-       of branch arms, 16 of 17 cover point groups). The top-level, mesh and
-       large parts and the wall time of a whole run are not measured.
+   * - Large build's top-level coverage
+     - Left out of CI's coverage, whose parts are the unit, mesh and small
+       top-level tests, because the model alone takes about half an hour to
+       build and run and did not fit in memory beside the other CI parts. Its
+       model has not yet completed a build with coverage.
    * - ``make model``
      - Outside CI by the requirement. The mesh flow-control model took 256 s
        of its 300 s cut-off on a loaded machine.
@@ -151,9 +185,9 @@ Weaknesses found by reasoning
        the register was raised stays flagged until it fits the budget left or
        is admitted.
    * - Governor
-     - The 90% utilization target is met by 0.1% on its one case
-       (``top_budget_utilization_large``), and the figure depends on the mix
-       of group weights.
+     - The 90% utilization target is met with no margin on its one case
+       (``top_budget_utilization_large``, 90.0% rounded down), and the figure
+       depends on the mix of group weights.
    * - Register file
      - A read by the other requester in the cycle after a write gets the
        written value by a bypass of each writable register. A new writable
@@ -187,6 +221,14 @@ Weaknesses found by reasoning
    * - Router
      - A hub that holds its multicast input stalls the whole multicast tree
        behind it, as ``router_mcast_stall`` shows.
+   * - Router
+     - A multicast head whose route has no branch is dropped. The XY tree
+       never sends one, so the router order proof leaves it out.
+   * - Router
+     - ``router_mcast_rate`` cannot tell a 12-flit multicast VC from the
+       13-flit one at the 5-cycle credit loop, because 12 already carries
+       back-to-back 8-flit packets. ``router_unicast_rate`` does see a
+       unicast VC one flit short.
    * - Hub
      - A response head that reaches an idle merge is taken one cycle after it
        is offered, because the merge picks a cycle ahead.
