@@ -116,8 +116,8 @@ equiv_run = cd $(1) && { $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > s
 # RTL proof name the synthesized netlist, and the layout resizes its cells and
 # adds clock tree, hold and tie cells. The synthesized netlist is proved against
 # the RTL with the stages as hints, and the routed netlist against the
-# synthesized one register by register. Without the split the checker found no
-# relation between the registers of the cluster tile in 2,670 s.
+# synthesized one register by register. The split also tells a synthesis fault
+# from a layout one. The RTL step of the whole cluster tile needs more than 5 GB.
 # The checker refuses inputs in its working folder and paths through links,
 # so each folder holds its inputs one level below.
 .PHONY: equiv-block
