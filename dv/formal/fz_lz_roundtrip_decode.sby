@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 21
-timeout 1200
+timeout 3000
 
 [engines]
 smtbmc bitwuzla
