@@ -38,15 +38,49 @@ Missed and unmeasured targets
 
    * - Target
      - State
-   * - Core clock 533 MHz
-     - Missed by both blocks by the synthesis report's fan-out wire estimate
-       (``make synth``, commit 12ccc2d). ``fz_ctrl``, 285,184 cells:
-       -262.7 ps, from the governor's release pick through the release
-       weights into the totals. ``fz_cluster_tile``, 150,714 cells:
-       -471.3 ps, from the hub's multicast state through its credit into the
-       router's request flags. No layout has been timed.
-   * - Release layout (``make pnr``)
-     - Not run on any block, and the equivalence step is not written.
+   * - Core clock 533 MHz, cluster tile after layout
+     - Missed at WC by 79.9 ps (``make pnr``, commit a957055), on all 163
+       failing endpoints the link outputs ``tile_link_flit`` and
+       ``tile_link_credit``, which leave from a flop. The clock reaches the
+       launching flop 315.6 ps after its source, and the flop and output
+       buffer add 164 ps, against the 400 ps launch budget of the link ports.
+       The capturing flop of the neighbouring tile sits behind an equal tree,
+       so the budget should count the tree on both sides (for example link
+       port delays on a virtual clock with the tree's latency). That SDC
+       change has not been made or run. Inside the tile every path meets,
+       and the two-tile block times every link with at least +763.7 ps
+       without wire load. This is the second attempt, after -286.1 ps at
+       commit d741468 on the hub's multicast state into the router.
+   * - Core clock 533 MHz, controller
+     - Not routed (``make pnr``, commit a957055): the detailed router was
+       stopped by the host for lack of memory beside other jobs. At global
+       route it missed setup by 182.7 ps at WC on the link output
+       ``ctrl_mesh_flit``, the same launch budget case as the cluster tile.
+       By synthesis (commit e14f01d) it misses by 3.9 ps (layout estimate)
+       and 146.1 ps (fan-out estimate), from the governor's state decode
+       into the admitted total.
+   * - Small build layout
+     - Not laid out whole. It has 1,104,641 cells after synthesis, past the
+       requirement's 40,000-cell rule and far over the memory and time a
+       layout had here. Its synthesis corner timing was stopped at 5.6 GB,
+       so no setup or hold slack of the small build is reported.
+   * - Equivalence of the routed netlists
+     - Undecided for the cluster tile: the routed netlist equals the
+       synthesized one (65 s), but the synthesized netlist against the RTL
+       ran out of 5 GB after 560 s to 1,050 s. The router, hub and node each
+       pass when synthesized and proved alone. Not run for the controller
+       and the small build, which were not routed.
+   * - Gate-level checks
+     - ``make gate-reset`` and ``make gate-top`` passed on the small netlist
+       of commit d741468 and were not repeated on the present RTL.
+   * - CI wall time
+     - Not measured on an unloaded machine, so the aim of under 60 minutes
+       is not shown. In a run of ``.ci/run`` beside layouts and proofs, the
+       large top-level tests took 650 s to 1,100 s each, and the LZ decoder
+       proof did not finish within 20 minutes (329 s alone), so the test
+       lane has four jobs and that proof a 50-minute limit. The coverage
+       builds and runs are estimated at several hours of processor time, so
+       a 2-core machine will likely pass the 120-minute limit of one run.
 
 Proofs short of their aim
 -------------------------
