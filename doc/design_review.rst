@@ -394,8 +394,10 @@ faults below came from that reading and from the timing runs.
      - The queue takes a push from the first cycle, and the checker asserts
        that it takes every OPEN.
      - ``governor_small`` and ``governor_large`` (phase 13, an OPEN in the
-       cycle the reset ends), ``top_reset_open_small`` and
-       ``top_reset_open_large``.
+       cycle the reset ends, which fails on the old queue). At the top level
+       ``top_reset_open_small`` and ``top_reset_open_large`` send an OPEN in
+       the first cycle that the port takes, which reaches the governor a
+       cycle later, so they pass on the old queue too.
    * - M3
      - The decrease bound counted no other response traffic, so a pause
        behind another stream's fail entries took 890 cycles against a bound
