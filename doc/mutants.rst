@@ -400,3 +400,11 @@ times in the tables above are from that run. The run closed with
 ``0 passed, 0 failed`` in under 14 minutes, because a proved row counts as
 neither. With the earlier runs, 34 of the 50 rows are killed, 15 are proved
 equivalent and M44 is waived, and no row is left as a known survivor.
+
+The response sink then sent its credit from a flop, and M54's line
+(``ctrl_mesh_credit[flit_q.vc] = 1'b1;``) left the file, so
+``dv/mutants/run.py --prune M54`` removed the row. ``draw.py --count 1 --seed
+16 --units resp_sink --kind control`` drew M61 in its place, the reset value of
+the new credit register, and ``resp_sink`` killed it (2 of 8,248 checks
+failed). The table still has 50 rows: 35 killed, 14 proved equivalent and M44
+waived.
