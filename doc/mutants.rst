@@ -406,5 +406,5 @@ The response sink then sent its credit from a flop, and M54's line
 ``dv/mutants/run.py --prune M54`` removed the row. ``draw.py --count 1 --seed
 16 --units resp_sink --kind control`` drew M61 in its place, the reset value of
 the new credit register, and ``resp_sink`` killed it (2 of 8,248 checks
-failed). The table still has 50 rows: 35 killed, 14 proved equivalent and M44
+failed). The table still has 50 rows: 34 killed, 15 proved equivalent and M44
 waived.
