@@ -20,13 +20,29 @@ set tap_output_min -200
 # and their clock skew take a fixed allowance, and the receiver gets the rest
 # of the period. The three add up to one period, so the two halves of a path
 # between cluster tiles, or between the controller and the mesh, are closed
-# together without being timed as one. The launch budget holds the clock tree
-# delay to the launching flop (the layout estimate charges about 150 ps),
-# its clock to output delay and one output buffer.
+# together without being timed as one. The launch budget holds the flop's
+# clock to output delay, its decode gate and one output buffer.
 set link_launch_max 400
 set link_wire_max 250
 set link_input_max [expr {$link_launch_max + $link_wire_max}]
 set link_output_max [expr {$clk_period - $link_launch_max}]
+
+# Both ends of a link are blocks whose clock trees the chip's clock tree
+# balances, so the link budgets count from the clock at the flops, not at the
+# clock port. The link ports are timed on a virtual clock whose source latency
+# stands for the insertion delay of the neighbour's tree at the slow corner,
+# where setup binds (315.6 ps in the routed cluster tile of commit a957055).
+set link_latency 300
+
+# Hold binds at the fast corner, where the same tree takes half as long, so
+# the link minimum delays are moved by the difference. The sender holds its
+# data 20 ps past its own clock, and the receiver counts on none of it, which
+# leaves that much for skew.
+set link_latency_fast 150
+set link_launch_min 20
+set link_latency_shift [expr {$link_latency - $link_latency_fast}]
+set link_input_min [expr {-$link_latency_shift}]
+set link_output_min [expr {$link_latency_shift - $link_launch_min}]
 
 # Bits of one fz_tile_sts_t element and the place of capture_ack in it
 set tile_sts_width 86
@@ -36,6 +52,14 @@ set design $::env(DESIGN_NAME)
 
 # Create the clocks
 create_clock -name clk -period $clk_period [get_ports clk]
+create_clock -name link_clk -period $clk_period
+
+# Give the core clock the tree's latency until the tree is built, so that
+# synthesis and placement see the link budgets as the routed block does. The
+# layout drops this network latency when it propagates the clock, and the
+# virtual clock keeps its source latency.
+set_clock_latency $link_latency [get_clocks clk]
+set_clock_latency -source $link_latency [get_clocks link_clk]
 set have_tck [expr {[llength [get_ports -quiet tck]] > 0}]
 if {$have_tck} {
   create_clock -name tck -period $tck_period [get_ports tck]
@@ -44,7 +68,7 @@ if {$have_tck} {
 # Both clocks come from unrelated sources. Every crossing goes through the
 # dual-clock FIFO or a synchronizer, so no path between them is timed.
 if {$have_tck} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  set_clock_groups -asynchronous -group [get_clocks {clk link_clk}] -group [get_clocks tck]
 }
 
 # Sort the ports by domain
@@ -89,12 +113,12 @@ set_output_delay -clock clk -min $core_output_min $core_outputs
 
 # Apply link port delays
 if {[llength $link_inputs] > 0} {
-  set_input_delay -clock clk -max $link_input_max $link_inputs
-  set_input_delay -clock clk -min $core_input_min $link_inputs
+  set_input_delay -clock link_clk -max $link_input_max $link_inputs
+  set_input_delay -clock link_clk -min $link_input_min $link_inputs
 }
 if {[llength $link_outputs] > 0} {
-  set_output_delay -clock clk -max $link_output_max $link_outputs
-  set_output_delay -clock clk -min $core_output_min $link_outputs
+  set_output_delay -clock link_clk -max $link_output_max $link_outputs
+  set_output_delay -clock link_clk -min $link_output_min $link_outputs
 }
 
 # Apply TAP port delays. The tester drives tms and tdi from the falling edge
