@@ -2,7 +2,9 @@
 
 export PLATFORM = asap7
 
-# Select the block: small (whole small build), cluster or ctrl (large build)
+# Select the block: small (whole small build), small_cluster or small_ctrl
+# (units of the small build), cluster or ctrl (large build), or pair (two
+# cluster tiles joined)
 FZ_BLOCK ?= small
 
 ifeq ($(FZ_BLOCK),small)
@@ -10,6 +12,16 @@ ifeq ($(FZ_BLOCK),small)
   export DESIGN_NICKNAME = fz_small
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small.f
+else ifeq ($(FZ_BLOCK),small_cluster)
+  export DESIGN_NAME = fz_cluster_tile
+  export DESIGN_NICKNAME = fz_small_cluster
+  export VERILOG_DEFINES = -D FZ_SMALL
+  FZ_FILE_LIST = rtl/fz_small_cluster.f
+else ifeq ($(FZ_BLOCK),small_ctrl)
+  export DESIGN_NAME = fz_ctrl
+  export DESIGN_NICKNAME = fz_small_ctrl
+  export VERILOG_DEFINES = -D FZ_SMALL
+  FZ_FILE_LIST = rtl/fz_small_ctrl.f
 else ifeq ($(FZ_BLOCK),cluster)
   export DESIGN_NAME = fz_cluster_tile
   export DESIGN_NICKNAME = fz_cluster
@@ -23,7 +35,7 @@ else ifeq ($(FZ_BLOCK),pair)
   export DESIGN_NICKNAME = fz_pair
   FZ_FILE_LIST = syn/fz_mesh_pair.f
 else
-  $(error FZ_BLOCK must be small, cluster or ctrl, not '$(FZ_BLOCK)')
+  $(error FZ_BLOCK must be small, small_cluster, small_ctrl, cluster, ctrl or pair, not '$(FZ_BLOCK)')
 endif
 
 FZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
