@@ -2,7 +2,7 @@
 
 # Blocks of make synth and make pnr, as named in syn/config.mk
 SYNTH_BLOCKS ?= small cluster ctrl
-PNR_BLOCKS ?= cluster ctrl small
+PNR_BLOCKS ?= cluster ctrl small_cluster small_ctrl
 
 SYNTH := gatesyn
 SYNTH_VERSION := gatesyn --version
