@@ -53,6 +53,10 @@ set design $::env(DESIGN_NAME)
 # Create the clocks
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name link_clk -period $clk_period
+set have_tck [expr {[llength [get_ports -quiet tck]] > 0}]
+if {$have_tck} {
+  create_clock -name tck -period $tck_period [get_ports tck]
+}
 
 # Give the core clock the tree's latency until the tree is built, so that
 # synthesis and placement see the link budgets as the routed block does. The
@@ -60,13 +64,10 @@ create_clock -name link_clk -period $clk_period
 # virtual clock keeps its source latency.
 set_clock_latency $link_latency [get_clocks clk]
 set_clock_latency -source $link_latency [get_clocks link_clk]
-set have_tck [expr {[llength [get_ports -quiet tck]] > 0}]
-if {$have_tck} {
-  create_clock -name tck -period $tck_period [get_ports tck]
-}
 
-# Both clocks come from unrelated sources. Every crossing goes through the
-# dual-clock FIFO or a synchronizer, so no path between them is timed.
+# The core and test clocks come from unrelated sources. Every crossing goes
+# through the dual-clock FIFO or a synchronizer, so no path between them is
+# timed.
 if {$have_tck} {
   set_clock_groups -asynchronous -group [get_clocks {clk link_clk}] -group [get_clocks tck]
 }
