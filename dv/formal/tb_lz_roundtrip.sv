@@ -24,7 +24,8 @@ module tb_lz_roundtrip;
   ) u_harness (
       .clk    (clk),
       .rst_n  (rst_n),
-      .message(message)
+      .message(message),
+      .stream ('0)
   );
 
   // Messages from a few letters repeat often enough to give matches
