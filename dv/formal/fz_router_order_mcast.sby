@@ -8,8 +8,8 @@ timeout 1200
 abc scorr; dc2; bmc3
 
 [script]
-read_slang --no-synthesis-define -DFORMAL -DFZ_ORDER_WATCH_PORT=4 -DFZ_ORDER_VC=2 fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_router_order_formal.sv --top fz_router_order_formal
-prep -top fz_router_order_formal
+read_slang --no-synthesis-define -DFORMAL -G WATCH_PACKET=1 -DFZ_ORDER_WATCH_PORT=4 -DFZ_ORDER_VC=2 fz_pkg.sv fz_router_formal_gate.sv fz_rr_arb.sv fz_router_route.sv fz_router_vc.sv fz_router_mcast.sv fz_router_input.sv fz_router_alloc.sv fz_router_output.sv fz_router.sv fz_router_formal.sv --top fz_router_formal
+prep -top fz_router_formal
 
 [files]
 ../../rtl/fz_pkg.sv
@@ -22,4 +22,4 @@ fz_router_formal_gate.sv
 ../../rtl/fz_router_alloc.sv
 ../../rtl/fz_router_output.sv
 ../../rtl/fz_router.sv
-fz_router_order_formal.sv
+fz_router_formal.sv

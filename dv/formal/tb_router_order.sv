@@ -12,7 +12,7 @@ module tb_router_order;
   logic [NUM_PORTS-1:0]              source_send;
   logic [NUM_PORTS-1:0][   VC_W-1:0] source_vc;
   logic [NUM_PORTS-1:0][        2:0] source_length;
-  logic [NUM_PORTS-1:0][        3:0] source_addressing;
+  logic [NUM_PORTS-1:0][       19:0] source_addressing;
   logic                              source_watch;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] sink_credit;
   logic [         2:0]               watch_port_pick;
@@ -27,7 +27,9 @@ module tb_router_order;
   int unsigned                         watched_out;
   int unsigned                         watched_whole;
 
-  fz_router_order_formal u_harness (
+  fz_router_formal #(
+      .WATCH_PACKET(1'b1)
+  ) u_harness (
       .clk              (clk),
       .rst_n            (rst_n),
       .source_send      (source_send),
@@ -73,7 +75,7 @@ module tb_router_order;
       head = !u_harness.source_open_q[p][vc];
       source_vc[p] = vc;
       source_length[p] = 3'($urandom_range(7));
-      source_addressing[p] = 4'($urandom);
+      source_addressing[p] = 20'($urandom);
       // While draining, only finish the packets already started
       source_send[p] = rst_n && (traffic || !head) && (p != PORT_SOUTH)
                     && ($urandom_range(99) < 60)
@@ -130,13 +132,14 @@ module tb_router_order;
       repeat (DRAIN_CYCLES) @(posedge clk);
 
       // Tally what the episode watched
-      if (u_harness.watch_sent_q) begin
+      if (u_harness.g_watch.watch_sent_q) begin
         watched_sent++;
       end
-      if (u_harness.out_seen_q != '0) begin
+      if (u_harness.g_watch.out_seen_q != '0) begin
         watched_out++;
       end
-      if ((u_harness.out_seen_q != '0) && !u_harness.watch_open_q && u_harness.idle) begin
+      if ((u_harness.g_watch.out_seen_q != '0) && !u_harness.g_watch.watch_open_q
+          && u_harness.g_watch.idle) begin
         watched_whole++;
       end
       if (episode % 100 == 99) begin
