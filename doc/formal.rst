@@ -285,6 +285,11 @@ widths.
 Router credits and flit order
 -----------------------------
 
+The router proofs all run the harness ``fz_router_formal``, whose parameter
+``WATCH_PACKET`` selects what the sources put into the flits and what is
+checked. It is clear in ``fz_router_credits`` and ``fz_router``, and set in
+``fz_router_order`` and its reduced forms.
+
 ``fz_router_credits`` proves by k-induction of length 4 that, for every port
 and VC of router (0,0) of a 2 x 2 mesh, the credits of the upstream sender plus
 the flits in the input buffer, plus the credit in the router's credit register
@@ -300,7 +305,7 @@ sources send only with a credit and start a multicast head only with room for
 the whole packet, and the sinks return a credit only for a flit they hold.
 
 ``fz_router_order`` checks that no flit of a packet is lost, repeated or
-reordered. Its harness ``fz_router_order_formal`` drives the North, East, West
+reordered. With ``WATCH_PACKET`` set, the harness drives the North, East, West
 and Local inputs of router (0,0) from free sources that follow the same link
 rules, and every output has a sink that returns credits at free times, so
 every trace with back-pressure is included. One packet is watched. The
@@ -397,11 +402,12 @@ one-VC harnesses of the unicast and response VCs were in frames 5 and 6 after
 place every flit of the watched packet in the input buffer, stage 2 or an
 output link, and these have not been written.
 
-``fz_router`` is the earlier form of the order check and stays beside it. Its
-harness is the credit harness, whose sources tag every body flit with its
-port, packet and place, and its sinks check framing and order on every output
-VC at once. It is bounded at 8 steps and sets a time limit of 10 minutes of
-its own, because it takes more than twice its time alone on a loaded machine.
+``fz_router`` is the earlier form of the order check and stays beside it. It
+runs the harness with ``WATCH_PACKET`` clear, as ``fz_router_credits`` does,
+where the sources tag every body flit with its port, packet and place, and the
+sinks check framing and order on every output VC at once. It is bounded at 8
+steps and sets a time limit of 20 minutes of its own, because it takes more
+than twice its time alone on a loaded machine.
 
 Every router proof replaces the clock gates of the input ports by a
 pass-through, so every input port is clocked every cycle. The gates are
@@ -459,7 +465,8 @@ The credit and framing properties are also the router link properties
 simulation by the ``mesh_props_small`` test (see below), together with the
 request invariant (``p_request_held``). The router checker of the unit tests
 asserts the credit bound and the framing as well. The ``router_order`` test
-runs the order harness in simulation with its concurrent assertions.
+runs the harness with ``WATCH_PACKET`` set in simulation, with its concurrent
+assertions.
 
 Mesh delivery
 -------------
@@ -581,14 +588,14 @@ message bytes the tokens have covered so far. It is a bounded check of depth
      - until the decoder is first started or given a word, every register of
        the decoder but its history holds its reset value
 
-``fz_lz_roundtrip_decode`` (harness ``fz_lz_decode_formal``) gives the
-decoder a free 128-bit stream in place of the encoder's, started in the
-first cycle after reset. The harness reads the stream one token a cycle and
-assumes that every token meets the four token properties above for a free
-12-byte message, that the tokens end at byte 12 and that the bits past the
-last token are zero, as the packing leaves them. It then asserts that the
-decoder gives the message and has finished 18 cycles after its start. The
-check is bounded at depth 21, which covers that bound.
+``fz_lz_roundtrip_decode`` runs the same harness with its parameter
+``FREE_STREAM`` set, which gives the decoder a free 128-bit stream in place of
+the encoder's, started in the first cycle after reset. The harness reads the
+stream one token a cycle and assumes that every token meets the four token
+properties above for a free 12-byte message, that the tokens end at byte 12
+and that the bits past the last token are zero, as the packing leaves them. It
+then asserts that the decoder gives the message and has finished 18 cycles
+after its start. The check is bounded at depth 21, which covers that bound.
 
 Together the two parts give the round trip for every message. The encoder
 part shows that the stream the encoder gives is one that the decoder part
@@ -694,8 +701,9 @@ Simulation twins
        tests, whose testbenches also check order within each packet
      - ``mesh_props_small``, the router tests
    * - ``fz_router_order``
-     - ``fz_router_order_formal`` (``p_head_once``, ``p_head_framed``,
-       ``p_body_in_order``, ``p_all_delivered``, ``p_head_delivered``)
+     - ``fz_router_formal`` with ``WATCH_PACKET`` set (``p_head_once``,
+       ``p_head_framed``, ``p_body_in_order``, ``p_all_delivered``,
+       ``p_head_delivered``)
      - ``router_order``
    * - ``fz_mesh2x2_traffic``, ``fz_mesh2x2_delivery``
      - ``fz_mesh2x2_formal`` (``p_wrong_exit``, ``p_duplicate``,
@@ -724,16 +732,16 @@ with ``fz_router_link_props`` bound into every router.
 
 The order and delivery harnesses hold their properties in both forms, so the
 simulation runs the same expressions as the proof. ``router_order`` drives
-``fz_router_order_formal`` from ``tb_router_order`` for 300 episodes per seed.
-Each episode resets the router, picks the watched port, VC and index, runs 150
-cycles of random traffic with the sinks returning credits half of the time,
-then finishes the open packets with every credit returned until the router is
-empty, where the two delivery checks apply. ``mesh2x2_props_small`` drives
-``fz_mesh2x2_formal`` from ``tb_mesh2x2_props`` for 400 episodes per seed,
-every second one in quiet traffic, with the watched tag kept off every other
-header. Both use the real clock gates. The watched packet is what keeps the
-properties to one expression each, so the simulation checks one packet per
-episode.
+``fz_router_formal`` with ``WATCH_PACKET`` set from ``tb_router_order`` for
+300 episodes per seed. Each episode resets the router, picks the watched port,
+VC and index, runs 150 cycles of random traffic with the sinks returning
+credits half of the time, then finishes the open packets with every credit
+returned until the router is empty, where the two delivery checks apply.
+``mesh2x2_props_small`` drives ``fz_mesh2x2_formal`` from ``tb_mesh2x2_props``
+for 400 episodes per seed, every second one in quiet traffic, with the watched
+tag kept off every other header. Both use the real clock gates. The watched
+packet is what keeps the properties to one expression each, so the simulation
+checks one packet per episode.
 
 Results
 -------
