@@ -116,7 +116,11 @@ was asked of them (see the formal proofs chapter).
        ``mesh2x2_props_small`` a watched flit waited up to 111 cycles. A
        multicast head waits for room for its whole packet without bidding,
        so short multicast packets from another input could hold it back
-       without limit (from reading the RTL, not run).
+       without limit (from reading the RTL, not run). In the two builds every
+       multicast packet enters the mesh at the West port of router (0,0), so
+       its tree runs East along row 0 and North up each column, and no output
+       of the multicast VC is ever requested by two inputs. The case needs
+       multicast sources at two routers, as in the proof's harness.
    * - Redundancy analysis
      - Proved for any number of fails at 4 rows, 5 IOs and 8 entries. At 4
        rows no more than 4 entries are valid, so cover candidates of entries
