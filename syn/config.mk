@@ -30,6 +30,10 @@ else ifeq ($(FZ_BLOCK),ctrl)
   export DESIGN_NAME = fz_ctrl
   export DESIGN_NICKNAME = fz_ctrl
   FZ_FILE_LIST = rtl/fz_large_ctrl.f
+  # Keep setup slack in hand at each repair. The detailed router took about 50 ps
+  # from the global route estimate of the fuse read data into the walk CRC,
+  # whose hold buffer chains run long.
+  export SETUP_SLACK_MARGIN = 60
 else ifeq ($(FZ_BLOCK),pair)
   export DESIGN_NAME = fz_mesh_pair
   export DESIGN_NICKNAME = fz_pair
