@@ -9,6 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SYNTH_KEYS = ("cells", "registers", "area", "setup_slack_layout", "setup_slack_synth")
 TIMING_KEYS = tuple(f"{kind}_slack {corner}" for corner in CORNERS for kind in ("setup", "hold"))
+PATH_FILES = {"setup": "timing_paths", "hold": "timing_hold"}
 
 
 class ReportError(Exception):
@@ -38,7 +39,7 @@ def read_pairs(path, keys, key_words):
 
 
 def read_paths(path, count):
-    """Pick the worst setup ends from a path report, with their start points."""
+    """Pick the worst ends from a path report, with their start points."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     paths = []
@@ -79,6 +80,9 @@ def main():
             commit_file = block_dir / "commit.txt"
             commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
             row = {"block": block_dir.name, "commit": commit, **synth, **timing}
+            for corner in CORNERS:
+                for kind, stem in PATH_FILES.items():
+                    row[f"{kind}_path {corner}"] = read_paths(block_dir / f"{stem}_{corner.lower()}.txt", 1)[0]
             rows.append(row)
             if min(timing["setup_slack WC"], synth["setup_slack_synth"], synth["setup_slack_layout"]) < 0:
                 failing.append((block_dir.name, read_paths(block_dir / "timing_paths_wc.txt", args.paths)))
@@ -104,6 +108,13 @@ def main():
         ]))
     print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate, setup synth has")
     print("wires by fan-out at the slow corner, and the corner columns have no wires.")
+
+    for row in rows:
+        print(f"\n{row['block']}: worst path of each corner")
+        for corner in CORNERS:
+            for kind in PATH_FILES:
+                slack, start, end = row[f"{kind}_path {corner}"]
+                print(f"  {kind} {corner} {slack:8.1f}  {start} -> {end}")
 
     for name, paths in failing:
         print(f"\n{name}: worst setup paths at WC")

@@ -12,23 +12,79 @@ set top $::env(DESIGN_NAME)
 set out_dir $::env(FZ_TIMING_DIR)
 set corners {WC BC}
 
-# Read both corners
-define_corners {*}$corners
-foreach corner $corners {
-  foreach lib $::env(${corner}_LIB_FILES) {
-    read_liberty -corner $corner $lib
+# Time each corner in a process of its own. Both corners of the whole small
+# build in one process grew past the memory that a run may take, and one
+# corner needs little more than half of that.
+if {![info exists ::env(FZ_TIME_CORNER)]} {
+  foreach corner $corners {
+    file delete $out_dir/timing_summary_$corner.txt
   }
+  file delete $out_dir/timing_summary.txt
+  foreach corner $corners {
+    puts "time: $corner in its own run"
+    set ::env(FZ_TIME_CORNER) $corner
+    if {[catch {exec [info nameofexecutable] -no_splash -exit [file normalize [info script]] \
+                  >@ stdout 2>@ stderr} error]} {
+      puts "time: the $corner run failed: $error"
+      exit 1
+    }
+  }
+
+  # Join the corner summaries, two slacks from each
+  set summary [open $out_dir/timing_summary.txt w]
+  foreach corner $corners {
+    set path $out_dir/timing_summary_$corner.txt
+    if {![file exists $path]} {
+      puts "time: no $path"
+      exit 1
+    }
+    set channel [open $path r]
+    set lines [split [string trim [read $channel]] "\n"]
+    close $channel
+    if {[llength $lines] != 2} {
+      puts "time: $path holds [llength $lines] lines, not 2"
+      exit 1
+    }
+    foreach line $lines {
+      puts $summary $line
+    }
+  }
+  close $summary
+  puts "time: wrote $out_dir/timing_summary.txt"
+  exit 0
 }
+
+set corner $::env(FZ_TIME_CORNER)
+if {$corner ni $corners} {
+  puts "time: unknown corner $corner"
+  exit 1
+}
+set suffix [string tolower $corner]
+
+# Report the memory taken so far
+proc report_memory {step} {
+  puts [format "time: %s, %.2f GB" $step [expr {[sta::memory_usage] / 1e9}]]
+}
+
+# Read the corner
+define_corners $corner
+foreach lib $::env(${corner}_LIB_FILES) {
+  read_liberty -corner $corner $lib
+}
+report_memory "$corner libraries read"
 read_verilog $::env(FZ_NETLIST)
 link_design $top
+report_memory "$corner netlist linked"
 read_sdc $::env(SDC_FILE)
 
 # Cut recovery and removal until placement. The reset nets have no buffers
 # before then, so their delays say nothing about the layout.
-set_false_path -to [all_registers -async_pins]
+sta::set_recovery_removal_checks_enabled 0
 
-# Report unclocked registers and loops
-check_setup -verbose -no_clock -loops > $out_dir/timing_check.txt
+# Report unclocked registers and loops once
+if {$corner eq "WC"} {
+  check_setup -verbose -no_clock -loops > $out_dir/timing_check.txt
+}
 
 # Convert a slack in seconds to picoseconds. Nothing timed is an error.
 proc slack_ps {seconds} {
@@ -39,21 +95,24 @@ proc slack_ps {seconds} {
   return [format %.1f [expr {$seconds * 1e12}]]
 }
 
-# Write worst slacks and the worst paths
-set summary [open $out_dir/timing_summary.txt w]
-foreach corner $corners {
-  set scene [sta::find_scene $corner]
-  set setup [slack_ps [sta::worst_slack_scene $scene max]]
-  set hold [slack_ps [sta::worst_slack_scene $scene min]]
-  puts $summary "setup_slack $corner $setup"
-  puts $summary "hold_slack $corner $hold"
-  puts "time: $corner setup $setup ps, hold $hold ps"
-}
-close $summary
+# Write the worst slacks
+set scene [sta::find_scene $corner]
+set setup [slack_ps [sta::worst_slack_scene $scene max]]
+report_memory "$corner timed"
+set hold [slack_ps [sta::worst_slack_scene $scene min]]
+puts "time: $corner setup $setup ps, hold $hold ps"
 
-report_checks -scenes WC -path_delay max -group_path_count 10 -sort_by_slack -fields {net} \
-  -digits 1 > $out_dir/timing_paths_wc.txt
-report_checks -scenes BC -path_delay min -group_path_count 10 -sort_by_slack -fields {net} \
-  -digits 1 > $out_dir/timing_hold_bc.txt
-report_check_types -max_slew -max_capacitance -violators > $out_dir/timing_drv.txt
+# Write the worst paths and the slew and load violations
+report_checks -scenes $corner -path_delay max -group_path_count 10 -sort_by_slack -fields {net} \
+  -digits 1 > $out_dir/timing_paths_$suffix.txt
+report_checks -scenes $corner -path_delay min -group_path_count 10 -sort_by_slack -fields {net} \
+  -digits 1 > $out_dir/timing_hold_$suffix.txt
+report_check_types -scenes $corner -max_slew -max_capacitance -violators > $out_dir/timing_drv_$suffix.txt
+report_memory "$corner reported"
+
+# Write the summary last, so that a run that stops early leaves none
+set summary [open $out_dir/timing_summary_$corner.txt w]
+puts $summary "setup_slack $corner $setup"
+puts $summary "hold_slack $corner $hold"
+close $summary
 exit 0
