@@ -31,6 +31,9 @@ module fz_gate_reset_tb;
 
   int unsigned unknown_count;
   int unsigned checked_cycles;
+  int unsigned fuse_read_cycles;
+  int unsigned fuse_prog_cycles;
+  int unsigned repair_shift_cycles;
   bit watching;
 
   // Clocks
@@ -94,6 +97,14 @@ module fz_gate_reset_tb;
     end
   endfunction
 
+  // Report a word that holds a bit other than 0 or 1
+  function automatic void check_known_word(string name, logic [63:0] value);
+    if ($isunknown(value)) begin
+      unknown_count++;
+      if (unknown_count <= 20) $display("reset: %s is %h at %0t", name, value, $time);
+    end
+  endfunction
+
   // Check every control output on each clock after the release
   always @(posedge clk) begin
     if (watching) begin
@@ -106,6 +117,17 @@ module fz_gate_reset_tb;
       check_known("tdo_en", tdo_en);
       check_known("fuse_read_en", fuse_read_en);
       check_known("fuse_prog_pulse", fuse_prog_pulse);
+
+      // Check the fuse addresses while their strobes are high
+      if (fuse_read_en === 1'b1) begin
+        fuse_read_cycles++;
+        check_known_word("fuse_read_addr", 64'(fuse_read_addr));
+      end
+      if (fuse_prog_pulse === 1'b1) begin
+        fuse_prog_cycles++;
+        check_known_word("fuse_prog_addr", 64'(fuse_prog_addr));
+      end
+
       for (int tile = 0; tile < NUM_TILES; tile++) begin
         check_known($sformatf("tile %0d scan_enable", tile), tile_ctl[tile].scan_enable);
         check_known($sformatf("tile %0d shift_strobe", tile), tile_ctl[tile].shift_strobe);
@@ -114,6 +136,10 @@ module fz_gate_reset_tb;
         check_known($sformatf("tile %0d mem_write", tile), tile_ctl[tile].mem_write);
         check_known($sformatf("tile %0d repair_shift", tile), tile_ctl[tile].repair_shift);
         check_known($sformatf("tile %0d repair_update", tile), tile_ctl[tile].repair_update);
+        if (tile_ctl[tile].repair_shift === 1'b1) begin
+          repair_shift_cycles++;
+          check_known($sformatf("tile %0d repair_si", tile), tile_ctl[tile].repair_si);
+        end
       end
     end
   end
@@ -133,6 +159,8 @@ module fz_gate_reset_tb;
     watching = 1'b1;
     repeat (WATCH_CYCLES) @(posedge clk);
     #0.5;
+    $display("reset: fuse reads in %0d cycles, fuse pulses in %0d, repair shifts in %0d tile cycles",
+             fuse_read_cycles, fuse_prog_cycles, repair_shift_cycles);
     if (unknown_count == 0 && checked_cycles == WATCH_CYCLES) begin
       $display("RESULT: PASS (%0d cycles, %0d tiles, every control output known)", checked_cycles,
                NUM_TILES);
