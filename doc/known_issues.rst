@@ -38,32 +38,35 @@ Missed and unmeasured targets
 
    * - Target
      - State
-   * - Core clock 533 MHz, cluster tile after layout
-     - Missed at WC by 79.9 ps (``make pnr``, commit a957055), on all 163
-       failing endpoints the link outputs ``tile_link_flit`` and
-       ``tile_link_credit``, which leave from a flop. The clock reaches the
-       launching flop 315.6 ps after its source, and the flop and output
-       buffer add 164 ps, against the 400 ps launch budget of the link ports.
-       The capturing flop of the neighbouring tile sits behind an equal tree,
-       so the budget should count the tree on both sides (for example link
-       port delays on a virtual clock with the tree's latency). That SDC
-       change has not been made or run. Inside the tile every path meets,
-       and the two-tile block times every link with at least +763.7 ps
-       without wire load. This is the second attempt, after -286.1 ps at
-       commit d741468 on the hub's multicast state into the router.
-   * - Core clock 533 MHz, controller
-     - Not routed (``make pnr``, commit a957055): the detailed router was
-       stopped by the host for lack of memory beside other jobs. At global
-       route it missed setup by 182.7 ps at WC on the link output
-       ``ctrl_mesh_flit``, the same launch budget case as the cluster tile.
-       By synthesis (commit e14f01d) it misses by 3.9 ps (layout estimate)
-       and 146.1 ps (fan-out estimate), from the governor's state decode
-       into the admitted total.
    * - Small build layout
-     - Not laid out whole. It has 1,104,641 cells after synthesis, past the
-       requirement's 40,000-cell rule and far over the memory and time a
-       layout had here. Its synthesis corner timing was stopped at 5.6 GB,
-       so no setup or hold slack of the small build is reported.
+     - Laid out unit by unit as its cluster tile and its controller, which
+       both meet timing, and not whole. The whole build has 1,147,560 cells
+       after synthesis, far past the 40,000 cells up to which a block goes
+       through layout whole. Its corner timing after synthesis (``make
+       synth-block FZ_BLOCK=small``, commit 1839b68) misses setup by
+       21,500.7 ps at WC and 10,481.3 ps at BC, all on the two core reset
+       nets (78,196 and 30,522 loads) that synthesis leaves to the layout to
+       buffer, so no figure of the whole build with a buffered reset exists.
+       Hold is met (+37.1 ps and +17.1 ps).
+   * - Cluster tile setup margin
+     - Met with 0.0 ps at WC (``make pnr``, commit d344b40). The worst path
+       runs from a link input (``link_tile_flit``) into the enable latch of
+       a router input's clock gate, which borrows 7.9 ps, so the tile has
+       no setup margin left on that path.
+   * - Hold buffers on the core ports
+     - The core ports (APB, AXI4-Stream, fuse read data) count the clock
+       tree on one side only, and their 40 ps minimum input delay against a
+       tree of 300 ps to 370 ps made the layout insert about 10,400 hold
+       buffers in the large controller. Their chains made the first
+       controller layout miss setup by 2.8 ps (fuse read data into the walk
+       CRC). The second attempt keeps 60 ps of setup slack in hand at each
+       repair and meets. Giving the core ports the link ports' treatment of
+       the clock tree was not tried.
+   * - Link input hold at WC
+     - The link minimum delays take one clock tree latency for both corners
+       and move it by the fast corner's shorter tree, so hold at the link
+       inputs is checked pessimistically at WC, which costs hold buffers at
+       the receiving block.
    * - Equivalence of the routed netlists
      - Undecided for the cluster tile: the routed netlist equals the
        synthesized one (65 s), but the synthesized netlist against the RTL
@@ -71,8 +74,10 @@ Missed and unmeasured targets
        pass when synthesized and proved alone. Not run for the controller
        and the small build, which were not routed.
    * - Gate-level checks
-     - ``make gate-reset`` and ``make gate-top`` passed on the small netlist
-       of commit d741468 and were not repeated on the present RTL.
+     - ``make gate-reset`` and ``make gate-top`` pass on the small build's
+       netlist of commit 1839b68. During ``make gate-reset`` no fuse program
+       pulse occurs, so its check of ``fuse_prog_addr`` while the pulse is
+       high never acts.
    * - CI wall time
      - Not measured on an unloaded machine, so the aim of under 60 minutes
        is not shown. In a run of ``.ci/run`` beside layouts and proofs, the

@@ -488,6 +488,9 @@ from unknown values in every register and RAM word, holds ``rst_n`` and
 valid and ready, ``pready``, ``pslverr``, ``irq``, ``tdo_en``, the fuse
 macro's read enable and program pulse, and each tile's scan enable, shift
 strobe, capture request, memory read and write, and repair shift and update.
+The fuse read and program addresses are checked while their enable or pulse
+is high, and each tile's repair chain data while its repair shift is high.
+The run prints how many cycles each of these conditional checks acted on.
 ``make gate-top`` runs the top-level testbench on the netlist with the case
 ``backpressure_small``, which boots from a blank fuse array and sends one
 scan stream with failing slots to every tile under egress backpressure. Its
