@@ -439,3 +439,18 @@ faults below came from that reading and from the timing runs.
        ``u_resp.header_q`` left in the netlist), ``node`` and the top-level
        tests.
 
+   * - M7
+     - The pause, paused, resume and release picks each carried their own
+       copy of the one-hot to stream number and one-hot weight functions,
+       and the fuse programmer and the session walk each had a CRC-32 word
+       function.
+     - low
+     - The three functions sit once in ``fz_pkg`` (``onehot_stream``,
+       ``onehot_weight`` and ``fuse_crc_word``). The governor's weight queue
+       stays a module of its own beside ``fz_fifo``, because it must take an
+       OPEN in the first cycle after reset, while ``fz_fifo`` keeps its
+       handshake closed in reset and until the first edge after it, as its
+       bound checker asserts for every other FIFO.
+     - ``governor_small``, ``governor_large``, the fuse programmer and
+       reader tests, the governor proofs, and the top-level budget and
+       repair boot tests.

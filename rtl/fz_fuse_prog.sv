@@ -151,16 +151,6 @@ module fz_fuse_prog
   logic        [                  31:0] read_data;
   logic                                 read_error;
 
-  // CRC-32 of one word, bits 7:0 first, each byte least significant bit first
-  function automatic logic [31:0] crc_step(input logic [31:0] crc, input logic [31:0] word);
-    logic [31:0] value;
-    value = crc;
-    for (int index = 0; index < 32; index++) begin
-      value = (value[0] ^ word[index]) ? ((value >> 1) ^ FUSE_CRC_POLY) : (value >> 1);
-    end
-    return value;
-  endfunction
-
   // Where the next session goes
   assign free_word = own_free_q ? next_free_q : reader_prog_next_free;
   assign free_blocked = own_free_q ? blocked_q : reader_prog_blocked;
@@ -484,7 +474,7 @@ module fz_fuse_prog
         end
 
         PROG_CRC_MASK: begin
-          crc_q <= crc_step(crc_q, mask_word);
+          crc_q <= fuse_crc_word(crc_q, mask_word);
           session_tiles_q <= session_tiles_q + (TILE_INDEX_W + 1)'($countones(mask_word));
           if (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1)) begin
             read_addr_q   <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
@@ -508,7 +498,7 @@ module fz_fuse_prog
             read_left_q <= read_left_q - 1'b1;
           end
           if (crc_arrive_q) begin
-            crc_q <= crc_step(crc_q, crc_data_q);
+            crc_q <= fuse_crc_word(crc_q, crc_data_q);
             arrive_left_q <= arrive_left_q - 1'b1;
           end
           if (arrive_left_q == '0) begin

@@ -181,17 +181,7 @@ module fz_fuse_walk
   assign walk_fuse_read_en   = issue;
   assign walk_fuse_read_addr = FUSE_ADDR_W'(address_q + issue_offset);
 
-  // CRC of the mask and token words
-  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [31:0] data);
-    logic [31:0] value;
-    value = crc;
-    for (int b = 0; b < 32; b++) begin
-      value = (value >> 1) ^ ((value[0] ^ data[b]) ? FUSE_CRC_POLY : 32'h0);
-    end
-    return value;
-  endfunction
-
-  assign crc_next = crc_word(crc_q, fuse_read_data);
+  assign crc_next = fuse_crc_word(crc_q, fuse_read_data);
   assign body_word_last = (returned_q == length_q - FUSE_LENGTH_W'(1));
   assign session_good = (fuse_read_data == ~crc_q);
 

@@ -56,29 +56,6 @@ module fz_governor_decrease
 
   localparam int unsigned TOTAL_W = BUDGET_W + 2;
 
-  // Convert a one-hot to a stream number
-  function automatic logic [STREAM_W-1:0] encode(input logic [STREAMS-1:0] onehot);
-    logic [STREAM_W-1:0] stream_number;
-    stream_number = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (onehot[stream]) begin
-        stream_number |= STREAM_W'(stream);
-      end
-    end
-    return stream_number;
-  endfunction
-
-  // Select the weight of a one-hot stream
-  function automatic logic [BUDGET_W-1:0] pick_weight(input logic [STREAMS-1:0] onehot,
-                                                      input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
-    logic [BUDGET_W-1:0] weight;
-    weight = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
-    end
-    return weight;
-  endfunction
-
   logic                 pause_pick_valid_q;
   logic                 pause_over;
   logic [TOTAL_W-1:0]   pause_remaining;
@@ -103,13 +80,13 @@ module fz_governor_decrease
     end else begin
       pause_pick_valid_q <= gov_budget_pending && pause_over && (pause_youngest != '0);
       pause_pick_q <= (gov_budget_pending && pause_over) ? pause_youngest : '0;
-      pause_weight_q <= pick_weight(pause_youngest, gov_weight);
+      pause_weight_q <= onehot_weight(pause_youngest, gov_weight);
     end
   end
 
   assign pause_apply = pause_pick_valid_q && gov_budget_pending
                     && ((pause_pick_q & gov_admitted & ~gov_timeout_hit & ~gov_release_hit) != '0);
-  assign pause_stream = encode(pause_pick_q);
+  assign pause_stream = onehot_stream(pause_pick_q);
 
   // Move pausing streams whose every tile has answered to paused, one per cycle
   assign paused_ready = gov_pausing & gov_answered & ~gov_finished & ~paused_pick_q;
@@ -132,13 +109,13 @@ module fz_governor_decrease
     end else begin
       paused_pick_valid_q <= (paused_ready != '0);
       paused_pick_q <= paused_first;
-      paused_weight_q <= pick_weight(paused_first, gov_weight);
+      paused_weight_q <= onehot_weight(paused_first, gov_weight);
     end
   end
 
   assign paused_apply = paused_pick_valid_q
                      && ((paused_pick_q & gov_pausing & ~gov_timeout_hit & ~gov_release_hit) != '0);
-  assign paused_stream = encode(paused_pick_q);
+  assign paused_stream = onehot_stream(paused_pick_q);
 
   // Resume the oldest paused stream within the live budget once no decrease is pending. The
   // pick of the previous cycle is applied only while it is still the oldest, so a stream that
@@ -153,7 +130,7 @@ module fz_governor_decrease
     end else begin
       resume_pick_valid_q <= (resume_oldest != '0);
       resume_pick_q <= resume_oldest;
-      resume_weight_q <= pick_weight(resume_oldest, gov_weight);
+      resume_weight_q <= onehot_weight(resume_oldest, gov_weight);
     end
   end
 
@@ -163,6 +140,6 @@ module fz_governor_decrease
                           || (gov_paused_valid && (gov_paused_stream == resume_stream));
   assign resume_apply = resume_pick_valid_q && !gov_budget_pending && resume_fits && !resume_event_busy
                      && ((resume_pick_q & resume_oldest & ~gov_release_hit) != '0);
-  assign resume_stream = encode(resume_pick_q);
+  assign resume_stream = onehot_stream(resume_pick_q);
 
 endmodule

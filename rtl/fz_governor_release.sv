@@ -34,29 +34,6 @@ module fz_governor_release
   output logic [STREAMS-1:0]               release_next_onehot
 );
 
-  // Convert a one-hot to a stream number
-  function automatic logic [STREAM_W-1:0] encode(input logic [STREAMS-1:0] onehot);
-    logic [STREAM_W-1:0] stream_number;
-    stream_number = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (onehot[stream]) begin
-        stream_number |= STREAM_W'(stream);
-      end
-    end
-    return stream_number;
-  endfunction
-
-  // Select the weight of a one-hot stream
-  function automatic logic [BUDGET_W-1:0] pick_weight(input logic [STREAMS-1:0] onehot,
-                                                      input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
-    logic [BUDGET_W-1:0] weight;
-    weight = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
-    end
-    return weight;
-  endfunction
-
   logic                 release_valid_q;
   logic [STREAM_W-1:0]  release_stream_q;
   logic [STREAMS-1:0]   release_onehot_q;
@@ -113,8 +90,8 @@ module fz_governor_release
         release_stream_q <= clear_stream_q;
         release_weight_q <= gov_weight[clear_stream_q];
       end else begin
-        release_stream_q <= encode(complete_first);
-        release_weight_q <= pick_weight(complete_first, gov_weight);
+        release_stream_q <= onehot_stream(complete_first);
+        release_weight_q <= onehot_weight(complete_first, gov_weight);
       end
     end
   end

@@ -610,4 +610,37 @@ package fz_pkg;
     return {1'b0, coord} < (COORD_W + 1)'(TILE_GRID_DIM);
   endfunction
 
+  // Stream number of a one-hot stream vector
+  function automatic logic [STREAM_W-1:0] onehot_stream(input logic [STREAMS-1:0] onehot);
+    logic [STREAM_W-1:0] stream_number;
+    stream_number = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (onehot[stream]) begin
+        stream_number |= STREAM_W'(stream);
+      end
+    end
+    return stream_number;
+  endfunction
+
+  // Weight of the stream a one-hot vector selects
+  function automatic logic [BUDGET_W-1:0] onehot_weight(
+      input logic [STREAMS-1:0] onehot, input logic [STREAMS-1:0][BUDGET_W-1:0] weights);
+    logic [BUDGET_W-1:0] weight;
+    weight = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      weight |= weights[stream] & {BUDGET_W{onehot[stream]}};
+    end
+    return weight;
+  endfunction
+
+  // CRC-32 of one fuse word, bits 7:0 first, each byte least significant bit first
+  function automatic logic [31:0] fuse_crc_word(input logic [31:0] crc, input logic [31:0] data);
+    logic [31:0] value;
+    value = crc;
+    for (int index = 0; index < 32; index++) begin
+      value = (value[0] ^ data[index]) ? ((value >> 1) ^ FUSE_CRC_POLY) : (value >> 1);
+    end
+    return value;
+  endfunction
+
 endpackage
