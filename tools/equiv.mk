@@ -1,8 +1,9 @@
 # Equivalence of each routed netlist to its RTL
 
-EQUIV_WALL ?= 3600
+EQUIV_WALL ?= 2400
 EQUIV_THREADS ?= 4
-EQUIV_RSS_GB ?= 7
+EQUIV_RSS_GB ?= 8
+EQUIV_STAGES ?= read words mapped sized
 EQUIV_BOXES := --blackbox fakeram7_2048x39 --blackbox fakeram7_256x32
 
 # Fill in one job file. Every clock is named, and with two clocks the pulse
@@ -15,7 +16,17 @@ equiv_job = sed -e "s|@TOP@|$(top)|" -e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RU
 # Run the checker in one folder and keep its verdict there. A verdict other than
 # pass does not stop the recipe here, so that both steps run and are reported.
 equiv_run = cd $(1) && { $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > status.txt; }; \
-	python3 $(CURDIR)/tools/equiv_result.py $(1)/report.json $$(cat $(1)/status.txt) $(1)/verdict.txt || true
+	python3 $(CURDIR)/tools/equiv_result.py $(1)/report.json $$(cat $(1)/status.txt) $(1)/verdict.txt \
+	  --netlist $(1)/in/$(2) || true
+
+# Keep only the stages of EQUIV_STAGES in the ladder, because every stage costs
+# memory: the node alone peaked at 1.19 GB with all 31 stages and at 0.71 GB
+# with these four. The hints only guide the search, so leaving stages out
+# cannot make a wrong netlist pass.
+equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
+	'BEGIN { count = split(keep, names, " "); for (i = 1; i <= count; i++) wanted[names[i]] = 1 } \
+	$$1 != "stage" || ($$2 in wanted)' $(1)/ladder.txt > $(1)/ladder.kept && mv $(1)/ladder.kept $(1)/ladder.txt && \
+	test $$(grep -c "^stage" $(1)/ladder.txt) -ge 2
 
 # The proof goes in two steps, because the stages of synthesis that guide the
 # RTL proof name the synthesized netlist, and the layout resizes its cells and
@@ -45,6 +56,9 @@ equiv-block:
 	  || { tail -20 $(dir)/rtl/ref.log; echo error > $(work)/equivalence.txt; exit 1; }
 	cp $(netlist) $(dir)/rtl/in/net.v
 	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/rtl/in/stages
+	@$(call equiv_stages,$(dir)/rtl/in/stages) || { echo "equiv: the ladder keeps fewer than two stages"; \
+	  echo error > $(work)/equivalence.txt; exit 1; }
+	@echo "equiv: ladder of $$(grep "^stage" $(dir)/rtl/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
 	cp $(netlist) $(dir)/layout/in/synth.v
 	cp $(results)/6_final.v $(dir)/layout/in/routed.v
 	cp $(dir)/rtl/in/ref.v.boxes $(dir)/layout/in/ref.v.boxes
@@ -53,9 +67,9 @@ equiv-block:
 	  $(call equiv_job,equiv_rtl.job,$(dir)/rtl/job.yaml); \
 	  $(call equiv_job,equiv_layout.job,$(dir)/layout/job.yaml)
 	@echo "equiv: routed netlist against the synthesized one"
-	@$(call equiv_run,$(dir)/layout)
+	@$(call equiv_run,$(dir)/layout,routed.v)
 	@echo "equiv: synthesized netlist against the RTL"
-	@$(call equiv_run,$(dir)/rtl)
+	@$(call equiv_run,$(dir)/rtl,net.v)
 	@rtl=$$(cat $(dir)/rtl/verdict.txt 2> /dev/null || echo error); \
 	  layout=$$(cat $(dir)/layout/verdict.txt 2> /dev/null || echo error); \
 	  echo "equiv: RTL to synthesis $$rtl, synthesis to layout $$layout"; \

@@ -3,11 +3,15 @@
 
 import argparse
 import json
+import re
 import sys
 from pathlib import Path
 
 # Exit codes of eqcheck
 VERDICTS = {0: "pass", 1: "fail", 2: "undecided", 3: "refused", 4: "refused", 5: "error"}
+
+# One instance line of a gate netlist
+CELL = re.compile(r"^\s+(?!module\b|input\b|output\b|wire\b|assign\b)\w+\s+(\\\S+|[\w$]+)\s*\($")
 
 
 def main():
@@ -16,9 +20,13 @@ def main():
     parser.add_argument("status", type=int, help="exit code of eqcheck")
     parser.add_argument("verdict", type=Path, help="file that gets one word: pass, fail, undecided, ...")
     parser.add_argument("--objects", type=int, default=50, help="open or differing points listed per reason")
+    parser.add_argument("--netlist", type=Path, help="candidate netlist, whose cells are counted")
     args = parser.parse_args()
 
     verdict = VERDICTS.get(args.status, "error")
+    if args.netlist:
+        cells = sum(1 for line in args.netlist.read_text().splitlines() if CELL.match(line))
+        print(f"equiv: {args.netlist.name} holds {cells} cells")
     try:
         report = json.loads(args.report.read_text())
     except (OSError, ValueError) as error:
@@ -42,6 +50,15 @@ def main():
         claim = report.get("claim")
         if claim:
             print(f"equiv: claim: {claim}")
+        resources = report.get("resources") or {}
+        counted = report.get("counted") or {}
+        stores = counted.get("stores") or ["?", "?"]
+        print(f"equiv: {counted.get('outputs_compared', '?')} outputs and {counted.get('box_pins_compared', '?')} box pins "
+              f"compared, registers {stores[0]} (golden) and {stores[1]} (candidate)")
+        print(f"equiv: wall {resources.get('wall_s', 0):.0f} s, peak memory {resources.get('peak_rss_mb', 0)} MB, "
+              f"{resources.get('hardware_threads', '?')} threads, hints: {report.get('hints', '')}")
+        for restart in report.get("restarts", []):
+            print(f"equiv: restart: {restart}")
 
     args.verdict.write_text(f"{verdict}\n")
     print(f"equiv: {verdict}")
