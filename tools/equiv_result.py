@@ -10,8 +10,8 @@ from pathlib import Path
 # Exit codes of eqcheck
 VERDICTS = {0: "pass", 1: "fail", 2: "undecided", 3: "refused", 4: "refused", 5: "error"}
 
-# One instance line of a gate netlist
-CELL = re.compile(r"^\s+(?!module\b|input\b|output\b|wire\b|assign\b)\w+\s+(\\\S+|[\w$]+)\s*\($")
+# The first line of an instance in a gate netlist
+CELL = re.compile(r"^\s+(?!module\b|input\b|output\b|wire\b|assign\b)\w+\s+(\\\S+|[\w$]+)\s*\(")
 
 
 def main():
@@ -26,7 +26,7 @@ def main():
     verdict = VERDICTS.get(args.status, "error")
     if args.netlist:
         cells = sum(1 for line in args.netlist.read_text().splitlines() if CELL.match(line))
-        print(f"equiv: {args.netlist.name} holds {cells} cells")
+        print(f"equiv: {args.netlist.name} holds {cells} instances")
     try:
         report = json.loads(args.report.read_text())
     except (OSError, ValueError) as error:
