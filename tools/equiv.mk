@@ -33,9 +33,8 @@ equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
 # adds clock tree, hold and tie cells. The synthesized netlist is proved against
 # the RTL with the stages as hints, and the routed netlist against the
 # synthesized one register by register. The split also tells a synthesis fault
-# from a layout one. The RTL step of the whole cluster tile needs more than 5 GB.
-# The checker refuses inputs in its working folder and paths through links,
-# so each folder holds its inputs one level below.
+# from a layout one. The checker refuses inputs in its working folder and paths
+# through links, so each folder holds its inputs one level below.
 .PHONY: equiv-block
 equiv-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
