@@ -35,6 +35,9 @@ equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
 # synthesized one register by register. The split also tells a synthesis fault
 # from a layout one. The checker refuses inputs in its working folder and paths
 # through links, so each folder holds its inputs one level below.
+# The RAM macros are read from their Liberty files, not from the box file that
+# the reference comes with, because the stages name the macros and are read
+# with the libraries alone. With the box file the ladder was left out.
 .PHONY: equiv-block
 equiv-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
@@ -43,7 +46,7 @@ equiv-block:
 	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
 	$(eval dir := $(work)/equiv)
-	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_NLDM_LIB_FILES))
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
 	@echo "equiv: $(FZ_BLOCK) ($(top)), RTL to synthesis to layout"
 	@rm -rf $(dir) $(work)/equivalence.txt
 	@mkdir -p $(dir)/rtl/in $(dir)/layout/in
@@ -60,7 +63,6 @@ equiv-block:
 	@echo "equiv: ladder of $$(grep "^stage" $(dir)/rtl/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
 	cp $(netlist) $(dir)/layout/in/synth.v
 	cp $(results)/6_final.v $(dir)/layout/in/routed.v
-	cp $(dir)/rtl/in/ref.v.boxes $(dir)/layout/in/ref.v.boxes
 	@if grep -q "^ *input tck;" $(netlist); then clocks="'clk', 'tck'"; rule="control_rule: off"; \
 	  resets="rst_n: 0, trst_n: 0"; else clocks="'clk'"; rule=""; resets="rst_n: 0"; fi; \
 	  $(call equiv_job,equiv_rtl.job,$(dir)/rtl/job.yaml); \
