@@ -68,11 +68,17 @@ Missed and unmeasured targets
        inputs is checked pessimistically at WC, which costs hold buffers at
        the receiving block.
    * - Equivalence of the routed netlists
-     - Undecided for the cluster tile: the routed netlist equals the
-       synthesized one (65 s), but the synthesized netlist against the RTL
-       ran out of 5 GB after 560 s to 1,050 s. The router, hub and node each
-       pass when synthesized and proved alone. Not run for the controller
-       and the small build, which were not routed.
+     - Both cluster tiles pass both steps of ``make pnr``'s equivalence
+       check. The large controller's synthesized netlist against its RTL is
+       undecided within 8 GB and 2,400 s (peak 4.8 GB): the search guided by
+       the synthesis stages left 3 points open (``_171856_[6..8]``, between
+       the word and mapped stages), and the search without them 11,701. Its
+       routed netlist against the synthesized one was not run. The small
+       build's controller was routed, but neither step has been run on it.
+       On a netlist with one planted gate fault, the step against the RTL
+       ended undecided rather than failed, so it blocks such a netlist but
+       gives no trace (the step against the synthesized netlist failed with
+       a trace).
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-top`` pass on the small build's
        netlist of commit 1839b68. During ``make gate-reset`` no fuse program
