@@ -454,3 +454,28 @@ faults below came from that reading and from the timing runs.
      - ``governor_small``, ``governor_large``, the fuse programmer and
        reader tests, the governor proofs, and the top-level budget and
        repair boot tests.
+   * - M8
+     - Two pairs of proof harnesses repeated each other: the LZ decoder
+       harness and the round trip harness, and the router flit order
+       harness and the router credit harness.
+     - low
+     - One harness each. A parameter selects the free token stream of the
+       decoder proof (``FREE_STREAM``) and the watched packet of the order
+       proofs (``WATCH_PACKET``), and every property, assumption and depth
+       is kept.
+     - The LZ and router proofs of ``make formal`` at their former depths,
+       and the ``lz_roundtrip`` and ``router_order`` simulations, whose
+       counts match those of the former harnesses.
+   * - M9
+     - The link port budgets counted the clock tree on the launching side
+       only, so after layout the cluster tile's link outputs missed setup by
+       79.9 ps and the controller's by 182.7 ps, although the capturing
+       flop of the neighbour sits behind an equal tree.
+     - medium
+     - The link ports are timed on a virtual clock whose source latency
+       (300 ps) stands for the neighbour's tree at the slow corner, and the
+       link minimum delays are moved by the fast corner's shorter tree. The
+       launch, wire and capture budgets still add up to one period.
+     - ``make pnr`` of the four blocks (link outputs at +155 ps to +236 ps
+       at WC), and the two-tile block of ``make synth-block FZ_BLOCK=pair``
+       timed with ``syn/pair_links.tcl``.
