@@ -72,9 +72,11 @@ Missed and unmeasured targets
        check. The large controller's synthesized netlist against its RTL is
        undecided within 8 GB and 2,400 s (peak 4.8 GB): the search guided by
        the synthesis stages left 3 points open (``_171856_[6..8]``, between
-       the word and mapped stages), and the search without them 11,701. Its
-       routed netlist against the synthesized one was not run. The small
-       build's controller was routed, but neither step has been run on it.
+       the word and mapped stages), and the search without them 11,701. The
+       routed netlists of both controllers pass against their synthesized
+       netlists (34 s and 22 s). The small build's controller against its
+       RTL was run for 60 s only, and was undecided then, so its step against
+       the RTL has not been run to its budget.
        On a netlist with one planted gate fault, the step against the RTL
        ended undecided rather than failed, so it blocks such a netlist but
        gives no trace (the step against the synthesized netlist failed with
