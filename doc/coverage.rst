@@ -445,4 +445,7 @@ COVERAGE_PARTS=top_large``.
 The lanes take their jobs from the machine's cores and memory, so a machine
 with 2 cores runs every lane on one job. The wall time of a whole ``.ci/run``
 is given in the README's results table with the commit it was measured on.
+In that run (commit 2658661, unloaded 8-core machine) the coverage lane took
+3,800 s beside the other three lanes and reached 99.3% of lines and 98.6% of
+branch arms.
 

@@ -87,13 +87,17 @@ Missed and unmeasured targets
        pulse occurs, so its check of ``fuse_prog_addr`` while the pulse is
        high never acts.
    * - CI wall time
-     - Not measured on an unloaded machine, so the aim of under 60 minutes
-       is not shown. In a run of ``.ci/run`` beside layouts and proofs, the
-       large top-level tests took 650 s to 1,100 s each, and the LZ decoder
-       proof did not finish within 20 minutes (329 s alone), so the test
-       lane has four jobs and that proof a 50-minute limit. The coverage
-       builds and runs are estimated at several hours of processor time, so
-       a 2-core machine will likely pass the 120-minute limit of one run.
+     - 78.8 minutes for ``.ci/run`` on an unloaded 8-core machine with 23 GB
+       (commit 2658661), over the aim of 60 minutes (the requirement aims at
+       30). The run used 523 minutes of processor time, so 8 cores cannot
+       finish it in under about 65 minutes however the lanes are arranged.
+       The largest items are the large top-level tests (up to about 1,400 s
+       each), the Verilator coverage builds and runs of the unit, mesh and
+       small top-level parts, and the proofs. Less work would be needed, for
+       example by taking the small top-level tests' results from their
+       coverage runs instead of running them a second time in the simulator
+       of the test lane. That was not tried. A 2-core machine would likely
+       pass the 120-minute limit of one run.
 
 Proofs short of their aim
 -------------------------
