@@ -101,17 +101,13 @@ module fz_governor_admit
 
   // Read the picked stream by its one-hot, so the pick reaches a register without an encoder
   always_comb begin
-    pick_stream = '0;
+    pick_stream = onehot_stream(pick_onehot_q);
     pick_listed = 1'b0;
-    pick_weight = '0;
+    pick_weight = onehot_weight(pick_onehot_q, gov_weight);
     pick_aged = 1'b0;
     pick_addr = '0;
     for (int stream = 0; stream < STREAMS; stream++) begin
-      if (pick_onehot_q[stream]) begin
-        pick_stream |= STREAM_W'(stream);
-      end
       pick_listed |= pick_onehot_q[stream] && listed_q[stream];
-      pick_weight |= gov_weight[stream] & {BUDGET_W{pick_onehot_q[stream]}};
       pick_aged |= pick_onehot_q[stream] && gov_aged[stream];
       pick_addr |= gov_addr[stream] & {$bits(fz_mcast_addr_t){pick_onehot_q[stream]}};
     end

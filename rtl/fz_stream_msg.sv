@@ -79,14 +79,7 @@ module fz_stream_msg
     .grant  (grant)
   );
 
-  always_comb begin
-    grant_stream = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (grant[stream]) begin
-        grant_stream |= STREAM_W'(stream);
-      end
-    end
-  end
+  assign grant_stream = onehot_stream(grant);
 
   // Load the output register when it is empty or being taken
   assign load = (request != '0) && (!out_valid_q || egress_msg_ready);

@@ -107,14 +107,7 @@ module fz_stream_sched
   );
 
   // Encode the winner
-  always_comb begin
-    grant_stream = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (grant[stream]) begin
-        grant_stream |= STREAM_W'(stream);
-      end
-    end
-  end
+  assign grant_stream = onehot_stream(grant);
 
   assign pick = (request != '0) && desc_ready;
 
