@@ -446,14 +446,15 @@ faults below came from that reading and from the timing runs.
        function.
      - low
      - The three functions sit once in ``fz_pkg`` (``onehot_stream``,
-       ``onehot_weight`` and ``fuse_crc_word``). The governor's weight queue
+       ``onehot_weight`` and ``fuse_crc_word``), and the admission pick and
+       the grant encoders of stream control use them too. The governor's weight queue
        stays a module of its own beside ``fz_fifo``, because it must take an
        OPEN in the first cycle after reset, while ``fz_fifo`` keeps its
        handshake closed in reset and until the first edge after it, as its
        bound checker asserts for every other FIFO.
-     - ``governor_small``, ``governor_large``, the fuse programmer and
-       reader tests, the governor proofs, and the top-level budget and
-       repair boot tests.
+     - ``governor_small``, ``governor_large``, ``stream_ctrl``, the fuse
+       programmer and reader tests, the governor proofs, and the top-level
+       budget and repair boot tests.
    * - M8
      - Two pairs of proof harnesses repeated each other: the LZ decoder
        harness and the round trip harness, and the router flit order
