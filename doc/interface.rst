@@ -672,7 +672,8 @@ reset. A read is lost only when its node never answers, for example a node
 that is broken or not clocked. When reads are outstanding and no read data
 has arrived for 1,048,576 cycles, the bridge gives back the room of every
 outstanding read. Read data that arrives after that takes free egress room
-like a fail entry, and is dropped whole, without a count, when there is none.
+like a fail entry, and is dropped whole and counted in ``ERR_EGRESS_DROP``
+when there is none.
 
 Ordering
 --------
