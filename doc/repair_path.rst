@@ -36,8 +36,10 @@ before it. Blank words read as 0.
      - Field
    * - 31:24
      - start marker 0xa5
-   * - 23:12
+   * - 23
      - 0
+   * - 22:12
+     - copy of the length L
    * - 11:1
      - length L in words, header and CRC included
    * - 0
@@ -121,8 +123,8 @@ Programming a session
 ---------------------
 
 The programmer writes the start marker first, then the token words as the
-encoder produces them, then the tile mask, the CRC word and the length, and
-the commit bit last. A session in which every repair field is zero is not
+encoder produces them, then the tile mask, the CRC word, the length and its
+copy, and the commit bit last. A session in which every repair field is zero is not
 programmed. The mask words are reserved behind the header while the tokens are
 written. The CRC is computed over the mask words and the token words read back
 from the array. The first session after a core reset starts at the first free
@@ -161,7 +163,18 @@ The reset drops ``fuse_prog_pulse`` at once, so a pulse in flight ends short
 and the bit it was blowing can read either value afterwards. In a token or
 mask word this does no harm, because the walk stops at the marker of a session
 without a length. The fuse macro model of the testbench accepts a pulse cut
-short by a core reset and leaves its bit at 0.
+short by a core reset and leaves its bit at 0, or at 1 when the test asks for
+it.
+
+In a length bit the cut pulse matters, because a length that is only partly
+written would send the next walk into token data. The length is therefore
+stored twice, and both copies are written in full before the commit bit. A
+reset that cuts the pulse of a length bit leaves the two copies different (or
+both zero), and the walk treats the session as one that lost its length to a
+power failure: it stops there, flags the session, and programming is refused.
+The one exception is a cut pulse on the last bit of the copy that still leaves
+the bit at 1. The copy is then complete, and the session is an uncommitted
+session with a good length, which the walk skips.
 
 Fuse macro timing
 -----------------
@@ -255,8 +268,9 @@ Booting
 
 At reset release the reader walks the headers from word 0. A blank header
 ends the walk. An uncommitted session with a length is skipped. A header with
-a wrong marker, with no length, with a length shorter than the tile mask plus
-two words, or with a length that runs past the array ends the walk and sets
+a wrong marker, with no length, with two length copies that differ, with a
+length shorter than the tile mask plus two words, or with a length that runs
+past the array ends the walk and sets
 ``STATUS.boot_truncated``, and no later session is appended. Each committed session is read whole and its CRC checked before any
 of it is decoded. A session whose CRC fails is left out and
 ``STATUS.boot_bad_session`` is set.

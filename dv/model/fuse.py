@@ -20,12 +20,14 @@ def mask_words(tiles):
     return (tiles + 31) // 32
 
 
-def header(length, commit, marker=MARKER):
-    return (marker << 24) | ((length & 0x7FF) << 1) | (1 if commit else 0)
+def header(length, commit, marker=MARKER, copy=None):
+    copy = length if copy is None else copy
+    return ((marker << 24) | ((copy & 0x7FF) << 12) | ((length & 0x7FF) << 1)
+            | (1 if commit else 0))
 
 
 def parse_header(word):
-    return {"marker": word >> 24, "reserved": (word >> 12) & 0xFFF,
+    return {"marker": word >> 24, "reserved": (word >> 23) & 1, "copy": (word >> 12) & 0x7FF,
             "length": (word >> 1) & 0x7FF, "commit": word & 1}
 
 
@@ -74,7 +76,8 @@ def boot_walk(image, tiles):
         if word == 0:
             break
         fields = parse_header(word)
-        if fields["marker"] != MARKER or fields["length"] == 0:
+        if (fields["marker"] != MARKER or fields["length"] == 0
+                or fields["copy"] != fields["length"]):
             result["truncated"] = True
             break
         length = fields["length"]
