@@ -54,7 +54,8 @@ module fz_port_bridge
     output logic           egress_msg_ready,
     input  fz_egress_msg_t msg_egress_msg,
 
-    output fz_bridge_errors_t bridge_regs_errors
+    output fz_bridge_errors_t bridge_regs_errors,
+    output logic              bridge_regs_drop
 );
 
   localparam int unsigned AXI_WORDS = 2 * MAX_PKT_FLITS;
@@ -167,7 +168,8 @@ module fz_port_bridge
       .msg_egress_msg            (msg_egress_msg),
       .merge_egress_reserve      (merge_egress_reserve),
       .merge_egress_reserve_words(merge_egress_reserve_words),
-      .egress_merge_room         (egress_merge_room)
+      .egress_merge_room         (egress_merge_room),
+      .egress_regs_drop          (bridge_regs_drop)
   );
 
 endmodule

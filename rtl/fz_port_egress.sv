@@ -27,7 +27,10 @@ module fz_port_egress
     // Room reserved for read responses
     input  logic                              merge_egress_reserve,
     input  logic [                       3:0] merge_egress_reserve_words,
-    output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room
+    output logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
+
+    // Late read data dropped, one pulse a packet
+    output logic egress_regs_drop
 );
 
   localparam int unsigned PTR_W = $clog2(EGRESS_WORDS);
@@ -53,6 +56,7 @@ module fz_port_egress
   logic           [COUNT_W-1:0] packets_q;
   logic                         sink_at_head_q;
   logic                         sink_drop_q;
+  logic                         late_drop_q;
   logic           [COUNT_W-1:0] outstanding_q;
   logic           [TIMER_W-1:0] read_timer_q;
   logic                         read_expired;
@@ -120,6 +124,18 @@ module fz_port_egress
       end
     end
   end
+
+  // Pulse a cycle after the dropped head, as the sink's own drop pulse does.
+  // The two then never fall in one cycle and can share one counter input.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_drop_q <= 1'b0;
+    end else begin
+      late_drop_q <= sink_head_drop;
+    end
+  end
+
+  assign egress_regs_drop = late_drop_q;
 
   // Give back every reservation when no reserved read data has arrived for
   // READ_TIMEOUT_CYCLES while reads are outstanding
