@@ -25,7 +25,8 @@ module fz_port_egress_checker
     input logic                              sink_keep,
     input logic                              sink_head_drop,
     input logic                              read_expired,
-    input logic [$clog2(EGRESS_WORDS+1)-1:0] outstanding_q
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] outstanding_q,
+    input logic                              egress_regs_drop
 );
 
   localparam int unsigned COUNT_W = $clog2(EGRESS_WORDS + 1);
@@ -61,6 +62,18 @@ module fz_port_egress_checker
       reserved_q >= sink_words);
   a_drop_after_expiry :
   assert property (@(posedge clk) disable iff (!rst_n) sink_head_drop |-> expired_seen_q);
+
+  // Count one drop for every reserved packet refused at its head, and no other
+  a_late_drop_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sink_egress_valid && sink_at_head_q && sink_egress_reserved && !sink_keep |=>
+      egress_regs_drop);
+  a_late_drop_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egress_regs_drop |->
+      $past(sink_egress_valid && sink_at_head_q && sink_egress_reserved && !sink_keep));
+  late_drop_seen :
+  cover property (@(posedge clk) disable iff (!rst_n) egress_regs_drop);
 
   // Every outstanding read holds at least two words
   a_outstanding_reserved :
@@ -100,7 +113,8 @@ bind fz_port_egress fz_port_egress_checker u_checker (
     .sink_keep                 (sink_keep),
     .sink_head_drop            (sink_head_drop),
     .read_expired              (read_expired),
-    .outstanding_q             (outstanding_q)
+    .outstanding_q             (outstanding_q),
+    .egress_regs_drop          (egress_regs_drop)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

@@ -5,7 +5,7 @@
 module tb_port_bridge;
   import fz_pkg::*;
 
-  localparam int unsigned WATCHDOG_CYCLES = 3000000;
+  localparam int unsigned WATCHDOG_CYCLES = 6000000;
   localparam int unsigned EGRESS_LIMIT = 64;
 `ifdef FZ_SMALL
   localparam int unsigned GRID = 4;
@@ -85,6 +85,7 @@ module tb_port_bridge;
   logic                                           egress_msg_ready;
   fz_egress_msg_t                                 msg_egress_msg;
   fz_bridge_errors_t                              bridge_regs_errors;
+  logic                                           bridge_regs_drop;
 
   fz_port_bridge u_dut (
       .clk                 (clk),
@@ -120,7 +121,8 @@ module tb_port_bridge;
       .msg_egress_valid    (msg_egress_valid),
       .egress_msg_ready    (egress_msg_ready),
       .msg_egress_msg      (msg_egress_msg),
-      .bridge_regs_errors  (bridge_regs_errors)
+      .bridge_regs_errors  (bridge_regs_errors),
+      .bridge_regs_drop    (bridge_regs_drop)
   );
 
   // Test state
@@ -160,12 +162,16 @@ module tb_port_bridge;
 
   int unsigned        exp_errors           [CAUSES];
   int unsigned        got_errors           [CAUSES];
+  int unsigned        exp_drops;
+  int unsigned        got_drops;
 
   // Response sink model
   logic        [31:0] pending_reads        [     $];
   int unsigned        pending_read_due     [     $];
+  bit                 pending_read_drop    [     $];
   logic        [32:0] sink_words           [     $];
   logic               sink_packet_reserved;
+  bit                 sink_packet_dropped;
   int                 buffer_words;
   int unsigned        fail_drops;
   int unsigned        reads_sent;
@@ -540,6 +546,7 @@ module tb_port_bridge;
         end else begin
           pending_reads.push_back(bridge_inject_data);
           pending_read_due.push_back(cycle + $urandom_range(read_delay_max));
+          pending_read_drop.push_back(1'b0);
         end
       end
       if (bridge_inject_tail) begin
@@ -573,7 +580,12 @@ module tb_port_bridge;
           pending_reads[0][13:6],
           pending_reads[0][5:0]
         };
-        check(buffer_words + count + 1 <= EGRESS_LIMIT + 1, "read response has room");
+        sink_packet_dropped = pending_read_drop[0];
+        if (sink_packet_dropped) begin
+          exp_drops++;
+        end else begin
+          check(buffer_words + count + 1 <= EGRESS_LIMIT + 1, "read response has room");
+        end
         sink_words.push_back({1'b0, header});
         for (int i = 0; i < count; i++) begin
           sink_words.push_back({(i == count - 1), 32'($urandom())});
@@ -581,6 +593,7 @@ module tb_port_bridge;
         sink_packet_reserved = 1'b1;
         void'(pending_reads.pop_front());
         void'(pending_read_due.pop_front());
+        void'(pending_read_drop.pop_front());
         reads_answered++;
       end else if ($urandom_range(99) < fail_pct) begin
         header = {
@@ -597,6 +610,7 @@ module tb_port_bridge;
           sink_words.push_back({1'b0, 32'($urandom())});
           sink_words.push_back({1'b1, 32'($urandom())});
           sink_packet_reserved = 1'b0;
+          sink_packet_dropped = 1'b0;
         end else begin
           fail_drops++;
         end
@@ -607,8 +621,10 @@ module tb_port_bridge;
       sink_egress_data = sink_words[0][31:0];
       sink_egress_last = sink_words[0][32];
       sink_egress_reserved = sink_packet_reserved;
-      exp_egress_sink.push_back(sink_words[0]);
-      buffer_words++;
+      if (!sink_packet_dropped) begin
+        exp_egress_sink.push_back(sink_words[0]);
+        buffer_words++;
+      end
       void'(sink_words.pop_front());
     end else begin
       sink_egress_valid = 1'b0;
@@ -677,6 +693,7 @@ module tb_port_bridge;
       got_errors[CAUSE_TAG] += 32'(bridge_regs_errors.axi.bad_tag) + 32'(bridge_regs_errors.tap.bad_tag);
       got_errors[CAUSE_ABANDON] += 32'(bridge_regs_errors.axi.tap_abandon) +
           32'(bridge_regs_errors.tap.tap_abandon);
+      got_drops += 32'(bridge_regs_drop);
       both_class_now = bridge_regs_errors.axi.bad_class && bridge_regs_errors.tap.bad_class;
       if (both_class_now) both_class_cycles++;
       if (both_class_now && both_class_prev) both_class_runs++;
@@ -704,12 +721,15 @@ module tb_port_bridge;
     got_egress = {};
     pending_reads = {};
     pending_read_due = {};
+    pending_read_drop = {};
     sink_words = {};
     buffer_words = 0;
     for (int i = 0; i < CAUSES; i++) begin
       exp_errors[i] = 0;
       got_errors[i] = 0;
     end
+    exp_drops = 0;
+    got_drops = 0;
   endtask
 
   task automatic apply_reset(input int unsigned cycles);
@@ -766,6 +786,8 @@ module tb_port_bridge;
       check(exp_errors[i] == got_errors[i], $sformatf(
             "%s: cause %0d counted %0d, expected %0d", phase, i, got_errors[i], exp_errors[i]));
     end
+    check(exp_drops == got_drops, $sformatf(
+          "%s: egress drops counted %0d, expected %0d", phase, got_drops, exp_drops));
     $display("[%0d] %s done: %0d checks, errors %0d/%0d/%0d/%0d/%0d/%0d", cycle, phase, checks,
              got_errors[0], got_errors[1], got_errors[2], got_errors[3], got_errors[4],
              got_errors[5]);
@@ -966,6 +988,7 @@ module tb_port_bridge;
     logic [32:0] words[$];
     int unsigned count;
     int unsigned free_before;
+    int unsigned drops_before;
     int unsigned waited;
     $display("[%0d] reservation of an unanswered read given back", cycle);
     set_traffic(0, 100, 100, 100, 0, 0);
@@ -997,11 +1020,137 @@ module tb_port_bridge;
           "reservation given back after the timeout, free %0d", egress_sink_free));
 
     // The late answer still leaves on egress while there is room
+    drops_before = got_drops;
     lose_reads = 1'b0;
     pending_reads.push_back(lost_reads.pop_front());
     pending_read_due.push_back(cycle);
+    pending_read_drop.push_back(1'b0);
     drain_and_check("read timeout");
     check(32'(egress_sink_free) == free_before, "late read data leaves no reservation behind");
+    check(got_drops == drops_before, "late read data with room counts no egress drop");
+  endtask
+
+  // Send one read of seven words, whose response takes eight words of room
+  task automatic send_long_read();
+    logic [32:0] words[$];
+    make_packet(KIND_UC_READ, words);
+    words[0][16:14] = 3'd6;
+    words[0][28:26] = 3'd0;
+    words = words[0:0];
+    words[0][32] = 1'b1;
+    axi_words.push_back(words[0]);
+    axi_fates.push_back(int'(packet_fate(words)));
+  endtask
+
+  // Fill egress with fail entries while the tester holds TREADY low
+  task automatic fill_egress();
+    fail_pct = 100;
+    while (egress_sink_free >= 3) @(posedge clk);
+    fail_pct = 0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Late read data finds egress full and is dropped whole
+  task automatic phase_late_read_dropped();
+    int unsigned free_full;
+    int unsigned drops_before;
+    int unsigned waited;
+    $display("[%0d] late read data dropped and counted when egress is full", cycle);
+    set_traffic(0, 100, 100, 0, 0, 0);
+    repeat (20) @(posedge clk);
+    check(32'(egress_sink_free) == EGRESS_LIMIT, "egress empty before the read");
+
+    // Reserve, then let the reservation time out
+    lose_reads = 1'b1;
+    send_long_read();
+    read_seen = 1'b0;
+    while (!read_seen) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check(32'(egress_sink_free) == EGRESS_LIMIT - 8, $sformatf(
+          "read reserves 8 words, free %0d", egress_sink_free));
+    repeat (READ_TIMEOUT_CYCLES - 10) @(posedge clk);
+    waited = 0;
+    while ((32'(egress_sink_free) != EGRESS_LIMIT) && (waited < 40)) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(32'(egress_sink_free) == EGRESS_LIMIT, "reservation given back after the timeout");
+    lose_reads = 1'b0;
+
+    fill_egress();
+    free_full = 32'(egress_sink_free);
+    check(free_full < 8, $sformatf("egress has no room for the late data, free %0d", free_full));
+
+    // Answer the read now
+    drops_before = got_drops;
+    pending_reads.push_back(lost_reads.pop_front());
+    pending_read_due.push_back(cycle);
+    pending_read_drop.push_back(1'b1);
+    while ((pending_reads.size() > 0) || (sink_words.size() > 0)) @(posedge clk);
+    repeat (4) @(posedge clk);
+    check(got_drops == drops_before + 1, $sformatf(
+          "late read data counted once, got %0d", got_drops - drops_before));
+    check(32'(egress_sink_free) == free_full, $sformatf(
+          "dropped read data takes no room, free %0d", egress_sink_free));
+
+    // Drain, and nothing of the read data may leave
+    egress_ready_pct = 100;
+    drain_and_check("late read dropped");
+    check(32'(egress_sink_free) == EGRESS_LIMIT, "egress empty after the drop");
+  endtask
+
+  // Read data in the last cycle before the timeout still uses its reservation
+  task automatic phase_read_last_cycle();
+    int unsigned free_full;
+    int unsigned drops_before;
+    int unsigned first_quiet;
+    int unsigned due;
+    $display("[%0d] read data in the last cycle before the timeout", cycle);
+    set_traffic(0, 100, 100, 0, 0, 0);
+    repeat (20) @(posedge clk);
+    check(32'(egress_sink_free) == EGRESS_LIMIT, "egress empty before the read");
+
+    // Take the first cycle that shows the reservation as the first quiet cycle
+    lose_reads = 1'b1;
+    read_seen = 1'b0;
+    send_long_read();
+    @(negedge clk);
+    while (32'(egress_sink_free) == EGRESS_LIMIT) @(negedge clk);
+    first_quiet = cycle;
+    check(32'(egress_sink_free) == EGRESS_LIMIT - 8, $sformatf(
+          "read reserves 8 words, free %0d", egress_sink_free));
+    while (!read_seen) @(negedge clk);
+    lose_reads = 1'b0;
+
+    // Fill the rest, which leaves the reservation as the only room for the data
+    fill_egress();
+    @(negedge clk);
+    free_full = 32'(egress_sink_free);
+    check(free_full < 8, $sformatf("egress has no free room for the data, free %0d", free_full));
+
+    // Answer in quiet cycle READ_TIMEOUT_CYCLES
+    drops_before = got_drops;
+    due = first_quiet + READ_TIMEOUT_CYCLES - 1;
+    pending_reads.push_back(lost_reads.pop_front());
+    pending_read_due.push_back(due);
+    pending_read_drop.push_back(1'b0);
+    while (cycle + 1 < due) @(negedge clk);
+    check(32'(egress_sink_free) == free_full, "reservation kept up to the last quiet cycle");
+    check(!sink_egress_valid, "no read data before the last quiet cycle");
+    @(negedge clk);
+    #0.2;
+    check(sink_egress_valid && sink_egress_reserved && (cycle == due), $sformatf(
+          "read data head in the last quiet cycle, cycle %0d, due %0d", cycle, due));
+    check(32'(egress_sink_free) == free_full, "reservation still held when the data arrives");
+
+    // Nothing left to give back, so the room stays as the data took it
+    while ((sink_words.size() > 0) || sink_egress_valid) @(negedge clk);
+    repeat (40) @(negedge clk);
+    check(32'(egress_sink_free) == free_full, "the data took its reservation and no free room");
+    check(got_drops == drops_before, "data in the last quiet cycle counts no egress drop");
+    egress_ready_pct = 100;
+    drain_and_check("read in the last cycle");
+    check(32'(egress_sink_free) == EGRESS_LIMIT, "egress empty after the read");
   endtask
 
   task automatic phase_messages();
@@ -1068,6 +1217,8 @@ module tb_port_bridge;
     phase_same_cause();
     phase_read_parked();
     phase_read_timeout();
+    phase_late_read_dropped();
+    phase_read_last_cycle();
     phase_messages();
     phase_random(600, "mixed");
     phase_reset_mid_packet();
