@@ -660,7 +660,8 @@ credits and stream events wait for egress and are never dropped. A complete
 fail log therefore needs a tester that keeps egress drained.
 
 A tester read is sent into the mesh only after room for its response (its
-count plus two words) has been reserved, so read data is never dropped.
+count plus two words) has been reserved, so read data that arrives before
+the read timeout below is never dropped.
 Register packets (classes 2, 3 and 4) from both ingress sources wait for this
 in a 16-word queue of their own, in the order they were taken, so a read that
 waits for room holds the register packets behind it but never stream commands

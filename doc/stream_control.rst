@@ -550,7 +550,9 @@ credit in the next cycle.
      - to egress when the whole packet fits, else dropped, counted in
        ``ERR_EGRESS_DROP`` and in the stream's egress drops
    * - read data, tag 0 to 31
-     - to egress into room the bridge reserved for it
+     - to egress into room the bridge reserved for it, or, once the read
+       timeout has given that room back, to egress when it fits, else
+       dropped and counted in ``ERR_EGRESS_DROP``
    * - read data, tag 32 to 63
      - discarded (no unit reads inside the controller yet)
    * - write acknowledge

@@ -88,6 +88,8 @@ module fz_ctrl
   fz_ctrl_status_t             ctrl_regs_status;
   fz_stream_errors_t           stream_regs_errors;
   logic                        sink_regs_drop;
+  logic                        bridge_regs_drop;
+  logic                        egress_regs_drop;
   fz_reg_req_t                 regs_gov_req;
   fz_reg_rsp_t                 gov_regs_rsp;
   fz_reg_req_t                 regs_stream_req;
@@ -356,8 +358,12 @@ module fz_ctrl
     .msg_egress_valid    (msg_egress_valid),
     .egress_msg_ready    (egress_msg_ready),
     .msg_egress_msg      (msg_egress_msg),
-    .bridge_regs_errors  (bridge_regs_errors)
+    .bridge_regs_errors  (bridge_regs_errors),
+    .bridge_regs_drop    (bridge_regs_drop)
   );
+
+  // Count drops of the sink and of late read data together
+  assign egress_regs_drop = sink_regs_drop || bridge_regs_drop;
 
   // Register file
   fz_regs u_regs (
@@ -380,7 +386,7 @@ module fz_ctrl
     .ctrl_regs_status  (ctrl_regs_status),
     .bridge_regs_errors(bridge_regs_errors),
     .stream_regs_errors(stream_regs_errors),
-    .sink_regs_drop    (sink_regs_drop),
+    .sink_regs_drop    (egress_regs_drop),
     .regs_gov_req      (regs_gov_req),
     .gov_regs_rsp      (gov_regs_rsp),
     .regs_stream_req   (regs_stream_req),
