@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -21,6 +22,15 @@ RESET_DEPTH = 20
 RESET_TIMEOUT = 900
 MITER_ONLY = False
 SYNC_RESET_MAP = ROOT / "dv" / "mutants" / "equiv" / "sync_reset_map.v"
+
+# Processor time of the tools that each thread has run
+USAGE = threading.local()
+
+# Unmutated sources with the clock gate held open, and the elaborated copies of them,
+# shared by every step of one run
+PRISTINE = {"folder": None}
+ELABORATED = {}
+ELABORATED_LOCK = threading.Lock()
 
 
 class Level:
@@ -293,15 +303,11 @@ def prove(row):
         "equiv_induct -seq 4\n"
         f"tee -o {status} equiv_status -assert\n")
     log = directory / "prove.log"
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(["yosys", "-s", str(script)], cwd=ROOT, stdout=out,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=600)
-    except subprocess.TimeoutExpired:
+    code, _ = run_tool(["yosys", "-s", str(script)], ROOT, log, 600)
+    if code is None:
         return False, "proof timed out"
     summary = status.read_text() if status.exists() else ""
-    if result.returncode == 0 and "Equivalence successfully proven" in summary:
+    if code == 0 and "Equivalence successfully proven" in summary:
         return True, f"{module} proved equal at its default parameters ({build} build)"
     unproven = re.search(r"(\d+) unproven", log.read_text(errors="replace"))
     reason = f"{unproven.group(1)} unproven cells" if unproven else "yosys failed"
@@ -316,7 +322,7 @@ def read_design(copy, level, name, directory):
     script = directory / f"{name}.ys"
     script.write_text(
         f"read_slang -D SYNTHESIS {reduced}{overrides} --top {top} "
-        f"-f {copy / BUILD_LISTS[level.build]} {directory / 'fz_clk_gate_open.sv'}\n"
+        f"-f {copy / BUILD_LISTS[level.build]} {copy / 'fz_clk_gate_open.sv'}\n"
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
@@ -331,11 +337,60 @@ def read_design(copy, level, name, directory):
         + f"{'expose -dff' + chr(10) if level.expose else ''}"
         f"rename {top} {name}_core\n"
         f"write_rtlil {directory / (name + '.il')}\n")
-    with (directory / f"{name}.log").open("w") as out:
-        result = subprocess.run(["yosys", "-q", "-s", str(script)], cwd=copy, stdout=out,
-                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                timeout=RESET_TIMEOUT)
-    return result.returncode == 0
+    code, _ = run_tool(["yosys", "-q", "-s", str(script)], copy, directory / f"{name}.log",
+                       RESET_TIMEOUT)
+    if code is None:
+        raise subprocess.TimeoutExpired("yosys", RESET_TIMEOUT)
+    return code == 0
+
+
+def elaboration_key(level):
+    return (level.top, level.build, tuple(sorted(level.parameters.items())), level.reduced,
+            tuple(level.cut), tuple(level.watch), level.cone, level.expose)
+
+
+def read_original(level, directory):
+    """Elaborate the unmutated sources of a step once per run and copy them in as gold.il.
+
+    Steps with the same module and elaboration options share one elaboration, because
+    the qualified outputs, ignored inputs and invariants only change the wrapper.
+    """
+    key = elaboration_key(level)
+    with ELABORATED_LOCK:
+        entry = ELABORATED.setdefault(key, {"lock": threading.Lock(), "netlist": None,
+                                            "index": len(ELABORATED)})
+    with entry["lock"]:
+        if entry["netlist"] is None:
+            shared = BUILD / "original" / f"{level.top}_{entry['index']}"
+            if shared.exists():
+                shutil.rmtree(shared)
+            shared.mkdir(parents=True)
+            if not read_design(pristine(), level, "gold", shared):
+                shutil.copyfile(shared / "gold.log", directory / "gold.log")
+                return False
+            entry["netlist"] = shared / "gold.il"
+    shutil.copyfile(entry["netlist"], directory / "gold.il")
+    return True
+
+
+def pristine():
+    """Return the unmutated sources with the clock gate held open, made once per run."""
+    with ELABORATED_LOCK:
+        if PRISTINE["folder"] is None:
+            prepare_proofs(ROOT / "rtl")
+        return PRISTINE["folder"]
+
+
+def prepare_proofs(rtl):
+    """Copy the unmutated RTL once for every proof of this run."""
+    folder = BUILD / "original" / "src"
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(rtl, folder / "rtl")
+    (folder / "rtl" / "fz_clk_gate.sv").write_text("")
+    (folder / "fz_clk_gate_open.sv").write_text(OPEN_CLOCK_GATE)
+    PRISTINE["folder"] = folder
+    ELABORATED.clear()
 
 
 def read_ports(netlist, module):
@@ -504,25 +559,24 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
     if directory.exists():
         shutil.rmtree(directory)
     directory.mkdir(parents=True)
-    gold = directory / "gold_src"
-    gate = directory / "gate_src"
-    for copy in (gold, gate):
-        shutil.copytree(ROOT / "rtl", copy / "rtl")
-    (directory / "fz_clk_gate_open.sv").write_text(OPEN_CLOCK_GATE)
-    for copy in (gold, gate):
-        listed = copy / "rtl" / "fz_clk_gate.sv"
-        listed.write_text("")
-
-    # Apply the fault to the second copy only. A check of the fault's reader
-    # compares two unchanged copies.
-    if level.mutate and not apply_fault(row, gate):
-        return False, f"old text not on line {row['line']}"
-
     start = time.monotonic()
     try:
-        for copy, name in ((gold, "gold"), (gate, "gate")):
-            if not read_design(copy, level, name, directory):
-                return False, f"{top} did not elaborate, see {name}.log"
+        if not read_original(level, directory):
+            return False, f"{top} did not elaborate, see gold.log"
+
+        # Apply the fault to a copy of its own. A check of the fault's reader
+        # compares the original with itself.
+        if level.mutate:
+            gate = directory / "gate_src"
+            shutil.copytree(pristine(), gate)
+            if not apply_fault(row, gate):
+                return False, f"old text not on line {row['line']}"
+            if not read_design(gate, level, "gate", directory):
+                return False, f"{top} did not elaborate, see gate.log"
+        else:
+            text = (directory / "gold.il").read_text()
+            (directory / "gate.il").write_text(
+                re.sub(r"(?m)^module \\gold_core$", r"module \\gate_core", text))
     except subprocess.TimeoutExpired:
         return False, f"{top} elaboration timed out"
 
@@ -544,11 +598,9 @@ def prove_from_reset(row, level, depth=RESET_DEPTH, timeout=RESET_TIMEOUT):
         "miter -equiv -flatten -make_assert gold gate miter\n"
         "hierarchy -top miter\n"
         f"write_rtlil {directory / 'miter.il'}\n")
-    with (directory / "miter.log").open("w") as out:
-        result = subprocess.run(["yosys", "-q", "-s", str(miter)], cwd=directory, stdout=out,
-                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                timeout=RESET_TIMEOUT)
-    if result.returncode != 0:
+    code, _ = run_tool(["yosys", "-q", "-s", str(miter)], directory, directory / "miter.log",
+                       RESET_TIMEOUT)
+    if code != 0:
         return False, "the miter was not built, see miter.log"
 
     if MITER_ONLY:
@@ -599,15 +651,12 @@ def prove_assertion(row, level, timeout=RESET_TIMEOUT):
     if directory.exists():
         shutil.rmtree(directory)
     directory.mkdir(parents=True)
-    copy = directory / "gold_src"
-    shutil.copytree(ROOT / "rtl", copy / "rtl")
-    (directory / "fz_clk_gate_open.sv").write_text(OPEN_CLOCK_GATE)
-    (copy / "rtl" / "fz_clk_gate.sv").write_text("")
+    copy = pristine()
     start = time.monotonic()
     script = directory / "design.ys"
     script.write_text(
         f"read_slang -D SYNTHESIS --top {top} -f {copy / BUILD_LISTS[level.build]} "
-        f"{directory / 'fz_clk_gate_open.sv'} {wrapper}\n"
+        f"{copy / 'fz_clk_gate_open.sv'} {wrapper}\n"
         f"hierarchy -top {top}\n"
         "proc\n"
         "flatten\n"
@@ -642,21 +691,47 @@ def prove_assertion(row, level, timeout=RESET_TIMEOUT):
     return False, f"{top} ({level.build} build) assertions not proved ({verdict})"
 
 
-def run_limited(command, directory, log, seconds):
-    """Run a command in its own process group, or return None when it runs out of time."""
-    process = subprocess.Popen(command, cwd=directory, text=True, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                               start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=seconds)
-    except subprocess.TimeoutExpired:
+def processor_time():
+    """Return the processor seconds of the tools that this thread has run."""
+    return getattr(USAGE, "seconds", 0.0)
+
+
+def run_tool(command, directory, log, seconds):
+    """Run a command in its own process group and return (exit code, output).
+
+    The code is None when the command ran out of time. The processor time of the
+    command and of every child it waited for is added to the thread's count.
+    """
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=directory, stdout=out,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
+        expired = threading.Event()
+
         # Stop the solver too, which runs in the same process group
-        os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        log.write_text(output or "")
-        return None
-    log.write_text(output)
-    return output
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        timer = threading.Timer(seconds, expire)
+        timer.start()
+        try:
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    USAGE.seconds = processor_time() + usage.ru_utime + usage.ru_stime
+    output = Path(log).read_text(errors="replace")
+    return (None if expired.is_set() else process.returncode), output
+
+
+def run_limited(command, directory, log, seconds):
+    """Run a command, or return None when it runs out of time."""
+    code, output = run_tool(command, directory, log, seconds)
+    return None if code is None else output
 
 
 def run_sby(level, depth, directory, seconds):
