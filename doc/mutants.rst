@@ -7,19 +7,21 @@ applied to a copy of the sources under ``build/mutants/<row>/`` and never to
 the product. The faults live in one table, ``dv/mutants/mutants.tsv``, with one
 row per fault.
 
-========  ============================================================
-Column    Meaning
-========  ============================================================
-id        Row name (``M01`` and up), never reused
-unit      Unit the line belongs to
-kind      ``control`` or ``data``
-file      Source file, relative to the repository root
-line      Line number in the file at the commit of the draw
-old       Text of the line, without its indentation
-new       Text of the line with the fault
-test      Name of the test manifest that should catch the fault
-waiver    Empty, a reason for a waiver, or ``equivalent:`` and a reason
-========  ============================================================
+=========  ============================================================
+Column     Meaning
+=========  ============================================================
+id         Row name (``M01`` and up), never reused
+unit       Unit the line belongs to
+kind       ``control`` or ``data``
+file       Source file, relative to the repository root
+line       Line number in the file at the commit of the draw
+old        Text of the line, without its indentation
+new        Text of the line with the fault
+test       Name of the test manifest that should catch the fault
+seed       Seed of that manifest on which the fault is run
+simulator  ``default`` (the four-state simulator) or ``verilator``
+waiver     Empty, a reason for a waiver, or ``equivalent:`` and a reason
+=========  ============================================================
 
 Drawing the lines
 -----------------
@@ -92,14 +94,35 @@ Running the check
 -----------------
 
 ``dv/mutants/run.py`` takes every row, or the rows named on its command line.
-For each one it extracts ``rtl/`` and ``dv/`` of the current commit into
-``build/mutants/<row>/``, puts the new text on the given line and refuses the
-row when the old text is not on that line. It removes every other test
-manifest from the copy, keeps the first two seeds of the catching test
-(``--seeds`` changes this), elaborates the build of that test with slang and
-then runs the test through ``dv/run_tests.py``. It takes the simulator command
-from ``FZ_SIM_CMD``, so you run it through make, which exports that variable
-from ``tools/``. It runs three rows at a time (``-j``).
+It extracts ``rtl/`` and ``dv/`` of the current commit once into
+``build/mutants/source/``, and every row then gets a copy of only the files
+that its catching test reads, in ``build/mutants/<row>/``. These are all of
+``rtl/``, the folders of ``dv/`` that hold a file of the test's file list, the
+case files named in the manifest's arguments and the test runner. The script
+puts the new text on the row's line and refuses the row when the old text is
+not on that line. A line that moved is followed when its old text stands once
+in the file.
+
+The mutated copy is then elaborated with slang at the test's own top and file
+list, with the defines of its build, so that a fault that does not build is
+never counted as a kill. slang reads every file with a time unit of 1 ns and
+accepts a name used before its declaration, as the simulators do. slang
+refuses the unmutated ``tb_fuse_reader``, whose module header holds a package
+import and no port list. For such a test the check elaborates the test's RTL
+files instead, with every module that nothing instantiates as a top. The
+unmutated copy is elaborated only when the mutated one fails, to tell the two
+cases apart, and a row whose files slang refuses both ways fails.
+
+The catching test runs through ``dv/run_tests.py`` of the copy, on the row's
+seed alone and on the row's simulator. ``default`` is the four-state simulator
+of ``FZ_SIM_CMD``, which make exports from ``tools/``, so you run the script
+through make. ``verilator`` builds a Verilator model of the copy before the
+run. The script runs three rows at a time (``-j``).
+
+A row that has an entry in ``RESET_LEVELS`` or an ``equivalent:`` waiver is
+proved first, as described below, and its test runs only when the proof does
+not pass. A fault that is proved equivalent cannot fail a test, so its test
+run would not change the row's result.
 
 =============  ===============================================================
 Result         Meaning
@@ -107,6 +130,7 @@ Result         Meaning
 killed         A run printed ``RESULT: FAIL`` (a failed check or the cycle
                watchdog) or its log names a failed assertion of the sources
 survived       Every run passed
+proved         The row's proof passed, see below
 no build       slang refused the mutated design (not a kill)
 line gone      The old text is not on the row's line (not a kill)
 timeout        A run hit its wall-clock limit (not a kill)
@@ -114,20 +138,53 @@ unclassified   A run failed with no check, assertion or watchdog report
 =============  ===============================================================
 
 The closing line reads ``N passed, N failed``. Killed rows count as passed.
-Every other row counts as failed, except a survivor whose waiver column holds
-a reason (at most two rows may) or an ``equivalent:`` entry whose proof passes
-again in the same run. The script exits non-zero when anything failed. Give
-``--prune`` to remove the rows that did not build or whose line is gone.
+A proved row counts as neither. Every other row counts as failed, except a
+survivor whose waiver column holds a reason (at most two rows may). The script
+exits non-zero when anything failed.
 
 Survivors that are still open are listed in ``dv/known_failures.txt`` as
 ``mutant:<row>`` with a reason. The script prints such a row as known and does
 not count it as failed, and it reports a listed row that was killed. Only a
 survivor can be known: a row that does not build, times out or is unclassified
-still fails. ``--out`` moves the copies to another folder.
+still fails.
 
-``make mutants`` runs the script at ``-j 3`` on the first two seeds of each
-test and logs to ``build/checks/mutants.log``. Its totals are counted in
-``make ci``.
+Each result line gives the row's wall time and the processor time of its
+steps (copy, elaboration, test and proof), counted over the tools and every
+process they wait for. The line before the closing line sums them for the run.
+
+=====================  =====================================================
+Option                 Effect
+=====================  =====================================================
+``-j N``               rows run at once (default 3)
+``--seeds N``          run the first N seeds of the manifest, or every seed
+                       with ``all``, instead of the row's seed
+``--simulator S``      run every row on ``default`` or ``verilator``
+``--record-seeds``     write the first killing seed of each killed row into
+                       the seed column
+``--prune``            remove the rows that did not build or whose line is
+                       gone, with a comment line giving the reason
+``--budget S``         wall-clock limit of one row in seconds (default 1200)
+``--out DIR``          folder of the copies (default ``build/mutants``)
+=====================  =====================================================
+
+``make mutants`` runs the script and logs to ``build/checks/mutants.log``.
+Its totals are counted in ``make ci``.
+
+Choosing the seed and simulator
+-------------------------------
+
+A killed row runs on one seed of its test's manifest that kills it. Where
+several seeds kill it, the first one is kept unless another costs at least a
+quarter less processor time. A proved row names the manifest's first seed,
+which its test runs on only when the proof fails. The waived row M44 runs on
+the first seed of its manifest, on which it survives. A new row from ``draw.py`` takes the
+first seed and the default simulator. When its first seed does not kill it,
+run it with ``--seeds all --record-seeds`` to find and record a seed that does.
+
+The simulator of a row is the one that took less processor time for the row
+on its seed, copy and elaboration included. A row whose kill depends on
+four-state values (an X that a check or assertion sees) keeps the default
+simulator.
 
 Proving survivors equivalent
 ----------------------------
@@ -226,14 +283,21 @@ and try a step at another module with ``--top``, ``--build``, ``--engine``,
 ``--qualify``, ``--ignore``, ``--reader``, ``--expose`` and ``--multiclock``.
 Each step leaves its files in ``build/mutants/proofs/<row>_<module>/``.
 
-The mutant runner proves every survivor that has an entry in
-``RESET_LEVELS`` or an ``equivalent:`` waiver right after its test has
-passed, in the same job, so the proofs share the ``-j`` jobs with the tests.
+The mutant runner proves every row that has an entry in ``RESET_LEVELS`` or
+an ``equivalent:`` waiver in the row's job, so the proofs share the ``-j``
+jobs with the tests. The proofs of one run share one copy of the unmutated
+RTL. Steps with the same module and elaboration options (build, parameters,
+``FZ_PROOF``, cut and watched wires, cone and exposed flops) elaborate the
+unmutated module once per run, because the qualified outputs, ignored inputs
+and invariants change only the wrapper. A reader step compares the unmutated
+module with itself, so its second copy is the first one renamed. Nothing is
+kept from one run to the next.
 The steps tried for rows that are not proved yet are kept in
 ``OPEN_LEVELS``. The runner skips them, and ``prove.py`` runs them when you
 name their rows. A proved row is listed with the waived rows and counts as
 neither passed nor failed. A row whose proof fails, is undecided or does not
-run counts as failed, unless it is listed in ``dv/known_failures.txt``.
+run then runs its test, and counts as failed when the test does not kill it,
+unless it is listed in ``dv/known_failures.txt``.
 
 Results
 -------
@@ -408,3 +472,45 @@ The response sink then sent its credit from a flop, and M54's line
 the new credit register, and ``resp_sink`` killed it (2 of 8,248 checks
 failed). The table still has 50 rows: 34 killed, 15 proved equivalent and M44
 waived.
+
+The seed and simulator columns were added at commit ``4cb5a2d``. Every killed
+row was run alone on every seed of its test's manifest with the four-state
+simulator, and every seed killed every row. The table names the first seed
+of each row except M03 (seed 5), M25 (2), M48 (3) and M59 (2), which took a
+quarter less processor time on that seed. Every row names the default
+simulator. Verilator models of the small top-level testbench were built for
+M17 and M57 on one core each. Its two module libraries took 35 s each, and
+the model itself had compiled half of its 165 C++ files after 7 minutes,
+when the builds were stopped. The four-state simulator ran those rows in 27 s
+and 54 s of processor time. The costliest unit row took 6 s, less than the
+compile of one module library, so no unit row was built in Verilator.
+
+Processor time
+~~~~~~~~~~~~~~
+
+The check was timed at commit ``4cb5a2d`` on a machine shared with other
+jobs, so the figures are processor time (user and system time of the tools
+and every process they wait for) and not wall time. The earlier runner, which
+copied all of ``rtl/`` and ``dv/`` for each row, elaborated the whole build
+of the catching test and ran its first two seeds, was given the same count
+and run in two processes of one job each. The runner of this chapter was run
+by ``make mutants MUTANT_JOBS=2``.
+
+============  =========  =========
+Step          Earlier    Now
+============  =========  =========
+copy          5 s        1 s
+elaboration   102 s      17 s
+test runs     400 s      167 s
+proofs        714 s      763 s
+total         1,221 s    947 s
+============  =========  =========
+
+Both runs closed with 34 killed, 15 proved equivalent and M44 waived. The
+proofs did not get cheaper. Their shared elaborations save a few seconds,
+and the solvers' own time varied from run to run on the shared machine (M26
+took 10 s in the earlier run and 18 s in this one, M30 76 s and 107 s). The
+top-level rows (M17, M33 and M57) now take 4 s each to elaborate instead of
+1 s, because their testbench, tile models and checkers are elaborated too.
+The whole ``make mutants MUTANT_JOBS=2`` took 930 s of user and 26 s of
+system time, and 696 s of wall time.

@@ -6,9 +6,11 @@ import concurrent.futures
 import csv
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -20,10 +22,19 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 KNOWN_PREFIX = "mutant:"
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
-BUILD_LISTS = {"small": ("rtl/fz_small.f", "fz_top"), "large": ("rtl/fz_large.f", "fz_top")}
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "seed", "simulator",
+          "waiver"]
+SIMULATORS = ("default", "verilator")
 MAX_WAIVERS = 2
 EQUIVALENT = "equivalent:"
+STEPS = ("copy", "elaborate", "test", "proof")
+
+# Files of dv/ that every test run reads besides its own file list
+RUNNER_FILES = ["dv/run_tests.py", "dv/known_failures.txt", "dv/checkers.f",
+                "dv/verilator_libraries.vlt"]
+
+# Allowance for a Verilator model build on top of the manifest's run time-out
+VERILATOR_BUILD_SECONDS = 900
 
 
 def read_table():
@@ -37,6 +48,8 @@ def read_table():
         missing = [field for field in FIELDS if row.get(field) is None]
         if missing:
             raise SystemExit(f"error: row {row.get('id')} has no {', '.join(missing)}")
+        if row["simulator"] not in SIMULATORS:
+            raise SystemExit(f"error: row {row['id']} names simulator {row['simulator']!r}")
     return comments, rows
 
 
@@ -65,31 +78,122 @@ def read_known():
     return known
 
 
-def find_manifest(copy, test):
-    found = [path for path in (copy / "dv").rglob("*.test") if path.stem == test]
-    if len(found) != 1:
-        raise RuntimeError(f"{len(found)} manifests named {test}")
-    return found[0]
+class Source:
+    """The committed rtl/ and dv/ trees, extracted once per run and shared by every row."""
+
+    def __init__(self, folder):
+        self.folder = folder
+        self.lock = threading.RLock()
+        self.tests = {}
+        self.references = {}
+
+    def extract(self):
+        if self.folder.exists():
+            shutil.rmtree(self.folder)
+        self.folder.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", "dv"],
+                                 cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(self.folder)], input=archive.stdout, check=True)
+
+    def test(self, name):
+        """Return the manifest, its fields and the files that a run of the test reads."""
+        with self.lock:
+            if name not in self.tests:
+                self.tests[name] = self.read_test(name)
+            return self.tests[name]
+
+    def read_test(self, name):
+        found = [path for path in (self.folder / "dv").rglob("*.test") if path.stem == name]
+        if len(found) != 1:
+            raise RuntimeError(f"{len(found)} manifests named {name}")
+        manifest = found[0]
+        fields = {}
+        for line in manifest.read_text().splitlines():
+            if ":" in line and not line.lstrip().startswith("#"):
+                key, value = line.split(":", 1)
+                fields[key.strip()] = value.strip()
+        for key in ("top", "files", "seeds"):
+            if not fields.get(key):
+                raise RuntimeError(f"{manifest.name} has no {key}")
+        sources, defines = self.file_list(fields["files"])
+        needed = {path for path in RUNNER_FILES if (self.folder / path).is_file()}
+        needed.add(str(manifest.relative_to(self.folder)))
+
+        # Copy whole folders of dv/ that the test reads, so that a Verilator library
+        # build finds its own files, but only the named files of the shared cases
+        for path in sources:
+            if path.startswith("dv/tests/"):
+                needed.add(path)
+            elif path.startswith("dv/") and path.count("/") > 1:
+                folder = self.folder / path.rsplit("/", 1)[0]
+                needed |= {str(item.relative_to(self.folder)) for item in folder.rglob("*")
+                           if item.is_file() and item.suffix != ".test"}
+        for word in shlex.split(fields.get("args", "")):
+            match = re.match(r"^\+[^=]+=(.+)$", word)
+            if match and (self.folder / match.group(1)).is_file():
+                needed.add(match.group(1))
+        needed |= {str(path.relative_to(self.folder)) for path in (self.folder / "rtl").rglob("*")
+                   if path.is_file()}
+        fields["seeds"] = fields["seeds"].split()
+        fields["build"] = fields.get("build") or "large"
+        fields["timeout"] = int(fields.get("timeout") or 300)
+        return {"name": name, "manifest": manifest, "fields": fields, "needed": sorted(needed),
+                "sources": sources, "defines": defines}
+
+    def file_list(self, relative, seen=None):
+        """Return the sources and defines of a .f list, with the lists it includes."""
+        seen = set() if seen is None else seen
+        if relative in seen:
+            raise RuntimeError(f"file list {relative} includes itself")
+        seen.add(relative)
+        path = self.folder / relative
+        if not path.is_file():
+            raise RuntimeError(f"missing file list {relative}")
+        sources = [relative]
+        defines = []
+        for raw in path.read_text().splitlines():
+            words = shlex.split(raw.split("//", 1)[0])
+            index = 0
+            while index < len(words):
+                word = words[index]
+                if word in ("-f", "-F") and index + 1 < len(words):
+                    more, more_defines = self.file_list(words[index + 1], seen)
+                    sources += more
+                    defines += more_defines
+                    index += 1
+                elif word.startswith("+define+"):
+                    defines += [item for item in word[len("+define+"):].split("+") if item]
+                elif word.startswith("+incdir+"):
+                    for folder in word[len("+incdir+"):].split("+"):
+                        if folder:
+                            sources += [str(item.relative_to(self.folder))
+                                        for item in (self.folder / folder).rglob("*")
+                                        if item.is_file()]
+                elif not word.startswith(("+", "-")):
+                    sources.append(word)
+                index += 1
+        seen.discard(relative)
+        return sources, defines
+
+    def reference(self, name, mode):
+        """Elaborate the unmutated copy of a test once, to tell a refused file from a fault."""
+        with self.lock:
+            key = (name, mode)
+            if key not in self.references:
+                self.references[key] = elaborate(self.folder, self.test(name), mode)[0]
+            return self.references[key]
 
 
-def manifest_value(path, key):
-    for line in path.read_text().splitlines():
-        if line.strip().startswith(f"{key}:"):
-            return line.split(":", 1)[1].strip()
-    return ""
-
-
-def prepare(row, seeds):
-    """Copy the sources, apply the fault and keep only the catching test."""
+def prepare(row, source, seeds):
+    """Copy the files of the catching test, apply the fault and keep the chosen seeds."""
     copy = BUILD / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    copy.mkdir(parents=True)
-
-    # Copy the committed sources, so a run names the commit it ran at
-    archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", "dv"], cwd=ROOT,
-                             capture_output=True, check=True)
-    subprocess.run(["tar", "-x", "-C", str(copy)], input=archive.stdout, check=True)
+    test = source.test(row["test"])
+    for relative in test["needed"]:
+        target = copy / relative
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copyfile(source.folder / relative, target)
 
     # Follow a line that moved when its old text stands once in the file, else refuse it
     target = copy / row["file"]
@@ -107,16 +211,14 @@ def prepare(row, seeds):
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"]
     target.write_text("\n".join(lines))
+    if row["file"] not in test["sources"]:
+        return None, f"{row['file']} is not in the file list of {row['test']}"
 
-    # Keep the catching test alone, on its first seeds
-    manifest = find_manifest(copy, row["test"])
-    for other in (copy / "dv").rglob("*.test"):
-        if other != manifest:
-            other.unlink()
-    kept = manifest_value(manifest, "seeds").split()[:seeds]
-    text = re.sub(r"(?m)^seeds:.*$", "seeds: " + " ".join(kept), manifest.read_text())
+    # Keep the catching test alone, on the chosen seeds
+    manifest = copy / test["manifest"].relative_to(source.folder)
+    text = re.sub(r"(?m)^seeds:.*$", "seeds: " + " ".join(seeds), manifest.read_text())
     manifest.write_text(text)
-    return copy, manifest
+    return copy, test
 
 
 def assertion_labels(copy):
@@ -126,94 +228,208 @@ def assertion_labels(copy):
     return labels
 
 
-def elaborate(copy, build):
-    """Elaborate the mutated design with slang so a build error is never read as a kill."""
-    file_list, top = BUILD_LISTS[build]
-    result = subprocess.run(["slang", "--quiet", "-f", file_list, "--top", top], cwd=copy,
-                            capture_output=True, text=True, stdin=subprocess.DEVNULL,
-                            timeout=600)
-    if result.returncode != 0:
-        message = next((line for line in (result.stdout + result.stderr).splitlines()
-                        if "error" in line), "slang failed")
-        return message.replace(str(copy) + "/", "")
-    return None
+def elaborate(folder, test, mode):
+    """Elaborate a test's files with slang and return (error or None, processor seconds).
+
+    The testbench files are read as the simulators read them, with one time unit for
+    every file and names used before their declaration. In "rtl" mode only the files
+    under rtl/ are read, and slang elaborates every module that nothing instantiates.
+    """
+    fields = test["fields"]
+    command = ["slang", "--quiet", "--timescale", "1ns/1ps", "--allow-use-before-declare"]
+    command += [f"-D{define}" for define in test["defines"]]
+    if fields["build"] == "small" and "FZ_SMALL" not in test["defines"]:
+        command.append("-DFZ_SMALL")
+    if mode == "testbench":
+        command += ["-f", fields["files"], "--top", fields["top"]]
+    else:
+        command += [path for path in test["sources"]
+                    if path.startswith("rtl/") and path.endswith((".sv", ".v"))]
+    log = folder / f"slang_{test['name']}_{mode}.log"
+    before = prove.processor_time()
+    code, output = prove.run_tool(command, folder, log, 600)
+    seconds = prove.processor_time() - before
+    if code is None:
+        return "slang timed out", seconds
+    if code != 0:
+        message = next((line for line in output.splitlines() if "error" in line), "slang failed")
+        return message.replace(str(folder) + "/", ""), seconds
+    return None, seconds
 
 
-def classify(row, seeds, budget):
-    start = time.monotonic()
-    try:
-        copy, manifest = prepare(row, seeds)
-    except (OSError, RuntimeError, subprocess.CalledProcessError) as error:
-        return "unclassified", str(error), time.monotonic() - start
-    if copy is None:
-        return "line gone", manifest, time.monotonic() - start
+def check_build(row, copy, test, source):
+    """Return (error or None, processor seconds) of the mutated copy's elaboration.
 
-    build = manifest_value(manifest, "build") or "large"
-    problem = elaborate(copy, build)
-    if problem:
-        return "no build", problem, time.monotonic() - start
+    Where slang refuses the unmutated testbench too, the check falls back to the
+    test's RTL files, and a copy whose RTL files slang refuses unmutated fails.
+    """
+    spent = 0.0
+    for mode in ("testbench", "rtl"):
+        problem, seconds = elaborate(copy, test, mode)
+        spent += seconds
+        if problem is None:
+            return None, spent
+        before = prove.processor_time()
+        reference = source.reference(row["test"], mode)
+        spent += prove.processor_time() - before
+        if reference is None:
+            return problem, spent
+        print(f"{row['id']}: slang refuses the unmutated {mode} files of {row['test']} "
+              f"({reference})", flush=True)
+    raise RuntimeError(f"slang refuses the unmutated files of {row['test']}")
 
-    # Run the catching test through the test runner of the copy
-    log = copy / "runner.log"
-    timeout = int(manifest_value(manifest, "timeout") or 300)
-    wall = min(budget, timeout * seeds + 120)
-    try:
-        with log.open("w") as out:
-            result = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "1", "--no-model",
-                                     row["test"]], cwd=copy, stdout=out,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=wall)
-    except subprocess.TimeoutExpired:
-        return "timeout", f"no result within {wall} s", time.monotonic() - start
-    text = log.read_text(errors="replace")
-    seconds = time.monotonic() - start
-    totals = re.search(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
-    if not totals:
-        return "unclassified", "the test runner gave no totals", seconds
-    passed, failed = int(totals.group(1)), int(totals.group(2))
-    if failed == 0 and passed > 0 and result.returncode == 0:
-        return "survived", f"{passed} runs passed", seconds
 
-    if re.search(r"^FAIL\s+\S+: timed out after", text, re.MULTILINE):
-        return "timeout", "a run hit its wall-clock limit", seconds
-
-    # A kill needs a failed check, a failed assertion or the cycle watchdog in a run log
+def judge(row, copy, seeds):
+    """Read the run logs: (status, detail, killing seeds)."""
     labels = assertion_labels(copy)
-    for sim_log in sorted((copy / "build" / "tests").glob(f"{row['test']}_*/sim.log")):
+    killed = {}
+    for seed in seeds:
+        sim_log = copy / "build" / "tests" / f"{row['test']}_{seed}" / "sim.log"
+        if not sim_log.exists():
+            continue
         lines = sim_log.read_text(errors="replace").splitlines()
         verdict = next((line for line in lines if line.startswith("RESULT: FAIL")), None)
         if verdict:
-            return "killed", verdict, seconds
+            killed[seed] = verdict
+            continue
+
+        # A failed assertion of the sources counts as a kill too
         named = [label for line in lines for label in re.findall(r"\.(\w+)\b", line)
                  if label in labels]
         if named:
-            return "killed", f"assertion {named[0]} failed", seconds
-    return "unclassified", "the test failed without a check, assertion or watchdog report", seconds
+            killed[seed] = f"assertion {named[0]} failed"
+    return killed
+
+
+def run_test(row, copy, test, seeds, simulator, budget):
+    """Run the catching test in the copy and return (status, detail, killing seeds)."""
+    log = copy / "runner.log"
+    wall = test["fields"]["timeout"] * len(seeds) + 120
+    if simulator == "verilator":
+        wall += VERILATOR_BUILD_SECONDS
+    wall = min(budget, wall)
+    command = [sys.executable, "dv/run_tests.py", "-j", "1", "--no-model", "--exact",
+               "--sim", simulator, row["test"]]
+
+    # Build a Verilator model on one core, as the rows already run side by side
+    if simulator == "verilator":
+        command[4:4] = ["--build-jobs", "1"]
+    code, text = prove.run_tool(command, copy, log, wall)
+    if code is None:
+        return "timeout", f"no result within {wall} s", {}
+    totals = re.search(r"^(\d+) passed, (\d+) failed$", text, re.MULTILINE)
+    if not totals:
+        return "unclassified", "the test runner gave no totals", {}
+    passed, failed = int(totals.group(1)), int(totals.group(2))
+    if failed == 0 and passed > 0 and code == 0:
+        return "survived", f"{passed} run{'s' if passed > 1 else ''} passed", {}
+    if re.search(r"^FAIL\s+\S+: timed out after", text, re.MULTILINE):
+        return "timeout", "a run hit its wall-clock limit", {}
+
+    # A kill needs a failed check, a failed assertion or the cycle watchdog in a run log
+    killed = judge(row, copy, seeds)
+    if killed:
+        first = next(seed for seed in seeds if seed in killed)
+        return "killed", killed[first], killed
+    return "unclassified", "the test failed without a check, assertion or watchdog report", {}
 
 
 def provable(row):
     return row["waiver"].startswith(EQUIVALENT) or row["id"] in prove.RESET_LEVELS
 
 
-def classify_and_prove(row, seeds, budget):
-    """Classify a row, and prove a provable survivor in the same job."""
-    status, detail, seconds = classify(row, seeds, budget)
-    proof = None
-    if status == "survived" and provable(row):
-        start = time.monotonic()
+def classify(row, source, options):
+    """Classify one row and return its result with the processor time of each step.
+
+    A provable row is proved first, and its test runs only when the proof does not
+    pass, because an equivalent fault cannot fail a test.
+    """
+    start = time.monotonic()
+    times = dict.fromkeys(STEPS, 0.0)
+    result = {"status": None, "detail": "", "proof": None, "killed": {}, "times": times}
+
+    def finish(status, detail):
+        result.update(status=status, detail=detail, seconds=time.monotonic() - start)
+        return result
+
+    # Prove an equivalent row
+    if provable(row):
+        before = prove.processor_time()
         try:
-            proof = prove.prove_row(row)
+            result["proof"] = prove.prove_row(row)
         except (OSError, RuntimeError, subprocess.SubprocessError) as error:
-            proof = (False, f"the proof did not run: {error}")
-        seconds += time.monotonic() - start
-    return status, detail, seconds, proof
+            result["proof"] = (False, f"the proof did not run: {error}")
+        times["proof"] = prove.processor_time() - before
+        if result["proof"][0]:
+            return finish("proved", result["proof"][1])
+
+    # Copy the catching test's files and apply the fault
+    try:
+        manifest = source.test(row["test"])
+    except (OSError, RuntimeError) as error:
+        return finish("unclassified", str(error))
+    seeds = seed_choice(row, manifest, options)
+    if isinstance(seeds, str):
+        return finish("unclassified", seeds)
+    began = time.thread_time()
+    try:
+        copy, test = prepare(row, source, seeds)
+    except (OSError, RuntimeError) as error:
+        return finish("unclassified", str(error))
+    finally:
+        times["copy"] = time.thread_time() - began
+    if copy is None:
+        return finish("line gone", test)
+
+    # Check that the mutated files build, so a build error is never read as a kill
+    try:
+        problem, times["elaborate"] = check_build(row, copy, test, source)
+    except (OSError, RuntimeError) as error:
+        return finish("unclassified", str(error))
+    if problem:
+        return finish("no build", problem)
+
+    # Run the catching test through the test runner of the copy
+    simulator = options.simulator or row["simulator"]
+    before = prove.processor_time()
+    status, detail, killed = run_test(row, copy, test, seeds, simulator, options.budget)
+    times["test"] = prove.processor_time() - before
+    result["killed"] = killed
+    result["seeds"] = seeds
+    return finish(status, detail)
+
+
+def seed_choice(row, test, options):
+    """Return the seeds to run, or the reason why none can be run."""
+    seeds = test["fields"]["seeds"]
+    if options.seeds == "all":
+        return seeds
+    if options.seeds:
+        return seeds[:int(options.seeds)]
+    if row["seed"] not in seeds:
+        return f"seed {row['seed']} is not a seed of {row['test']} ({' '.join(seeds)})"
+    return [row["seed"]]
+
+
+def report_line(row, result):
+    times = result["times"]
+    spent = " ".join(f"{step} {times[step]:.1f}" for step in STEPS if times[step])
+    seeds = ",".join(result.get("seeds", [])) or "-"
+    return (f"{row['id']:4} {result['status']:12} {row['unit']:12} {row['kind']:8} "
+            f"{row['test'] + ':' + seeds:26} {result['detail']} "
+            f"({result['seconds']:.0f} s, processor {sum(times.values()):.1f} s: {spent})")
 
 
 def main():
     global BUILD
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
     parser.add_argument("ids", nargs="*", help="run only these rows (default: all)")
-    parser.add_argument("--seeds", type=int, default=2, help="first seeds of the test to run")
+    parser.add_argument("--seeds", help="run the first N seeds of each test, or 'all', instead "
+                        "of the row's seed")
+    parser.add_argument("--simulator", choices=SIMULATORS,
+                        help="run every row on this simulator instead of the row's own")
+    parser.add_argument("--record-seeds", action="store_true",
+                        help="write the first killing seed of each killed row into the table")
     parser.add_argument("-j", "--jobs", type=int, default=3)
     parser.add_argument("--budget", type=int, default=1200, help="wall-clock seconds per mutant")
     parser.add_argument("--prune", action="store_true",
@@ -221,6 +437,8 @@ def main():
     parser.add_argument("--out", default=str(BUILD),
                         help="folder of the mutated copies (default build/mutants)")
     options = parser.parse_args()
+    if options.seeds and options.seeds != "all" and not options.seeds.isdigit():
+        parser.error("--seeds takes a number or 'all'")
     BUILD = Path(options.out).resolve()
     prove.BUILD = BUILD / "proofs"
 
@@ -228,11 +446,6 @@ def main():
         print("error: FZ_SIM_CMD is not set; run through make mutants")
         print("0 passed, 1 failed")
         return 1
-    if shutil.which("slang") is None:
-        print("error: slang is not on PATH")
-        print("0 passed, 1 failed")
-        return 1
-
     comments, rows = read_table()
     known = read_known()
     selected = [row for row in rows if not options.ids or row["id"] in options.ids]
@@ -241,28 +454,42 @@ def main():
         print(f"error: no such rows: {', '.join(sorted(unknown)) or 'none selected'}")
         print("0 passed, 1 failed")
         return 1
+    tools = {"slang"} | {"verilator" for row in selected
+                         if (options.simulator or row["simulator"]) == "verilator"}
+    for tool in sorted(tools):
+        if shutil.which(tool) is None:
+            print(f"error: {tool} is not on PATH")
+            print("0 passed, 1 failed")
+            return 1
     waivers = [row for row in rows if row["waiver"] and not row["waiver"].startswith(EQUIVALENT)]
     revision = subprocess.run(["git", "rev-parse", "--short", "HEAD"], cwd=ROOT,
                               capture_output=True, text=True).stdout.strip() or "unknown"
-    print(f"{len(selected)} mutants at commit {revision}, {options.seeds} seeds each, "
-          f"{options.jobs} jobs", flush=True)
+    seeds = {None: "the row's seed", "all": "every seed"}.get(
+        options.seeds, f"the first {options.seeds} seeds")
+    print(f"{len(selected)} mutants at commit {revision}, {seeds}, {options.jobs} jobs",
+          flush=True)
+
+    # Extract the sources once for every row
     BUILD.mkdir(parents=True, exist_ok=True)
+    source = Source(BUILD / "source")
+    began = time.process_time()
+    source.extract()
+    prove.prepare_proofs(source.folder / "rtl")
+    shared = time.process_time() - began
 
     results = {}
-    proofs = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(classify_and_prove, row, options.seeds, options.budget): row
-                   for row in selected}
+        futures = {pool.submit(classify, row, source, options): row for row in selected}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            status, detail, seconds, proof = future.result()
-            results[row["id"]] = (status, detail)
-            proofs[row["id"]] = proof
-            print(f"{row['id']:4} {status:12} {row['unit']:12} {row['kind']:8} {row['test']:22} "
-                  f"{detail} ({seconds:.0f} s)", flush=True)
-            if proof is not None:
-                print(f"{row['id']:4} {'equivalent' if proof[0] else 'not proved'}: {proof[1]}",
-                      flush=True)
+            result = future.result()
+            results[row["id"]] = result
+            print(report_line(row, result), flush=True)
+            if result["proof"] is not None and result["status"] != "proved":
+                print(f"{row['id']:4} not proved: {result['proof'][1]}", flush=True)
+            if len(result["killed"]) > 1 or options.seeds:
+                listed = ", ".join(result["killed"]) or "none"
+                print(f"{row['id']:4} killing seeds: {listed}", flush=True)
 
     # Count kills, accepted survivors and failures
     passed = 0
@@ -271,24 +498,17 @@ def main():
     known_survivors = []
     known_killed = []
     for row in selected:
-        status, detail = results[row["id"]]
+        result = results[row["id"]]
+        status = result["status"]
         if status == "killed":
             passed += 1
             if row["id"] in known:
                 known_killed.append(f"{row['id']} ({known[row['id']]})")
-        elif status == "survived" and provable(row):
-            # Count an equivalent survivor only when its proof passed again in this run
-            proved, detail = proofs[row["id"]]
-            if proved:
-                accepted.append(f"{row['id']} (equivalent)")
-                if row["id"] in known:
-                    known_killed.append(f"{row['id']} ({known[row['id']]})")
-            elif row["id"] in known:
-                known_survivors.append(row["id"])
-                print(f"KNOWN {row['id']}: survived (listed: {known[row['id']]})", flush=True)
-            else:
-                failed += 1
-        elif status == "survived" and row["waiver"]:
+        elif status == "proved":
+            accepted.append(f"{row['id']} (equivalent)")
+            if row["id"] in known:
+                known_killed.append(f"{row['id']} ({known[row['id']]})")
+        elif status == "survived" and row["waiver"] and not provable(row):
             accepted.append(f"{row['id']} (waived: {row['waiver']})")
         elif status == "survived" and row["id"] in known:
             known_survivors.append(row["id"])
@@ -299,10 +519,10 @@ def main():
         print(f"error: {len(waivers)} rows are waived, at most {MAX_WAIVERS} may be")
         failed += 1
     for row in selected:
-        status, detail = results[row["id"]]
-        if status == "killed":
+        if results[row["id"]]["status"] in ("killed", "proved"):
             continue
-        print(f"not killed: {row['id']} {status}: {row['file']}:{row['line']}: {row['new']}")
+        print(f"not killed: {row['id']} {results[row['id']]['status']}: "
+              f"{row['file']}:{row['line']}: {row['new']}")
     if accepted:
         print(f"{len(accepted)} survivors waived or proved equivalent: " + ", ".join(accepted))
     for entry in known_killed:
@@ -310,16 +530,37 @@ def main():
     print(f"{len(known_survivors)} known survivors"
           + (": " + ", ".join(known_survivors) if known_survivors else ""))
 
+    # Sum the processor time of every step
+    totals = {step: sum(result["times"][step] for result in results.values()) for step in STEPS}
+    print(f"processor time: shared {shared:.1f} s, "
+          + ", ".join(f"{step} {seconds:.1f} s" for step, seconds in totals.items())
+          + f", total {shared + sum(totals.values()):.1f} s")
+
+    # Record the first killing seed of each killed row
+    changed = False
+    if options.record_seeds:
+        for row in selected:
+            result = results[row["id"]]
+            if result["status"] == "killed":
+                first = next(iter(result["killed"]))
+                if row["seed"] != first:
+                    print(f"{row['id']}: seed {row['seed']} -> {first}")
+                    row["seed"] = first
+                    changed = True
+
     # Remove rows that do not build or whose line is gone, with the reason
     if options.prune:
-        gone = [row for row in selected if results[row["id"]][0] in ("no build", "line gone")]
+        gone = [row for row in selected if results[row["id"]]["status"] in ("no build", "line gone")]
         for row in gone:
             comments.append(f"# Removed {row['id']} ({row['file']}:{row['line']}) at commit "
-                            f"{revision}: {results[row['id']][0]}, "
-                            f"{results[row['id']][1]}\n")
+                            f"{revision}: {results[row['id']]['status']}, "
+                            f"{results[row['id']]['detail']}\n")
         if gone:
-            write_table(comments, [row for row in rows if row not in gone])
+            rows = [row for row in rows if row not in gone]
+            changed = True
             print(f"removed {len(gone)} rows from the table")
+    if changed:
+        write_table(comments, rows)
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
