@@ -309,7 +309,7 @@ def run_test(row, copy, test, seeds, simulator, budget):
         wall += VERILATOR_BUILD_SECONDS
     wall = min(budget, wall)
     command = [sys.executable, "dv/run_tests.py", "-j", "1", "--no-model", "--exact",
-               "--sim", simulator, row["test"]]
+               "--sim", simulator, "--out", str(copy / "build" / "tests"), row["test"]]
 
     # Build a Verilator model on one core, as the rows already run side by side
     if simulator == "verilator":
