@@ -2,12 +2,13 @@
 
 module fz_cluster_tile
   import fz_pkg::*;
-#(
-  parameter int unsigned ROUTER_X = 0,
-  parameter int unsigned ROUTER_Y = 0
-) (
+(
   input  logic                                   clk,
   input  logic                                   rst_n,
+
+  // Router position in the mesh
+  input  logic         [ROUTER_COORD_W-1:0]      mesh_tile_router_x,
+  input  logic         [ROUTER_COORD_W-1:0]      mesh_tile_router_y,
 
   // Mesh links
   input  fz_flit_t     [NUM_MESH_PORTS-1:0]      link_tile_flit,
@@ -22,6 +23,7 @@ module fz_cluster_tile
 
   localparam int unsigned SPAN = ROUTER_SPAN;
   localparam int unsigned NODES = NODES_PER_ROUTER;
+  localparam int unsigned SPAN_SHIFT = $clog2(SPAN);
 
   fz_flit_t   [NUM_PORTS-1:0]  link_router_flit;
   fz_credit_t [NUM_PORTS-1:0]  router_link_credit;
@@ -44,14 +46,14 @@ module fz_cluster_tile
 
   // Router
   fz_router #(
-    .ROUTER_X(ROUTER_X),
-    .ROUTER_Y(ROUTER_Y),
-    .MESH_X  (MESH_DIM),
-    .MESH_Y  (MESH_DIM),
-    .SPAN    (SPAN)
+    .MESH_X(MESH_DIM),
+    .MESH_Y(MESH_DIM),
+    .SPAN  (SPAN)
   ) u_router (
     .clk               (clk),
     .rst_n             (rst_n),
+    .mesh_router_x     (mesh_tile_router_x),
+    .mesh_router_y     (mesh_tile_router_y),
     .link_router_flit  (link_router_flit),
     .router_link_credit(router_link_credit),
     .router_link_flit  (router_link_flit),
@@ -60,12 +62,12 @@ module fz_cluster_tile
 
   // Hub
   fz_hub #(
-    .ROUTER_X(ROUTER_X),
-    .ROUTER_Y(ROUTER_Y),
-    .SPAN    (SPAN)
+    .SPAN(SPAN)
   ) u_hub (
     .clk              (clk),
     .rst_n            (rst_n),
+    .mesh_hub_router_x(mesh_tile_router_x),
+    .mesh_hub_router_y(mesh_tile_router_y),
     .router_hub_flit  (router_link_flit[PORT_LOCAL]),
     .hub_router_credit(hub_router_credit),
     .hub_router_flit  (hub_router_flit),
@@ -87,8 +89,8 @@ module fz_cluster_tile
       fz_node u_node (
         .clk           (clk),
         .rst_n         (rst_n),
-        .tile_x        (COORD_W'(ROUTER_X * SPAN + node_x)),
-        .tile_y        (COORD_W'(ROUTER_Y * SPAN + node_y)),
+        .tile_x        ((COORD_W'(mesh_tile_router_x) << SPAN_SHIFT) | COORD_W'(node_x)),
+        .tile_y        ((COORD_W'(mesh_tile_router_y) << SPAN_SHIFT) | COORD_W'(node_y)),
         .hub_node_flit (hub_node_flit[NODE]),
         .node_hub_ready(node_hub_ready[NODE]),
         .node_hub_flit (node_hub_flit[NODE]),

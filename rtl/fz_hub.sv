@@ -3,12 +3,14 @@
 module fz_hub
   import fz_pkg::*;
 #(
-  parameter int unsigned ROUTER_X = 0,
-  parameter int unsigned ROUTER_Y = 0,
   parameter int unsigned SPAN = ROUTER_SPAN
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
+
+  // Router position in the mesh
+  input  logic [ROUTER_COORD_W-1:0]     mesh_hub_router_x,
+  input  logic [ROUTER_COORD_W-1:0]     mesh_hub_router_y,
 
   // Router Local output
   input  fz_flit_t                      router_hub_flit,
@@ -29,6 +31,7 @@ module fz_hub
 );
 
   localparam int unsigned NODES = SPAN * SPAN;
+  localparam int unsigned SPAN_SHIFT = $clog2(SPAN);
   localparam int unsigned UCAST_VCS = 2;
   localparam int unsigned SOURCES = UCAST_VCS + 1;
   localparam int unsigned SOURCE_MCAST = UCAST_VCS;
@@ -99,17 +102,21 @@ module fz_hub
   for (genvar node_y = 0; node_y < SPAN; node_y++) begin : g_row
     for (genvar node_x = 0; node_x < SPAN; node_x++) begin : g_col
       localparam int unsigned NODE = node_y * SPAN + node_x;
-      localparam logic [COORD_W-1:0] TILE_X = COORD_W'(ROUTER_X * SPAN + node_x);
-      localparam logic [COORD_W-1:0] TILE_Y = COORD_W'(ROUTER_Y * SPAN + node_y);
 
-      logic in_rect;
-      logic type_match;
+      logic [COORD_W-1:0] tile_x;
+      logic [COORD_W-1:0] tile_y;
+      logic               in_rect;
+      logic               type_match;
 
-      assign link_ucast_match[NODE] = (link_ucast_addr.tx == TILE_X)
-                                   && (link_ucast_addr.ty == TILE_Y);
+      // Place the node within its router's tiles
+      assign tile_x = (COORD_W'(mesh_hub_router_x) << SPAN_SHIFT) | COORD_W'(node_x);
+      assign tile_y = (COORD_W'(mesh_hub_router_y) << SPAN_SHIFT) | COORD_W'(node_y);
 
-      assign in_rect = coord_within(TILE_X, link_mcast_addr.tx0, link_mcast_addr.tx1)
-                    && coord_within(TILE_Y, link_mcast_addr.ty0, link_mcast_addr.ty1);
+      assign link_ucast_match[NODE] = (link_ucast_addr.tx == tile_x)
+                                   && (link_ucast_addr.ty == tile_y);
+
+      assign in_rect = coord_within(tile_x, link_mcast_addr.tx0, link_mcast_addr.tx1)
+                    && coord_within(tile_y, link_mcast_addr.ty0, link_mcast_addr.ty1);
       assign type_match = (link_mcast_addr.tile_type == TILE_TYPE_ANY)
                        || (link_mcast_addr.tile_type == tile_hub_type[NODE]);
       assign link_mcast_match[NODE] = in_rect && type_match;

@@ -83,18 +83,17 @@ module fz_mesh
   // Cluster tiles
   for (genvar x = 0; x < MESH_DIM; x++) begin : g_x
     for (genvar y = 0; y < MESH_DIM; y++) begin : g_y
-      fz_cluster_tile #(
-        .ROUTER_X(x),
-        .ROUTER_Y(y)
-      ) u_cluster (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .link_tile_flit  (cluster_in_flit[x][y]),
-        .tile_link_credit(cluster_out_credit[x][y]),
-        .tile_link_flit  (cluster_out_flit[x][y]),
-        .link_tile_credit(cluster_in_credit[x][y]),
-        .tile_ctl        (cluster_tile_ctl[x][y]),
-        .tile_sts        (cluster_tile_sts[x][y])
+      fz_cluster_tile u_cluster (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .mesh_tile_router_x(ROUTER_COORD_W'(x)),
+        .mesh_tile_router_y(ROUTER_COORD_W'(y)),
+        .link_tile_flit    (cluster_in_flit[x][y]),
+        .tile_link_credit  (cluster_out_credit[x][y]),
+        .tile_link_flit    (cluster_out_flit[x][y]),
+        .link_tile_credit  (cluster_in_credit[x][y]),
+        .tile_ctl          (cluster_tile_ctl[x][y]),
+        .tile_sts          (cluster_tile_sts[x][y])
       );
     end
   end

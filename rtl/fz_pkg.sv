@@ -34,6 +34,7 @@ package fz_pkg;
   localparam int unsigned MERGE_RECORDS = NUM_TILES * MEMS_PER_TILE;
   localparam int unsigned TILE_INDEX_W = $clog2(NUM_TILES);
   localparam int unsigned GRID_COORD_W = $clog2(TILE_GRID_DIM);
+  localparam int unsigned ROUTER_COORD_W = $clog2(MESH_DIM);
 
   // Controller sizes
 `ifdef FZ_PROOF

@@ -3,18 +3,18 @@
 module fz_router
   import fz_pkg::*;
 #(
-    parameter int unsigned ROUTER_X = 0,
-    parameter int unsigned ROUTER_Y = 0,
     parameter int unsigned MESH_X = MESH_DIM,
     parameter int unsigned MESH_Y = MESH_DIM,
     parameter int unsigned SPAN = ROUTER_SPAN
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  fz_flit_t   [NUM_PORTS-1:0] link_router_flit,
-    output fz_credit_t [NUM_PORTS-1:0] router_link_credit,
-    output fz_flit_t   [NUM_PORTS-1:0] router_link_flit,
-    input  fz_credit_t [NUM_PORTS-1:0] link_router_credit
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic       [ROUTER_COORD_W-1:0] mesh_router_x,
+    input  logic       [ROUTER_COORD_W-1:0] mesh_router_y,
+    input  fz_flit_t   [     NUM_PORTS-1:0] link_router_flit,
+    output fz_credit_t [     NUM_PORTS-1:0] router_link_credit,
+    output fz_flit_t   [     NUM_PORTS-1:0] router_link_flit,
+    input  fz_credit_t [     NUM_PORTS-1:0] link_router_credit
 );
 
   localparam int unsigned SLOTS = UNICAST_DEPTH + ESCAPE_DEPTH + MCAST_DEPTH + RESP_DEPTH;
@@ -60,15 +60,15 @@ module fz_router
     );
 
     fz_router_input #(
-        .ROUTER_X(ROUTER_X),
-        .ROUTER_Y(ROUTER_Y),
-        .MESH_X  (MESH_X),
-        .MESH_Y  (MESH_Y),
-        .SPAN    (SPAN),
-        .IN_PORT (p)
+        .MESH_X (MESH_X),
+        .MESH_Y (MESH_Y),
+        .SPAN   (SPAN),
+        .IN_PORT(p)
     ) u_input (
         .clk                    (input_clk[p]),
         .rst_n                  (rst_n),
+        .mesh_input_router_x    (mesh_router_x),
+        .mesh_input_router_y    (mesh_router_y),
         .link_input_flit        (link_router_flit[p]),
         .input_link_credit      (input_link_credit[p]),
         .output_input_owned_next(output_input_owned_next),

@@ -3,8 +3,6 @@
 module fz_router_input
   import fz_pkg::*;
 #(
-    parameter int unsigned ROUTER_X = 0,
-    parameter int unsigned ROUTER_Y = 0,
     parameter int unsigned MESH_X = MESH_DIM,
     parameter int unsigned MESH_Y = MESH_DIM,
     parameter int unsigned SPAN = ROUTER_SPAN,
@@ -15,6 +13,10 @@ module fz_router_input
 ) (
     input logic clk,
     input logic rst_n,
+
+    // Position in the mesh
+    input logic [ROUTER_COORD_W-1:0] mesh_input_router_x,
+    input logic [ROUTER_COORD_W-1:0] mesh_input_router_y,
 
     // Link
     input  fz_flit_t   link_input_flit,
@@ -83,13 +85,13 @@ module fz_router_input
 
   // Compute the route as the head is written
   fz_router_route #(
-      .ROUTER_X(ROUTER_X),
-      .ROUTER_Y(ROUTER_Y),
-      .MESH_X  (MESH_X),
-      .MESH_Y  (MESH_Y),
-      .SPAN    (SPAN),
-      .IN_PORT (IN_PORT)
+      .MESH_X (MESH_X),
+      .MESH_Y (MESH_Y),
+      .SPAN   (SPAN),
+      .IN_PORT(IN_PORT)
   ) u_route (
+      .mesh_route_router_x   (mesh_input_router_x),
+      .mesh_route_router_y   (mesh_input_router_y),
       .link_route_flit       (link_input_flit),
       .route_input_ports     (route_ports),
       .route_input_productive(route_productive)

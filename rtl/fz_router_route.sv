@@ -5,31 +5,32 @@
 module fz_router_route
   import fz_pkg::*;
 #(
-    parameter int unsigned ROUTER_X = 0,
-    parameter int unsigned ROUTER_Y = 0,
     parameter int unsigned MESH_X = MESH_DIM,
     parameter int unsigned MESH_Y = MESH_DIM,
     parameter int unsigned SPAN = ROUTER_SPAN,
     parameter int unsigned IN_PORT = PORT_LOCAL
 ) (
+    input  logic     [ROUTER_COORD_W-1:0] mesh_route_router_x,
+    input  logic     [ROUTER_COORD_W-1:0] mesh_route_router_y,
     input  fz_flit_t                      link_route_flit,
     output logic     [     NUM_PORTS-1:0] route_input_ports,
     output logic     [NUM_MESH_PORTS-1:0] route_input_productive
 );
 
-  // Tiles served by this router
-  localparam int unsigned LOW_X = ROUTER_X * SPAN;
-  localparam int unsigned HIGH_X = LOW_X + SPAN - 1;
-  localparam int unsigned LOW_Y = ROUTER_Y * SPAN;
-  localparam int unsigned HIGH_Y = LOW_Y + SPAN - 1;
-
-  localparam bit HAS_NORTH = (ROUTER_Y + 1 < MESH_Y);
-  localparam bit HAS_EAST = (ROUTER_X + 1 < MESH_X);
-  localparam bit HAS_SOUTH = (ROUTER_Y > 0);
-  localparam bit HAS_WEST = (ROUTER_X > 0);
+  // The tile bounds are a shift of the position, so SPAN must be a power of two
+  localparam int unsigned SPAN_SHIFT = $clog2(SPAN);
 
   localparam bit ALONG_X = (IN_PORT == PORT_WEST) || (IN_PORT == PORT_EAST) ||
                            (IN_PORT == PORT_LOCAL);
+
+  logic           [  COORD_W-1:0] low_x;
+  logic           [  COORD_W-1:0] high_x;
+  logic           [  COORD_W-1:0] low_y;
+  logic           [  COORD_W-1:0] high_y;
+  logic                           has_north;
+  logic                           has_east;
+  logic                           has_south;
+  logic                           has_west;
 
   fz_header_t                     header;
   fz_ucast_addr_t                 ucast_addr;
@@ -47,6 +48,18 @@ module fz_router_route
   logic           [NUM_PORTS-1:0] mcast_ports;
   logic           [NUM_PORTS-1:0] resp_ports;
 
+  // Find the tiles served by this router
+  assign low_x = COORD_W'(mesh_route_router_x) << SPAN_SHIFT;
+  assign high_x = low_x | COORD_W'(SPAN - 1);
+  assign low_y = COORD_W'(mesh_route_router_y) << SPAN_SHIFT;
+  assign high_y = low_y | COORD_W'(SPAN - 1);
+
+  // Find the neighbours present
+  assign has_north = (32'(mesh_route_router_y) + 1 < MESH_Y);
+  assign has_east = (32'(mesh_route_router_x) + 1 < MESH_X);
+  assign has_south = (mesh_route_router_y != '0);
+  assign has_west = (mesh_route_router_x != '0);
+
   assign header = fz_header_t'(link_route_flit.data);
   assign ucast_addr = fz_ucast_addr_t'(header.addressing);
   assign mcast_addr = fz_mcast_addr_t'(header.addressing);
@@ -54,10 +67,10 @@ module fz_router_route
   // Pick productive directions of a unicast packet
   // A destination outside the mesh is clamped to the edge router, which hands the
   // packet to its hub, so such a packet never waits on a missing neighbour.
-  assign ucast_east = HAS_EAST && (32'(ucast_addr.tx) > HIGH_X);
-  assign ucast_west = HAS_WEST && (32'(ucast_addr.tx) < LOW_X);
-  assign ucast_north = HAS_NORTH && (32'(ucast_addr.ty) > HIGH_Y);
-  assign ucast_south = HAS_SOUTH && (32'(ucast_addr.ty) < LOW_Y);
+  assign ucast_east = has_east && (ucast_addr.tx > high_x);
+  assign ucast_west = has_west && (ucast_addr.tx < low_x);
+  assign ucast_north = has_north && (ucast_addr.ty > high_y);
+  assign ucast_south = has_south && (ucast_addr.ty < low_y);
 
   // Order the unicast XY route
   always_comb begin
@@ -78,9 +91,9 @@ module fz_router_route
   // Route responses toward router (0,0) and out of its West port
   always_comb begin
     resp_ports = '0;
-    if (HAS_WEST) begin
+    if (has_west) begin
       resp_ports[PORT_WEST] = 1'b1;
-    end else if (HAS_SOUTH) begin
+    end else if (has_south) begin
       resp_ports[PORT_SOUTH] = 1'b1;
     end else begin
       resp_ports[PORT_WEST] = 1'b1;
@@ -88,25 +101,19 @@ module fz_router_route
   end
 
   // Build the multicast XY tree branches
-  // The bounds reach the ends of the coordinate range on the edge routers, where
-  // these compares are constant.
-  /* verilator lint_off UNSIGNED */
-  /* verilator lint_off CMPCONST */
-  assign rect_in_x = (32'(mcast_addr.tx0) <= HIGH_X) && (32'(mcast_addr.tx1) >= LOW_X);
-  assign rect_in_y = (32'(mcast_addr.ty0) <= HIGH_Y) && (32'(mcast_addr.ty1) >= LOW_Y);
-  /* verilator lint_on CMPCONST */
-  /* verilator lint_on UNSIGNED */
+  assign rect_in_x = (mcast_addr.tx0 <= high_x) && (mcast_addr.tx1 >= low_x);
+  assign rect_in_y = (mcast_addr.ty0 <= high_y) && (mcast_addr.ty1 >= low_y);
 
   always_comb begin
     mcast_ports = '0;
-    mcast_ports[PORT_EAST] = ALONG_X && (IN_PORT != PORT_EAST) && HAS_EAST &&
-                             (32'(mcast_addr.tx1) > HIGH_X);
-    mcast_ports[PORT_WEST] = ALONG_X && (IN_PORT != PORT_WEST) && HAS_WEST &&
-                             (32'(mcast_addr.tx0) < LOW_X);
+    mcast_ports[PORT_EAST] = ALONG_X && (IN_PORT != PORT_EAST) && has_east &&
+                             (mcast_addr.tx1 > high_x);
+    mcast_ports[PORT_WEST] = ALONG_X && (IN_PORT != PORT_WEST) && has_west &&
+                             (mcast_addr.tx0 < low_x);
     mcast_ports[PORT_NORTH] = rect_in_x && (ALONG_X || (IN_PORT == PORT_SOUTH)) &&
-                              HAS_NORTH && (32'(mcast_addr.ty1) > HIGH_Y);
+                              has_north && (mcast_addr.ty1 > high_y);
     mcast_ports[PORT_SOUTH] = rect_in_x && (ALONG_X || (IN_PORT == PORT_NORTH)) &&
-                              HAS_SOUTH && (32'(mcast_addr.ty0) < LOW_Y);
+                              has_south && (mcast_addr.ty0 < low_y);
     mcast_ports[PORT_LOCAL] = rect_in_x && rect_in_y;
   end
 
