@@ -51,32 +51,30 @@ module fz_mesh_pair
   assign mesh_ctrl_credit = west_out_credit[PORT_WEST];
 
   // Cluster tiles (0,0) and (1,0)
-  fz_cluster_tile #(
-    .ROUTER_X(0),
-    .ROUTER_Y(0)
-  ) u_west (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .link_tile_flit  (west_in_flit),
-    .tile_link_credit(west_out_credit),
-    .tile_link_flit  (west_out_flit),
-    .link_tile_credit(west_in_credit),
-    .tile_ctl        (tile_ctl[NODES-1:0]),
-    .tile_sts        (tile_sts[NODES-1:0])
+  fz_cluster_tile u_west (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .mesh_tile_router_x(ROUTER_COORD_W'(0)),
+    .mesh_tile_router_y(ROUTER_COORD_W'(0)),
+    .link_tile_flit    (west_in_flit),
+    .tile_link_credit  (west_out_credit),
+    .tile_link_flit    (west_out_flit),
+    .link_tile_credit  (west_in_credit),
+    .tile_ctl          (tile_ctl[NODES-1:0]),
+    .tile_sts          (tile_sts[NODES-1:0])
   );
 
-  fz_cluster_tile #(
-    .ROUTER_X(1),
-    .ROUTER_Y(0)
-  ) u_east (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .link_tile_flit  (east_in_flit),
-    .tile_link_credit(east_out_credit),
-    .tile_link_flit  (east_out_flit),
-    .link_tile_credit(east_in_credit),
-    .tile_ctl        (tile_ctl[2*NODES-1:NODES]),
-    .tile_sts        (tile_sts[2*NODES-1:NODES])
+  fz_cluster_tile u_east (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .mesh_tile_router_x(ROUTER_COORD_W'(1)),
+    .mesh_tile_router_y(ROUTER_COORD_W'(0)),
+    .link_tile_flit    (east_in_flit),
+    .tile_link_credit  (east_out_credit),
+    .tile_link_flit    (east_out_flit),
+    .link_tile_credit  (east_in_credit),
+    .tile_ctl          (tile_ctl[2*NODES-1:NODES]),
+    .tile_sts          (tile_sts[2*NODES-1:NODES])
   );
 
 endmodule

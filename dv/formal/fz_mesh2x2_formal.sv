@@ -35,14 +35,14 @@ module fz_mesh2x2_formal
   // Routers, index y * 2 + x
   for (genvar r = 0; r < ROUTERS; r++) begin : g_router
     fz_router #(
-      .ROUTER_X(r % 2),
-      .ROUTER_Y(r / 2),
-      .MESH_X  (2),
-      .MESH_Y  (2),
-      .SPAN    (1)
+      .MESH_X(2),
+      .MESH_Y(2),
+      .SPAN  (1)
     ) u_router (
       .clk               (clk),
       .rst_n             (rst_n),
+      .mesh_router_x     (ROUTER_COORD_W'(r % 2)),
+      .mesh_router_y     (ROUTER_COORD_W'(r / 2)),
       .link_router_flit  (link_router_flit[r]),
       .router_link_credit(router_link_credit[r]),
       .router_link_flit  (router_link_flit[r]),

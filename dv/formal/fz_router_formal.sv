@@ -53,14 +53,14 @@ module fz_router_formal
 
   // Router (0,0) of a 2 x 2 mesh: North, East, West and Local carry traffic
   fz_router #(
-      .ROUTER_X(0),
-      .ROUTER_Y(0),
-      .MESH_X  (MESH),
-      .MESH_Y  (MESH),
-      .SPAN    (1)
+      .MESH_X(MESH),
+      .MESH_Y(MESH),
+      .SPAN  (1)
   ) u_router (
       .clk               (clk),
       .rst_n             (rst_n),
+      .mesh_router_x     ('0),
+      .mesh_router_y     ('0),
       .link_router_flit  (link_router_flit),
       .router_link_credit(router_link_credit),
       .router_link_flit  (router_link_flit),

@@ -5,8 +5,6 @@
 module fz_router_link_props
   import fz_pkg::*;
 #(
-  parameter int unsigned ROUTER_X = 0,
-  parameter int unsigned ROUTER_Y = 0,
   parameter int unsigned MESH_X = MESH_DIM,
   parameter int unsigned MESH_Y = MESH_DIM,
   parameter int unsigned SPAN = ROUTER_SPAN,
@@ -16,6 +14,8 @@ module fz_router_link_props
 ) (
   input logic                                         clk,
   input logic                                         rst_n,
+  input logic       [ROUTER_COORD_W-1:0]              mesh_router_x,
+  input logic       [ROUTER_COORD_W-1:0]              mesh_router_y,
   input fz_flit_t   [NUM_PORTS-1:0]                   link_router_flit,
   input fz_credit_t [NUM_PORTS-1:0]                   router_link_credit,
   input fz_flit_t   [NUM_PORTS-1:0]                   router_link_flit,
@@ -32,18 +32,18 @@ module fz_router_link_props
   input logic       [NUM_PORTS-1:0][NUM_PORTS-1:0]  resp_request_q
 );
 
-  localparam int unsigned LOW_X = ROUTER_X * SPAN;
-  localparam int unsigned HIGH_X = LOW_X + SPAN - 1;
-  localparam int unsigned LOW_Y = ROUTER_Y * SPAN;
-  localparam int unsigned HIGH_Y = LOW_Y + SPAN - 1;
   localparam int unsigned LAST_X = MESH_X * SPAN - 1;
   localparam int unsigned LAST_Y = MESH_Y * SPAN - 1;
 
-  localparam bit HAS_NORTH = (ROUTER_Y + 1 < MESH_Y);
-  localparam bit HAS_EAST = (ROUTER_X + 1 < MESH_X);
-  localparam bit HAS_SOUTH = (ROUTER_Y > 0);
-  localparam bit HAS_WEST = (ROUTER_X > 0);
-  localparam bit CONTROLLER_WEST = (ROUTER_X == 0) && (ROUTER_Y == 0);
+  int unsigned                                     low_x;
+  int unsigned                                     high_x;
+  int unsigned                                     low_y;
+  int unsigned                                     high_y;
+  logic                                            has_north;
+  logic                                            has_east;
+  logic                                            has_south;
+  logic                                            has_west;
+  logic                                            controller_west;
 
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0]  sent_q;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0]  held_q;
@@ -62,6 +62,17 @@ module fz_router_link_props
   logic [NUM_PORTS-1:0]                            request_held;
   logic [NUM_PORTS-1:0]                            edge_quiet;
   logic                                            exit_ok;
+
+  // Tiles and neighbours of the watched router
+  assign low_x = 32'(mesh_router_x) * SPAN;
+  assign high_x = low_x + SPAN - 1;
+  assign low_y = 32'(mesh_router_y) * SPAN;
+  assign high_y = low_y + SPAN - 1;
+  assign has_north = (32'(mesh_router_y) + 1 < MESH_Y);
+  assign has_east = (32'(mesh_router_x) + 1 < MESH_X);
+  assign has_south = (32'(mesh_router_y) > 0);
+  assign has_west = (32'(mesh_router_x) > 0);
+  assign controller_west = (mesh_router_x == '0) && (mesh_router_y == '0);
 
   // Input buffer fill by VC, and output headers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_fill
@@ -151,17 +162,14 @@ module fz_router_link_props
   end
 
   // Nothing leaves through a port without a neighbour, except the controller port
-  assign edge_quiet[PORT_NORTH] = HAS_NORTH || !router_link_flit[PORT_NORTH].valid;
-  assign edge_quiet[PORT_EAST] = HAS_EAST || !router_link_flit[PORT_EAST].valid;
-  assign edge_quiet[PORT_SOUTH] = HAS_SOUTH || !router_link_flit[PORT_SOUTH].valid;
-  assign edge_quiet[PORT_WEST] = HAS_WEST || CONTROLLER_WEST || !router_link_flit[PORT_WEST].valid;
+  assign edge_quiet[PORT_NORTH] = has_north || !router_link_flit[PORT_NORTH].valid;
+  assign edge_quiet[PORT_EAST] = has_east || !router_link_flit[PORT_EAST].valid;
+  assign edge_quiet[PORT_SOUTH] = has_south || !router_link_flit[PORT_SOUTH].valid;
+  assign edge_quiet[PORT_WEST] = has_west || controller_west || !router_link_flit[PORT_WEST].valid;
   assign edge_quiet[PORT_LOCAL] = 1'b1;
 
   // A head leaves the Local port only at a router it is addressed to, and responses
-  // leave only toward the controller. The lower bounds are 0 on the edge routers, where
-  // these compares are constant.
-  /* verilator lint_off UNSIGNED */
-  /* verilator lint_off CMPCONST */
+  // leave only toward the controller
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
     fz_ucast_addr_t target;
@@ -176,20 +184,18 @@ module fz_router_link_props
     if (router_link_flit[PORT_LOCAL].valid && router_link_flit[PORT_LOCAL].head) begin
       unique case (router_link_flit[PORT_LOCAL].vc)
         VC_RESP: exit_ok = 1'b0;
-        VC_MCAST: exit_ok = (32'(rect.tx0) <= HIGH_X) && (32'(rect.tx1) >= LOW_X)
-                         && (32'(rect.ty0) <= HIGH_Y) && (32'(rect.ty1) >= LOW_Y);
-        default: exit_ok = (target_x >= LOW_X) && (target_x <= HIGH_X)
-                        && (target_y >= LOW_Y) && (target_y <= HIGH_Y);
+        VC_MCAST: exit_ok = (32'(rect.tx0) <= high_x) && (32'(rect.tx1) >= low_x)
+                         && (32'(rect.ty0) <= high_y) && (32'(rect.ty1) >= low_y);
+        default: exit_ok = (target_x >= low_x) && (target_x <= high_x)
+                        && (target_y >= low_y) && (target_y <= high_y);
       endcase
     end
-    if (CONTROLLER_WEST && router_link_flit[PORT_WEST].valid
+    if (controller_west && router_link_flit[PORT_WEST].valid
         && (router_link_flit[PORT_WEST].vc != VC_RESP)) begin
       exit_ok = 1'b0;
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_on CMPCONST */
-  /* verilator lint_on UNSIGNED */
 
 `ifdef FORMAL
   always @* begin
@@ -204,34 +210,36 @@ module fz_router_link_props
   end
 `else
   p_credits_exact: assert property (@(posedge clk) disable iff (!rst_n) &credits_exact)
-  else $error("router (%0d,%0d): credits and flits in flight differ from the depth", ROUTER_X,
-              ROUTER_Y);
+  else $error("router (%0d,%0d): credits and flits in flight differ from the depth",
+              mesh_router_x, mesh_router_y);
   p_buffers_exact: assert property (@(posedge clk) disable iff (!rst_n) &buffers_exact)
-  else $error("router (%0d,%0d): input buffer count differs from the flits held", ROUTER_X,
-              ROUTER_Y);
+  else $error("router (%0d,%0d): input buffer count differs from the flits held",
+              mesh_router_x, mesh_router_y);
   p_framing: assert property (@(posedge clk) disable iff (!rst_n) &framing_ok)
-  else $error("router (%0d,%0d): packet framing or length broken on an output", ROUTER_X,
-              ROUTER_Y);
+  else $error("router (%0d,%0d): packet framing or length broken on an output",
+              mesh_router_x, mesh_router_y);
   p_request_held: assert property (@(posedge clk) disable iff (!rst_n) &request_held)
-  else $error("router (%0d,%0d): wormhole VC requests with an empty buffer", ROUTER_X, ROUTER_Y);
+  else $error("router (%0d,%0d): wormhole VC requests with an empty buffer",
+              mesh_router_x, mesh_router_y);
   p_edges: assert property (@(posedge clk) disable iff (!rst_n) &edge_quiet)
-  else $error("router (%0d,%0d): flit sent through an edge port", ROUTER_X, ROUTER_Y);
+  else $error("router (%0d,%0d): flit sent through an edge port",
+              mesh_router_x, mesh_router_y);
   p_exit: assert property (@(posedge clk) disable iff (!rst_n) exit_ok)
-  else $error("router (%0d,%0d): head left at a router it is not addressed to", ROUTER_X,
-              ROUTER_Y);
+  else $error("router (%0d,%0d): head left at a router it is not addressed to",
+              mesh_router_x, mesh_router_y);
 `endif
 
 endmodule
 
 bind fz_router fz_router_link_props #(
-  .ROUTER_X(ROUTER_X),
-  .ROUTER_Y(ROUTER_Y),
-  .MESH_X  (MESH_X),
-  .MESH_Y  (MESH_Y),
-  .SPAN    (SPAN)
+  .MESH_X(MESH_X),
+  .MESH_Y(MESH_Y),
+  .SPAN  (SPAN)
 ) u_link_props (
   .clk               (clk),
   .rst_n             (rst_n),
+  .mesh_router_x     (mesh_router_x),
+  .mesh_router_y     (mesh_router_y),
   .link_router_flit  (link_router_flit),
   .router_link_credit(router_link_credit),
   .router_link_flit  (router_link_flit),

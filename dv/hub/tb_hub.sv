@@ -52,12 +52,12 @@ module tb_hub;
   logic [NODES-1:0]        hub_node_ready;
 
   fz_hub #(
-    .ROUTER_X(ROUTER_X),
-    .ROUTER_Y(ROUTER_Y),
-    .SPAN    (SPAN)
+    .SPAN(SPAN)
   ) u_dut (
     .clk              (clk),
     .rst_n            (rst_n),
+    .mesh_hub_router_x(ROUTER_COORD_W'(ROUTER_X)),
+    .mesh_hub_router_y(ROUTER_COORD_W'(ROUTER_Y)),
     .router_hub_flit  (router_hub_flit),
     .hub_router_credit(hub_router_credit),
     .hub_router_flit  (hub_router_flit),

@@ -58,14 +58,14 @@ module tb_router_mesh
       localparam int unsigned R = y * MX + x;
 
       fz_router #(
-          .ROUTER_X(x),
-          .ROUTER_Y(y),
-          .MESH_X  (MX),
-          .MESH_Y  (MY),
-          .SPAN    (SPAN)
+          .MESH_X(MX),
+          .MESH_Y(MY),
+          .SPAN  (SPAN)
       ) u_router (
           .clk               (clk),
           .rst_n             (rst_n),
+          .mesh_router_x     (ROUTER_COORD_W'(x)),
+          .mesh_router_y     (ROUTER_COORD_W'(y)),
           .link_router_flit  (router_in_flit[R]),
           .router_link_credit(router_out_credit[R]),
           .router_link_flit  (router_out_flit[R]),
