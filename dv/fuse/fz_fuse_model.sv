@@ -29,6 +29,7 @@ module fz_fuse_model
 
   int unsigned read_latency = FUSE_BOOT_READ_LATENCY;
   int unsigned pulse_width = 1;
+  bit          cut_value = 1'b0;
   int unsigned pulses_good;
   int unsigned pulses_bad;
   int unsigned pulses_weak;
@@ -95,6 +96,11 @@ module fz_fuse_model
     resets_seen++;
   endtask
 
+  // Choose the value left in a bit whose pulse a core reset cut short
+  task automatic set_cut_value(input bit value);
+    cut_value = value;
+  endtask
+
   task automatic add_one(input int unsigned bit_addr);
     array_q[bit_addr/32][bit_addr%32] = 1'b1;
   endtask
@@ -145,11 +151,13 @@ module fz_fuse_model
     end else if (pulse_on) begin
       pulse_on <= 1'b0;
 
-      // Leave the bit of a cut pulse unblown; a real macro may blow it or not
+      // A real macro may or may not blow the bit of a cut pulse, so the test chooses
       if ((pulse_resets != resets_seen) && (pulse_cycles < pulse_width)) begin
-        $display("fuse model: pulse on bit %0d cut after %0d of %0d cycles by a core reset", pulse_addr,
-                 pulse_cycles, pulse_width);
+        $display("fuse model: pulse on bit %0d cut after %0d of %0d cycles by a core reset, bit left at %0d",
+                 pulse_addr, pulse_cycles, pulse_width, cut_value);
         pulses_cut++;
+        if (cut_value && (pulse_addr < BITS) && !stuck_zero[pulse_addr])
+          array_q[pulse_addr/32][pulse_addr%32] <= 1'b1;
       end else if (pulse_cycles != pulse_width) begin
         $error("fuse model: pulse of %0d cycles on bit %0d, width %0d expected", pulse_cycles, pulse_addr,
                pulse_width);
@@ -191,6 +199,7 @@ module fz_fuse_model
     end
     if ($value$plusargs("fuse_latency=%d", value)) read_latency = value;
     if ($value$plusargs("fuse_pulse_width=%d", value)) pulse_width = value;
+    if ($value$plusargs("fuse_cut_value=%d", value)) cut_value = (value != 0);
   end
 
 endmodule
