@@ -50,6 +50,8 @@ OP_FUSE_COMPARE = 0x37
 OP_FUSE_REPORT = 0x38
 OP_FUSE_CLEAR = 0x39
 OP_FUSE_TIMING = 0x3A
+OP_FUSE_CUT_VALUE = 0x3B
+OP_RESET_IN_PULSE = 0x3C
 OP_WATCH_BUDGET = 0x40
 OP_MEASURE_IRQ = 0x41
 OP_TAP_RESET = 0x48
@@ -252,6 +254,12 @@ class CaseWriter:
 
     def fuse_timing(self, read_latency, pulse_width):
         self.step(OP_FUSE_TIMING, [read_latency, pulse_width])
+
+    def fuse_cut_value(self, value):
+        self.step(OP_FUSE_CUT_VALUE, [value])
+
+    def reset_in_pulse(self, bit_address, pulse, delay, reset_cycles, timeout):
+        self.step(OP_RESET_IN_PULSE, [bit_address, pulse, delay, reset_cycles, timeout])
 
     def fuse_compare(self, first, words):
         self.step(OP_FUSE_COMPARE, [first, len(words)] + list(words))

@@ -7,6 +7,7 @@ import sys
 
 import budget_cases
 import casefile as cf
+import length_cut_cases
 import network as nw
 import packets as pk
 import random_cases
@@ -532,6 +533,8 @@ CASES.update(reset_value_cases.CASES)
 BUILD_LIST.update(reset_value_cases.BUILD_LIST)
 CASES.update(random_cases.CASES)
 BUILD_LIST.update(random_cases.BUILD_LIST)
+CASES.update(length_cut_cases.CASES)
+BUILD_LIST.update(length_cut_cases.BUILD_LIST)
 
 
 def generate_all():

@@ -34,13 +34,16 @@ class RepairScenario(Scenario):
 
     # Boot
 
-    def boot_fields(self, fields, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0):
+    def boot_fields(self, fields, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0,
+                    reset_step=None):
         """Core reset and repair boot that loads the given fields (absent tiles get zeros)."""
         for index in range(self.build.tiles):
             value = fields.get(index, 0)
             self.out.expect_repair(index, nw.repair_field_words(value))
             self.chains[index] = value
-        if measure_limit is None:
+        if reset_step is not None:
+            reset_step()
+        elif measure_limit is None:
             self.out.core_reset(8, reset_flags, apb_addr, apb_value)
         else:
             self.out.boot_measure(8, measure_limit, 4 * BOOT_LIMIT)
@@ -195,9 +198,10 @@ class RepairScenario(Scenario):
         self.next_free = start + len(words)
         return words, start
 
-    def boot_image(self, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0):
+    def boot_image(self, measure_limit=None, reset_flags=0, apb_addr=0, apb_value=0,
+                   reset_step=None):
         merged, flags, walk = fuse.boot(self.image, self.build.tiles)
-        self.boot_fields(merged, measure_limit, reset_flags, apb_addr, apb_value)
+        self.boot_fields(merged, measure_limit, reset_flags, apb_addr, apb_value, reset_step)
         self.next_free = walk["next_free"]
         return merged, flags, walk
 

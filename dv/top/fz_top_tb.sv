@@ -113,6 +113,10 @@ module fz_top_tb;
   // Tell the fuse model when a core reset cuts a programming pulse short
   always @(negedge dut.core_rst_n) u_fuse.cut_pulse();
 
+  assign ctl.fuse_prog_pulse = fuse_prog_pulse;
+  assign ctl.fuse_prog_addr = fuse_prog_addr;
+  assign ctl.fuse_pulses_cut = u_fuse.pulses_cut;
+
   // Apply the case file's fuse commands and copy the array out when asked
   initial fz_model_bus::fuse_present = 1;
 
@@ -125,6 +129,7 @@ module fz_top_tb;
         FUSE_SET_WEAK: u_fuse.add_weak(command.first, command.second);
         FUSE_SET_STUCK: u_fuse.add_stuck_zero(command.first);
         FUSE_SET_TIMING: u_fuse.set_timing(command.first, command.second);
+        FUSE_SET_CUT_VALUE: u_fuse.set_cut_value(command.first[0]);
         default: u_fuse.clear();
       endcase
     end

@@ -29,9 +29,12 @@ interface fz_tb_ctl_if
 (
   input logic clk
 );
-  logic       rst_n;
-  logic       irq;
-  logic [3:0] tile_type[NUM_TILES];
+  logic                       rst_n;
+  logic                       irq;
+  logic [3:0]                 tile_type[NUM_TILES];
+  logic                       fuse_prog_pulse;
+  logic [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr;
+  int unsigned                fuse_pulses_cut;
 endinterface
 
 interface fz_tap_if (

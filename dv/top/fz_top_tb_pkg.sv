@@ -56,6 +56,8 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_REPORT = 'h38;
   localparam int unsigned OP_FUSE_CLEAR = 'h39;
   localparam int unsigned OP_FUSE_TIMING = 'h3A;
+  localparam int unsigned OP_FUSE_CUT_VALUE = 'h3B;
+  localparam int unsigned OP_RESET_IN_PULSE = 'h3C;
   localparam int unsigned OP_WATCH_BUDGET = 'h40;
   localparam int unsigned OP_MEASURE_IRQ = 'h41;
   localparam int unsigned OP_TAP_RESET = 'h48;
@@ -83,6 +85,7 @@ package fz_top_tb_pkg;
   localparam int unsigned FUSE_SET_STUCK = 2;
   localparam int unsigned FUSE_BLANK = 3;
   localparam int unsigned FUSE_SET_TIMING = 4;
+  localparam int unsigned FUSE_SET_CUT_VALUE = 5;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
   localparam int unsigned ANY_STREAM = 'hFFFF;
@@ -1149,6 +1152,52 @@ package fz_top_tb_pkg;
       end
     endtask
 
+    // Reset the core a set number of cycles into the n-th pulse on one fuse bit. The pulse is
+    // sampled and the reset pulled at falling edges, after the fuse model has seen the pulse
+    // high, because the model never sees a pulse that is cut before its first rising edge.
+    task reset_in_pulse(int unsigned bit_addr, int unsigned count, int unsigned delay,
+                        int unsigned cycles, int unsigned timeout);
+      int unsigned seen;
+      int unsigned waited;
+      int unsigned cut_before;
+      bit          high_q;
+      seen = 0;
+      waited = 0;
+      high_q = 1'b0;
+      cut_before = ctl.fuse_pulses_cut;
+
+      // Count rising edges of the pulse on that bit
+      while (seen < count && waited < timeout) begin
+        @(negedge ctl.clk);
+        waited++;
+        if (ctl.fuse_prog_pulse === 1'b1 && !high_q && ctl.fuse_prog_addr === bit_addr) seen++;
+        high_q = (ctl.fuse_prog_pulse === 1'b1);
+      end
+      fz_log::check(seen == count,
+                    $sformatf("pulse %0d on fuse bit %0d not seen within %0d cycles", count,
+                              bit_addr, timeout));
+
+      // Reset inside the pulse, or at once when it never came so that the case goes on
+      if (seen == count) begin
+        repeat (delay) @(negedge ctl.clk);
+        fz_log::check(ctl.fuse_prog_pulse === 1'b1 && ctl.fuse_prog_addr === bit_addr,
+                      $sformatf("pulse on fuse bit %0d ended before the reset, %0d cycles in",
+                                bit_addr, delay));
+        fz_log::note($sformatf("core reset %0d cycles into pulse %0d on fuse word %0d bit %0d",
+                               delay, count, bit_addr / 32, bit_addr % 32));
+      end
+      ctl.rst_n <= 1'b0;
+      wait_cycles(cycles);
+
+      // Check that the fuse model saw the pulse cut short
+      if (seen == count)
+        fz_log::check(ctl.fuse_pulses_cut == cut_before + 1,
+                      $sformatf("fuse model counted %0d cut pulses, expected 1",
+                                ctl.fuse_pulses_cut - cut_before));
+      ctl.rst_n <= 1'b1;
+      wait_cycles(2);
+    endtask
+
     // Reset the core and count the cycles from the reset pin's release to repair-done,
     // seen as the repair-done interrupt one cycle after it
     task boot_measure(int unsigned reset_cycles, int unsigned limit, int unsigned timeout);
@@ -1363,6 +1412,11 @@ package fz_top_tb_pkg;
         command.op = FUSE_SET_TIMING;
         command.first = arg(0);
         command.second = arg(1);
+        fz_model_bus::fuse.push_back(command);
+      end else if (op == OP_FUSE_CUT_VALUE) begin
+        fz_model_command_t command;
+        command.op = FUSE_SET_CUT_VALUE;
+        command.first = arg(0);
         fz_model_bus::fuse.push_back(command);
       end else if (op == OP_FUSE_LOAD) begin
         for (int i = 1; i < count; i++) begin
@@ -1846,8 +1900,10 @@ package fz_top_tb_pkg;
               if (arg(0) == ALL_TILES || arg(0) == t) tiles.tiles[t].readback_expected += arg(1);
           end
           OP_BOOT_MEASURE: boot_measure(arg(0), arg(1), arg(2));
-          OP_FUSE_LOAD, OP_FUSE_WEAK, OP_FUSE_STUCK, OP_FUSE_CLEAR, OP_FUSE_TIMING:
+          OP_FUSE_LOAD, OP_FUSE_WEAK, OP_FUSE_STUCK, OP_FUSE_CLEAR, OP_FUSE_TIMING,
+              OP_FUSE_CUT_VALUE:
           fuse_setup(op, count);
+          OP_RESET_IN_PULSE: reset_in_pulse(arg(0), arg(1), arg(2), arg(3), arg(4));
           OP_FUSE_COMPARE: fuse_compare(count);
           OP_FUSE_REPORT: fuse_report(arg(0));
           OP_EXP_TAP_CAPTURE: begin
