@@ -1,6 +1,5 @@
 # Cut length pulse cases for the top-level testbench
 
-import casefile as cf
 import fuse
 import mbist
 import packets as pk
