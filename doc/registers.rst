@@ -273,7 +273,7 @@ path chapter.
      - 0x0
      - 10:0 (8:0 in the small build) the word after the last session walked,
        where the next session is appended, 31 appends blocked by a session
-       without a length
+       without a good length (none, or two copies that differ)
    * - 0x050c
      - ``BOOT_READ_WORDS``
      - RO

@@ -409,7 +409,7 @@ set, and ``MERGE_FLAGS`` is final once ``loaded`` is set.
      - ``BOOT_NEXT_FREE``
      - 10:0 (8:0 in the small build) the word after the last session walked,
        where the next session is appended, 31 appends blocked by a session
-       without a length
+       without a good length (none, or two copies that differ)
    * - 0x050c
      - ``BOOT_READ_WORDS``
      - 15:0 words read to check CRCs (every committed session, header and
