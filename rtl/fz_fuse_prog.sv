@@ -145,6 +145,8 @@ module fz_fuse_prog
   logic                                 word_failed;
   logic        [                  31:0] mask_word;
   logic        [32*FUSE_MASK_WORDS-1:0] mask_padded;
+  logic        [                  31:0] length_bits;
+  logic        [                  31:0] abort_length_bits;
   logic        [                  31:0] header_word;
   logic                                 crc_read;
   logic                                 crc_arrive;
@@ -216,8 +218,20 @@ module fz_fuse_prog
   assign prog_regs_rsp.error = answered_q && answer_error_q;
   assign prog_regs_rsp.rdata = answer_data_q;
 
+  // Header length fields, the length and its copy
+  function automatic logic [31:0] length_field(input logic [WORD_ADDR_W-1:0] words);
+    fz_fuse_header_t field;
+    field = '0;
+    field.length = FUSE_LENGTH_W'(words);
+    field.length_copy = FUSE_LENGTH_W'(words);
+    return field;
+  endfunction
+
+  assign length_bits = length_field(length_q);
+  assign abort_length_bits = length_field(abort_length_q);
+
   // Word to program in each state
-  assign header_word = MARKER_WORD | (32'(length_q) << 1);
+  assign header_word = MARKER_WORD | length_bits;
   assign mask_padded = (32 * FUSE_MASK_WORDS)'(comp_prog_mask);
   assign mask_word = mask_padded[32*mask_index_q+:32];
 
@@ -246,7 +260,7 @@ module fz_fuse_prog
         word_expected = ~crc_q;
       end
       PROG_LENGTH: begin
-        word_bits = 32'(length_q) << 1;
+        word_bits = length_bits;
         word_expected = header_word;
       end
       PROG_COMMIT: begin
@@ -254,8 +268,8 @@ module fz_fuse_prog
         word_expected = header_word | 32'd1;
       end
       PROG_ABORT_LENGTH: begin
-        word_bits = 32'(abort_length_q) << 1;
-        word_expected = MARKER_WORD | (32'(abort_length_q) << 1);
+        word_bits = abort_length_bits;
+        word_expected = MARKER_WORD | abort_length_bits;
       end
       default: begin
       end

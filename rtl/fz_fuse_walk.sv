@@ -112,7 +112,7 @@ module fz_fuse_walk
   logic [31:0] fifo_out_data;
   logic [TOKEN_COUNT_W-1:0] fifo_count;
 
-  // Header fields. The reserved bits are not checked, and the token FIFO always has room
+  // Header fields. The reserved bit is not checked, and the token FIFO always has room
   // because reads are issued against its free entries.
   logic unused_walk;
   assign unused_walk = ^{header.reserved, fifo_in_ready};
@@ -120,8 +120,8 @@ module fz_fuse_walk
   assign header = fz_fuse_header_t'(fuse_read_data);
   assign header_blank = (fuse_read_data == '0);
   assign header_end = address_q + ADDRESS_W'(header.length);
-  assign header_broken = (header.marker != FUSE_MARKER) || (header.length < SHORTEST)
-                       || (header_end > ADDRESS_W'(FUSE_WORDS));
+  assign header_broken = (header.marker != FUSE_MARKER) || (header.length != header.length_copy)
+                       || (header.length < SHORTEST) || (header_end > ADDRESS_W'(FUSE_WORDS));
   assign next_address = address_q + ADDRESS_W'(length_q);
   assign token_end = length_q - FUSE_LENGTH_W'(2);
 

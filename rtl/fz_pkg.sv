@@ -460,7 +460,8 @@ package fz_pkg;
 
   typedef struct packed {
     logic [7:0]               marker;
-    logic [11:0]              reserved;
+    logic                     reserved;
+    logic [FUSE_LENGTH_W-1:0] length_copy;
     logic [FUSE_LENGTH_W-1:0] length;
     logic                     commit;
   } fz_fuse_header_t;
