@@ -216,7 +216,8 @@ def reader_images(rng, build):
     return images
 
 
-def write_reader_case(build, name, image, title, budget, reset_cycle):
+def reader_case_words(build, image, budget, reset_cycle):
+    """One reader case: the image and what the fuse reference model boots from it."""
     tiles = fuse.BUILDS[build]["tiles"]
     fuse_words = fuse.BUILDS[build]["fuse_words"]
     full = list(image) + [0] * (fuse_words - len(image))
@@ -231,10 +232,49 @@ def write_reader_case(build, name, image, title, budget, reset_cycle):
     for tile in range(tiles):
         field = merged.get(tile, 0)
         words += [(field >> (32 * index)) & 0xFFFFFFFF for index in range(fuse.FIELD_WORDS)]
+    return words, walk
+
+
+def write_reader_case(build, name, image, title, budget, reset_cycle):
+    words, _ = reader_case_words(build, image, budget, reset_cycle)
     bits = 32 * len(image)
     write_hex(f"fuse_reader_{name}_{build}.hex",
               f"fuse_reader {name} {build}: {title}, image {bits} bits", words)
     return bits
+
+
+def copy_case(rng, build):
+    """Two sessions, then a header whose length and copy differ in one bit.
+
+    The case lists one header a boot. Each bit is wrong once in the copy and once in
+    the length, so every bit is seen as a copy bit at 1 over a length bit at 0 and the
+    other way round. Every header must boot to the same result in the reference model."""
+    tiles = fuse.BUILDS[build]["tiles"]
+    first = {0: random_field(rng, 2), 3: random_field(rng, 1), tiles - 1: random_field(rng, 2)}
+    second = {3: random_field(rng, 2), 6: random_field(rng, 1)}
+    third = {1: random_field(rng, 3), 5: random_field(rng, 1)}
+    before = fuse.session_words(first, tiles) + fuse.session_words(second, tiles)
+    damaged = fuse.session_words(third, tiles)
+    length = fuse.parse_header(damaged[0])["length"]
+    headers = []
+    for bit in range(11):
+        for wrong in ("copy", "length"):
+            header_length = length ^ (1 << bit) if wrong == "length" else length
+            header_copy = length ^ (1 << bit) if wrong == "copy" else length
+            headers.append(fuse.header(header_length, bit % 2 == 1, copy=header_copy))
+    fuse_words = fuse.BUILDS[build]["fuse_words"]
+    results = []
+    for header in headers:
+        image = before + [header] + damaged[1:]
+        result = fuse.boot(image + [0] * (fuse_words - len(image)), tiles)
+        if not result[2]["truncated"] or result[2]["next_free"] != len(before):
+            raise SystemExit(f"copy case {build}: the model walks on past header {header:08x}")
+        results.append(result)
+    if any(result != results[0] for result in results):
+        raise SystemExit(f"copy case {build}: the headers boot to different results")
+    words, _ = reader_case_words(build, before + [headers[0]] + damaged[1:], 0, 0)
+    words += [len(before), len(headers)] + headers
+    return words, length, len(headers)
 
 
 def main():
@@ -249,6 +289,10 @@ def main():
                 print(f"  {name} {build}: image {bits} bits (limit 16384)")
         image, title = images["two"]
         write_reader_case(build, "reset", image, title + ", core reset in mid-boot", 0, 900)
+        words, length, count = copy_case(random.Random(seed + 10), build)
+        write_hex(f"fuse_reader_copies_{build}.hex",
+                  f"fuse_reader copies {build}: two sessions, then {count} headers of a session "
+                  f"of {length} words whose length and copy differ in one bit, one a boot", words)
 
 
 if __name__ == "__main__":

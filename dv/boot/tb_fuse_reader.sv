@@ -15,6 +15,7 @@ module tb_fuse_reader
   logic clk;
   logic rst_n;
   int unsigned cycle;
+  int unsigned watch_start;
   logic [31:0] case_words[CASE_WORDS];
   int unsigned checks;
   int unsigned errors;
@@ -32,6 +33,8 @@ module tb_fuse_reader
   int unsigned expected_crc_words;
   logic [31:0] expected_flags[PAIRS];
   logic [31:0] expected_field[NUM_TILES][REPAIR_FIELD_WORDS];
+  int unsigned header_address;
+  logic [31:0] headers[$];
 
   // Reader and distributor ports
   logic reader_fuse_read_en;
@@ -64,7 +67,7 @@ module tb_fuse_reader
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG_CYCLES) begin
+    if (cycle - watch_start > WATCHDOG_CYCLES) begin
       $display("RESULT: FAIL watchdog expired after %0d cycles", cycle);
       $fatal(1, "watchdog");
     end
@@ -272,6 +275,18 @@ module tb_fuse_reader
         expected_field[t][w] = case_words[index+t*REPAIR_FIELD_WORDS+w];
       end
     end
+    index += NUM_TILES * REPAIR_FIELD_WORDS;
+
+    // Optional headers to boot with in turn, all to the same result
+    headers.delete();
+    if (case_words[index] !== 'x) begin
+      header_address = case_words[index];
+      for (int h = 0; h < int'(case_words[index+1]); h++) headers.push_back(case_words[index+2+h]);
+      if (headers.size() == 0 || $isunknown(case_words[index+1+headers.size()])) begin
+        $display("RESULT: FAIL case file %s has a short header list", case_file);
+        $fatal(1, "case file");
+      end
+    end
     $display("case %s: %0d image words, %0d committed sessions", case_file, image_words,
              expected_committed);
   endtask
@@ -359,6 +374,7 @@ module tb_fuse_reader
   // Boot from reset release to repair-done
   task automatic boot(input string label, output int unsigned cycles);
     boot_start = cycle;
+    watch_start = cycle;
     while (!dist_repair_done) begin
       @(negedge clk);
       if (cycle - boot_start > WATCHDOG_CYCLES / 2) break;
@@ -390,6 +406,10 @@ module tb_fuse_reader
     regs_reader_req = '0;
     load_case(case_file);
     clear_collection();
+    if (headers.size() != 0) begin
+      fuse_array[header_address] = headers[0];
+      $display("%0d headers at word %0d, one a boot", headers.size(), header_address);
+    end
 
     // Full rate when the boot time is measured, stalls otherwise
     backpressure = (budget != 0) ? 0 : 20;
@@ -423,6 +443,19 @@ module tb_fuse_reader
     end
     repeat (20) @(negedge clk);
     check_boot("boot");
+
+    // Further headers, each after a core reset
+    for (int h = 1; h < headers.size(); h++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      fuse_array[header_address] = headers[h];
+      repeat (3) @(negedge clk);
+      clear_collection();
+      rst_n = 1'b1;
+      boot($sformatf("boot with header %h", headers[h]), cycles);
+      repeat (20) @(negedge clk);
+      check_boot($sformatf("boot with header %h", headers[h]));
+    end
 
     // Unmapped addresses and writes are refused
     refused_access(1'b0, REG_BOOT_STATUS + 16'h0010);
