@@ -150,8 +150,42 @@ def write_encoder_cases(path, window, seed):
           f"{total_lazy} lazy choices")
 
 
+def cut_session(rng, tiles):
+    """Fields of a small session whose length has at least three bits set."""
+    while True:
+        fields = {tile: repair_field(rng, rng.randrange(1, 4))
+                  for tile in rng.sample(range(tiles), rng.randrange(1, 3))}
+        if bin(len(fuse.session_words(fields, tiles))).count("1") >= 3:
+            return fields
+
+
+def length_cuts(before, words, tiles):
+    """A core reset in the pulse of each length bit, the cut bit read back as 0 and as 1.
+
+    The header then holds the marker, the length bits pulsed before the cut and the cut
+    bit. Per cut: bit, value, header word, and the walk of the reference model over the
+    image (truncated, uncommitted sessions skipped, next free word)."""
+    fuse_words = fuse.BUILDS["large" if tiles > 16 else "small"]["fuse_words"]
+    length = fuse.parse_header(words[0])["length"]
+    pulsed = fuse.header(length, False) & ~fuse.header(0, False)
+    cuts = []
+    for bit in range(32):
+        if not pulsed >> bit & 1:
+            continue
+        for value in (0, 1):
+            header = fuse.header(0, False) | (pulsed & ((1 << bit) - 1)) | (value << bit)
+            image = before + [header] + words[1:]
+            walk = fuse.boot_walk(image + [0] * (fuse_words - len(image)), tiles)
+            cuts.append([bit, value, header, int(walk["truncated"]), walk["skipped"],
+                         walk["next_free"]])
+    return cuts
+
+
 def write_session_cases(path, build, seed):
-    """Programmer sessions: fields per tile, then the expected session words."""
+    """Programmer sessions: fields per tile, then the expected session words.
+
+    The last session is the one cut by a core reset in a length pulse, and its cuts
+    follow the sessions."""
     rng = random.Random(seed)
     tiles = fuse.BUILDS[build]["tiles"]
     sessions = []
@@ -165,9 +199,11 @@ def write_session_cases(path, build, seed):
     taken = set()
     sessions.append(repaired_memories(rng, tiles, round(memories * 0.02), taken))
     sessions.append(repaired_memories(rng, tiles, round(memories * 0.01), taken))
+    sessions.append(cut_session(rng, tiles))
     lines = [f"// Programmer sessions, {build} build, written by {GENERATOR} from the fuse reference model",
              "// sessions; per session: tile count, per tile (index, 20 field words), "
-             "session word count, session words"]
+             "session word count, session words; cut count, per cut (bit, value, header, "
+             "truncated, skipped, next free) after session 0 and in the last session"]
     words = [len(sessions)]
     for fields in sessions:
         words.append(len(fields))
@@ -177,11 +213,17 @@ def write_session_cases(path, build, seed):
         expected = fuse.session_words(fields, tiles)
         words.append(len(expected))
         words += expected
+    cuts = length_cuts(fuse.session_words(sessions[0], tiles), fuse.session_words(sessions[-1], tiles),
+                       tiles)
+    words.append(len(cuts))
+    for cut in cuts:
+        words += cut
     lines += [f"{word:08x}" for word in words]
     path.write_text("\n".join(lines) + "\n")
     print(f"{path.relative_to(ROOT)}: {len(sessions)} sessions, "
           f"{[len(fuse.session_words(s, tiles)) for s in sessions]} words, "
-          f"{[len(s) for s in sessions]} tiles")
+          f"{[len(s) for s in sessions]} tiles, {len(cuts)} length cuts "
+          f"({sum(1 for cut in cuts if not cut[3])} walked past)")
 
 
 def main():

@@ -11,6 +11,8 @@ module tb_fuse_prog;
   localparam int unsigned CASE_WORDS = 16384;
   localparam int unsigned MASK_WORDS = FUSE_MASK_WORDS;
   localparam int unsigned MAX_SESSION = 256;
+  localparam int unsigned MAX_SESSIONS = 8;
+  localparam int unsigned CUT_FIELDS = 6;
 
   // Status fields as the register table gives them
   localparam int unsigned STATUS_BUSY = 0;
@@ -132,8 +134,10 @@ module tb_fuse_prog;
   int unsigned checks;
   int unsigned errors;
   int unsigned seed;
-  int unsigned session_offset[8];
+  int unsigned session_offset[MAX_SESSIONS];
   int unsigned session_count;
+  int unsigned cut_offset;
+  int unsigned cut_count;
   int unsigned reads_seen;
   int unsigned walk_skipped;
 
@@ -157,6 +161,9 @@ module tb_fuse_prog;
       $error("check failed: %s", what);
     end
   endtask
+
+  // A core reset ends the pulse in flight short, which the fuse model must accept
+  always @(negedge rst_n) u_fuse.cut_pulse();
 
   // Tile signatures: take each read request and answer it later, tiles in any order
   always @(negedge clk) begin
@@ -266,8 +273,8 @@ module tb_fuse_prog;
     while (address < FUSE_WORDS) begin
       header = u_fuse.peek(address);
       if (header == '0) break;
-      if ((header[31:24] != FUSE_MARKER) || (header[11:1] == '0) || (header[11:1] < MASK_WORDS + 2) ||
-          (address + header[11:1] > FUSE_WORDS)) begin
+      if ((header[31:24] != FUSE_MARKER) || (header[11:1] == '0) || (header[22:12] != header[11:1]) ||
+          (header[11:1] < MASK_WORDS + 2) || (address + header[11:1] > FUSE_WORDS)) begin
         walk_blocked = 1'b1;
         break;
       end
@@ -345,6 +352,11 @@ module tb_fuse_prog;
     reg_read(REG_PROG_ENCODE_CYCLES, value);
     check(value >= tiles * REPAIR_FIELD_BYTES, $sformatf("%s encode cycles %0d", what, value));
   endtask
+
+  // Header of a session as the programmer leaves it, with the length and its copy
+  function automatic logic [31:0] length_header(input int unsigned length, input bit commit);
+    return {FUSE_MARKER, 1'b0, 11'(length), 11'(length), commit};
+  endfunction
 
   function automatic int unsigned session_tiles(input int index);
     return case_words[session_offset[index]];
@@ -430,7 +442,7 @@ module tb_fuse_prog;
     check(status[11:8] == CAUSE_RETRIES, $sformatf("abort cause %0d is exhausted retries", status[11:8]));
     header = u_fuse.peek(start);
     reg_read(REG_PROG_SESSION_WORDS, length);
-    check(header == ({FUSE_MARKER, 24'd0} | (length << 1)), $sformatf("aborted header %h has its length", header));
+    check(header == length_header(length, 1'b0), $sformatf("aborted header %h has its length", header));
     check(length == MASK_WORDS + 2, $sformatf("aborted length %0d covers the failed word", length));
     load_session(0);
     run_session(1'b0, status);
@@ -467,7 +479,7 @@ module tb_fuse_prog;
     load_session(0);
     run_session(1'b0, status);
     check(status[STATUS_ABORTED] && (status[11:8] == CAUSE_FULL), "session past the array end aborts");
-    check(u_fuse.peek(start) == ({FUSE_MARKER, 24'd0} | ((FUSE_WORDS - start) << 1)),
+    check(u_fuse.peek(start) == length_header(FUSE_WORDS - start, 1'b0),
           "aborted session's length reaches the array end");
     reg_read(REG_PROG_NEXT_FREE, value);
     check(value == FUSE_WORDS, "next free word is the array end");
@@ -508,6 +520,82 @@ module tb_fuse_prog;
     check(status[STATUS_REFUSED] && (status[11:8] == CAUSE_BLOCKED) && status[STATUS_BLOCKED],
           "programming after a cut-off session is refused");
     check(u_fuse.peek(start)[11:0] == '0, "refused session writes nothing");
+  endtask
+
+  // Core reset in the pulse of each length bit, with the cut bit left at 0 or blown
+  task automatic case_length_cuts();
+    logic [31:0] status;
+    logic [31:0] prior[$];
+    logic [31:0] session[$];
+    int unsigned start;
+    int unsigned cut_bit;
+    int unsigned cut_value;
+    int unsigned cuts_before;
+    int unsigned delay;
+    int unsigned width;
+    int unsigned offset;
+    $display("case: core reset in each length pulse, %0d cuts", cut_count);
+    load_session(0);
+    prior = expected;
+    width = (cfg.fuse_pulse_width == '0) ? 1 : cfg.fuse_pulse_width;
+    for (int cut = 0; cut < cut_count; cut++) begin
+      offset = cut_offset + cut * CUT_FIELDS;
+      cut_bit = case_words[offset];
+      cut_value = case_words[offset+1];
+
+      // Start from one committed session
+      u_fuse.clear();
+      foreach (prior[word]) u_fuse.poke(word, prior[word]);
+      core_reset();
+      start = walk_next_free;
+      check(start == prior.size(), $sformatf("cut %0d: walk ends after the first session", cut));
+      load_session(session_count - 1);
+      session = expected;
+
+      // Reset inside the pulse of the chosen bit
+      reg_write(REG_PROG_CONTROL, 32'd1);
+      do @(negedge clk); while (!(prog_pulse && (prog_addr == FUSE_BIT_ADDR_W'(start * 32 + cut_bit))));
+      delay = (width > 1) ? $urandom_range(1, width - 1) : 0;
+      repeat (delay) @(negedge clk);
+      check(prog_pulse, $sformatf("cut %0d: pulse still high at the reset", cut));
+      cuts_before = u_fuse.pulses_cut;
+      rst_n = 1'b0;
+      walk_valid = 1'b0;
+      req = '0;
+      repeat (3) @(negedge clk);
+      if (width > 1) begin
+        check(u_fuse.pulses_cut == cuts_before + 1, $sformatf("cut %0d: fuse model saw the pulse cut", cut));
+      end
+      if (cut_value != 0) u_fuse.add_one(start * 32 + cut_bit);
+      check(u_fuse.peek(start) == case_words[offset+2], $sformatf(
+            "cut %0d (bit %0d read as %0d): header %h expected %h", cut, cut_bit, cut_value, u_fuse.peek(start),
+            case_words[offset+2]));
+      for (int word = 1; word < session.size(); word++) begin
+        check(u_fuse.peek(start + word) == session[word], $sformatf("cut %0d: session word %0d written", cut, word));
+      end
+
+      // Walk, then a session that must be refused or go after the skipped one
+      rst_n = 1'b1;
+      walk();
+      check(walk_blocked == case_words[offset+3][0], $sformatf("cut %0d: walk blocked %0d expected %0d", cut,
+                                                                walk_blocked, case_words[offset+3][0]));
+      check(walk_skipped == case_words[offset+4], $sformatf("cut %0d: walk skipped %0d expected %0d", cut,
+                                                             walk_skipped, case_words[offset+4]));
+      check(walk_next_free == case_words[offset+5], $sformatf("cut %0d: walk ends at %0d expected %0d", cut,
+                                                               walk_next_free, case_words[offset+5]));
+      load_session(3);
+      run_session(1'b0, status);
+      if (case_words[offset+3][0]) begin
+        check(status[STATUS_REFUSED] && (status[11:8] == CAUSE_BLOCKED) && status[STATUS_BLOCKED],
+              $sformatf("cut %0d: append after a damaged length is refused", cut));
+        check(u_fuse.peek(start + session.size()) == '0, $sformatf("cut %0d: refused session writes nothing", cut));
+      end else begin
+        check(status[STATUS_COMMITTED], $sformatf("cut %0d: append after the skipped session committed", cut));
+        check_session_words(case_words[offset+5], $sformatf("cut %0d appended session", cut));
+      end
+    end
+    u_fuse.clear();
+    core_reset();
   endtask
 
   // Image size of the repair boot target, one session and then two
@@ -582,7 +670,7 @@ module tb_fuse_prog;
       $fatal(1, "no case file");
     end
     $readmemh(path, case_words);
-    if ($isunknown(case_words[0]) || (case_words[0] < 7)) begin
+    if ($isunknown(case_words[0]) || (case_words[0] < MAX_SESSIONS)) begin
       $display("RESULT: FAIL session file has too few sessions");
       $fatal(1, "bad case file");
     end
@@ -592,6 +680,12 @@ module tb_fuse_prog;
       session_offset[index] = offset;
       offset += 1 + case_words[offset] * (1 + REPAIR_FIELD_WORDS);
       offset += 1 + case_words[offset];
+    end
+    cut_count = case_words[offset];
+    cut_offset = offset + 1;
+    if ($isunknown(cut_count) || (cut_count == 0) || $isunknown(case_words[cut_offset+cut_count*CUT_FIELDS-1])) begin
+      $display("RESULT: FAIL session file has no complete list of length cuts");
+      $fatal(1, "bad case file");
     end
 
     latency = 1 + seed % 4;
@@ -616,6 +710,7 @@ module tb_fuse_prog;
     case_high_bit();
     case_full();
     case_reset_mid_session();
+    case_length_cuts();
 
     check(u_fuse.errors == 0, $sformatf("fuse model saw %0d bad pulses or reads", u_fuse.errors));
     $display("%0d read requests answered, %0d good pulses, %0d pulses on weak or stuck bits", reads_seen,
