@@ -218,7 +218,7 @@ module fz_fuse_prog
   assign prog_regs_rsp.error = answered_q && answer_error_q;
   assign prog_regs_rsp.rdata = answer_data_q;
 
-  // Header length fields, the length and its copy
+  // Place a length in both header fields
   function automatic logic [31:0] length_field(input logic [WORD_ADDR_W-1:0] words);
     fz_fuse_header_t field;
     field = '0;
