@@ -81,17 +81,13 @@ def boot_walk(image, tiles):
             result["truncated"] = True
             break
         length = fields["length"]
-        if address + length > fuse_words:
+        if address + length > fuse_words or length < mask_words(tiles) + 2:
             result["truncated"] = True
             break
         if not fields["commit"]:
             result["skipped"] += 1
             address += length
             continue
-        # A committed session too short for its mask and CRC is not specified; stop there
-        if length < mask_words(tiles) + 2:
-            result["truncated"] = True
-            break
         body = image[address + 1:address + length - 1]
         result["read_words"] += length
         if crc(body) != image[address + length - 1]:

@@ -55,11 +55,11 @@ def test_session_boot_roundtrip():
     assert merged == {tile: field for tile, field in fields.items() if field}
 
 
-def test_short_aborted_session_is_skipped():
-    # An aborted session keeps the words it used, however few, and the walk skips it
+def test_short_session_ends_walk():
+    # A length shorter than the mask plus two words ends the walk, committed or not
     good = fuse.session_words({2: fuse.make_record([7], [3])}, 16)
     image = [fuse.header(1, False)] + good
     image += [0] * (256 - len(image))
     merged, flags, walk = fuse.boot(image, 16)
-    assert walk["skipped"] == 1 and not walk["truncated"]
-    assert merged == {2: fuse.make_record([7], [3])}
+    assert walk["skipped"] == 0 and walk["truncated"]
+    assert merged == {}
