@@ -14,7 +14,7 @@ read -r -a wrapper <<< "${FORMAL_WRAPPER:-}"
 mkdir -p "$build_dir"
 
 # Check the tools first, so a missing one fails rather than skips
-for tool in sby yosys yosys-smtbmc yosys-abc timeout /usr/bin/time; do
+for tool in sby yosys yosys-smtbmc yosys-abc yices-smt2 bitwuzla timeout /usr/bin/time; do
   if ! command -v "$tool" > /dev/null; then
     echo "FAIL    (all)  $tool not found"
     echo "0 passed, 1 failed"
@@ -27,12 +27,48 @@ if ! [[ $jobs =~ ^[1-9][0-9]*$ && $time_limit =~ ^[1-9][0-9]*$ ]]; then
   exit 1
 fi
 
+# Longest proofs first, by the processor times in doc/formal.rst, so that the
+# last proofs to start are short ones. A proof not listed here runs after these.
+longest_first=(
+  fz_mesh2x2_traffic
+  fz_mesh2x2_delivery
+  fz_router_order_resp
+  fz_router_order_unicast
+  fz_lz_roundtrip_decode
+  fz_router_order_escape
+  fz_router
+  fz_router_order_mcast
+  fz_router_order
+  fz_governor_pausing
+  fz_governor_charged
+  fz_governor_totals_bmc
+  fz_ra_cam
+  fz_ra_cover
+  fz_router_credits
+  fz_lz_roundtrip_encode
+  fz_governor_both
+  fz_governor_live
+  fz_governor_structure
+  fz_governor_budget
+)
+
 # Collect the proofs, and fail on a name in FORMAL_ONLY that has no .sby file
 shopt -s nullglob
 proofs=()
 unknown=()
+ordered=()
+for name in "${longest_first[@]}"; do
+  if [ -f "$formal_dir/$name.sby" ]; then
+    ordered+=("$name")
+  fi
+done
 for sby_file in "$formal_dir"/*.sby; do
   name=$(basename "$sby_file" .sby)
+  if [[ ! " ${longest_first[*]} " =~ " $name " ]]; then
+    ordered+=("$name")
+  fi
+done
+for name in "${ordered[@]}"; do
   if [ -n "${FORMAL_ONLY:-}" ] && [[ ! " $FORMAL_ONLY " =~ " $name " ]]; then
     continue
   fi
@@ -73,6 +109,7 @@ own_limit_of() {
 # Run one proof and write its result line
 run_proof() {
   local name=$1 work="$build_dir/$1" start code seconds verdict note scope limit outer own memory
+  local usage processor
   scope=$(scope_of "$formal_dir/$name.sby")
   limit=$time_limit
   outer=$time_limit
@@ -83,18 +120,24 @@ run_proof() {
     outer=$((own + 60))
   fi
   start=$(date +%s)
-  rm -f "$build_dir/$name.memory"
+  rm -f "$build_dir/$name.usage"
   (cd "$formal_dir" \
-    && "${wrapper[@]}" /usr/bin/time -q -f '%M' -o "$build_dir/$name.memory" \
+    && "${wrapper[@]}" /usr/bin/time -q -f '%U %S %M' -o "$build_dir/$name.usage" \
       timeout "$outer" sby -f -d "$work" "$name.sby") > "$build_dir/$name.out" 2>&1
   code=$?
   seconds=$(( $(date +%s) - start ))
-  memory=$(tail -n 1 "$build_dir/$name.memory" 2>/dev/null)
-  if [[ $memory =~ ^[0-9]+$ ]]; then
-    memory="$((memory / 1024)) MB"
+
+  # Processor time is user plus system time of sby and every process it waited for
+  usage=$(tail -n 1 "$build_dir/$name.usage" 2>/dev/null)
+  if [[ $usage =~ ^([0-9.]+)\ ([0-9.]+)\ ([0-9]+)$ ]]; then
+    processor=$(awk -v user="${BASH_REMATCH[1]}" -v kernel="${BASH_REMATCH[2]}" \
+      'BEGIN { printf "%d", user + kernel + 0.5 }')
+    memory="$((BASH_REMATCH[3] / 1024)) MB"
   else
+    processor="?"
     memory="? MB"
   fi
+  echo "$processor" > "$build_dir/$name.cpu"
 
   # Read the verdict SymbiYosys writes, and treat anything else as a failure
   verdict=UNKNOWN
@@ -113,15 +156,15 @@ run_proof() {
     PASS | FAIL) ;;
     *) verdict=UNKNOWN ;;
   esac
-  printf '%-7s %-28s %-34s %5d s %7s  %s\n' "$verdict" "$name" "$scope" "$seconds" \
-    "$memory" "$note" > "$build_dir/$name.result"
+  printf '%-7s %-28s %-34s %5d s wall %5s s cpu %7s  %s\n' "$verdict" "$name" "$scope" \
+    "$seconds" "$processor" "$memory" "$note" > "$build_dir/$name.result"
   cat "$build_dir/$name.result"
 }
 
 echo "running ${#proofs[@]} proofs, $jobs at a time, ${time_limit} s each unless a proof sets more"
 start_all=$(date +%s)
 for name in "${proofs[@]}"; do
-  rm -f "$build_dir/$name.result"
+  rm -f "$build_dir/$name.result" "$build_dir/$name.cpu"
 done
 
 # Run the proofs side by side and print each line as its proof ends
@@ -139,6 +182,7 @@ wait
 # Count the verdicts again from the result files
 passed=0
 failed=0
+processor_all=0
 echo "summary:"
 for name in "${unknown[@]}"; do
   echo "UNKNOWN $name  no such proof"
@@ -151,6 +195,10 @@ for name in "${proofs[@]}"; do
     line="UNKNOWN $name  no result written"
   fi
   echo "$line"
+  processor=$(cat "$build_dir/$name.cpu" 2>/dev/null)
+  if [[ $processor =~ ^[0-9]+$ ]]; then
+    processor_all=$((processor_all + processor))
+  fi
   if [[ $line == PASS* ]]; then
     passed=$((passed + 1))
   else
@@ -158,6 +206,6 @@ for name in "${proofs[@]}"; do
   fi
 done
 
-echo "wall time $(( $(date +%s) - start_all )) s"
+echo "wall time $(( $(date +%s) - start_all )) s, processor time ${processor_all} s"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
