@@ -23,10 +23,19 @@ You run every proof with ``make formal``, which calls ``dv/formal/run.sh``.
 Each ``.sby`` file under ``dv/formal`` is one proof. It runs in
 ``build/formal/<proof>``, ``FORMAL_JOBS`` at a time, and its log goes to
 ``build/formal/<proof>.out``. Every proof uses one engine, so it takes one
-core. The script prints a line for each proof as it ends, with its verdict,
-its kind and depth, its run time and the peak memory of its largest process,
-then the same lines again as a summary, the wall time and a last line of the
-form ``N passed, N failed``. It exits non-zero unless every proof passed.
+core. The proofs start longest first, in the order of the processor times
+under Results, so that a machine with two cores ends on short proofs. A proof
+that is not in that list starts after the listed ones.
+
+The script prints a line for each proof as it ends, with its verdict, its
+kind and depth, its wall time, its processor time and the peak memory of its
+largest process. The processor time is the user and system time of SymbiYosys
+and of every process it waited for, which includes the solver. A proof that
+is stopped by the script's own time limit shows only the processes that had
+ended by then. The same lines
+follow again as a summary, then the wall time of the run with the processor
+time of all proofs, and a last line of the form ``N passed, N failed``. It
+exits non-zero unless every proof passed.
 
 Only a ``PASS`` that SymbiYosys writes counts as a pass. A proof that fails,
 is undecided when its time limit expires, cannot start or writes no status is
@@ -353,7 +362,8 @@ the first cycle after reset is on an output link 3 cycles later, so the check
 follows up to three flits of a packet through the router on each input, and
 an empty router after a short packet. On a loaded machine step 7 was still
 undecided after 5 minutes of solving with yices, and at the 10-minute limit
-with ``abc bmc3``.
+with ``abc bmc3``. The check runs on ``abc bmc3``, which took about half the
+processor time of ``smtbmc yices`` at this depth.
 
 Four reduced proofs take the same harness deeper. Each fixes the watched port
 to Local, holds the North, East and West inputs idle and sends on one VC only,
@@ -413,8 +423,7 @@ Every router proof replaces the clock gates of the input ports by a
 pass-through, so every input port is clocked every cycle. The gates are
 covered by the router and mesh simulations only.
 
-The wall times below were measured by ``dv/formal/run.sh`` (``make formal``),
-two proofs at a time, on a machine shared with other jobs.
+The router proofs run on these engines. Their times are listed under Results.
 
 .. list-table::
    :header-rows: 1
@@ -423,42 +432,34 @@ two proofs at a time, on a machine shared with other jobs.
      - Kind
      - Depth
      - Engine
-     - Time
    * - ``fz_router_credits``
      - k-induction
      - 4
      - ``smtbmc yices``
-     - 20 s
    * - ``fz_router``
      - bounded
      - 8
-     - ``smtbmc yices``
-     - 266 s
+     - ``abc bmc3``
    * - ``fz_router_order``
      - bounded
      - 7
-     - ``smtbmc yices``
-     - 187 s
+     - ``abc bmc3``
    * - ``fz_router_order_unicast``
      - bounded
      - 12
-     - ``abc bmc3``
-     - 379 s
+     - ``abc scorr; dc2; bmc3``
    * - ``fz_router_order_escape``
      - bounded
      - 12
-     - ``abc bmc3``
-     - 376 s
+     - ``abc scorr; dc2; bmc3``
    * - ``fz_router_order_mcast``
      - bounded
      - 11
-     - ``abc bmc3``
-     - 124 s
+     - ``abc scorr; dc2; bmc3``
    * - ``fz_router_order_resp``
      - bounded
      - 14
-     - ``abc bmc3``
-     - 178 s
+     - ``abc scorr; dc2; bmc3``
 
 The credit and framing properties are also the router link properties
 (``fz_router_link_props``), which are bound into every router and run in
@@ -544,9 +545,7 @@ Both proofs run on one clock, with the clock gates replaced by a pass-through
 as in the router proofs, so each step is one cycle. Each sets a time limit of
 its own of 15 minutes to allow for a loaded machine, where the traffic proof
 took over 9 minutes and the netlist export of the delivery proof alone took 3.
-The last run of ``dv/formal/run.sh`` (``make formal``), two proofs at a time,
-took 326 s for ``fz_mesh2x2_traffic`` (``smtbmc yices``) and 319 s for
-``fz_mesh2x2_delivery`` (``abc bmc3``).
+The traffic proof runs on ``smtbmc yices``.
 
 LZ round trip
 -------------
@@ -746,111 +745,286 @@ checks one packet per episode.
 Results
 -------
 
-The last full run of ``dv/formal/run.sh`` (what ``make formal`` calls), with
-``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=600`` on a shared 8-core machine with
-other jobs running, took 1,854 s of wall time and ended with 11 passed and 3
-failed. The three failures were the governor sum parts, undecided at their
-600 s limit at the builds' widths. The largest peak memory of a single process was 894 MB
-(``fz_mesh2x2_delivery``), and no other proof went past 300 MB. The times below
-are those the script printed for each proof, from its start to its end. The
-router and mesh rows come from runs with ``FORMAL_ONLY`` set to the router
-and mesh proofs, two at a time, under a load average of about 40. In this run ``fz_router`` passed
-in 332 s, ``fz_router_credits`` in 50 s and ``fz_mesh2x2_delivery`` in 410 s.
-Every time-out counts as a failure.
-
-The governor rows come from a later run of the seven governor proofs alone, at
-the proof widths and two at a time under a load average of about 45. It took
-335 s of wall time and ended with 7 passed, and no governor proof went past
-50 MB.
+The times below were measured by ``dv/formal/run.sh`` with ``FORMAL_JOBS=2``,
+the script that ``make formal`` runs, on an 8-core machine shared with other
+jobs at a load average of 16 to 21. Under that load a proof's wall time was
+about one and a half times its processor time, so the processor time is the
+figure to compare between runs. The run took 996 s of wall time and 1,285 s
+of processor time in all, and ended with 20 passed and 0 failed. The largest
+peak memory of a single process was 1,705 MB (``fz_mesh2x2_delivery``).
 
 .. list-table::
    :header-rows: 1
 
    * - Proof
      - Kind
+     - Depth
+     - Engine
+     - Processor time
+     - Wall time
+   * - ``fz_mesh2x2_traffic``
+     - bounded
+     - 7
+     - ``smtbmc yices``
+     - 192 s
+     - 316 s
+   * - ``fz_mesh2x2_delivery``
+     - bounded
+     - 17
+     - ``abc bmc3``
+     - 192 s
+     - 299 s
+   * - ``fz_router_order_resp``
+     - bounded
+     - 14
+     - ``abc scorr; dc2; bmc3``
+     - 135 s
+     - 211 s
+   * - ``fz_router_order_unicast``
+     - bounded
+     - 12
+     - ``abc scorr; dc2; bmc3``
+     - 101 s
+     - 150 s
+   * - ``fz_lz_roundtrip_decode``
+     - bounded
+     - 21
+     - ``smtbmc bitwuzla``
+     - 101 s
+     - 158 s
+   * - ``fz_router_order_escape``
+     - bounded
+     - 12
+     - ``abc scorr; dc2; bmc3``
+     - 92 s
+     - 146 s
+   * - ``fz_router``
+     - bounded
+     - 8
+     - ``abc bmc3``
+     - 78 s
+     - 117 s
+   * - ``fz_router_order_mcast``
+     - bounded
+     - 11
+     - ``abc scorr; dc2; bmc3``
+     - 76 s
+     - 110 s
+   * - ``fz_router_order``
+     - bounded
+     - 7
+     - ``abc bmc3``
+     - 68 s
+     - 102 s
+   * - ``fz_governor_pausing``
+     - k-induction
+     - 1
+     - ``smtbmc bitwuzla``
+     - 46 s
+     - 71 s
+   * - ``fz_governor_charged``
+     - k-induction
+     - 1
+     - ``smtbmc bitwuzla``
+     - 43 s
+     - 67 s
+   * - ``fz_governor_totals_bmc``
+     - bounded
+     - 17
+     - ``smtbmc yices``
+     - 42 s
+     - 63 s
+   * - ``fz_ra_cam``
+     - k-induction
+     - 2
+     - ``smtbmc bitwuzla``
+     - 31 s
+     - 47 s
+   * - ``fz_ra_cover``
+     - bounded
+     - 7
+     - ``smtbmc bitwuzla``
+     - 25 s
+     - 40 s
+   * - ``fz_router_credits``
+     - k-induction
+     - 4
+     - ``smtbmc yices``
+     - 23 s
+     - 28 s
+   * - ``fz_lz_roundtrip_encode``
+     - bounded
+     - 22
+     - ``smtbmc bitwuzla``
+     - 18 s
+     - 25 s
+   * - ``fz_governor_both``
+     - k-induction
+     - 1
+     - ``smtbmc bitwuzla``
+     - 14 s
+     - 20 s
+   * - ``fz_governor_live``
+     - k-induction
+     - 1
+     - ``smtbmc bitwuzla``
+     - 3 s
+     - 6 s
+   * - ``fz_governor_structure``
+     - k-induction
+     - 1
+     - ``smtbmc yices``
+     - 3 s
+     - 5 s
+   * - ``fz_governor_budget``
+     - k-induction
+     - 1
+     - ``smtbmc bitwuzla``
+     - 2 s
+     - 4 s
+
+Choice of engines
+~~~~~~~~~~~~~~~~~
+
+Each proof was run on its former engine and on one or more engines that keep
+its kind, on the same machine two runs at a time, at a load average of 20 to
+40. Each run was ``sby -f`` on a copy of the proof's ``.sby`` file with only
+the ``[engines]`` line changed, under ``/usr/bin/time``. A run of another
+engine was given a limit on the processor time of each of its processes
+(``prlimit --cpu``), or in a few early runs a wall-time limit, as given below.
+An engine that reached its limit had used at least two thirds of the kept
+engine's processor time, so it could not be faster by the margin below. The
+two LZ decoder runs are the exception, and both had covered two thirds of the
+steps or fewer when they were stopped. An engine replaced the former one only where
+it took at least a third less processor time and at least 10 s less, because
+smaller differences are within the scatter of a shared machine and of the few
+seconds of model preparation. The times are user and system time, model
+preparation included. Where a proof has no row for the engine it kept, that
+engine's time is the one in the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
      - Engine
      - Result
-     - Time
-   * - ``fz_governor_structure``
-     - k-induction, length 1
-     - yices
-     - PASS
-     - 12 s
-   * - ``fz_governor_charged``
-     - k-induction, length 1
-     - bitwuzla
-     - PASS
-     - 184 s
-   * - ``fz_governor_pausing``
-     - k-induction, length 1
-     - bitwuzla
-     - PASS
-     - 206 s
-   * - ``fz_governor_both``
-     - k-induction, length 1
-     - bitwuzla
-     - PASS
-     - 45 s
-   * - ``fz_governor_live``
-     - k-induction, length 1
-     - bitwuzla
-     - PASS
-     - 12 s
-   * - ``fz_governor_budget``
-     - k-induction, length 1
-     - bitwuzla
-     - PASS
-     - 10 s
-   * - ``fz_governor_totals_bmc``
-     - bounded, 17 steps
-     - yices
-     - PASS
-     - 128 s
-   * - ``fz_router_credits``
-     - k-induction, length 4
-     - yices
-     - PASS
-     - 39 s
-   * - ``fz_router``
-     - bounded, 8 steps
-     - yices
-     - PASS
-     - 469 s
-   * - ``fz_router_order``
-     - bounded, 7 steps
-     - yices
-     - PASS
-     - 149 s
    * - ``fz_mesh2x2_traffic``
-     - bounded, 7 steps
-     - yices
-     - PASS
-     - 348 s
+     - ``smtbmc yices`` (kept)
+     - PASS in 195 s
+   * - ``fz_mesh2x2_traffic``
+     - ``smtbmc bitwuzla``
+     - PASS in 194 s
+   * - ``fz_mesh2x2_traffic``
+     - ``btor btormc``
+     - stopped at its 150 s limit in bound 5 of 0 to 6
    * - ``fz_mesh2x2_delivery``
-     - bounded, 17 steps, quiet traffic
+     - ``abc bmc3`` (kept)
+     - PASS in 193 s
+   * - ``fz_mesh2x2_delivery``
+     - ``btor btormc``
+     - stopped at its 150 s limit in bound 12 of 0 to 16
+   * - ``fz_router_order_resp``
+     - ``abc scorr; dc2; bmc3`` (kept)
+     - PASS in 117 s
+   * - ``fz_router_order_unicast``
+     - ``abc scorr; dc2; bmc3`` (kept)
+     - PASS in 94 s
+   * - ``fz_router_order_unicast``
      - ``abc bmc3``
-     - PASS
-     - 339 s
-   * - ``fz_lz_roundtrip_encode``
-     - bounded, 22 steps
-     - bitwuzla
-     - PASS
-     - 51 s
+     - PASS in 71 s
+   * - ``fz_router_order_escape``
+     - ``abc scorr; dc2; bmc3`` (kept)
+     - PASS in 93 s
+   * - ``fz_router_order_escape``
+     - ``abc bmc3``
+     - PASS in 80 s
+   * - ``fz_router_order_mcast``
+     - ``abc scorr; dc2; bmc3`` (kept)
+     - PASS in 85 s
    * - ``fz_lz_roundtrip_decode``
-     - bounded, 21 steps
-     - bitwuzla
-     - PASS
-     - 329 s
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 90 s
+   * - ``fz_lz_roundtrip_decode``
+     - ``smtbmc boolector``
+     - stopped by a wall-time limit of 300 s in step 13 of 0 to 20, processor time not recorded
+   * - ``fz_lz_roundtrip_decode``
+     - ``btor btormc``
+     - stopped at its 60 s limit in bound 11 of 0 to 20
+   * - ``fz_router``
+     - ``smtbmc yices`` (former)
+     - PASS in 161 s
+   * - ``fz_router``
+     - ``abc bmc3`` (chosen)
+     - PASS in 73 s
+   * - ``fz_router``
+     - ``abc scorr; dc2; bmc3``
+     - stopped at its 55 s limit, 105 s in all
+   * - ``fz_router``
+     - ``btor btormc``
+     - stopped by a wall-time limit of 400 s in bound 4 of 0 to 7, after 173 s
+   * - ``fz_router_order``
+     - ``smtbmc yices`` (former)
+     - PASS in 122 s
+   * - ``fz_router_order``
+     - ``abc bmc3`` (chosen)
+     - PASS in 68 s
+   * - ``fz_router_order``
+     - ``btor btormc``
+     - stopped by a wall-time limit of 140 s in bound 6 (the last), after 66 s
+   * - ``fz_governor_pausing``
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 52 s
+   * - ``fz_governor_pausing``
+     - ``smtbmc yices``
+     - stopped at its 41 s limit
+   * - ``fz_governor_charged``
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 43 s
+   * - ``fz_governor_charged``
+     - ``smtbmc yices``
+     - stopped at its 34 s limit
+   * - ``fz_governor_totals_bmc``
+     - ``smtbmc boolector``
+     - stopped at its 50 s limit in step 16 (the last)
    * - ``fz_ra_cam``
-     - k-induction, length 2
-     - bitwuzla
-     - PASS
-     - 107 s
+     - ``smtbmc yices``
+     - stopped at its 60 s limit
    * - ``fz_ra_cover``
-     - bounded, 7 steps
-     - bitwuzla
-     - PASS
-     - 85 s
+     - ``smtbmc yices``
+     - stopped at its 45 s limit in step 6 (the last)
+   * - ``fz_lz_roundtrip_encode``
+     - ``smtbmc yices``
+     - stopped at its 20 s limit in step 16 of 0 to 21
+   * - ``fz_governor_both``
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 10 s
+   * - ``fz_governor_both``
+     - ``smtbmc yices``
+     - PASS in 8 s
+   * - ``fz_router_credits``
+     - ``smtbmc bitwuzla``
+     - stopped at its 15 s limit, 38 s in all
+   * - ``fz_governor_live``
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 3 s
+   * - ``fz_governor_live``
+     - ``smtbmc yices``
+     - PASS in 3 s
+   * - ``fz_governor_budget``
+     - ``smtbmc bitwuzla`` (kept)
+     - PASS in 3 s
+   * - ``fz_governor_budget``
+     - ``smtbmc yices``
+     - PASS in 2 s
+
+These were not run: ``abc pdr`` on any unbounded proof, ``abc bmc3`` on the
+LZ decoder, the mesh traffic, the redundancy cover and the reduced response and
+multicast order proofs, boolector outside the two rows above, ``btor btormc``
+on the remaining bounded proofs, and the ``--nopresat`` and ``--nounroll``
+forms of ``smtbmc``. ``fz_governor_structure`` was run on its own engine only.
+
+Other runs
+~~~~~~~~~~
 
 Other runs made while the proofs were set up and later brought up to date with
 the RTL, on the same machine:
@@ -1050,9 +1224,8 @@ Known gaps
   ``a_total_sum``) in simulation.
 * The bounded governor check covers 17 steps from reset. At the proof widths
   yices and bitwuzla each reached 18 steps in about 6 minutes beside another
-  proof, and the 19th was undecided at 10 minutes. The depth stays at 17,
-  which took 128 s under a load average of about 45, to keep a margin to the
-  600 s limit.
+  proof, and the 19th was undecided at 10 minutes. The depth stays at 17
+  to keep a margin to the 600 s limit on a loaded machine.
 * The governor proofs cut the completion timeout, the aging counts, the tile
   table and the weight results free, and run at four streams and four tiles.
 * The router's flit order is a bounded check, of 8 steps in ``fz_router``
