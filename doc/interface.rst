@@ -591,6 +591,14 @@ tail. A unicast destination beyond the mesh edge, which ingress never passes,
 is routed to the nearest edge router. A hop takes three cycles, and a hub that
 holds its multicast input stalls every branch of the tree behind it.
 
+Every cluster tile is one module for every position. Its router and hub read
+the router position from two input ports (``mesh_tile_router_x`` and
+``mesh_tile_router_y``), which ``fz_mesh`` ties to constants. The hub forms
+the tile coordinates of its nodes from them (the router position times the
+span of 2 in the large build and 1 in the small one, plus the node's column or
+row), and the router forms from them the tiles it serves and which of its
+neighbours exist. A position outside the build's mesh is not defined.
+
 Router pipeline
 ~~~~~~~~~~~~~~~
 

@@ -33,8 +33,9 @@ The node is built from these modules:
    * - ``fz_node_resp``
      - response packetizer
 
-The cluster tile ties each node's ``tile_x`` and ``tile_y`` inputs to its
-tile coordinates, which fill the source address of every response. The
+The cluster tile drives each node's ``tile_x`` and ``tile_y`` inputs with its
+tile coordinates, formed from the tile's router position ports, and they fill
+the source address of every response. The
 coordinates are inserted into the header as it leaves the node, never
 registered. Synthesis builds the nodes of a cluster tile as one module, so a
 registered copy of the coordinates was kept as flops with logic in every node,
