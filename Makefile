@@ -97,13 +97,18 @@ elab:
 $(ELAB_CHECKS): elab_%:
 	$(call run_check,elab.txt,$@,$(subst {files},$(LIST_$*),$(subst {top},$(TOP_$*),$(ELAB_CMD))))
 
-# Unit and top-level tests through the test runner. The diagnosis subset needs its case
-# first, and a failure to write it shows as that test failing.
+# Unit and top-level tests through the test runner. The four-state tests run in the
+# simulator and every other test under Verilator, where the parts that make coverage
+# measures are built with coverage. A failure to make a test's input, such as the
+# case of the diagnosis subset, shows as that test failing.
+COVERAGE_PARTS ?= units mesh top_small
+TEST_BUILD_JOBS ?= 4
+
 test:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/test.txt
-	-@if python3 dv/run_tests.py --list $(TEST_FLAGS) | grep '^diag_subset:' > /dev/null; then \
-	  $(MAKE) --no-print-directory diag-subset; fi
-	@python3 dv/run_tests.py -j $(JOBS) $(TEST_FLAGS) | tee $(CHECK_DIR)/test.log; \
+	@python3 dv/run_tests.py --sim auto --coverage --coverage-parts "$(COVERAGE_PARTS)" \
+	  --coverage-list dv/coverage/cover.f -j $(JOBS) --build-jobs $(TEST_BUILD_JOBS) \
+	  $(TEST_FLAGS) < /dev/null | tee $(CHECK_DIR)/test.log; \
 	status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/test.log | tail -n 1); \
 	if [ -z "$$summary" ]; then echo "FAIL test runner gave no totals" > $(CHECK_DIR)/test.txt; exit 1; fi; \
@@ -122,16 +127,10 @@ mutants:
 	echo "$$summary" > $(CHECK_DIR)/mutants.txt; \
 	exit $$status
 
-# Line, branch and cover point coverage under Verilator
-COVERAGE_PARTS ?= units mesh top_small top_large
-COVERAGE_JOBS ?= 2
-COVERAGE_BUILD_JOBS ?= 4
-COVERAGE_BUILD_WRAPPER ?=
-
+# Line, branch and cover point coverage of the runs of make test
 coverage:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/coverage.txt
-	@python3 dv/coverage/run.py --parts "$(COVERAGE_PARTS)" -j $(COVERAGE_JOBS) \
-	  --build-jobs $(COVERAGE_BUILD_JOBS) --build-wrapper "$(COVERAGE_BUILD_WRAPPER)" \
+	@python3 dv/coverage/run.py --parts "$(COVERAGE_PARTS)" \
 	  < /dev/null | tee $(CHECK_DIR)/coverage.log; \
 	status=$$?; \
 	summary=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $(CHECK_DIR)/coverage.log | tail -n 1); \
@@ -191,50 +190,52 @@ formal:
 	echo "$$summary" > $(CHECK_DIR)/formal.txt; \
 	exit $$status
 
-# CI schedule. The parts run side by side in four lanes, with the jobs of each
-# split by the machine's cores and memory. Each share names the jobs that a lane
-# takes on 8 cores and on 24 GB, and the smaller of the two scaled shares is
-# used. The proofs, mutants and tests keep the normal priority, because each of
-# them has a time limit. The coverage and lint lanes run at a lower priority, as
-# their limits are long or absent.
+# CI schedule. The parts run side by side in four lanes, and each lane takes a
+# share of the cores that make is given (nproc follows taskset) and of the memory.
+# A share names the jobs of a lane on 8 cores and on 24 GB, and the smaller of
+# the two scaled figures is used, at least one. The lint lane runs at a lower
+# priority, as it has no time limit.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
 share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
 	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
-CI_COVERAGE_JOBS ?= $(call share,3,5)
-CI_COVERAGE_BUILD_JOBS ?= $(call share,4,8)
-CI_TEST_JOBS ?= $(call share,5,4)
-CI_FORMAL_JOBS ?= $(call share,2,2)
-CI_MUTANT_JOBS ?= $(call share,2,2)
-CI_LINT_JOBS ?= $(call share,2,2)
+CI_TEST_JOBS ?= $(call share,4,12)
+CI_TEST_BUILD_JOBS ?= $(call share,3,12)
+CI_FORMAL_JOBS ?= $(call share,2,4)
+CI_MUTANT_JOBS ?= $(call share,1,2)
+CI_LINT_JOBS ?= $(call share,1,6)
 CI_PARTS := lint test elab mutants formal coverage
-CI_LANES := ci-coverage ci-formal ci-test ci-lint
+CI_LANES := ci-test ci-formal ci-mutants ci-lint
 
 .PHONY: $(CI_LANES) ci-lanes
 
-# Print each line of a lane with the lane's name, and the lane's wall time at its end
+# Print each line of a lane behind the lane's name, and the lane's wall and processor
+# time at its end. The processor time is that of every process the lane waited for.
 define lane
 	@start=$$(date +%s); echo "ci: $(1) started"; \
 	{ $(2); } 2>&1 | sed -u 's/^/$(1) | /'; \
-	echo "ci: $(1) ended after $$(( $$(date +%s) - start )) s"
+	times > $(CHECK_DIR)/lane_$(1).times; \
+	processor=$$(awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
+	  printf "%.0f", user[1] * 60 + user[2] + system[1] * 60 + system[2] }' \
+	  $(CHECK_DIR)/lane_$(1).times); \
+	wall=$$(( $$(date +%s) - start )); \
+	echo "$(1) $$wall $$processor" > $(CHECK_DIR)/lane_$(1).time; \
+	echo "ci: $(1) ended after $$wall s, processor $$processor s"
 endef
 
-# CI leaves out the large build's top-level part, whose model alone takes about
-# half an hour to build and run. Its modules are those of the small build at
-# the large parameters, which the unit and mesh parts run.
-CI_COVERAGE_PARTS ?= units mesh top_small
-
-ci-coverage:
-	$(call lane,coverage,nice -n 5 $(MAKE) --no-print-directory coverage \
-	  COVERAGE_PARTS="$(CI_COVERAGE_PARTS)" \
-	  COVERAGE_JOBS=$(CI_COVERAGE_JOBS) COVERAGE_BUILD_JOBS=$(CI_COVERAGE_BUILD_JOBS))
+# The test lane starts the longest items first: the large top-level model and the
+# diagnosis subset's case, then the small top-level and node coverage models.
+# Coverage only merges the data of the test runs, so it follows them.
+ci-test:
+	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) \
+	  TEST_BUILD_JOBS=$(CI_TEST_BUILD_JOBS); \
+	  $(MAKE) --no-print-directory coverage)
 
 ci-formal:
 	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
 
-ci-test:
-	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS); \
-	  $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
+ci-mutants:
+	$(call lane,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
 
 ci-lint:
 	$(call lane,lint,nice -n 5 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
@@ -245,13 +246,24 @@ ci-lanes: $(CI_LANES)
 
 # Every CI part, each check counted once
 ci:
-	@mkdir -p $(CHECK_DIR) && rm -f $(addprefix $(CHECK_DIR)/,$(addsuffix .txt,$(CI_PARTS)))
-	@echo "ci: $(CORES) cores, $(MEMORY_GB) GB; jobs: coverage $(CI_COVERAGE_JOBS)" \
-	  "(builds of $(CI_COVERAGE_BUILD_JOBS)), test $(CI_TEST_JOBS), proofs $(CI_FORMAL_JOBS)," \
-	  "lint $(CI_LINT_JOBS), mutants $(CI_MUTANT_JOBS)"
-	-@if python3 dv/run_tests.py --list | grep '^diag_subset:' > /dev/null; then \
-	  $(MAKE) --no-print-directory diag-subset; fi
+	@mkdir -p $(CHECK_DIR) && rm -f $(addprefix $(CHECK_DIR)/,$(addsuffix .txt,$(CI_PARTS))) \
+	  $(CHECK_DIR)/lane_*.time
+	@echo "ci: $(CORES) cores, $(MEMORY_GB) GB; jobs: test $(CI_TEST_JOBS)" \
+	  "(builds of $(CI_TEST_BUILD_JOBS)), proofs $(CI_FORMAL_JOBS), mutants $(CI_MUTANT_JOBS)," \
+	  "lint $(CI_LINT_JOBS)"
 	-@$(MAKE) --no-print-directory -j 4 ci-lanes
+	@echo "ci: lane      wall s  processor s"; \
+	total=0; \
+	for lane in test formal mutants lint; do \
+	  if [ -f $(CHECK_DIR)/lane_$$lane.time ]; then \
+	    read name wall processor < $(CHECK_DIR)/lane_$$lane.time; \
+	    printf 'ci: %-8s %7d %12d\n' $$lane $$wall $$processor; \
+	    total=$$((total + processor)); \
+	  else \
+	    echo "ci: $$lane gave no times"; \
+	  fi; \
+	done; \
+	echo "ci: processor time of every lane: $$total s"
 	@passed=0; failed=0; \
 	for entry in lint:$(words $(LINT_CHECKS)) elab:$(words $(ELAB_CHECKS)); do \
 	  part=$${entry%:*}; expected=$${entry#*:}; \

@@ -11,21 +11,27 @@ A manifest holds "key: value" lines:
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
   random_state:  modules started from random two-state values (optional)
+  simulator:     any, or four-state for a test that needs X and Z (optional)
+  prepare:       make target that writes the test's inputs (optional)
 
 Each seed runs in build/tests/<name>_<seed>/. A run passes only when the
 simulator exits with 0 and its log has a line starting with "RESULT: PASS".
 The simulator command comes from FZ_SIM_CMD (set by the Makefile), or
-Verilator is used with --sim verilator. Tests listed in dv/known_failures.txt
-are reported as known failures and do not fail the run.
+Verilator is used with --sim verilator. With --sim auto, the four-state tests
+run in the FZ_SIM_CMD simulator and every other test under Verilator. Tests
+listed in dv/known_failures.txt are reported as known failures and do not fail
+the run.
 
-With --coverage, each Verilator model is built a second time with line and
-user coverage in a folder of its own, and each run writes coverage.dat in its
-run folder.
+With --coverage, the Verilator models of the parts named by --coverage-parts
+are built with line and user coverage in a folder of their own, and each of
+their runs writes coverage.dat in its run folder. Every run is recorded in
+results.json beside the run folders.
 """
 
 import argparse
 import concurrent.futures
 import heapq
+import json
 import os
 import re
 import shlex
@@ -43,9 +49,15 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 MODEL_DIR = ROOT / "dv" / "model"
 
 REQUIRED_KEYS = {"top", "files", "seeds"}
-OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state"}
+OPTIONAL_KEYS = {"args", "build", "timeout", "verilator", "random_state", "simulator", "prepare"}
 DEFAULT_TIMEOUT = 300
 LOG_TAIL_LINES = 15
+RESULTS = "results.json"
+
+# Coverage parts, and the slower coverage runs' share of the manifest timeouts
+PARTS = ("units", "mesh", "top_small", "top_large")
+COVERAGE_TIMEOUT_FACTOR = 3
+COVERAGE_MAIN = ROOT / "dv" / "coverage" / "fz_coverage_main.cpp"
 
 # Verilator model builds
 VERILATOR_BUILD_JOBS = 4
@@ -127,7 +139,24 @@ def parse_manifest(path):
         raise ManifestError(f"{path.name}: verilator must be yes or no")
     fields["random_state"] = fields.get("random_state", "").split()
     fields["args"] = shlex.split(fields.get("args", ""))
+    fields["simulator"] = fields.get("simulator", "any")
+    if fields["simulator"] not in ("any", "four-state"):
+        raise ManifestError(f"{path.name}: simulator must be any or four-state")
+    fields["prepare"] = fields.get("prepare", "")
     return fields
+
+
+def part_of(name, manifest):
+    """Coverage part of a manifest."""
+    if manifest["top"] == "fz_top_tb":
+        return f"top_{manifest['build']}"
+    if name.startswith("mesh_"):
+        return "mesh"
+    return "units"
+
+
+def processor_seconds(usage):
+    return usage.ru_utime + usage.ru_stime
 
 
 def flatten_file_list(path, seen=None):
@@ -207,10 +236,36 @@ class Run:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.processor = 0.0
+        self.simulator = "default"
+        self.coverage = False
+        self.part = part_of(name, manifest)
 
     @property
     def label(self):
         return f"{self.name}:{self.seed}"
+
+    @property
+    def timeout(self):
+        return self.manifest["timeout"] * (COVERAGE_TIMEOUT_FACTOR if self.coverage else 1)
+
+    def record(self):
+        return {"name": self.name, "seed": self.seed, "part": self.part,
+                "simulator": self.simulator, "coverage": self.coverage,
+                "status": self.status, "detail": self.detail,
+                "directory": str(self.directory), "wall": round(self.seconds, 2),
+                "processor": round(self.processor, 2)}
+
+
+def choose_simulator(run, options):
+    """Set the simulator of one run and whether it is a coverage run."""
+    if options.sim == "auto":
+        four_state = run.manifest["simulator"] == "four-state" or run.manifest["verilator"] == "no"
+        run.simulator = "default" if four_state else "verilator"
+    else:
+        run.simulator = options.sim
+    run.coverage = (options.coverage and run.simulator == "verilator"
+                    and run.part in options.coverage_parts)
 
 
 def write_file_list(run):
@@ -231,8 +286,8 @@ def simulator_command(run, file_list, template, random_template):
     return command
 
 
-def verilator_key(manifest):
-    return (manifest["top"], manifest["files"], manifest["build"])
+def verilator_key(run):
+    return (run.manifest["top"], run.manifest["files"], run.manifest["build"], run.coverage)
 
 
 def verilator_folder(manifest, coverage=False):
@@ -241,7 +296,7 @@ def verilator_folder(manifest, coverage=False):
     return f"verilator_{manifest['top']}_{stem}_{manifest['build']}{suffix}"
 
 
-def verilator_options(options):
+def verilator_options(options, coverage):
     """Options shared by the model and library builds."""
     command = ["--timing", "--assert",
                # Give every file the time unit of the testbenches that declare one
@@ -252,23 +307,24 @@ def verilator_options(options):
                # Compile many small files instead of a few large groups
                "--output-groups", "0", "--output-split", str(VERILATOR_SPLIT),
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
-    if options.coverage:
+    if coverage:
         command += ["--coverage-line", "--coverage-user"]
     return command
 
 
-def coverage_files(options):
+def coverage_files(options, coverage):
     """Bound cover modules of a coverage build. A bind whose target module is not in
     the build is ignored, so every build of a model takes the whole list."""
     lines = []
-    if options.coverage:
+    if coverage:
         for extra in options.coverage_list:
             lines += flatten_file_list(Path(extra).resolve())
     return lines
 
 
 def run_step(command, directory, out, deadline):
-    """Run one build step until the deadline and return its exit code, peak memory and time."""
+    """Run one step until the deadline and return its exit code, peak memory, wall time
+    and processor time."""
     start = time.monotonic()
     process = subprocess.Popen(command, cwd=directory, stdout=out, stderr=subprocess.STDOUT,
                                stdin=subprocess.DEVNULL, start_new_session=True)
@@ -287,7 +343,7 @@ def run_step(command, directory, out, deadline):
     finally:
         timer.cancel()
     return (None if expired.is_set() else os.waitstatus_to_exitcode(status),
-            usage.ru_maxrss / 1e6, time.monotonic() - start)
+            usage.ru_maxrss / 1e6, time.monotonic() - start, processor_seconds(usage))
 
 
 def run_verilator(command, make_file, directory, log, label, options):
@@ -301,21 +357,29 @@ def run_verilator(command, make_file, directory, log, label, options):
     compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
                        "-j", str(options.build_jobs)] + VERILATOR_MAKE_FLAGS
     times = []
+    processor = []
     peak = 0.0
+    record = {"name": label, "wall": 0.0, "processor": 0.0, "status": "fail"}
+    options.build_records.append(record)
     with open(log, "w") as out:
         for step in (command, compile_command):
             out.write("$ " + shlex.join(wrapper + step) + "\n")
             out.flush()
-            code, memory, seconds = run_step(wrapper + step, directory, out, deadline)
+            code, memory, seconds, used = run_step(wrapper + step, directory, out, deadline)
             peak = max(peak, memory)
             times.append(seconds)
+            processor.append(used)
+            record["wall"] = round(sum(times), 2)
+            record["processor"] = round(sum(processor), 2)
             if code is None:
                 raise RuntimeError(f"Verilator build timed out after {options.build_timeout} s, "
                                    f"see {log.relative_to(ROOT)}")
             if code != 0:
                 raise RuntimeError(f"Verilator build failed, see {log.relative_to(ROOT)}")
-    print(f"BUILD {label} ({sum(times):.0f} s, Verilation {times[0]:.0f} s, C++ {times[1]:.0f} s, "
-          f"peak {peak:.1f} GB)", flush=True)
+    record["status"] = "pass"
+    print(f"BUILD {label} (wall {sum(times):.0f} s, processor {sum(processor):.0f} s; "
+          f"Verilation {times[0]:.0f} s, {processor[0]:.0f} s; C++ {times[1]:.0f} s, "
+          f"{processor[1]:.0f} s; peak {peak:.1f} GB)", flush=True)
 
 
 def library_files(paths):
@@ -328,7 +392,7 @@ def library_files(paths):
     return lines
 
 
-def verilator_library(module, file_list, directory, options):
+def verilator_library(module, file_list, directory, options, coverage):
     """Build one module as a library and return the test build's file list without it."""
     obj = directory / f"lib_{module}"
     model_lines = file_list.read_text().splitlines()
@@ -339,8 +403,8 @@ def verilator_library(module, file_list, directory, options):
     library_list = directory / f"files_{module}.f"
     library_list.write_text("\n".join(
         defines + library_files(VERILATOR_LIBRARIES[module]["needs"]) + owned
-        + coverage_files(options)) + "\n")
-    command = ["verilator", "--cc"] + verilator_options(options)
+        + coverage_files(options, coverage)) + "\n")
+    command = ["verilator", "--cc"] + verilator_options(options, coverage)
     if "start" in VERILATOR_LIBRARIES[module]:
         command[command.index("--x-initial") + 1] = VERILATOR_LIBRARIES[module]["start"]
     command += ["--lib-create", module, "-f", str(library_list), "--top-module", module,
@@ -356,16 +420,23 @@ def verilator_library(module, file_list, directory, options):
     return model_list
 
 
-def verilator_build(manifest, file_list, directory, options):
-    """Build the Verilator model of one test once for all of its seeds."""
+def verilator_build(manifest, file_list, directory, options, coverage):
+    """Build the Verilator model of one test once for all of its seeds and cases."""
     libraries = [] if options.flat else VERILATOR_LIBRARY_USERS.get(manifest["top"], [])
     for module in libraries:
-        file_list = verilator_library(module, file_list, directory, options)
+        file_list = verilator_library(module, file_list, directory, options, coverage)
     if libraries:
         file_list.write_text(str(ROOT / VERILATOR_LIBRARY_WAIVERS) + "\n" + file_list.read_text())
     obj = directory / "obj"
-    command = ["verilator", "--main", "--exe"] + verilator_options(options)
-    command += ["-f", str(file_list)] + coverage_files(options)
+
+    # Give coverage models a main loop of their own, which writes the counts per instance
+    if coverage:
+        command = ["verilator", "--cc", "--exe", str(COVERAGE_MAIN),
+                   "-CFLAGS", f"-DFZ_TOP=V{manifest['top']}"]
+    else:
+        command = ["verilator", "--main", "--exe"]
+    command += verilator_options(options, coverage)
+    command += ["-f", str(file_list)] + coverage_files(options, coverage)
     command += ["--top-module", manifest["top"],
                 "-Mdir", str(obj), "-o", "sim"]
     run_verilator(command, obj / f"V{manifest['top']}.mk", directory,
@@ -385,31 +456,31 @@ def execute(run, options, builds):
         # Put the seed in a case file name, so that the file is found from the run folder
         args = [arg.replace("{seed}", run.seed) for arg in run.manifest["args"]]
         args = absolute_plusargs(args) + [f"+seed={run.seed}"]
-        if options.sim == "verilator":
+        if run.simulator == "verilator":
             binary = builds[run.name].result()
             start = time.monotonic()
             command = [str(binary), f"+verilator+seed+{run.seed}",
                        "+verilator+rand+reset+2"] + args
-            if options.coverage:
+            if run.coverage:
                 command.append("+verilator+coverage+file+coverage.dat")
         else:
             command = simulator_command(run, file_list, options.sim_cmd,
                                         options.random_cmd) + args
         (run.directory / "command.txt").write_text(shlex.join(command) + "\n")
+        limit = run.timeout * options.timeout_factor
         with open(log_path, "w") as out:
-            result = subprocess.run(command, cwd=run.directory, stdout=out,
-                                    stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                    timeout=run.manifest["timeout"] * options.timeout_factor)
+            code, _, _, run.processor = run_step(command, run.directory, out,
+                                                 time.monotonic() + limit)
         text = log_path.read_text(errors="replace")
         has_pass = any(line.startswith("RESULT: PASS") for line in text.splitlines())
-        if result.returncode == 0 and has_pass:
+        if code is None:
+            run.status = "fail"
+            run.detail = f"timed out after {limit} s"
+        elif code == 0 and has_pass:
             run.status = "pass"
         else:
             run.status = "fail"
-            run.detail = f"exit {result.returncode}" + ("" if has_pass else ", no RESULT: PASS")
-    except subprocess.TimeoutExpired:
-        run.status = "fail"
-        run.detail = f"timed out after {run.manifest['timeout'] * options.timeout_factor} s"
+            run.detail = f"exit {code}" + ("" if has_pass else ", no RESULT: PASS")
     except (ManifestError, RuntimeError, OSError, subprocess.SubprocessError) as error:
         run.status = "fail"
         run.detail = str(error)
@@ -430,16 +501,17 @@ def model_tests_present():
     return any(MODEL_DIR.rglob("test_*.py")) or any(MODEL_DIR.rglob("*_test.py"))
 
 
-def run_model_tests():
+def run_model_tests(options):
     """Run the reference model's pytest suite and return (passed, failed, known, detail)."""
     print("model: python3 -m pytest -q dv/model", flush=True)
     command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "dv/model"]
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True,
-                                stdin=subprocess.DEVNULL, timeout=1200)
-    except subprocess.TimeoutExpired:
+    log = BUILD / "model.log"
+    with open(log, "w") as out:
+        code, _, seconds, used = run_step(command, ROOT, out, time.monotonic() + 1200)
+    options.model_record.update(wall=round(seconds, 2), processor=round(used, 2))
+    if code is None:
         return 0, 1, 0, "pytest timed out"
-    output = result.stdout + result.stderr
+    output = log.read_text(errors="replace")
     summary = ""
     for line in reversed(output.splitlines()):
         if re.search(r"\d+ (passed|failed|error)", line):
@@ -451,7 +523,7 @@ def run_model_tests():
     failed = counts.get("failed", 0) + counts.get("error", 0) + counts.get("errors", 0)
     failed += counts.get("xpassed", 0)
     known = counts.get("xfailed", 0)
-    if result.returncode != 0 and failed == 0:
+    if code != 0 and failed == 0:
         failed = 1
     if not summary:
         tail = "\n".join(output.splitlines()[-LOG_TAIL_LINES:])
@@ -462,18 +534,41 @@ def run_model_tests():
     return passed, failed, known, summary.strip("= ")
 
 
-def schedule(runs, options, report):
-    """Run every build and run on options.jobs workers.
+def prepare(target, options):
+    """Make one prepared input and return (passed, detail)."""
+    log = BUILD / f"prepare_{target}.log"
+    command = ["make", "--no-print-directory", target]
+    with open(log, "w") as out:
+        out.write("$ " + shlex.join(command) + "\n")
+        out.flush()
+        code, _, seconds, used = run_step(command, ROOT, out,
+                                          time.monotonic() + options.build_timeout)
+    options.prepare_records.append({"name": target, "wall": round(seconds, 2),
+                                     "processor": round(used, 2),
+                                     "status": "pass" if code == 0 else "fail"})
+    if code == 0:
+        print(f"MADE  {target} (wall {seconds:.0f} s, processor {used:.0f} s)", flush=True)
+        return True, ""
+    state = "timed out" if code is None else f"exit {code}"
+    detail = f"make {target} {state}, see {log.relative_to(ROOT)}"
+    print(f"FAIL  make {target}: {state} (log: {log.relative_to(ROOT)})", flush=True)
+    return False, detail
 
-    A model's runs are queued when its build ends, so no worker waits on a build.
-    Every queued build goes ahead of every run, and builds and runs are each taken
-    in the order of their manifests' timeouts, the longest first. The large
-    top-level model is therefore built first and its long runs start as soon as
-    the last build has started.
+
+def schedule(runs, options, report, extra=None):
+    """Run every prepared input, build and run on options.jobs workers.
+
+    A model's runs are queued when its build ends, so no worker waits on a build,
+    and a build or run that needs a prepared input is queued when that is made.
+    Prepared inputs go first, then every queued build ahead of every run, and
+    builds and runs are each taken in the order of their manifests' timeouts,
+    the longest first. The large top-level model is therefore built first and
+    its long runs start as soon as the last build has started.
     """
     ready = []
-    waiting = {}
     builds = {}
+    users = {}
+    held = {}
     order = 0
 
     def queue(priority, kind, task):
@@ -481,26 +576,51 @@ def schedule(runs, options, report):
         heapq.heappush(ready, (kind, -priority, order, task))
         order += 1
 
-    if options.sim == "verilator":
-        # Share one model among the manifests that build the same testbench
-        for run in runs:
-            key = verilator_key(run.manifest)
-            waiting.setdefault(key, []).append(run)
-        for key, users in waiting.items():
-            first = users[0]
-            directory = BUILD / verilator_folder(first.manifest, options.coverage)
-            directory.mkdir(parents=True, exist_ok=True)
+    def build_task(key):
+        first = users[key][0]
+        directory = BUILD / verilator_folder(first.manifest, first.coverage)
+        directory.mkdir(parents=True, exist_ok=True)
 
-            def build(run=first, directory=directory):
-                model = Run(directory.name, run.manifest, "")
-                model.directory = directory
-                file_list = write_file_list(model)
-                return verilator_build(run.manifest, file_list, directory, options)
+        def build():
+            model = Run(directory.name, first.manifest, "")
+            model.directory = directory
+            file_list = write_file_list(model)
+            return verilator_build(first.manifest, file_list, directory, options, first.coverage)
 
-            queue(max(user.manifest["timeout"] for user in users), 0, ("build", key, build))
-    else:
-        for run in runs:
-            queue(run.manifest["timeout"], 1, ("run", None, run))
+        return (max(user.manifest["timeout"] for user in users[key]), 1, ("build", key, build))
+
+    # Share one model among the manifests that build the same testbench the same way
+    tasks = []
+    for run in runs:
+        if run.simulator == "verilator":
+            key = verilator_key(run)
+            if key not in users:
+                tasks.append(("build", key))
+            users.setdefault(key, []).append(run)
+        else:
+            tasks.append(("run", run))
+    for task in tasks:
+        if task[0] == "build":
+            needs = {run.manifest["prepare"] for run in users[task[1]]} - {""}
+            entry = build_task(task[1])
+        else:
+            needs = {task[1].manifest["prepare"]} - {""}
+            entry = (task[1].manifest["timeout"], 2, ("run", None, task[1]))
+        for target in needs:
+            held.setdefault(target, []).append(entry)
+        if not needs:
+            queue(*entry)
+    for target in held:
+        queue(0, 0, ("prepare", target, target))
+    if extra:
+        queue(0, 1, ("extra", None, extra))
+
+    def fail_held(entry, detail):
+        _, _, (kind, key, work) = entry
+        for run in (users[key] if kind == "build" else [work]):
+            run.status = "fail"
+            run.detail = detail
+            report(run)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         active = {}
@@ -509,16 +629,29 @@ def schedule(runs, options, report):
                 _, _, _, (kind, key, work) = heapq.heappop(ready)
                 if kind == "build":
                     active[pool.submit(work)] = (kind, key)
+                elif kind == "prepare":
+                    active[pool.submit(prepare, work, options)] = (kind, key)
+                elif kind == "extra":
+                    active[pool.submit(work)] = (kind, key)
                 else:
                     active[pool.submit(execute, work, options, builds)] = (kind, key)
             done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, key = active.pop(future)
-                if kind == "build":
+                if kind == "prepare":
+                    passed, detail = future.result()
+                    for entry in held.pop(key):
+                        if passed:
+                            queue(*entry)
+                        else:
+                            fail_held(entry, detail)
+                elif kind == "extra":
+                    future.result()
+                elif kind == "build":
                     # A failed build fails each of its runs with the build's error
-                    for run in waiting[key]:
+                    for run in users[key]:
                         builds[run.name] = future
-                        queue(run.manifest["timeout"], 1, ("run", key, run))
+                        queue(run.manifest["timeout"], 2, ("run", key, run))
                 else:
                     report(future.result())
 
@@ -528,7 +661,9 @@ def main():
     parser.add_argument("patterns", nargs="*", help="run only tests whose name contains one of these")
     parser.add_argument("--exact", action="store_true",
                         help="run only tests whose whole name is one of the patterns")
-    parser.add_argument("--sim", choices=["default", "verilator"], default="default")
+    parser.add_argument("--sim", choices=["default", "verilator", "auto"], default="default",
+                        help="default (the FZ_SIM_CMD simulator), verilator, or auto (the four-state "
+                             "tests in the default simulator, the others under Verilator)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
@@ -542,6 +677,8 @@ def main():
                         help="folder of the run folders (default build/tests)")
     parser.add_argument("--coverage", action="store_true",
                         help="build Verilator models with line and user coverage")
+    parser.add_argument("--coverage-parts", default=" ".join(PARTS),
+                        help="parts whose models get coverage (default every part)")
     parser.add_argument("--coverage-list", action="append", default=[],
                         help="file list added to each coverage build, such as bound cover modules")
     parser.add_argument("--build-wrapper", default="",
@@ -549,8 +686,15 @@ def main():
     parser.add_argument("--timeout-factor", type=int, default=1,
                         help="multiply each manifest's run timeout by this")
     options = parser.parse_args()
-    if options.coverage and options.sim != "verilator":
-        parser.error("--coverage needs --sim verilator")
+    if options.coverage and options.sim == "default":
+        parser.error("--coverage needs --sim verilator or --sim auto")
+    options.coverage_parts = options.coverage_parts.split()
+    unknown = set(options.coverage_parts) - set(PARTS)
+    if unknown:
+        parser.error(f"unknown parts {', '.join(sorted(unknown))}, choose from {', '.join(PARTS)}")
+    options.build_records = []
+    options.prepare_records = []
+    options.model_record = {}
     set_build_folder(Path(options.out).resolve())
 
     manifests = sorted((ROOT / "dv").rglob("*.test"))
@@ -577,7 +721,9 @@ def main():
             skipped.append((name, "manifest says verilator: no"))
             continue
         for seed in manifest["seeds"]:
-            runs.append(Run(name, manifest, seed))
+            run = Run(name, manifest, seed)
+            choose_simulator(run, options)
+            runs.append(run)
 
     if options.list:
         for run in runs:
@@ -591,7 +737,8 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    if options.sim == "default":
+    simulators = {run.simulator for run in runs}
+    if "default" in simulators or options.sim == "default":
         options.sim_cmd = os.environ.get("FZ_SIM_CMD", "").strip()
         options.random_cmd = os.environ.get("FZ_SIM_RANDOM_INIT", "").strip()
         if not options.sim_cmd:
@@ -603,14 +750,18 @@ def main():
             print(f"error: the simulator {simulator} is not on PATH")
             print("0 passed, 1 failed")
             return 1
-    elif shutil.which("verilator") is None:
+    if ("verilator" in simulators or options.sim == "verilator") and shutil.which("verilator") is None:
         print("error: verilator is not on PATH")
         print("0 passed, 1 failed")
         return 1
 
-    print(f"{len(runs)} runs from {len(names)} manifests, {options.jobs} jobs, "
-          f"simulator: {'Verilator' if options.sim == 'verilator' else 'default'}", flush=True)
+    four_state = sum(1 for run in runs if run.simulator == "default")
+    coverage = sum(1 for run in runs if run.coverage)
+    print(f"{len(runs)} runs from {len(names)} manifests, {options.jobs} jobs: "
+          f"{len(runs) - four_state} under Verilator ({coverage} with coverage), "
+          f"{four_state} in the default simulator", flush=True)
     BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / RESULTS).unlink(missing_ok=True)
 
     passed = 0
     failed = 0
@@ -629,9 +780,10 @@ def main():
     def report(run):
         nonlocal passed, failed
         reason = known_reason(known, run.name, run.seed)
+        times = f"wall {run.seconds:.1f} s, processor {run.processor:.1f} s"
         if run.status == "pass":
             passed += 1
-            print(f"PASS  {run.label} ({run.seconds:.1f} s)", flush=True)
+            print(f"PASS  {run.label} ({times})", flush=True)
             if reason:
                 unexpected_passes.append((run.label, reason))
         elif reason:
@@ -639,14 +791,22 @@ def main():
             print(f"KNOWN {run.label}: {run.detail} (listed: {reason})", flush=True)
         else:
             failed += 1
-            print(f"FAIL  {run.label}: {run.detail} ({run.seconds:.1f} s)", flush=True)
+            print(f"FAIL  {run.label}: {run.detail} ({times})", flush=True)
             for line in log_tail(run):
                 print(f"      {line}")
 
-    schedule(runs, options, report)
-
+    # Run the model suite as one more job
+    model = {}
     if not options.patterns and not options.no_model and model_tests_present():
-        model_passed, model_failed, model_known, detail = run_model_tests()
+        def model_suite():
+            model["result"] = run_model_tests(options)
+        schedule(runs, options, report, model_suite)
+    else:
+        schedule(runs, options, report)
+
+    if model:
+        model_passed, model_failed, model_known, detail = model["result"]
+        options.model_record.update(passed=model_passed, failed=model_failed, known=model_known)
         passed += model_passed
         failed += model_failed
         state = "FAIL " if model_failed else "PASS "
@@ -664,10 +824,52 @@ def main():
         print(f"{len(skipped)} manifests skipped: " + ", ".join(name for name, _ in skipped))
     print(f"{len(known_failed)} known failures"
           + (": " + ", ".join(label for label, _ in known_failed) if known_failed else ""))
+    summarize_time(runs, options)
+    write_results(runs, options, known, passed, failed)
     print(f"{passed} passed, {failed} failed")
     if failed or passed + len(known_failed) == 0:
         return 1
     return 0
+
+
+def summarize_time(runs, options):
+    """Print the processor and wall time of the builds, runs and other jobs."""
+    rows = [("prepared inputs", options.prepare_records), ("builds", options.build_records)]
+    for simulator, label in (("verilator", "Verilator runs"), ("default", "default simulator runs")):
+        rows.append((label, [run.record() for run in runs if run.simulator == simulator]))
+    if options.model_record:
+        rows.append(("model suite", [options.model_record]))
+    total = 0.0
+    for label, records in rows:
+        if records:
+            used = sum(record["processor"] for record in records)
+            wall = sum(record["wall"] for record in records)
+            total += used
+            print(f"time: {label}: {len(records)} jobs, processor {used:.0f} s, wall {wall:.0f} s")
+    for part in PARTS:
+        records = [run for run in runs if run.part == part]
+        if records:
+            print(f"time: part {part}: runs processor {sum(r.processor for r in records):.0f} s")
+    print(f"time: processor {total:.0f} s in all")
+
+
+def write_results(runs, options, known, passed, failed):
+    """Record every run for the coverage step."""
+    results = {
+        "sim": options.sim,
+        "patterns": options.patterns,
+        "exact": options.exact,
+        "coverage": options.coverage,
+        "coverage_parts": options.coverage_parts,
+        "runs": [dict(run.record(), known=bool(known_reason(known, run.name, run.seed)))
+                 for run in runs],
+        "builds": options.build_records,
+        "prepared": options.prepare_records,
+        "model": options.model_record,
+        "passed": passed,
+        "failed": failed,
+    }
+    (BUILD / RESULTS).write_text(json.dumps(results, indent=1) + "\n")
 
 
 if __name__ == "__main__":

@@ -8,3 +8,4 @@ dv/coverage/fz_node_shifter_cover.sv
 dv/coverage/fz_node_compare_cover.sv
 dv/coverage/fz_node_capture_cover.sv
 dv/coverage/fz_node_repair_cover.sv
+dv/coverage/fz_coverage_cycles.sv

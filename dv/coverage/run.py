@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Measure line, branch and cover point coverage under Verilator."""
+"""Measure line, branch and cover point coverage from the runs of make test."""
 
 import argparse
+import json
 import re
 import shlex
 import shutil
@@ -15,21 +16,18 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 OUT = ROOT / "build" / "coverage"
+RESULTS = ROOT / "build" / "tests" / run_tests.RESULTS
 RTL = ROOT / "rtl"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
 COVER_LIST = ROOT / "dv" / "coverage" / "cover.f"
-PARTS = ("units", "mesh", "top_small", "top_large")
+PARTS = run_tests.PARTS
 DEFAULT_PARTS = "units mesh top_small"
 TARGET = 90.0
-TOOLS = ("verilator", "verilator_coverage", "lcov")
-MANIFESTS = {}
+TOOLS = ("verilator_coverage", "lcov")
+CYCLES_LABEL = "coverage_cycles"
+COUNT_BOUND = 4
 
-# Coverage runs are slower than plain ones
-TIMEOUT_FACTOR = 3
-
-RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN)\s+(\S+):(\d+)")
-TOTALS = re.compile(r"^(\d+) passed, (\d+) failed$")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\)")
 LCOV_LINES = re.compile(r"^\s*lines\.+:\s*([\d.]+)% \((\d+) of (\d+) lines?\)")
 
@@ -55,107 +53,161 @@ class Checks:
         return 0 if failed == 0 and passed > 0 else 1
 
 
-def part_of(name, manifest):
-    if manifest["top"] == "fz_top_tb":
-        return f"top_{manifest['build']}"
-    if name.startswith("mesh_"):
-        return "mesh"
-    return "units"
-
-
-def manifests_path(name):
-    return MANIFESTS[name]
-
-
 def select_manifests():
-    """Return {part: [test names]} for every manifest that runs under Verilator."""
-    parts = {part: [] for part in PARTS}
+    """Return {part: {test name: manifest}} for every manifest."""
+    parts = {part: {} for part in PARTS}
     for path in sorted((ROOT / "dv").rglob("*.test")):
-        MANIFESTS[path.stem] = path
         manifest = run_tests.parse_manifest(path)
-        if manifest["verilator"] == "no":
-            print(f"SKIP  {path.stem}: manifest says verilator: no", flush=True)
-            continue
-        parts[part_of(path.stem, manifest)].append(path.stem)
+        parts[run_tests.part_of(path.stem, manifest)][path.stem] = manifest
     return parts
 
 
-def run_parts(parts, manifests, options, checks):
-    """Run the manifests of every chosen part in one runner and return the passing runs.
+def read_results(path, checks):
+    """Load the runs that make test recorded, or fail when it has not run whole."""
+    if not path.is_file():
+        checks.record(False, "test_results", f"no {path.relative_to(ROOT)}; run make test first")
+        return None
+    results = json.loads(path.read_text())
+    if results.get("patterns"):
+        checks.record(False, "test_results",
+                      "make test ran only the tests named " + " ".join(results["patterns"]))
+        return None
+    return results
 
-    One runner takes every part, so that its workers go from the longest builds
-    and runs of one part to those of another without waiting for a part to end.
-    """
-    folder = OUT / "runs"
-    owner = {name: part for part in parts for name in manifests[part]}
-    names = list(owner)
-    command = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "--sim", "verilator",
-               "--coverage", "--exact", "--no-model", "-j", str(options.jobs),
-               "--timeout-factor", str(TIMEOUT_FACTOR), "--out", str(folder),
-               "--coverage-list", str(COVER_LIST)]
-    if options.build_jobs:
-        command += ["--build-jobs", str(options.build_jobs)]
-    if options.build_wrapper:
-        command += ["--build-wrapper", options.build_wrapper]
-    command += names
+
+def check_runs(parts, manifests, results, checks):
+    """Judge each part by its runs in make test and return the coverage data to merge."""
+    recorded = {(run["name"], run["seed"]): run for run in results["runs"]}
+    covered = set(results.get("coverage_parts", [])) if results.get("coverage") else set()
+    files = []
     for part in parts:
-        print(f"part {part}: {len(manifests[part])} manifests", flush=True)
-    start = time.monotonic()
-    passing = []
-    outcome = {part: {"pass": 0, "known": 0, "fail": 0, "other": []} for part in parts}
-    totals = None
-    with subprocess.Popen(command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                          stdin=subprocess.DEVNULL, text=True) as process:
-        for line in process.stdout:
-            line = line.rstrip("\n")
-            print(f"  {line}", flush=True)
-            match = RUN_LINE.match(line)
-            if match and match.group(2) in owner:
-                counts = outcome[owner[match.group(2)]]
-                counts[match.group(1).lower()] += 1
-                if match.group(1) == "PASS":
-                    passing.append(folder / f"{match.group(2)}_{match.group(3)}")
-                continue
-
-            # A manifest that cannot be read fails without a seed
-            match = re.match(r"^FAIL\s+(\S+): ", line)
-            if match and match.group(1) in owner:
-                outcome[owner[match.group(1)]]["other"].append(match.group(1))
-            match = TOTALS.match(line)
-            if match:
-                totals = line
-    seconds = time.monotonic() - start
-    options.times.append(("runs", seconds))
-
-    # Judge each part by its own runs, and every part by the runner's totals
-    for part in parts:
-        counts = outcome[part]
-        expected = sum(len(run_tests.parse_manifest(manifests_path(name)).get("seeds"))
-                       for name in manifests[part])
-        seen = counts["pass"] + counts["known"] + counts["fail"]
+        counts = {"pass": 0, "known": 0, "fail": 0, "missing": 0, "four-state": 0, "no data": 0}
+        for name, manifest in manifests[part].items():
+            for seed in manifest["seeds"]:
+                run = recorded.get((name, seed))
+                if run is None:
+                    counts["missing"] += 1
+                    print(f"      {name}:{seed} has no result", flush=True)
+                    continue
+                if run["status"] != "pass":
+                    counts["known" if run["known"] else "fail"] += 1
+                    continue
+                counts["pass"] += 1
+                if run["simulator"] != "verilator":
+                    counts["four-state"] += 1
+                    continue
+                data = Path(run["directory"]) / "coverage.dat"
+                if run["coverage"] and data.is_file():
+                    files.append((f"{name}:{seed}", data))
+                else:
+                    counts["no data"] += 1
+                    print(f"      {name}:{seed} passed without coverage data", flush=True)
+        expected = sum(len(manifest["seeds"]) for manifest in manifests[part].values())
         detail = (f"{counts['pass']} passed, {counts['fail']} failed, {counts['known']} known "
                   f"failures of {expected} runs")
-        ok = totals is not None and counts["fail"] == 0 and not counts["other"] and seen == expected
-        if totals is None:
-            detail += ", the runner gave no totals"
-        elif seen != expected:
-            detail += f", {expected - seen} runs gave no result"
-        if counts["other"]:
-            detail += ", manifests failed: " + ", ".join(counts["other"])
+        if counts["four-state"]:
+            detail += f", {counts['four-state']} in the four-state simulator without coverage"
+        if part not in covered:
+            detail += ", make test built no coverage models for this part"
+        if counts["missing"]:
+            detail += f", {counts['missing']} runs missing"
+        if counts["no data"]:
+            detail += f", {counts['no data']} passing runs wrote no coverage data"
+        ok = (part in covered and counts["fail"] == 0 and counts["missing"] == 0
+              and counts["no data"] == 0 and expected > 0)
         checks.record(ok, f"runs_{part}", detail)
-    print(f"runner: {totals or 'no totals'}, exit {process.returncode}, {seconds:.0f} s", flush=True)
-    return passing
-
-
-def coverage_files(runs, checks):
-    files = []
-    for run in runs:
-        data = run / "coverage.dat"
-        if data.is_file():
-            files.append(data)
-        else:
-            checks.record(False, f"data_{run.name}", "passing run wrote no coverage.dat")
     return files
+
+
+def split_key(key):
+    fields = {}
+    for item in key.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+def join_key(fields):
+    return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
+
+
+def read_points(data):
+    """Yield (fields, count) for every point of one coverage file."""
+    for line in data.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '(.*)' (\d+)$", line)
+        if match:
+            yield split_key(match.group(1)), int(match.group(2))
+
+
+def merged_key(fields):
+    """Key of a point in the merged data: RTL points under their module's name, so that
+    every instance of a module in every testbench adds to one point, and user points
+    as they are. Other points are dropped."""
+    kind = fields.get("t", "")
+    if kind == "user":
+        return join_key(fields)
+    if kind not in ("line", "branch") or not fields.get("f", "").startswith(str(RTL) + "/"):
+        return None
+    collapsed = dict(fields)
+    prefix, _, module = collapsed.get("page", "").partition("/")
+    module = module.split("__", 1)[0]
+    collapsed["page"] = f"{prefix}/{module}"
+    collapsed["h"] = module
+    return join_key(collapsed)
+
+
+def measured(fields):
+    """Whether a point counts against the run's cycles: RTL lines and branches, and
+    the cover points of this folder."""
+    path = fields.get("f", "")
+    if fields.get("t") == "user":
+        return path.startswith(str(COVER_LIST.parent) + "/") and fields.get("o") != CYCLES_LABEL
+    return fields.get("t") in ("line", "branch") and path.startswith(str(RTL) + "/")
+
+
+def check_counts(parts_of_files, checks):
+    """Hold every point of each run against the run's clock cycles, and merge the runs.
+
+    The cycles of a run are the rising edges of its testbench's core clock, counted
+    by the bound fz_coverage_cycles (the larger count where a testbench has two).
+    Each instance's count of a point must stay within COUNT_BOUND times the cycles.
+    """
+    merged = {}
+    worst = {}
+    for part, files in parts_of_files.items():
+        failures = []
+        highest = (0.0, "")
+        for label, data in files:
+            points = list(read_points(data))
+            cycles = max((count for fields, count in points
+                          if fields.get("t") == "user" and fields.get("o") == CYCLES_LABEL),
+                         default=0)
+            if cycles == 0:
+                failures.append(f"{label} counted no clock cycles")
+            for fields, count in points:
+                key = merged_key(fields)
+                if key:
+                    merged[key] = merged.get(key, 0) + count
+                if not measured(fields) or cycles == 0:
+                    continue
+                ratio = count / cycles
+                if ratio > highest[0]:
+                    where = Path(fields.get("f", "?")).name
+                    highest = (ratio, f"{label} {where}:{fields.get('l')} {fields.get('t')} "
+                                      f"{count} in {cycles} cycles")
+                if count > COUNT_BOUND * cycles:
+                    failures.append(f"{label} {Path(fields.get('f', '?')).name}:{fields.get('l')} "
+                                    f"{fields.get('h', '')} counted {count} in {cycles} cycles")
+        detail = f"{len(files)} runs, highest {highest[0]:.2f} counts a cycle"
+        if highest[1]:
+            detail += f" ({highest[1]})"
+        detail += f", bound {COUNT_BOUND}"
+        if failures:
+            detail += f"; {len(failures)} over it: " + "; ".join(failures[:5])
+        checks.record(not failures and bool(files), f"counts_{part}", detail)
+        worst[part] = highest
+    return merged
 
 
 def tool(command, log):
@@ -227,19 +279,6 @@ def read_exclusions():
                              f"{entry['file']}, not one")
         excluded[(str(source), lines[0] + 1)] = entry["reason"]
     return excluded
-
-
-def split_key(key):
-    fields = {}
-    for item in key.split("\x01"):
-        if "\x02" in item:
-            name, value = item.split("\x02", 1)
-            fields[name] = value
-    return fields
-
-
-def join_key(fields):
-    return "".join(f"\x01{name}\x02{value}" for name, value in fields.items())
 
 
 def split_points(merged, rtl_data, user_data, excluded):
@@ -319,7 +358,7 @@ def check_cover_points(user_data, checks, report):
         checks.record(not missing, f"cover_{group}", detail)
 
 
-def measure(files, checks, options):
+def measure(points, checks, options):
     log = OUT / "tools.log"
     log.unlink(missing_ok=True)
     merged = OUT / "merged.dat"
@@ -329,8 +368,9 @@ def measure(files, checks, options):
     info = OUT / "rtl.info"
     report = []
 
-    # Merge every run
-    tool(["verilator_coverage", "--write", str(merged)] + [str(f) for f in files], log)
+    # Write the merged runs
+    merged.write_text("# SystemC::Coverage-3\n"
+                      + "".join(f"C '{key}' {count}\n" for key, count in sorted(points.items())))
 
     # Keep the RTL points and merge instances
     try:
@@ -431,20 +471,12 @@ def measure(files, checks, options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--parts", default=DEFAULT_PARTS,
-                        help=f"parts to run, of {', '.join(PARTS)} (default {DEFAULT_PARTS})")
-    parser.add_argument("-j", "--jobs", type=int, default=2)
-    parser.add_argument("--build-jobs", type=int, default=0,
-                        help="Verilation threads and C++ jobs of each model build (the runner's default unless given)")
-    parser.add_argument("--build-wrapper", default="",
-                        help="command that the mesh and top-level model builds run under")
-    parser.add_argument("--only", nargs="+", default=[],
-                        help="run only these manifests of the chosen parts, for a quick check")
-    parser.add_argument("--measure-only", action="store_true",
-                        help="measure the runs already in the output folder")
+                        help=f"parts to measure, of {', '.join(PARTS)} (default {DEFAULT_PARTS})")
+    parser.add_argument("--results", default=str(RESULTS),
+                        help="results of make test (default build/tests/results.json)")
     parser.add_argument("--out", default=str(OUT), help="output folder (default build/coverage)")
     options = parser.parse_args()
     set_output_folder(Path(options.out).resolve())
-    options.times = []
     start = time.monotonic()
     checks = Checks()
 
@@ -461,45 +493,26 @@ def main():
         return checks.close()
 
     OUT.mkdir(parents=True, exist_ok=True)
+    results = read_results(Path(options.results).resolve(), checks)
+    if results is None:
+        return checks.close()
     manifests = select_manifests()
-    if options.only:
-        unknown = sorted(set(options.only) - {name for part in parts for name in manifests[part]})
-        if unknown:
-            print(f"error: not a manifest of the chosen parts: {', '.join(unknown)}")
-            print("0 passed, 1 failed")
-            return 1
-        manifests = {part: [name for name in names if name in options.only]
-                     for part, names in manifests.items()}
-    runs = []
-    chosen = []
+    files = {}
     for part in parts:
-        if not manifests[part]:
-            checks.record(False, f"runs_{part}", "no manifests")
-        else:
-            chosen.append(part)
-    if options.measure_only:
-        names = {name for part in chosen for name in manifests[part]}
-        for path in sorted((OUT / "runs").glob("*/coverage.dat")):
-            log = path.parent / "sim.log"
-            name = path.parent.name.rsplit("_", 1)[0]
-            if name in names and log.is_file() and "RESULT: PASS" in log.read_text(errors="replace"):
-                runs.append(path.parent)
-    elif chosen:
-        runs = run_parts(chosen, manifests, options, checks)
+        print(f"part {part}: {len(manifests[part])} manifests", flush=True)
+        files[part] = check_runs([part], manifests, results, checks)
 
-    files = coverage_files(runs, checks)
-    if not files:
+    # Check the counts of each run and merge them
+    points = check_counts(files, checks)
+    if not points:
         checks.record(False, "coverage_data", "no run wrote coverage")
     else:
-        measure_start = time.monotonic()
         try:
-            measure(files, checks, options)
+            measure(points, checks, options)
         except RuntimeError as error:
             checks.record(False, "measure", str(error))
-        options.times.append(("merge and report", time.monotonic() - measure_start))
 
-    options.times.append(("total", time.monotonic() - start))
-    print("wall time: " + ", ".join(f"{name} {seconds:.0f} s" for name, seconds in options.times))
+    print(f"time: coverage step wall {time.monotonic() - start:.0f} s")
     return checks.close()
 
 
