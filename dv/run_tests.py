@@ -356,6 +356,11 @@ def run_verilator(command, make_file, directory, log, label, options):
     deadline = time.monotonic() + options.build_timeout
     compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
                        "-j", str(options.build_jobs)] + VERILATOR_MAKE_FLAGS
+
+    # Compile through ccache where it is installed. Every model compiles the same
+    # Verilator runtime, and the top-level testbenches the same node library.
+    if shutil.which("ccache"):
+        compile_command.append("OBJCACHE=ccache")
     times = []
     processor = []
     peak = 0.0
@@ -560,10 +565,10 @@ def schedule(runs, options, report, extra=None):
 
     A model's runs are queued when its build ends, so no worker waits on a build,
     and a build or run that needs a prepared input is queued when that is made.
-    Prepared inputs go first, then every queued build ahead of every run, and
-    builds and runs are each taken in the order of their manifests' timeouts,
-    the longest first. The large top-level model is therefore built first and
-    its long runs start as soon as the last build has started.
+    Prepared inputs go first. Builds and runs are then taken in the order of their
+    manifests' timeouts, the longest first, and a build goes ahead of a run of the
+    same timeout. The large top-level model is therefore built first, and its long
+    runs start as soon as it is built.
     """
     ready = []
     builds = {}
@@ -573,7 +578,7 @@ def schedule(runs, options, report, extra=None):
 
     def queue(priority, kind, task):
         nonlocal order
-        heapq.heappush(ready, (kind, -priority, order, task))
+        heapq.heappush(ready, (-priority, kind, order, task))
         order += 1
 
     def build_task(key):
@@ -611,7 +616,7 @@ def schedule(runs, options, report, extra=None):
         if not needs:
             queue(*entry)
     for target in held:
-        queue(0, 0, ("prepare", target, target))
+        queue(sys.maxsize, 0, ("prepare", target, target))
     if extra:
         queue(0, 1, ("extra", None, extra))
 
@@ -696,6 +701,7 @@ def main():
     options.prepare_records = []
     options.model_record = {}
     set_build_folder(Path(options.out).resolve())
+    os.environ.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
 
     manifests = sorted((ROOT / "dv").rglob("*.test"))
     runs = []

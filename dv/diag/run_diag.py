@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import hashlib
+import importlib.util
 import os
 import pathlib
 import re
@@ -16,14 +17,21 @@ import time
 import numpy as np
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-sys.path.insert(0, str(ROOT / "dv"))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 import diag_cases as dc  # noqa: E402
 import fail_map  # noqa: E402
 import gen_faults  # noqa: E402
 from gate_model import GateCore  # noqa: E402
-from run_tests import ManifestError, flatten_file_list  # noqa: E402
+
+# Load the test runner from its file rather than with dv on the path, where the folder
+# dv/coverage would stand in for the coverage package that libraries such as numba
+# look for
+_spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
+run_tests = importlib.util.module_from_spec(_spec)
+_spec.loader.exec_module(run_tests)
+ManifestError = run_tests.ManifestError
+flatten_file_list = run_tests.flatten_file_list
 
 BUILD = ROOT / "build" / "diag"
 NETLIST = BUILD / "fz_tile_core_gates.v"
