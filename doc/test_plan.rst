@@ -498,28 +498,80 @@ expected values come from the reference model, as in the RTL run. The bound
 checkers of the RTL modules are left out, because the flat netlist has none
 of those modules.
 
-Simulation under Verilator
---------------------------
+Simulators
+----------
 
-Coverage is measured with Verilator, so every testbench also builds and runs
-there. ``make test`` keeps the default simulator, and in CI every manifest
-runs under Verilator once, in the coverage builds of ``make coverage``. You
-run the whole suite under Verilator without coverage with::
+``make test`` runs every manifest on every seed once. A test runs under
+Verilator unless it needs four states, and then it runs in the simulator of
+``tools/flow.mk``. The unit, mesh and small top-level tests run on models built
+with coverage, and each passing run's coverage data is what ``make coverage``
+measures (see ``doc/coverage.rst``). The large build's top-level tests run on a
+model without coverage. The runner prints a ``BUILD`` line for every model and
+a ``PASS`` or ``FAIL`` line for every run, each with its wall time and its
+processor time (user and system time of the process and of its children), and
+closes with the processor time of the builds, the runs of each simulator and
+the model suite. ``results.json`` in the run folder records every run for
+``make coverage``.
 
-   python3 dv/run_tests.py --sim verilator -j 2
+A manifest with ``simulator: four-state`` runs in the four-state simulator.
+These tests check what only four states can show, and each manifest gives
+its reason beside the key. ``simulator: default`` sends a test there too,
+where that costs less, and ``diag_subset`` is the only such test. It is the
+one run of a model of its own (the small build with the gate netlist of the
+tile core), which took 13 minutes of processor time to build with coverage
+under Verilator.
 
-and one test with ``python3 dv/run_tests.py --sim verilator NAME``. With
-``--exact`` the names must match whole test names, not parts of them. ``--out``
-sets the folder of the runs, and ``--build-jobs`` and ``--build-timeout`` set
-the jobs and the time allowed for each model build (4 jobs and 3,600 s unless
-given). A manifest that says ``verilator: no`` is skipped and reported.
-``--coverage`` builds separate models with coverage for ``make coverage``,
-which ``doc/coverage.rst`` describes.
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
 
-The runner starts the builds and runs with the longest manifest timeouts
-first, under either simulator, and queues a model's runs as soon as its build
-ends. A long top-level run therefore does not start last and hold up the end
-of the suite.
+   * - Tests
+     - Reason
+   * - ``top_reset_small``, ``top_reset_values_small``,
+       ``top_reset_values_large``, ``top_stream_reset_state_small``
+     - The run starts every flop at X. The testbench checks with ``!==`` that
+       the ports and tile outputs are low in reset, and reads reset values
+       and stream windows in the first cycle after a reset, so a flop that the
+       reset leaves unknown fails the run. Under Verilator that flop holds a
+       random value, which the checks catch only when it differs from the
+       expected one.
+   * - ``regs_small``, ``regs_large``
+     - Every register is read back for its reset value from an X start, for
+       the same reason.
+   * - ``top_random_state_small``
+     - The ``random_state`` start of ``fz_top`` reaches every flop, the nodes
+       included. Under Verilator the node library starts from zero.
+
+The other testbenches test for X only on the words that ``$readmemh`` reads
+from their case files, and each case ends with an end step or a length of its
+own, so they read no X or Z from the design on purpose. A ``random_state``
+manifest gets the
+random start of every variable under Verilator, because every run passes
+``+verilator+rand+reset+2`` with its own seed to a model built with
+``--x-initial unique``. This covers the modules that the manifests name
+(``fz_ram_sp``, ``fz_lz_decoder``, ``fz_hub``, ``fz_node`` in its unit
+testbench, ``fz_async_fifo``, ``fz_sync``, ``fz_reset_sync``, ``fz_rr_arb``,
+``fz_router`` and ``fz_tap``), each built flat in its testbench.
+
+The diagnosis subset's manifest names the make target that writes its case
+and netlist (``prepare: diag-subset``). The runner makes it as one of its
+jobs, before the test's build or run, so the other builds and runs go on
+meanwhile. A failure to make it fails the test.
+
+You run one test with ``python3 dv/run_tests.py NAME`` in the four-state
+simulator, or with ``--sim verilator`` under Verilator, and the whole suite as
+``make test`` runs it with ``--sim auto``. With ``--exact`` the names must
+match whole test names, not parts of them. ``--out`` sets the folder of the
+runs, and ``--build-jobs`` and ``--build-timeout`` set the jobs and the time
+allowed for each model build (4 jobs and 3,600 s unless given). Under
+``--sim verilator`` a manifest that says ``verilator: no`` is skipped and
+reported. ``--coverage`` builds the models of the parts in
+``--coverage-parts`` with coverage.
+
+The runner starts the prepared inputs first, then the builds and runs with the
+longest manifest timeouts first, under either simulator, and queues a model's
+runs as soon as its build ends. A long top-level run therefore does not start
+last and hold up the end of the suite.
 
 The runner builds one model for each testbench, file list and build, and every
 manifest that shares them runs on that model. It prints a ``BUILD`` line with
@@ -552,10 +604,17 @@ these options:
      - Many small C++ files instead of a few large groups. With the default
        grouping and ``-Os``, one group of nine files of the small top-level
        model compiled alone for over 13 minutes.
-   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1`` on the make command
+   * - ``OPT_FAST=-O1``, ``OPT_GLOBAL=-O1`` on the make command of the
+       top-level models, ``-O0`` on that of the unit models
      - A lower C++ optimization than the default ``-Os``, for a shorter
-       compile. Its share of the gain was not measured alone. No run of the
-       small build's top-level model takes a minute.
+       compile. The unit runs take seconds, so their models are not
+       optimized. The governor's coverage model compiled in 40% less
+       processor time at ``-O0`` than at ``-O1``, and its run took 3.5 s
+       instead of 0.9 s.
+   * - ``OBJCACHE=ccache`` on the make command, where ``ccache`` is installed
+     - Every model compiles the same Verilator runtime, and the top-level
+       models the same libraries, which ccache then compiles once in a run.
+       The cache is ``build/tests/ccache`` unless ``CCACHE_DIR`` is set.
 
 The top-level testbench (``fz_top_tb``) links the test node (``fz_node``) and
 the tile model's arithmetic core (``fz_tile_core``) as Verilator libraries of

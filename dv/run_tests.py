@@ -11,14 +11,15 @@ A manifest holds "key: value" lines:
   timeout:       seconds per run
   verilator:     yes or no (whether the test also runs under Verilator)
   random_state:  modules started from random two-state values (optional)
-  simulator:     any, or four-state for a test that needs X and Z (optional)
+  simulator:     any, four-state for a test that needs X and Z, or default for a
+                 test that runs faster in the default simulator (optional)
   prepare:       make target that writes the test's inputs (optional)
 
 Each seed runs in build/tests/<name>_<seed>/. A run passes only when the
 simulator exits with 0 and its log has a line starting with "RESULT: PASS".
 The simulator command comes from FZ_SIM_CMD (set by the Makefile), or
-Verilator is used with --sim verilator. With --sim auto, the four-state tests
-run in the FZ_SIM_CMD simulator and every other test under Verilator. Tests
+Verilator is used with --sim verilator. With --sim auto, the tests that name a
+simulator run in the FZ_SIM_CMD simulator and every other test under Verilator. Tests
 listed in dv/known_failures.txt are reported as known failures and do not fail
 the run.
 
@@ -65,6 +66,12 @@ VERILATOR_BUILD_TIMEOUT = 3600
 VERILATOR_SPLIT = 20000
 VERILATOR_SPLIT_CFUNCS = 2000
 VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
+
+# Compile the unit models without optimization. Their runs take seconds, and -O0
+# took 40% less processor time to compile the governor's coverage model than -O1,
+# while its run took 3.5 s instead of 0.9 s. The top-level runs take minutes.
+VERILATOR_UNOPTIMIZED_MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
+VERILATOR_OPTIMIZED_TOPS = {"fz_top_tb"}
 
 # Modules that a testbench links as Verilator libraries of their own. Each library
 # is Verilated and compiled once and serves every instance, which keeps the large
@@ -140,8 +147,8 @@ def parse_manifest(path):
     fields["random_state"] = fields.get("random_state", "").split()
     fields["args"] = shlex.split(fields.get("args", ""))
     fields["simulator"] = fields.get("simulator", "any")
-    if fields["simulator"] not in ("any", "four-state"):
-        raise ManifestError(f"{path.name}: simulator must be any or four-state")
+    if fields["simulator"] not in ("any", "four-state", "default"):
+        raise ManifestError(f"{path.name}: simulator must be any, four-state or default")
     fields["prepare"] = fields.get("prepare", "")
     return fields
 
@@ -260,8 +267,8 @@ class Run:
 def choose_simulator(run, options):
     """Set the simulator of one run and whether it is a coverage run."""
     if options.sim == "auto":
-        four_state = run.manifest["simulator"] == "four-state" or run.manifest["verilator"] == "no"
-        run.simulator = "default" if four_state else "verilator"
+        default = run.manifest["simulator"] != "any" or run.manifest["verilator"] == "no"
+        run.simulator = "default" if default else "verilator"
     else:
         run.simulator = options.sim
     run.coverage = (options.coverage and run.simulator == "verilator"
@@ -346,7 +353,7 @@ def run_step(command, directory, out, deadline):
             usage.ru_maxrss / 1e6, time.monotonic() - start, processor_seconds(usage))
 
 
-def run_verilator(command, make_file, directory, log, label, options):
+def run_verilator(command, make_file, directory, log, label, options, optimize=True):
     """Verilate, then compile the C++ with make, and print the times and peak memory.
 
     The C++ compile runs after Verilator has exited, rather than under its
@@ -355,7 +362,8 @@ def run_verilator(command, make_file, directory, log, label, options):
     wrapper = shlex.split(options.build_wrapper)
     deadline = time.monotonic() + options.build_timeout
     compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
-                       "-j", str(options.build_jobs)] + VERILATOR_MAKE_FLAGS
+                       "-j", str(options.build_jobs)]
+    compile_command += VERILATOR_MAKE_FLAGS if optimize else VERILATOR_UNOPTIMIZED_MAKE_FLAGS
 
     # Compile through ccache where it is installed. Every model compiles the same
     # Verilator runtime, and the top-level testbenches the same node library.
@@ -445,7 +453,8 @@ def verilator_build(manifest, file_list, directory, options, coverage):
     command += ["--top-module", manifest["top"],
                 "-Mdir", str(obj), "-o", "sim"]
     run_verilator(command, obj / f"V{manifest['top']}.mk", directory,
-                  directory / "verilator_build.log", directory.name, options)
+                  directory / "verilator_build.log", directory.name, options,
+                  manifest["top"] in VERILATOR_OPTIMIZED_TOPS)
     return obj / "sim"
 
 
@@ -667,8 +676,8 @@ def main():
     parser.add_argument("--exact", action="store_true",
                         help="run only tests whose whole name is one of the patterns")
     parser.add_argument("--sim", choices=["default", "verilator", "auto"], default="default",
-                        help="default (the FZ_SIM_CMD simulator), verilator, or auto (the four-state "
-                             "tests in the default simulator, the others under Verilator)")
+                        help="default (the FZ_SIM_CMD simulator), verilator, or auto (the tests "
+                             "that name a simulator in the default one, the others under Verilator)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
@@ -761,11 +770,11 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    four_state = sum(1 for run in runs if run.simulator == "default")
+    default = sum(1 for run in runs if run.simulator == "default")
     coverage = sum(1 for run in runs if run.coverage)
     print(f"{len(runs)} runs from {len(names)} manifests, {options.jobs} jobs: "
-          f"{len(runs) - four_state} under Verilator ({coverage} with coverage), "
-          f"{four_state} in the default simulator", flush=True)
+          f"{len(runs) - default} under Verilator ({coverage} with coverage), "
+          f"{default} in the default simulator", flush=True)
     BUILD.mkdir(parents=True, exist_ok=True)
     (BUILD / RESULTS).unlink(missing_ok=True)
 

@@ -4,6 +4,7 @@
 import argparse
 import json
 import re
+import resource
 import shlex
 import shutil
 import subprocess
@@ -81,7 +82,7 @@ def check_runs(parts, manifests, results, checks):
     covered = set(results.get("coverage_parts", [])) if results.get("coverage") else set()
     files = []
     for part in parts:
-        counts = {"pass": 0, "known": 0, "fail": 0, "missing": 0, "four-state": 0, "no data": 0}
+        counts = {"pass": 0, "known": 0, "fail": 0, "missing": 0, "default": 0, "no data": 0}
         for name, manifest in manifests[part].items():
             for seed in manifest["seeds"]:
                 run = recorded.get((name, seed))
@@ -94,7 +95,7 @@ def check_runs(parts, manifests, results, checks):
                     continue
                 counts["pass"] += 1
                 if run["simulator"] != "verilator":
-                    counts["four-state"] += 1
+                    counts["default"] += 1
                     continue
                 data = Path(run["directory"]) / "coverage.dat"
                 if run["coverage"] and data.is_file():
@@ -105,8 +106,8 @@ def check_runs(parts, manifests, results, checks):
         expected = sum(len(manifest["seeds"]) for manifest in manifests[part].values())
         detail = (f"{counts['pass']} passed, {counts['fail']} failed, {counts['known']} known "
                   f"failures of {expected} runs")
-        if counts["four-state"]:
-            detail += f", {counts['four-state']} in the four-state simulator without coverage"
+        if counts["default"]:
+            detail += f", {counts['default']} in the default simulator without coverage"
         if part not in covered:
             detail += ", make test built no coverage models for this part"
         if counts["missing"]:
@@ -512,7 +513,9 @@ def main():
         except RuntimeError as error:
             checks.record(False, "measure", str(error))
 
-    print(f"time: coverage step wall {time.monotonic() - start:.0f} s")
+    used = sum(resource.getrusage(who).ru_utime + resource.getrusage(who).ru_stime
+               for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN))
+    print(f"time: coverage step wall {time.monotonic() - start:.0f} s, processor {used:.0f} s")
     return checks.close()
 
 
