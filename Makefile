@@ -199,7 +199,7 @@ CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
 share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
 	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
-CI_TEST_JOBS ?= $(call share,4,12)
+CI_TEST_JOBS ?= $(call share,5,12)
 CI_TEST_BUILD_JOBS ?= $(call share,3,12)
 CI_FORMAL_JOBS ?= $(call share,2,4)
 CI_MUTANT_JOBS ?= $(call share,1,2)
@@ -215,8 +215,8 @@ define lane
 	@start=$$(date +%s); echo "ci: $(1) started"; \
 	{ $(2); } 2>&1 | sed -u 's/^/$(1) | /'; \
 	times > $(CHECK_DIR)/lane_$(1).times; \
-	processor=$$(awk 'NR == 2 { split($$1, user, /[ms]/); split($$2, system, /[ms]/); \
-	  printf "%.0f", user[1] * 60 + user[2] + system[1] * 60 + system[2] }' \
+	processor=$$(awk 'NR == 2 { split($$1, user_time, /[ms]/); split($$2, system_time, /[ms]/); \
+	  printf "%.0f", user_time[1] * 60 + user_time[2] + system_time[1] * 60 + system_time[2] }' \
 	  $(CHECK_DIR)/lane_$(1).times); \
 	wall=$$(( $$(date +%s) - start )); \
 	echo "$(1) $$wall $$processor" > $(CHECK_DIR)/lane_$(1).time; \
