@@ -59,7 +59,7 @@ These are the checks.
        its counts.
    * - ``counts_<part>``
      - Every run of the part counted its clock cycles, and no point of any
-       instance counted more than four times the cycles of its run.
+       instance counted more than 8,192 times the cycles of its run.
    * - ``exclusions``
      - Every entry of ``dv/coverage/exclusions.txt`` names exactly one line
        of the current RTL.
@@ -105,12 +105,35 @@ instance against the run's clock cycles. ``dv/coverage/fz_coverage_cycles.sv``
 is bound to the core clock of each testbench (both clocks of the
 asynchronous FIFO's testbench) and counts its rising edges in a cover point.
 The cycles of a run are that count, the larger one where there are two. A
-point may count up to four times the cycles of its run. A sequential block
-counts once for each clock edge and once more for each reset edge, and a
-combinational block counts once for each evaluation. Verilator evaluates a
-combinational block again when the testbench drives its inputs between two
-clock edges, and again when a library's outputs settle, so honest runs count
-up to twice the cycles (see the results).
+point may count up to 8,192 times the cycles of its run, because one counter
+serves every copy of a statement in an instance. These classes of points
+count more than once a cycle in honest runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Class
+     - Highest count per cycle
+     - Example
+   * - Flop blocks in a generate loop, one counter for every copy
+     - 4,099
+     - ``fz_governor_age.sv`` line 39, 64 x 64 copies
+   * - Bodies of ``for`` loops, one count for every pass
+     - 1,536
+     - ``fz_lz_encoder.sv`` line 140
+   * - Latches and combinational blocks, evaluated on both clock edges and
+       on inputs driven between edges
+     - 6 (clock gate), 2 (arbiter)
+     - ``fz_clk_gate.sv`` line 13, ``fz_rr_arb.sv`` line 22
+
+The bound is twice the highest honest figure. A library counter read from
+freed memory held 0.75 to 2.2 billion (the merged top-level figures divided by
+16 nodes), which the bound catches in every run of the top-level part, whose
+runs last 1,466 to 58,231 cycles. In a run of more than 524,288 cycles the
+bound passes every value of a 32-bit counter, so such a run is not checked in
+effect. Only unit runs are that long (``port_bridge_large`` lasts 1,060,744
+cycles).
 
 Verilator places a line point on every block of statements and on every
 ``case`` item, and a branch point on each arm of every ``if`` and ``?:``,
@@ -191,3 +214,69 @@ runs.
 The large build's Verilator lint peaks at about 6.4 GB. In CI it waits until
 8 GB are free (``LINT_LARGE_MEMORY_GB``), for 30 minutes at most, so that it
 does not meet the large top-level model's build at its peak.
+
+Results
+-------
+
+``make test`` and ``make coverage`` were run on the RTL of commit ``4cb5a2d``
+with the runner of this change, three jobs at a time on an 8-core machine
+shared with other jobs. Every run passed except the listed
+``top_continuity_heavy_large``, and every check of ``make coverage`` passed
+(25 passed, 0 failed).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Units, mesh and small top level
+     - Target
+   * - Lines
+     - 99.1% (5,195 of 5,241)
+     - 90%
+   * - Branch arms
+     - 97.8% (1,690 of 1,728)
+     - 90%
+   * - Cover point groups
+     - 16 of 16 hit
+     - every group
+   * - Runs with coverage
+     - 247 of 264 (17 in the four-state simulator)
+     - every run
+
+The node's files reach 100% of their lines and branch arms, but for 98.5% of
+the lines of ``fz_node_mbist_engine.sv``. Most node points are reached by the
+node's unit testbench, which builds the node flat. Measured with ``make
+coverage COVERAGE_PARTS=top_small`` alone, from the honest counts of the node
+library, the top-level runs reach these node figures, where every point read
+as reached before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branch arms
+   * - ``fz_node_capture.sv``
+     - 90.0% of 20
+     - 6 of 6
+   * - ``fz_node_ingress.sv``
+     - 100% of 64
+     - 19 of 20
+   * - ``fz_node_mbist_engine.sv``
+     - 98.5% of 136
+     - 46 of 46
+   * - ``fz_node_regs.sv``
+     - 98.8% of 83
+     - 12 of 12
+   * - ``fz_node_shifter.sv``
+     - 98.3% of 235
+     - 73 of 74
+   * - Other node files
+     - 100%
+     - 100%
+
+In the merged figures ``cover_divisor_2`` now counts 200 hits and
+``cover_divisor_16`` 48, against 2,798,014,973,612 and 25,371,146,836 (one run)
+before.

@@ -27,7 +27,7 @@ DEFAULT_PARTS = "units mesh top_small"
 TARGET = 90.0
 TOOLS = ("verilator_coverage", "lcov")
 CYCLES_LABEL = "coverage_cycles"
-COUNT_BOUND = 4
+COUNT_BOUND = 8192
 
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\)")
 LCOV_LINES = re.compile(r"^\s*lines\.+:\s*([\d.]+)% \((\d+) of (\d+) lines?\)")
