@@ -219,7 +219,8 @@ Results
 -------
 
 ``make test`` and ``make coverage`` were run on the RTL of commit ``4cb5a2d``
-with the runner of this change, three jobs at a time on an 8-core machine
+with the runner of commit ``7db5327`` (unit models at ``-O1``, the diagnosis
+subset under Verilator), three jobs at a time on an 8-core machine
 shared with other jobs. Every run passed except the listed
 ``top_continuity_heavy_large``, and every check of ``make coverage`` passed
 (25 passed, 0 failed).
@@ -241,7 +242,7 @@ shared with other jobs. Every run passed except the listed
      - 16 of 16 hit
      - every group
    * - Runs with coverage
-     - 247 of 264 (17 in the four-state simulator)
+     - 247 of 264 (17 in the default simulator)
      - every run
 
 The node's files reach 100% of their lines and branch arms, but for 98.5% of
