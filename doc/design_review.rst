@@ -480,3 +480,65 @@ faults below came from that reading and from the timing runs.
      - ``make pnr`` of the four blocks (link outputs at +155 ps to +236 ps
        at WC), and the two-tile block of ``make synth-block FZ_BLOCK=pair``
        timed with ``syn/pair_links.tcl``.
+
+Review of the release
+---------------------
+
+Before the release the layout, equivalence and CI results were read again
+against the requirements. The faults below came from that reading.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - Ref
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - The cluster tile took its router position as parameters, and the
+       laid-out tile sat at (0,0), where the constants remove the West and
+       South unicast compares and every edge test. Its timing and area did
+       not stand for an interior tile, and every position was a module of
+       its own in the large build.
+     - medium
+     - The router and hub take the position from input ports that
+       ``fz_mesh`` ties to constants. The hub forms its node coordinates and
+       the router its tile bounds and edge flags from them, so one tile
+       serves every position.
+     - Every router, hub, mesh and top-level test, the router and 2 x 2
+       mesh proofs with the ports bound to the proved positions, and ``make
+       pnr`` of the cluster tile.
+   * - T2
+     - A core reset that cut the program pulse of a length bit left a
+       length that the next boot walk followed into token data.
+     - high
+     - The header holds the length twice, both copies are written before
+       the commit bit, and the walk treats copies that differ as a session
+       that lost its length: it stops, flags the session and refuses
+       appends.
+     - ``top_length_cut_small`` (a reset in the pulse of every length and
+       copy bit, the cut bit read back as 0 and as 1, then the boot),
+       ``fuse_prog_small`` and ``fuse_prog_large`` (the same at unit level),
+       ``fuse_reader_copies_small`` and ``fuse_reader_copies_large``.
+   * - T3
+     - Read data that arrived after the read timeout had given its egress
+       room back was dropped without a count when egress was full.
+     - medium
+     - The drop counts in ``ERR_EGRESS_DROP`` beside the response sink's
+       drops, and so raises the egress drop interrupt.
+     - ``port_bridge_small`` and ``port_bridge_large`` (late data with and
+       without room, and data in the last cycle before the timeout), and the
+       egress checker's assertions on the drop pulse.
+   * - T4
+     - In the top-level coverage runs the node ran as a Verilator library
+       whose counters were read after the library's model had been freed,
+       so every node line, branch and cover point read billions of hits and
+       no node figure could fail.
+     - medium
+     - The coverage models write their counts before the final blocks run,
+       and ``make coverage`` fails a run in which any point counts more
+       than 8,192 times its simulated clock cycles.
+     - ``make coverage`` (``counts_units``, ``counts_mesh`` and
+       ``counts_top_small``).
