@@ -277,9 +277,10 @@ module tb_fuse_reader
     end
     index += NUM_TILES * REPAIR_FIELD_WORDS;
 
-    // Optional headers to boot with in turn, all to the same result
+    // Optional headers to boot with in turn, all to the same result. The count
+    // decides, because a two-state simulator reads the words past the file as 0.
     headers.delete();
-    if (case_words[index] !== 'x) begin
+    if (!$isunknown(case_words[index+1]) && (case_words[index+1] != 0)) begin
       header_address = case_words[index];
       for (int h = 0; h < int'(case_words[index+1]); h++) headers.push_back(case_words[index+2+h]);
       if (headers.size() == 0 || $isunknown(case_words[index+1+headers.size()])) begin
