@@ -4,20 +4,29 @@ EQUIV_WALL ?= 2400
 EQUIV_THREADS ?= 4
 EQUIV_RSS_GB ?= 8
 EQUIV_STAGES ?= read words mapped sized
-EQUIV_BOXES := --blackbox fakeram7_2048x39 --blackbox fakeram7_256x32
+EQUIV_MACROS := fakeram7_2048x39 fakeram7_256x32
+EQUIV_BOXES := $(foreach macro,$(EQUIV_MACROS),--blackbox $(macro))
 
-# Fill in one job file. Every clock is named, and with two clocks the pulse
-# rule is off. The resets are named for the RTL proof.
-equiv_job = sed -e "s|@TOP@|$(top)|" -e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" \
-	-e "s|@RESETS@|$$resets|" -e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
+# Take the clocks and resets of one module from its netlist. Every clock is
+# named, and with two clocks the pulse rule is off. The resets are named for the
+# RTL proof.
+equiv_controls = controls=$$(python3 $(CURDIR)/syn/netlist_module.py $(1) $(2) --controls) || exit 1; \
+	clocks=$$(for name in $$controls; do case $$name in clk|tck) printf "'%s', " $$name;; esac; done | sed 's/, $$//'); \
+	resets=$$(for name in $$controls; do case $$name in rst_n|trst_n) printf "%s: 0, " $$name;; esac; done | sed 's/, $$//'); \
+	case "$$clocks" in *,*) rule="control_rule: off";; *) rule="";; esac
+
+# Fill in one job file: $(1) top, $(2) golden, $(3) candidate, $(4) template, $(5) job
+equiv_job = sed -e "s|@TOP@|$(1)|" -e "s|@GOLDEN@|$(2)|" -e "s|@CANDIDATE@|$(3)|" \
+	-e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" -e "s|@RESETS@|$$resets|" \
+	-e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
 	-e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
-	tools/$(1) > $(2)
+	tools/$(4) > $(5)
 
 # Run the checker in one folder and keep its verdict there. A verdict other than
-# pass does not stop the recipe here, so that both steps run and are reported.
+# pass does not stop the recipe here, so that every step runs and is reported.
 equiv_run = cd $(1) && { $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > status.txt; }; \
 	python3 $(CURDIR)/tools/equiv_result.py $(1)/report.json $$(cat $(1)/status.txt) $(1)/verdict.txt \
-	  --netlist $(1)/in/$(2) || true
+	  --netlist $(1)/in/$(2) --summary $(3) --name $(4) || true
 
 # Keep only the stages of EQUIV_STAGES in the ladder, because every stage costs
 # memory: the node alone peaked at 1.19 GB with all 31 stages and at 0.71 GB
@@ -28,51 +37,130 @@ equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
 	$$1 != "stage" || ($$2 in wanted)' $(1)/ladder.txt > $(1)/ladder.kept && mv $(1)/ladder.kept $(1)/ladder.txt && \
 	test $$(grep -c "^stage" $(1)/ladder.txt) -ge 2
 
+# Join the verdicts of several runs: pass only when every run passed, else the
+# worst word found
+equiv_join = for word in fail error refused undecided; do \
+	  if grep -qx $$word $(1); then echo $$word; exit 0; fi; done; \
+	  if [ -s $(1) ] && ! grep -qvx pass $(1); then echo pass; else echo error; fi
+
+.PHONY: equiv-block equiv-rtl equiv-rtl-whole equiv-rtl-units
+
 # The proof goes in two steps, because the stages of synthesis that guide the
 # RTL proof name the synthesized netlist, and the layout resizes its cells and
 # adds clock tree, hold and tie cells. The synthesized netlist is proved against
-# the RTL with the stages as hints, and the routed netlist against the
-# synthesized one register by register. The split also tells a synthesis fault
-# from a layout one. The checker refuses inputs in its working folder and paths
-# through links, so each folder holds its inputs one level below.
-# The RAM macros are read from their Liberty files, not from the box file that
-# the reference comes with, because the stages name the macros and are read
-# with the libraries alone. With the box file the ladder was left out.
-.PHONY: equiv-block
+# the RTL with the stages as hints (equiv-rtl), and the routed netlist against
+# the synthesized one register by register. The split also tells a synthesis
+# fault from a layout one. The checker refuses inputs in its working folder and
+# paths through links, so each folder holds its inputs one level below.
 equiv-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
 	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
-	$(eval dir := $(work)/equiv)
+	$(eval dir := $(work)/equiv/layout)
 	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
 	@echo "equiv: $(FZ_BLOCK) ($(top)), RTL to synthesis to layout"
 	@rm -rf $(dir) $(work)/equivalence.txt
-	@mkdir -p $(dir)/rtl/in $(dir)/layout/in
+	@mkdir -p $(dir)/in
 	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(work)/equivalence.txt; exit 1; }
 	@cmp -s $(netlist) $(results)/1_2_yosys.v || { echo "equiv: $(netlist) is not the netlist that was laid out"; \
 	  echo error > $(work)/equivalence.txt; exit 1; }
-	$(SYNTH) ref --top $(top) -f $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) $(EQUIV_BOXES) \
-	  --findings $(dir)/rtl/in/ref.found -o $(dir)/rtl/in/ref.v > $(dir)/rtl/ref.log 2>&1 \
-	  || { tail -20 $(dir)/rtl/ref.log; echo error > $(work)/equivalence.txt; exit 1; }
-	cp $(netlist) $(dir)/rtl/in/net.v
-	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/rtl/in/stages
-	@$(call equiv_stages,$(dir)/rtl/in/stages) || { echo "equiv: the ladder keeps fewer than two stages"; \
-	  echo error > $(work)/equivalence.txt; exit 1; }
-	@echo "equiv: ladder of $$(grep "^stage" $(dir)/rtl/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
-	cp $(netlist) $(dir)/layout/in/synth.v
-	cp $(results)/6_final.v $(dir)/layout/in/routed.v
-	@if grep -q "^ *input tck;" $(netlist); then clocks="'clk', 'tck'"; rule="control_rule: off"; \
-	  resets="rst_n: 0, trst_n: 0"; else clocks="'clk'"; rule=""; resets="rst_n: 0"; fi; \
-	  $(call equiv_job,equiv_rtl.job,$(dir)/rtl/job.yaml); \
-	  $(call equiv_job,equiv_layout.job,$(dir)/layout/job.yaml)
+	cp $(netlist) $(dir)/in/synth.v
+	cp $(results)/6_final.v $(dir)/in/routed.v
+	@$(call equiv_controls,$(netlist),$(top)); \
+	  $(call equiv_job,$(top),in/synth.v,in/routed.v,equiv_layout.job,$(dir)/job.yaml)
 	@echo "equiv: routed netlist against the synthesized one"
-	@$(call equiv_run,$(dir)/layout,routed.v)
-	@echo "equiv: synthesized netlist against the RTL"
-	@$(call equiv_run,$(dir)/rtl,net.v)
-	@rtl=$$(cat $(dir)/rtl/verdict.txt 2> /dev/null || echo error); \
-	  layout=$$(cat $(dir)/layout/verdict.txt 2> /dev/null || echo error); \
+	@$(call equiv_run,$(dir),routed.v,$(dir)/summary.txt,layout)
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-rtl FZ_BLOCK=$(FZ_BLOCK)
+	@rtl=$$(cat $(work)/equiv/rtl/verdict.txt 2> /dev/null || echo error); \
+	  layout=$$(cat $(dir)/verdict.txt 2> /dev/null || echo error); \
 	  echo "equiv: RTL to synthesis $$rtl, synthesis to layout $$layout"; \
 	  if [ $$rtl != pass ]; then echo $$rtl; else echo $$layout; fi > $(work)/equivalence.txt; \
 	  [ $$rtl = pass ] && [ $$layout = pass ]
+
+# Prove the synthesized netlist against the RTL, whole or unit by unit as
+# FZ_PROOF_UNITS in syn/config.mk asks. The verdict goes to equiv/rtl/verdict.txt.
+equiv-rtl:
+	$(eval units := $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(if $(strip $(units)),equiv-rtl-units FZ_PROOF_UNITS="$(strip $(units))",equiv-rtl-whole) FZ_BLOCK=$(FZ_BLOCK)
+
+# The RAM macros are read from their Liberty files, not from the box file that
+# the reference comes with, because the stages name the macros and are read
+# with the libraries alone. With the box file the ladder was left out.
+equiv-rtl-whole:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
+	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
+	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL"
+	@rm -rf $(dir) && mkdir -p $(dir)/in
+	@test -f $(netlist) || { echo "equiv: no netlist $(netlist)"; echo error > $(dir)/verdict.txt; exit 1; }
+	$(SYNTH) ref --top $(top) -f $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) $(EQUIV_BOXES) \
+	  --findings $(dir)/in/ref.found -o $(dir)/in/ref.v > $(dir)/ref.log 2>&1 \
+	  || { tail -20 $(dir)/ref.log; echo error > $(dir)/verdict.txt; exit 1; }
+	cp $(netlist) $(dir)/in/net.v
+	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/in/stages
+	@$(call equiv_stages,$(dir)/in/stages) || { echo "equiv: the ladder keeps fewer than two stages"; \
+	  echo error > $(dir)/verdict.txt; exit 1; }
+	@echo "equiv: ladder of $$(grep "^stage" $(dir)/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
+	@$(call equiv_controls,$(netlist),$(top)); \
+	  $(call equiv_job,$(top),'in/ref.v','in/net.v',equiv_rtl.job,$(dir)/job.yaml)
+	@$(call equiv_run,$(dir),net.v,$(dir)/summary.txt,$(top))
+
+# A block too large to prove whole is proved unit by unit. A second synthesis of
+# the same RTL with the same options keeps each unit of FZ_PROOF_UNITS as a
+# module of its own, with the ports of the RTL and no logic moved over them.
+# Each unit is proved against its RTL with the other units as black boxes, and
+# so is the block's top, where the boxes are compared at their pins. The
+# synthesized netlist that the layout takes is then proved against this one
+# register by register, which closes the chain from the RTL to the layout.
+equiv-rtl-units:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
+	$(eval proof := $(SYNTH_ROOT)/$(nick)/proof)
+	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
+	$(eval list := $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST))
+	$(eval modules := $(FZ_PROOF_UNITS) $(top))
+	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL in $(words $(modules)) units"
+	@rm -rf $(dir) && mkdir -p $(dir)
+	@test -f $(netlist) || { echo "equiv: no netlist $(netlist)"; echo error > $(dir)/verdict.txt; exit 1; }
+	@mkdir -p $(proof)
+	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP_MODULES="$(FZ_PROOF_UNITS)" \
+	  $(SYNTH) tools/synth.tcl $(top) $(list) syn/fz.sdc $(proof) \
+	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" $(libs) > $(proof)/synth.log 2>&1 \
+	  || { tail -20 $(proof)/synth.log; echo error > $(dir)/verdict.txt; exit 1; }
+	@grep -h "FLOW-04[0-6]\|FLOW-06[0-9]\|FLOW-08[5-6]\|SV-014" $(proof)/synth.log || true
+	@for module in $(modules); do \
+	  unit=$(dir)/$$module; mkdir -p $$unit/in; \
+	  echo "equiv: unit $$module"; \
+	  boxes=$$(for other in $(modules); do [ $$other = $$module ] || printf -- "--blackbox %s " $$other; done); \
+	  if ! $(SYNTH) ref --top $$module -f $(list) $(EQUIV_BOXES) $$boxes --findings $$unit/in/ref.found \
+	      -o $$unit/in/ref.v > $$unit/ref.log 2>&1 \
+	    || ! python3 syn/netlist_module.py $(proof)/$(top).v $$module --output $$unit/in/net.v \
+	    || ! cp -r $(proof)/stages $$unit/in/stages || ! { $(call equiv_stages,$$unit/in/stages); }; then \
+	    tail -5 $$unit/ref.log; echo error > $$unit/verdict.txt; echo "$$module error" >> $(dir)/summary.txt; continue; \
+	  fi; \
+	  awk '/^module /{ keep = ($$2 !~ /^fakeram/) } keep' $$unit/in/ref.v.boxes > $$unit/in/units.boxes; \
+	  if grep -q "^module " $$unit/in/units.boxes; then \
+	    golden="['in/ref.v', 'in/units.boxes']"; candidate="['in/net.v', 'in/units.boxes']"; \
+	  else golden="'in/ref.v'"; candidate="'in/net.v'"; fi; \
+	  $(call equiv_controls,$$unit/in/net.v,$$module); \
+	  $(call equiv_job,$$module,$$golden,$$candidate,equiv_rtl.job,$$unit/job.yaml); \
+	  ( $(call equiv_run,$$unit,net.v,$(dir)/summary.txt,$$module) ); \
+	done
+	@echo "equiv: synthesized netlist against the one kept in units"
+	@mkdir -p $(dir)/whole/in
+	cp $(proof)/$(top).v $(dir)/whole/in/units.v
+	cp $(netlist) $(dir)/whole/in/synth.v
+	@$(call equiv_controls,$(netlist),$(top)); \
+	  $(call equiv_job,$(top),in/units.v,in/synth.v,equiv_layout.job,$(dir)/whole/job.yaml)
+	@$(call equiv_run,$(dir)/whole,synth.v,$(dir)/summary.txt,whole)
+	@echo "equiv: unit verdicts"; column -t $(dir)/summary.txt
+	@cut -d' ' -f2 $(dir)/summary.txt > $(dir)/verdicts.txt; \
+	  verdict=$$($(call equiv_join,$(dir)/verdicts.txt)); echo $$verdict > $(dir)/verdict.txt; \
+	  echo "equiv: $(FZ_BLOCK) against the RTL: $$verdict"; [ $$verdict = pass ]

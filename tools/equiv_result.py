@@ -21,9 +21,12 @@ def main():
     parser.add_argument("verdict", type=Path, help="file that gets one word: pass, fail, undecided, ...")
     parser.add_argument("--objects", type=int, default=50, help="open or differing points listed per reason")
     parser.add_argument("--netlist", type=Path, help="candidate netlist, whose cells are counted")
+    parser.add_argument("--summary", type=Path, help="file that gets one line: name, verdict, wall time, peak memory")
+    parser.add_argument("--name", default="-", help="name of the run in the summary")
     args = parser.parse_args()
 
     verdict = VERDICTS.get(args.status, "error")
+    wall = memory = "?"
     if args.netlist:
         cells = sum(1 for line in args.netlist.read_text().splitlines() if CELL.match(line))
         print(f"equiv: {args.netlist.name} holds {cells} instances")
@@ -55,12 +58,17 @@ def main():
         stores = counted.get("stores") or ["?", "?"]
         print(f"equiv: {counted.get('outputs_compared', '?')} outputs and {counted.get('box_pins_compared', '?')} box pins "
               f"compared, registers {stores[0]} (golden) and {stores[1]} (candidate)")
+        wall = f"{resources.get('wall_s', 0):.0f}"
+        memory = f"{resources.get('peak_rss_mb', 0)}"
         print(f"equiv: wall {resources.get('wall_s', 0):.0f} s, peak memory {resources.get('peak_rss_mb', 0)} MB, "
               f"{resources.get('hardware_threads', '?')} threads, hints: {report.get('hints', '')}")
         for restart in report.get("restarts", []):
             print(f"equiv: restart: {restart}")
 
     args.verdict.write_text(f"{verdict}\n")
+    if args.summary:
+        with args.summary.open("a") as summary:
+            summary.write(f"{args.name} {verdict} {wall}s {memory}MB\n")
     print(f"equiv: {verdict}")
     return 0 if verdict == "pass" else 1
 

@@ -1,7 +1,19 @@
-# Gate-level simulation of the synthesized small build
+# Gate-level simulation of the small build
 
+# The whole small build is its top's netlist and those of its cluster tile and
+# controller, top first. GATE_FROM picks the synthesized netlists (synth) or
+# the routed ones of the layout with the blocks as macros (routed).
 GATE_DIR := $(CURDIR)/build/gate
-GATE_NETLIST ?= $(CURDIR)/build/synth/fz_small/fz_top.v
+GATE_FROM ?= synth
+GATE_SYNTH_ROOT := $(CURDIR)/build/synth
+GATE_NETLISTS_synth := $(GATE_SYNTH_ROOT)/fz_small/fz_top.v \
+	$(GATE_SYNTH_ROOT)/fz_small_cluster/fz_cluster_tile.v \
+	$(GATE_SYNTH_ROOT)/fz_small_ctrl/fz_ctrl.v
+GATE_ROUTED = $(GATE_SYNTH_ROOT)/orfs_small/results/asap7/$(1)/base/6_final.v
+GATE_NETLISTS_routed := $(call GATE_ROUTED,fz_small) \
+	$(call GATE_ROUTED,fz_small_fz_cluster_tile) \
+	$(call GATE_ROUTED,fz_small_fz_ctrl)
+GATE_NETLISTS ?= $(GATE_NETLISTS_$(GATE_FROM))
 GATE_CASE ?= backpressure_small
 GATE_SEED ?= 1
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
@@ -13,18 +25,22 @@ GATE_SIM := poppy sim -nospecify
 
 .PHONY: gate-sim gate-reset gate-top gate-files
 
-# Rename the netlist's top, so that the testbench wrapper can take its name
+# Rename the top's module, so that the testbench wrapper can take its name
 gate-files:
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(strip $(GATE_NETLISTS))" || { echo "gate: no netlists for GATE_FROM=$(GATE_FROM)"; exit 1; }
+	@for netlist in $(GATE_NETLISTS); do \
+	  test -f $$netlist || { echo "gate: no netlist $$netlist, run make $(if $(filter routed,$(GATE_FROM)),pnr,synth) first"; exit 1; }; \
+	done
 	@test -n "$(strip $(GATE_CELLS))" || { echo "gate: no cell models under FLOW_HOME"; exit 1; }
 	@mkdir -p $(GATE_DIR)
-	@sed -e 's/^module fz_top(/module fz_top_gates(/' $(GATE_NETLIST) > $(GATE_DIR)/fz_top_gates.v
-	@grep -q '^module fz_top_gates(' $(GATE_DIR)/fz_top_gates.v || { echo "gate: no fz_top module in the netlist"; exit 1; }
-	@printf '%s\n' $(GATE_CELLS) $(GATE_DIR)/fz_top_gates.v > $(GATE_DIR)/netlist.f
+	@sed -E -e 's/^module fz_top *\(/module fz_top_gates(/' $(firstword $(GATE_NETLISTS)) > $(GATE_DIR)/fz_top_gates.v
+	@grep -q '^module fz_top_gates(' $(GATE_DIR)/fz_top_gates.v || { echo "gate: no fz_top module in $(firstword $(GATE_NETLISTS))"; exit 1; }
+	@printf '%s\n' $(GATE_CELLS) $(GATE_DIR)/fz_top_gates.v $(wordlist 2,$(words $(GATE_NETLISTS)),$(GATE_NETLISTS)) \
+	  > $(GATE_DIR)/netlist.f
 
 # Start from unknown state, reset and check every control output
 gate-reset: gate-files
-	@echo "gate: reset from X on $(GATE_NETLIST)"
+	@echo "gate: reset from X on the $(GATE_FROM) netlists of the small build"
 	@$(GATE_SIM) -f $(GATE_DIR)/netlist.f -f dv/gate/reset_gate.f \
 	  --top fz_gate_reset_tb --seed $(GATE_SEED) > $(GATE_DIR)/reset.log 2>&1; \
 	  status=$$?; grep -E "^reset:|RESULT" $(GATE_DIR)/reset.log || tail -20 $(GATE_DIR)/reset.log; \
@@ -32,7 +48,7 @@ gate-reset: gate-files
 
 # Run one top-level case on the netlist
 gate-top: gate-files
-	@echo "gate: $(GATE_CASE) on $(GATE_NETLIST)"
+	@echo "gate: $(GATE_CASE) on the $(GATE_FROM) netlists of the small build"
 	@$(GATE_SIM) -f $(GATE_DIR)/netlist.f -f dv/gate/top_gate.f \
 	  --top fz_top_tb --seed $(GATE_SEED) +case=dv/tests/cases/$(GATE_CASE).hex \
 	  > $(GATE_DIR)/top_$(GATE_CASE).log 2>&1; \

@@ -1,7 +1,9 @@
 # Synthesis, layout and equivalence commands
 
-# Blocks of make synth and make pnr, as named in syn/config.mk
-SYNTH_BLOCKS ?= small cluster ctrl
+# Blocks and whole builds of make synth and blocks of make pnr, as named in
+# syn/config.mk
+SYNTH_BLOCKS ?= small_cluster small_ctrl cluster ctrl
+SYNTH_BUILDS ?= small large
 PNR_BLOCKS ?= cluster ctrl small_cluster small_ctrl
 
 SYNTH := gatesyn
@@ -9,6 +11,7 @@ SYNTH_VERSION := gatesyn --version
 LAYOUT := laypnr
 EQUIV := eqcheck
 
+SYNTH_THREADS ?= $(shell nproc)
 SYNTH_CONFIG := $(CURDIR)/syn/config.mk
 SYNTH_ROOT := $(CURDIR)/build/synth
 
@@ -25,14 +28,19 @@ synth-tools:
 	@$(SYNTH_VERSION) || { echo "synth: synthesis tool missing"; exit 1; }
 	@command -v sta > /dev/null || { echo "synth: sta missing"; exit 1; }
 
-# Synthesize each block, time it at both corners and print the table
+# Synthesize each block, time it at both corners and write its timing models,
+# then time each whole build with its blocks' models and print the table
 synth: synth-tools
 	@for block in $(SYNTH_BLOCKS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-block FZ_BLOCK=$$block || exit 1; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-block model-block FZ_BLOCK=$$block || exit 1; \
 	done
-	python3 syn/report.py $(foreach block,$(SYNTH_BLOCKS),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME))
+	@for build in $(SYNTH_BUILDS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-build FZ_BLOCK=$$build || exit 1; \
+	done
+	python3 syn/report.py $(foreach block,$(SYNTH_BLOCKS),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)) \
+	  $(foreach build,$(SYNTH_BUILDS),--build $(SYNTH_ROOT)/$(call orfs_var,$(build),DESIGN_NICKNAME))
 
-.PHONY: synth-block
+.PHONY: synth-block model-block synth-build
 synth-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
@@ -40,7 +48,7 @@ synth-block:
 	@echo "synth: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD)"
 	@mkdir -p $(out)
 	@git rev-parse HEAD > $(out)/commit.txt
-	DESIGN_NAME=$(top) $(SYNTH) tools/synth.tcl $(top) \
+	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl $(top) \
 	  $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) syn/fz.sdc $(out) \
 	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
 	  $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES) > $(out)/synth.log 2>&1 \
@@ -49,6 +57,54 @@ synth-block:
 	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
 	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
 	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
+	  || { tail -20 $(out)/time.log; exit 1; }
+	@grep "^time:" $(out)/time.log
+
+# Write the timing models of a synthesized block, one corner a run
+model-block:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	@test -f $(out)/$(top).v || { echo "model: no netlist $(out)/$(top).v, run make synth-block first"; exit 1; }
+	@for corner in WC BC; do \
+	  echo "model: $(FZ_BLOCK) ($(top)) at $$corner"; \
+	  rm -f $(out)/$(top)_$$corner.lib; \
+	  DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_MODEL_CORNER=$$corner \
+	    FZ_MODEL_FILE=$(out)/$(top)_$$corner.lib \
+	    WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
+	    BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	    sta -no_splash -exit syn/model.tcl > $(out)/model_$$corner.log 2>&1 \
+	    && test -s $(out)/$(top)_$$corner.lib || { tail -20 $(out)/model_$$corner.log; exit 1; }; \
+	done
+
+# Synthesize the top of a whole build with its blocks as macros, and time it at
+# both corners with the blocks' models
+block_models = $(addsuffix _$(1).lib,$(join $(addsuffix /,$(block_dirs)),$(block_tops)))
+
+synth-build:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
+	$(eval block_tops := $(foreach block,$(blocks),$(call orfs_var,$(block),DESIGN_NAME)))
+	$(eval block_dirs := $(foreach block,$(blocks),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)))
+	@test -n "$(blocks)" || { echo "synth: $(FZ_BLOCK) names no blocks in FZ_MODEL_BLOCKS"; exit 1; }
+	@echo "synth: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD), blocks $(blocks)"
+	@mkdir -p $(out)
+	@git rev-parse HEAD > $(out)/commit.txt
+	@for model in $(call block_models,WC) $(call block_models,BC); do \
+	  test -s $$model || { echo "synth: no model $$model, run make model-block first"; exit 1; }; \
+	done
+	@rm -f $(out)/blocks.txt
+	@$(foreach index,$(shell seq $(words $(blocks))),echo "$(word $(index),$(block_tops)) $(word $(index),$(block_dirs))" >> $(out)/blocks.txt;)
+	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_BLACKBOXES="$(block_tops)" $(SYNTH) tools/synth.tcl $(top) \
+	  $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) syn/fz.sdc $(out) \
+	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
+	  $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES) > $(out)/synth.log 2>&1 \
+	  || { tail -20 $(out)/synth.log; exit 1; }
+	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
+	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
+	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	  FZ_MODELS_WC="$(call block_models,WC)" FZ_MODELS_BC="$(call block_models,BC)" \
 	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
 	  || { tail -20 $(out)/time.log; exit 1; }
 	@grep "^time:" $(out)/time.log

@@ -41,16 +41,24 @@ set defines {}
 read_file_list $file_list sources defines
 puts "synth: $top from [llength $sources] files, defines: $defines"
 
-# Keep the RAM macros as library cells
+# Keep the RAM macros as library cells, and the blocks that stand in the
+# netlist as macros of their own
 set blackboxes {}
 foreach source $sources {
   if {[regexp {/macros/(fakeram\w+)\.sv$} $source -> macro]} {
     lappend blackboxes $macro
   }
 }
+if {[info exists ::env(SYNTH_BLACKBOXES)]} {
+  lappend blackboxes {*}$::env(SYNTH_BLACKBOXES)
+}
 
 # Read the libraries, macros last
-set_thread_count 8
+set threads 8
+if {[info exists ::env(SYNTH_THREADS)] && $::env(SYNTH_THREADS) ne ""} {
+  set threads $::env(SYNTH_THREADS)
+}
+set_thread_count $threads
 foreach lib $libs {
   read_liberty $lib
 }
@@ -68,6 +76,11 @@ read_rtl {*}$rtl_options {*}$sources
 
 # Keep register polarity so that equivalence checks pair the flops
 set_design_rules -same_polarity
+
+# Keep the named modules whole, with the ports of the text, for a proof unit by unit
+if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$::env(SYNTH_KEEP_MODULES)
+}
 
 read_sdc $sdc_file
 
