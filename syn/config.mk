@@ -2,16 +2,27 @@
 
 export PLATFORM = asap7
 
-# Select the block: small (whole small build), small_cluster or small_ctrl
-# (units of the small build), cluster or ctrl (large build), or pair (two
-# cluster tiles joined)
+# Select the block: small or large (a whole build, whose cluster tiles and
+# controller stand in it as blocks of their own), small_cluster or small_ctrl
+# (blocks of the small build), cluster or ctrl (blocks of the large build), or
+# pair (two cluster tiles joined)
 FZ_BLOCK ?= small
+
+# Units of the controller that its proof against the RTL takes one at a time
+FZ_CTRL_UNITS = fz_tap fz_compressor fz_fuse_prog fz_fuse_reader fz_port_bridge fz_regs \
+                fz_stream_ctrl fz_governor fz_resp_sink fz_repair_dist
 
 ifeq ($(FZ_BLOCK),small)
   export DESIGN_NAME = fz_top
   export DESIGN_NICKNAME = fz_small
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small.f
+  FZ_MODEL_BLOCKS = small_cluster small_ctrl
+else ifeq ($(FZ_BLOCK),large)
+  export DESIGN_NAME = fz_top
+  export DESIGN_NICKNAME = fz_large
+  FZ_FILE_LIST = rtl/fz_large.f
+  FZ_MODEL_BLOCKS = cluster ctrl
 else ifeq ($(FZ_BLOCK),small_cluster)
   export DESIGN_NAME = fz_cluster_tile
   export DESIGN_NICKNAME = fz_small_cluster
@@ -22,6 +33,7 @@ else ifeq ($(FZ_BLOCK),small_ctrl)
   export DESIGN_NICKNAME = fz_small_ctrl
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small_ctrl.f
+  FZ_PROOF_UNITS = $(FZ_CTRL_UNITS)
 else ifeq ($(FZ_BLOCK),cluster)
   export DESIGN_NAME = fz_cluster_tile
   export DESIGN_NICKNAME = fz_cluster
@@ -30,6 +42,7 @@ else ifeq ($(FZ_BLOCK),ctrl)
   export DESIGN_NAME = fz_ctrl
   export DESIGN_NICKNAME = fz_ctrl
   FZ_FILE_LIST = rtl/fz_large_ctrl.f
+  FZ_PROOF_UNITS = $(FZ_CTRL_UNITS)
   # Keep setup slack in hand at each repair. The detailed router took about 50 ps
   # from the global route estimate of the fuse read data into the walk CRC,
   # whose hold buffer chains run long.
@@ -39,7 +52,7 @@ else ifeq ($(FZ_BLOCK),pair)
   export DESIGN_NICKNAME = fz_pair
   FZ_FILE_LIST = syn/fz_mesh_pair.f
 else
-  $(error FZ_BLOCK must be small, small_cluster, small_ctrl, cluster, ctrl or pair, not '$(FZ_BLOCK)')
+  $(error FZ_BLOCK must be small, large, small_cluster, small_ctrl, cluster, ctrl or pair, not '$(FZ_BLOCK)')
 endif
 
 FZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)

@@ -64,9 +64,45 @@ def read_paths(path, count):
     return sorted(paths)[:count]
 
 
+def read_build(build_dir):
+    """Sum a whole build from its top and the blocks that stand in it as macros."""
+    listing = build_dir / "blocks.txt"
+    if not listing.is_file():
+        raise ReportError(f"{listing}: missing")
+    netlists = sorted(build_dir.glob("*.v"))
+    if len(netlists) != 1:
+        raise ReportError(f"{build_dir}: {len(netlists)} netlists, expected one")
+    text = netlists[0].read_text()
+    top = read_pairs(build_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+    totals = {key: top[key] for key in ("cells", "registers", "area")}
+    blocks = []
+    for number, line in enumerate(listing.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 2:
+            raise ReportError(f"{listing}:{number}: unparsed line: {line}")
+        module, block_dir = words[0], Path(words[1])
+        count = len(re.findall(rf"^\s*{re.escape(module)}\s+(?:#\(.*?\)\s*)?(?:\\\S+|\w+)\s*\(", text, re.M))
+        if count == 0:
+            raise ReportError(f"{netlists[0]}: no instance of {module}")
+        block = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+        for key in totals:
+            totals[key] += count * block[key]
+        blocks.append(f"{count} {module}")
+    timing = read_pairs(build_dir / "timing_summary.txt", TIMING_KEYS, 2)
+    commit_file = build_dir / "commit.txt"
+    commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
+    row = {"block": build_dir.name, "commit": commit, "blocks": ", ".join(blocks), **totals, **timing}
+    for corner in CORNERS:
+        for kind, stem in PATH_FILES.items():
+            row[f"{kind}_path {corner}"] = read_paths(build_dir / f"{stem}_{corner.lower()}.txt", 1)[0]
+    return row
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("blocks", nargs="+", type=Path, help="build folder of each block")
+    parser.add_argument("--build", type=Path, action="append", default=[],
+                        help="build folder of a whole build timed with its blocks' models")
     parser.add_argument("--paths", type=int, default=10, help="worst paths listed for a block that misses")
     args = parser.parse_args()
 
@@ -86,6 +122,12 @@ def main():
             rows.append(row)
             if min(timing["setup_slack WC"], synth["setup_slack_synth"], synth["setup_slack_layout"]) < 0:
                 failing.append((block_dir.name, read_paths(block_dir / "timing_paths_wc.txt", args.paths)))
+        builds = []
+        for build_dir in args.build:
+            print(f"report: reading {build_dir}")
+            builds.append(read_build(build_dir))
+            if builds[-1]["setup_slack WC"] < 0:
+                failing.append((build_dir.name, read_paths(build_dir / "timing_paths_wc.txt", args.paths)))
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
@@ -109,7 +151,28 @@ def main():
     print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate, setup synth has")
     print("wires by fan-out at the slow corner, and the corner columns have no wires.")
 
-    for row in rows:
+    if builds:
+        header = ("build", "commit", "cells", "registers", "area (um2)", "setup WC", "setup BC", "hold WC", "hold BC",
+                  "blocks")
+        print()
+        print(" | ".join(header))
+        for row in builds:
+            print(" | ".join([
+                row["block"],
+                row["commit"],
+                f"{row['cells']:.0f}",
+                f"{row['registers']:.0f}",
+                f"{row['area']:.1f}",
+                f"{row['setup_slack WC']:.1f}",
+                f"{row['setup_slack BC']:.1f}",
+                f"{row['hold_slack WC']:.1f}",
+                f"{row['hold_slack BC']:.1f}",
+                row["blocks"],
+            ]))
+        print("Whole builds: cells, registers and area summed over the top and its blocks, slacks of the top level")
+        print("with the blocks' timing models and ideal clocks, data pins only.")
+
+    for row in rows + builds:
         print(f"\n{row['block']}: worst path of each corner")
         for corner in CORNERS:
             for kind in PATH_FILES:
@@ -123,10 +186,11 @@ def main():
 
     estimates = ("setup_slack_synth", "setup_slack_layout")
     misses = [row["block"] for row in rows if min(row[key] for key in TIMING_KEYS + estimates) < 0]
+    misses += [row["block"] for row in builds if min(row[key] for key in TIMING_KEYS) < 0]
     if misses:
         print(f"report: negative slack in {', '.join(misses)}")
         return 1
-    print("report: every block meets setup and hold")
+    print("report: every block and build meets setup and hold")
     return 0
 
 

@@ -1,7 +1,9 @@
 # Pre-placement timing of a gate netlist
 
 # Inputs come from the environment: DESIGN_NAME, FZ_NETLIST, SDC_FILE,
-# WC_LIB_FILES, BC_LIB_FILES and FZ_TIMING_DIR.
+# WC_LIB_FILES, BC_LIB_FILES and FZ_TIMING_DIR. A netlist that holds blocks as
+# macros also needs their timing models of each corner, in FZ_MODELS_WC and
+# FZ_MODELS_BC.
 foreach name {DESIGN_NAME FZ_NETLIST SDC_FILE WC_LIB_FILES BC_LIB_FILES FZ_TIMING_DIR} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts "time: $name is not set"
@@ -71,15 +73,43 @@ define_corners $corner
 foreach lib $::env(${corner}_LIB_FILES) {
   read_liberty -corner $corner $lib
 }
+set models {}
+if {[info exists ::env(FZ_MODELS_$corner)]} {
+  set models $::env(FZ_MODELS_$corner)
+}
+foreach model $models {
+  read_liberty -corner $corner $model
+}
 report_memory "$corner libraries read"
 read_verilog $::env(FZ_NETLIST)
 link_design $top
 report_memory "$corner netlist linked"
 read_sdc $::env(SDC_FILE)
 
-# Cut recovery and removal until placement. The reset nets have no buffers
-# before then, so their delays say nothing about the layout.
+# Time data pins only until placement. The reset nets have no buffers before
+# then (a small cluster tile alone puts 5,176 pins on rst_n), so their delays
+# say nothing about the layout. Recovery and removal are cut, and so are the
+# reset nets between the synchronizers of the top and the reset pins of its
+# blocks. Inside a block the reset port is ideal, so the data pins that the
+# reset reaches through logic (the clock gate enables) stay timed from it.
 sta::set_recovery_removal_checks_enabled 0
+set block_cells [lsort -unique [lmap model $models {
+  regsub {_(WC|BC)\.lib$} [file tail $model] {}
+}]]
+set block_reset_pins {}
+foreach cell_name $block_cells {
+  foreach instance [get_cells -quiet -filter "ref_name == $cell_name" *] {
+    foreach pin [get_pins -of_objects $instance] {
+      if {[get_property $pin lib_pin_name] in {rst_n trst_n}} {
+        lappend block_reset_pins $pin
+      }
+    }
+  }
+}
+if {[llength $block_reset_pins] > 0} {
+  set_false_path -to $block_reset_pins
+  puts "time: $corner reset nets cut at [llength $block_reset_pins] block pins"
+}
 
 # Report unclocked registers and loops once
 if {$corner eq "WC"} {

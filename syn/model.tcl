@@ -1,0 +1,39 @@
+# Timing model of a synthesized block
+
+# Inputs come from the environment: DESIGN_NAME, FZ_NETLIST, SDC_FILE,
+# FZ_MODEL_CORNER, the corner's LIB_FILES (WC_LIB_FILES or BC_LIB_FILES) and
+# FZ_MODEL_FILE.
+foreach name {DESIGN_NAME FZ_NETLIST SDC_FILE FZ_MODEL_CORNER FZ_MODEL_FILE} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    puts "model: $name is not set"
+    exit 1
+  }
+}
+set top $::env(DESIGN_NAME)
+set corner $::env(FZ_MODEL_CORNER)
+if {![info exists ::env(${corner}_LIB_FILES)]} {
+  puts "model: ${corner}_LIB_FILES is not set"
+  exit 1
+}
+
+# Read the block at one corner
+define_corners $corner
+foreach lib $::env(${corner}_LIB_FILES) {
+  read_liberty -corner $corner $lib
+}
+read_verilog $::env(FZ_NETLIST)
+link_design $top
+read_sdc $::env(SDC_FILE)
+
+# Take the clock latencies out of the model, which would otherwise hold them.
+# The block's clock is ideal until its tree is built, and the top gives every
+# clock pin, the models' included, the same latency.
+set_clock_latency 0 [all_clocks]
+set_clock_latency -source 0 [all_clocks]
+
+# Leave the asynchronous reset pins out, as in the block's own timing
+sta::set_recovery_removal_checks_enabled 0
+
+write_timing_model -scene $corner -library_name ${top}_$corner -cell_name $top $::env(FZ_MODEL_FILE)
+puts "model: wrote $::env(FZ_MODEL_FILE)"
+exit 0
