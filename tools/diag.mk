@@ -16,7 +16,7 @@ $(DIAG_NETLIST): $(DIAG_CORE_LIST) $(DIAG_CORE_SOURCES) tools/diag_netlist.tcl s
 	@mkdir -p $(DIAG_DIR)
 	@rm -f $@
 	$(SYNTH) tools/diag_netlist.tcl $(DIAG_DIR) $(DIAG_CORE_LIST) \
-	  $(call orfs_var,small,WC_LIB_FILES) > $(DIAG_DIR)/netlist.log 2>&1 \
+	  $(call orfs_var,small,FZ_WC_CELL_LIBS) > $(DIAG_DIR)/netlist.log 2>&1 \
 	  || { tail -20 $(DIAG_DIR)/netlist.log; exit 1; }
 	sed -e 's/^module fz_tile_core(/module fz_tile_core_gates(/' \
 	  $(DIAG_DIR)/fz_tile_core.gates.v > $@.tmp

@@ -37,6 +37,15 @@ equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
 	$$1 != "stage" || ($$2 in wanted)' $(1)/ladder.txt > $(1)/ladder.kept && mv $(1)/ladder.kept $(1)/ladder.txt && \
 	test $$(grep -c "^stage" $(1)/ladder.txt) -ge 2
 
+# Keep the black boxes of a reference but the RAM macros, which are read from
+# their Liberty files, and name the box file among the inputs where it holds any
+equiv_box_file = awk '/^module /{ keep = ($$2 !~ /^fakeram/) } keep' $(1)/ref.v.boxes > $(1)/units.boxes
+equiv_inputs = if grep -q "^module " $(1)/units.boxes; then \
+	  golden="['in/ref.v', 'in/units.boxes']"; candidate="['in/net.v', 'in/units.boxes']"; \
+	  else golden="'in/ref.v'"; candidate="'in/net.v'"; fi
+
+comma := ,
+
 # Join the verdicts of several runs: pass only when every run passed, else the
 # worst word found
 equiv_join = for word in fail error refused undecided; do \
@@ -51,32 +60,42 @@ equiv_join = for word in fail error refused undecided; do \
 # the RTL with the stages as hints (equiv-rtl), and the routed netlist against
 # the synthesized one register by register. The split also tells a synthesis
 # fault from a layout one. The checker refuses inputs in its working folder and
-# paths through links, so each folder holds its inputs one level below.
+# paths through links, so each folder holds its inputs one level below. A block
+# laid out inside the flow of a whole build names that flow's folder and its
+# own results there (FZ_LAYOUT_WORK, FZ_LAYOUT_NICK). The blocks of a whole
+# build are black boxes in its top, compared at their pins.
 equiv-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
-	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
-	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
+	$(eval work := $(or $(FZ_LAYOUT_WORK),$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)))
+	$(eval design := $(or $(FZ_LAYOUT_NICK),$(nick)))
+	$(eval results := $(work)/results/asap7/$(design)/base)
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
-	$(eval dir := $(work)/equiv/layout)
-	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
+	$(eval dir := $(work)/equiv/$(design))
+	$(eval verdict := $(work)/equivalence_$(design).txt)
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
+	$(eval model_blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
 	@echo "equiv: $(FZ_BLOCK) ($(top)), RTL to synthesis to layout"
-	@rm -rf $(dir) $(work)/equivalence.txt
+	@rm -rf $(dir) $(verdict)
 	@mkdir -p $(dir)/in
-	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(work)/equivalence.txt; exit 1; }
+	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(verdict); exit 1; }
 	@cmp -s $(netlist) $(results)/1_2_yosys.v || { echo "equiv: $(netlist) is not the netlist that was laid out"; \
-	  echo error > $(work)/equivalence.txt; exit 1; }
+	  echo error > $(verdict); exit 1; }
 	cp $(netlist) $(dir)/in/synth.v
 	cp $(results)/6_final.v $(dir)/in/routed.v
+	@$(foreach block,$(model_blocks),python3 syn/netlist_module.py \
+	  $(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)/$(call orfs_var,$(block),DESIGN_NAME).v \
+	  $(call orfs_var,$(block),DESIGN_NAME) --ports $(dir)/in/box.v > /dev/null \
+	  && cat $(dir)/in/box.v >> $(dir)/in/blocks.v || { echo error > $(verdict); exit 1; };) rm -f $(dir)/in/box.v
 	@$(call equiv_controls,$(netlist),$(top)); \
-	  $(call equiv_job,$(top),in/synth.v,in/routed.v,equiv_layout.job,$(dir)/job.yaml)
+	  $(call equiv_job,$(top),$(if $(model_blocks),['in/synth.v'$(comma) 'in/blocks.v'],'in/synth.v'),$(if $(model_blocks),['in/routed.v'$(comma) 'in/blocks.v'],'in/routed.v'),equiv_layout.job,$(dir)/job.yaml)
 	@echo "equiv: routed netlist against the synthesized one"
 	@$(call equiv_run,$(dir),routed.v,$(dir)/summary.txt,layout)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-rtl FZ_BLOCK=$(FZ_BLOCK)
-	@rtl=$$(cat $(work)/equiv/rtl/verdict.txt 2> /dev/null || echo error); \
+	@rtl=$$(cat $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl/verdict.txt 2> /dev/null || echo error); \
 	  layout=$$(cat $(dir)/verdict.txt 2> /dev/null || echo error); \
 	  echo "equiv: RTL to synthesis $$rtl, synthesis to layout $$layout"; \
-	  if [ $$rtl != pass ]; then echo $$rtl; else echo $$layout; fi > $(work)/equivalence.txt; \
+	  if [ $$rtl != pass ]; then echo $$rtl; else echo $$layout; fi > $(verdict); \
 	  [ $$rtl = pass ] && [ $$layout = pass ]
 
 # Prove the synthesized netlist against the RTL, whole or unit by unit as
@@ -94,20 +113,23 @@ equiv-rtl-whole:
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
 	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
-	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
+	$(eval boxes := $(foreach block,$(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS),$(call orfs_var,$(block),DESIGN_NAME)))
 	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL"
 	@rm -rf $(dir) && mkdir -p $(dir)/in
 	@test -f $(netlist) || { echo "equiv: no netlist $(netlist)"; echo error > $(dir)/verdict.txt; exit 1; }
 	$(SYNTH) ref --top $(top) -f $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) $(EQUIV_BOXES) \
+	  $(foreach box,$(boxes),--blackbox $(box)) \
 	  --findings $(dir)/in/ref.found -o $(dir)/in/ref.v > $(dir)/ref.log 2>&1 \
 	  || { tail -20 $(dir)/ref.log; echo error > $(dir)/verdict.txt; exit 1; }
+	@$(call equiv_box_file,$(dir)/in)
 	cp $(netlist) $(dir)/in/net.v
 	cp -r $(SYNTH_ROOT)/$(nick)/stages $(dir)/in/stages
 	@$(call equiv_stages,$(dir)/in/stages) || { echo "equiv: the ladder keeps fewer than two stages"; \
 	  echo error > $(dir)/verdict.txt; exit 1; }
 	@echo "equiv: ladder of $$(grep "^stage" $(dir)/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
-	@$(call equiv_controls,$(netlist),$(top)); \
-	  $(call equiv_job,$(top),'in/ref.v','in/net.v',equiv_rtl.job,$(dir)/job.yaml)
+	@$(call equiv_controls,$(netlist),$(top)); $(call equiv_inputs,$(dir)/in); \
+	  $(call equiv_job,$(top),$$golden,$$candidate,equiv_rtl.job,$(dir)/job.yaml)
 	@$(call equiv_run,$(dir),net.v,$(dir)/summary.txt,$(top))
 
 # A block too large to prove whole is proved unit by unit. A second synthesis of
@@ -123,7 +145,7 @@ equiv-rtl-units:
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
 	$(eval proof := $(SYNTH_ROOT)/$(nick)/proof)
 	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
-	$(eval libs := $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES))
+	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
 	$(eval list := $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST))
 	$(eval modules := $(FZ_PROOF_UNITS) $(top))
 	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL in $(words $(modules)) units"
@@ -145,10 +167,7 @@ equiv-rtl-units:
 	    || ! cp -r $(proof)/stages $$unit/in/stages || ! { $(call equiv_stages,$$unit/in/stages); }; then \
 	    tail -5 $$unit/ref.log; echo error > $$unit/verdict.txt; echo "$$module error" >> $(dir)/summary.txt; continue; \
 	  fi; \
-	  awk '/^module /{ keep = ($$2 !~ /^fakeram/) } keep' $$unit/in/ref.v.boxes > $$unit/in/units.boxes; \
-	  if grep -q "^module " $$unit/in/units.boxes; then \
-	    golden="['in/ref.v', 'in/units.boxes']"; candidate="['in/net.v', 'in/units.boxes']"; \
-	  else golden="'in/ref.v'"; candidate="'in/net.v'"; fi; \
+	  $(call equiv_box_file,$$unit/in); $(call equiv_inputs,$$unit/in); \
 	  $(call equiv_controls,$$unit/in/net.v,$$module); \
 	  $(call equiv_job,$$module,$$golden,$$candidate,equiv_rtl.job,$$unit/job.yaml); \
 	  ( $(call equiv_run,$$unit,net.v,$(dir)/summary.txt,$$module) ); \
@@ -158,7 +177,7 @@ equiv-rtl-units:
 	cp $(proof)/$(top).v $(dir)/whole/in/units.v
 	cp $(netlist) $(dir)/whole/in/synth.v
 	@$(call equiv_controls,$(netlist),$(top)); \
-	  $(call equiv_job,$(top),in/units.v,in/synth.v,equiv_layout.job,$(dir)/whole/job.yaml)
+	  $(call equiv_job,$(top),'in/units.v','in/synth.v',equiv_layout.job,$(dir)/whole/job.yaml)
 	@$(call equiv_run,$(dir)/whole,synth.v,$(dir)/summary.txt,whole)
 	@echo "equiv: unit verdicts"; column -t $(dir)/summary.txt
 	@cut -d' ' -f2 $(dir)/summary.txt > $(dir)/verdicts.txt; \

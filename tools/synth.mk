@@ -1,10 +1,11 @@
 # Synthesis, layout and equivalence commands
 
 # Blocks and whole builds of make synth and blocks of make pnr, as named in
-# syn/config.mk
+# syn/config.mk. The small build is laid out whole, with its cluster tile and
+# controller as blocks of its own flow.
 SYNTH_BLOCKS ?= small_cluster small_ctrl cluster ctrl
 SYNTH_BUILDS ?= small large
-PNR_BLOCKS ?= cluster ctrl small_cluster small_ctrl
+PNR_BLOCKS ?= cluster ctrl small
 
 SYNTH := gatesyn
 SYNTH_VERSION := gatesyn --version
@@ -51,12 +52,12 @@ synth-block:
 	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl $(top) \
 	  $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) syn/fz.sdc $(out) \
 	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
-	  $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES) > $(out)/synth.log 2>&1 \
+	  $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) > $(out)/synth.log 2>&1 \
 	  || { tail -20 $(out)/synth.log; exit 1; }
 	@grep -h "FLOW-04[0-6]" $(out)/synth.log || true
 	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
-	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
-	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" \
+	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS)" \
 	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
 	  || { tail -20 $(out)/time.log; exit 1; }
 	@grep "^time:" $(out)/time.log
@@ -71,8 +72,8 @@ model-block:
 	  rm -f $(out)/$(top)_$$corner.lib; \
 	  DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_MODEL_CORNER=$$corner \
 	    FZ_MODEL_FILE=$(out)/$(top)_$$corner.lib \
-	    WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
-	    BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	    WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" \
+	    BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS)" \
 	    sta -no_splash -exit syn/model.tcl > $(out)/model_$$corner.log 2>&1 \
 	    && test -s $(out)/$(top)_$$corner.lib || { tail -20 $(out)/model_$$corner.log; exit 1; }; \
 	done
@@ -99,11 +100,11 @@ synth-build:
 	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_BLACKBOXES="$(block_tops)" $(SYNTH) tools/synth.tcl $(top) \
 	  $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) syn/fz.sdc $(out) \
 	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
-	  $(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES) > $(out)/synth.log 2>&1 \
+	  $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) > $(out)/synth.log 2>&1 \
 	  || { tail -20 $(out)/synth.log; exit 1; }
 	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
-	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),WC_LIB_FILES)" \
-	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),BC_LIB_FILES)" \
+	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" \
+	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS)" \
 	  FZ_MODELS_WC="$(call block_models,WC)" FZ_MODELS_BC="$(call block_models,BC)" \
 	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
 	  || { tail -20 $(out)/time.log; exit 1; }
@@ -112,6 +113,11 @@ synth-build:
 # Layout settings of make pnr
 PNR_CORES ?= 4
 PNR_RESULTS = $(SYNTH_ROOT)/orfs_$(1)/results/asap7/$(2)/base
+
+# Name each design of a block's flow for the report: the block, and the blocks
+# of its BLOCKS laid out inside the same flow
+pnr_designs = $(foreach nick,$(call orfs_var,$(1),DESIGN_NICKNAME),$(SYNTH_ROOT)/orfs_$(1):$(nick) \
+	$(foreach module,$(call orfs_var,$(1),BLOCKS),$(SYNTH_ROOT)/orfs_$(1):$(nick)_$(module)))
 
 # Lay out each block, prove it against its RTL and print the table. A block that
 # fails does not stop the others, so that the table shows every block.
@@ -123,24 +129,41 @@ pnr: synth-tools
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-block FZ_BLOCK=$$block \
 	    || failed="$$failed $$block"; \
 	done; \
-	python3 syn/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(SYNTH_ROOT)/orfs_$(block)) || failed="$$failed report"; \
+	python3 syn/pnr_report.py $(foreach block,$(PNR_BLOCKS),$(call pnr_designs,$(block))) || failed="$$failed report"; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 
 # Synthesize one block and run the stock flow on its netlist. The copies of the
 # netlist and the SDC are given to make as old files, because the flow would
-# otherwise run its own synthesis step again.
+# otherwise run its own synthesis step again. A whole build is synthesized as
+# its top and its blocks, and the stock flow lays out each block of BLOCKS
+# from syn/<module>/config.mk before the top. Each block is then proved apart.
 .PHONY: pnr-block pnr-layout
-pnr-block: synth-block
+pnr-block:
+	$(eval blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	@for block in $(blocks); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-block model-block FZ_BLOCK=$$block || exit 1; \
+	done
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(if $(blocks),synth-build,synth-block) FZ_BLOCK=$(FZ_BLOCK)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-layout FZ_BLOCK=$(FZ_BLOCK)
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block FZ_BLOCK=$(FZ_BLOCK)
+	@failed=""; \
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block FZ_BLOCK=$(FZ_BLOCK) || failed="$$failed $(FZ_BLOCK)"; \
+	for block in $(blocks); do \
+	  module=$$($(call ORFS,$$block) print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p'); \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block FZ_BLOCK=$$block \
+	    FZ_LAYOUT_WORK=$(SYNTH_ROOT)/orfs_$(FZ_BLOCK) FZ_LAYOUT_NICK=$(nick)_$$module || failed="$$failed $$block"; \
+	done; \
+	[ -z "$$failed" ] || { echo "pnr: equivalence failed:$$failed"; exit 1; }
 
 pnr-layout:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval designs := $(nick) $(addprefix $(nick)_,$(call orfs_var,$(FZ_BLOCK),BLOCKS)))
 	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
 	$(eval results := $(call PNR_RESULTS,$(FZ_BLOCK),$(nick)))
 	@echo "pnr: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD) on $(PNR_CORES) cores"
-	@rm -rf $(foreach dir,results logs reports objects,$(work)/$(dir)/asap7/$(nick)) $(work)/equivalence.txt
+	@rm -rf $(foreach design,$(designs),$(foreach dir,results logs reports objects,$(work)/$(dir)/asap7/$(design))) \
+	  $(work)/equivalence_*.txt $(work)/equiv
 	@mkdir -p $(results)
 	@git rev-parse HEAD > $(work)/commit.txt
 	cp -p $(SYNTH_ROOT)/$(nick)/$(top).v $(results)/1_2_yosys.v
