@@ -18,6 +18,13 @@ ifeq ($(FZ_BLOCK),small)
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small.f
   FZ_MODEL_BLOCKS = small_cluster small_ctrl
+  # Lay out the tile and the controller as blocks (syn/fz_cluster_tile and
+  # syn/fz_ctrl) and place them as macros in their mesh positions. The core
+  # is sized loosely, because the macro grid must fit whatever the blocks'
+  # sizes turn out to be.
+  export BLOCKS = fz_cluster_tile fz_ctrl
+  export MACRO_PLACEMENT_TCL = $(FZ_ROOT)/syn/small_macros.tcl
+  export CORE_UTILIZATION = 30
 else ifeq ($(FZ_BLOCK),large)
   export DESIGN_NAME = fz_top
   export DESIGN_NICKNAME = fz_large
@@ -63,17 +70,23 @@ export SYNTH_NETLIST_FILES = $(FZ_SYNTH_DIR)/$(DESIGN_NAME).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(FZ_ROOT)/syn/fz.sdc
 
-# Time at the slow corner and check hold at the fast one
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
 # Add the RAM macros of fz_ram_sp
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+FZ_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+              $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export ADDITIONAL_LIBS = $(FZ_RAM_LIBS)
+
+# Time at the slow corner and check hold at the fast one. Synthesis, the
+# models and the proofs read the cell and RAM libraries alone, and the layout
+# of a top adds its blocks' models of each corner.
+export CORNER = WC
+export CORNERS = WC BC
+export FZ_WC_CELL_LIBS = $(WC_NLDM_LIB_FILES) $(FZ_RAM_LIBS)
+export FZ_BC_CELL_LIBS = $(BC_NLDM_LIB_FILES) $(FZ_RAM_LIBS)
+FZ_BLOCK_MODELS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_$(1).lib)
+export WC_LIB_FILES = $(FZ_WC_CELL_LIBS) $(call FZ_BLOCK_MODELS,WC)
+export BC_LIB_FILES = $(FZ_BC_CELL_LIBS) $(call FZ_BLOCK_MODELS,BC)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 

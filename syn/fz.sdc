@@ -136,20 +136,21 @@ if {$have_tck} {
   }
 }
 
+# Give the reset ports the budgets of their clock's inputs
+set_input_delay -clock clk -max $core_input_max [get_ports -quiet rst_n]
+set_input_delay -clock clk -min $core_input_min [get_ports -quiet rst_n]
+if {$have_tck && [llength [get_ports -quiet trst_n]] > 0} {
+  set_input_delay -clock tck -max $tap_input_max [get_ports trst_n]
+  set_input_delay -clock tck -min $tap_input_min [get_ports trst_n]
+}
+
 # The whole chip top takes raw resets into fz_reset_sync, which asserts at
-# once and releases on its own clock, so the reset ports are cut there.
-# Blocks below it get a reset that was already released by such a
-# synchronizer, so their reset ports are timed like data to recovery and
-# removal.
+# once and releases on its own clock, so the reset ports are cut there and
+# keep their delays only so that every port has one. Blocks below it get a
+# reset that was already released by such a synchronizer, so their reset
+# ports are timed like data to recovery and removal.
 if {$design eq "fz_top"} {
   set_false_path -from $reset_inputs
-} else {
-  set_input_delay -clock clk -max $core_input_max [get_ports -quiet rst_n]
-  set_input_delay -clock clk -min $core_input_min [get_ports -quiet rst_n]
-  if {$have_tck && [llength [get_ports -quiet trst_n]] > 0} {
-    set_input_delay -clock tck -max $tap_input_max [get_ports trst_n]
-    set_input_delay -clock tck -min $tap_input_min [get_ports trst_n]
-  }
 }
 
 # Cut each reset port from the flops of the other clock. trst_n reaches the

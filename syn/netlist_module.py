@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Pick one module out of a hierarchical gate netlist, or list its clock and reset inputs."""
+"""Pick one module out of a gate netlist, write its ports as a black box, or list its clocks and resets."""
 
 import argparse
 import re
@@ -41,6 +41,7 @@ def main():
     parser.add_argument("netlist", type=Path)
     parser.add_argument("module", help="module to pick")
     parser.add_argument("--output", type=Path, help="file that gets the module alone")
+    parser.add_argument("--ports", type=Path, help="file that gets the module's ports alone, as a black box")
     parser.add_argument("--controls", action="store_true",
                         help="print the clock and reset inputs of the module, one word each")
     args = parser.parse_args()
@@ -59,6 +60,11 @@ def main():
         args.output.write_text(text)
         cells = sum(1 for line in text.splitlines() if re.match(r"^\s+[\w$\\]\S*\s+(\\\S+|[\w$]+)\s*\(", line))
         print(f"netlist: {args.module} written to {args.output.name}, {cells} instances")
+    if args.ports:
+        declarations = [line for line in text.splitlines(keepends=True)[1:]
+                        if re.match(r"^\s*(input|output|inout)\b", line)]
+        args.ports.write_text(text.splitlines(keepends=True)[0] + "".join(declarations) + "endmodule\n")
+        print(f"netlist: ports of {args.module} written to {args.ports.name}, {len(declarations)} declarations")
     if args.controls:
         inputs = {match.group(1) for match in map(INPUT.match, text.splitlines()) if match}
         print(" ".join(name for name in CLOCKS + RESETS if name in inputs))

@@ -57,10 +57,17 @@ def read_corners(path):
     return values
 
 
-def read_block(work):
-    """Collect the figures of one block from its flow folder."""
-    logs = only_file(work / "logs" / "asap7", "*/base/6_report.json").parent
-    nickname = logs.parent.name
+def read_block(item):
+    """Collect the figures of one design from its flow folder (WORK, or WORK:NICKNAME where one flow holds several)."""
+    work, _, nickname = item.partition(":")
+    work = Path(work)
+    if nickname:
+        logs = work / "logs" / "asap7" / nickname / "base"
+        if not (logs / "6_report.json").is_file():
+            raise ReportError(f"{logs / '6_report.json'}: missing")
+    else:
+        logs = only_file(work / "logs" / "asap7", "*/base/6_report.json").parent
+        nickname = logs.parent.name
     reports = work / "reports" / "asap7" / nickname / "base"
     final = read_metrics(logs / "6_report.json", FINAL_KEYS.values())
     route = read_metrics(logs / "5_2_route.json", [ROUTE_DRC_KEY])
@@ -72,7 +79,7 @@ def read_block(work):
     if not commit.is_file():
         raise ReportError(f"{commit}: missing")
     row["commit"] = commit.read_text().strip()[:7]
-    equivalence = work / "equivalence.txt"
+    equivalence = work / f"equivalence_{nickname}.txt"
     row["equivalence"] = equivalence.read_text().split()[0] if equivalence.is_file() else "not run"
     return row
 
@@ -90,7 +97,8 @@ def misses(row):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("work", nargs="+", type=Path, help="flow folder (WORK_HOME) of each block")
+    parser.add_argument("work", nargs="+",
+                        help="flow folder (WORK_HOME) of each block, as WORK:NICKNAME for each design of a flow with blocks")
     args = parser.parse_args()
 
     rows = []

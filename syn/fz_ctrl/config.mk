@@ -1,0 +1,10 @@
+# Small build's controller as a block of the small build's layout
+
+# The top's flow names this folder after the module and passes its own
+# FZ_BLOCK down, so the block is selected with override. The results take
+# the folder name that the top's flow expects, and the netlist stays that of
+# the small_ctrl synthesis.
+override FZ_BLOCK = small_ctrl
+FZ_SYNTH_DIR = $(FZ_ROOT)/build/synth/fz_small_ctrl
+include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
+export DESIGN_NICKNAME = fz_small_fz_ctrl
