@@ -88,10 +88,11 @@ read_sdc $::env(SDC_FILE)
 
 # Time data pins only until placement. The reset nets have no buffers before
 # then (a small cluster tile alone puts 5,176 pins on rst_n), so their delays
-# say nothing about the layout. Recovery and removal are cut, and so are the
-# reset nets between the synchronizers of the top and the reset pins of its
-# blocks. Inside a block the reset port is ideal, so the data pins that the
-# reset reaches through logic (the clock gate enables) stay timed from it.
+# say nothing about the layout. Recovery and removal are cut, and so is every
+# path through the reset pins of the blocks in a top (into the blocks' clock
+# gate enables, and on to outputs that reset holds, such as s_axis_tready of
+# the controller). Inside a block the reset port is ideal, so the data pins
+# that the reset reaches through logic stay timed from it there.
 sta::set_recovery_removal_checks_enabled 0
 set block_cells [lsort -unique [lmap model $models {
   regsub {_(WC|BC)\.lib$} [file tail $model] {}
@@ -107,7 +108,7 @@ foreach cell_name $block_cells {
   }
 }
 if {[llength $block_reset_pins] > 0} {
-  set_false_path -to $block_reset_pins
+  set_false_path -through $block_reset_pins
   puts "time: $corner reset nets cut at [llength $block_reset_pins] block pins"
 }
 
