@@ -169,8 +169,9 @@ def main():
                 f"{row['hold_slack BC']:.1f}",
                 row["blocks"],
             ]))
-        print("Whole builds: cells, registers and area summed over the top and its blocks, slacks of the top level")
-        print("with the blocks' timing models and ideal clocks, data pins only.")
+        print("Whole builds: cells, registers and area summed over the top and its blocks. Slacks of the top level")
+        print("with the blocks' timing models and ideal clocks, data pins only, so of the paths that cross a block's")
+        print("border. The paths inside a block are in the block's row.")
 
     for row in rows + builds:
         print(f"\n{row['block']}: worst path of each corner")
