@@ -37,9 +37,12 @@ equiv_stages = awk -F'\t' -v keep="$(EQUIV_STAGES)" \
 	$$1 != "stage" || ($$2 in wanted)' $(1)/ladder.txt > $(1)/ladder.kept && mv $(1)/ladder.kept $(1)/ladder.txt && \
 	test $$(grep -c "^stage" $(1)/ladder.txt) -ge 2
 
-# Keep the black boxes of a reference but the RAM macros, which are read from
-# their Liberty files, and name the box file among the inputs where it holds any
-equiv_box_file = awk '/^module /{ keep = ($$2 !~ /^fakeram/) } keep' $(1)/ref.v.boxes > $(1)/units.boxes
+# Keep the black boxes of a reference, each with its blackbox mark, but the RAM
+# macros, which are read from their Liberty files. Name the box file among the
+# inputs where it holds any.
+equiv_box_file = awk '/^\(\*/ { marks = marks $$0 "\n"; next } \
+	/^module / { keep = ($$2 !~ /^fakeram/); if (keep) printf "%s", marks; marks = "" } keep' \
+	$(1)/ref.v.boxes > $(1)/units.boxes
 equiv_inputs = if grep -q "^module " $(1)/units.boxes; then \
 	  golden="['in/ref.v', 'in/units.boxes']"; candidate="['in/net.v', 'in/units.boxes']"; \
 	  else golden="'in/ref.v'"; candidate="'in/net.v'"; fi
