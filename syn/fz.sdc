@@ -184,7 +184,10 @@ while {[llength [get_ports -quiet "tile_sts\[[expr {$tile_index * $tile_sts_widt
 # The router position of a cluster tile is tied to constants in the mesh, so
 # no path starts at its ports. A tile is laid out once for every position, and
 # timing them as inputs would only constrain the route compute.
-set_false_path -from [get_ports -quiet {mesh_tile_router_x* mesh_tile_router_y*}]
+set position_ports [get_ports -quiet {mesh_tile_router_x* mesh_tile_router_y*}]
+if {[llength $position_ports] > 0} {
+  set_false_path -from $position_ports
+}
 
 # Load the outputs
 set_load 2.0 [all_outputs]
