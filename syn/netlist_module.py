@@ -61,9 +61,10 @@ def main():
         cells = sum(1 for line in text.splitlines() if re.match(r"^\s+[\w$\\]\S*\s+(\\\S+|[\w$]+)\s*\(", line))
         print(f"netlist: {args.module} written to {args.output.name}, {cells} instances")
     if args.ports:
-        declarations = [line for line in text.splitlines(keepends=True)[1:]
-                        if re.match(r"^\s*(input|output|inout)\b", line)]
-        args.ports.write_text(text.splitlines(keepends=True)[0] + "".join(declarations) + "endmodule\n")
+        lines = text.splitlines(keepends=True)
+        end = next(number for number, line in enumerate(lines) if line.rstrip().endswith(";"))
+        declarations = [line for line in lines[end + 1:] if re.match(r"^\s*(input|output|inout)\b", line)]
+        args.ports.write_text("".join(lines[:end + 1]) + "".join(declarations) + "endmodule\n")
         print(f"netlist: ports of {args.module} written to {args.ports.name}, {len(declarations)} declarations")
     if args.controls:
         inputs = {match.group(1) for match in map(INPUT.match, text.splitlines()) if match}
