@@ -8,3 +8,6 @@ override FZ_BLOCK = small_ctrl
 FZ_SYNTH_DIR = $(FZ_ROOT)/build/synth/fz_small_ctrl
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 export DESIGN_NICKNAME = fz_small_fz_ctrl
+
+# Bring the power out on M5, where the top's grid connects to it
+export PDN_TCL = $(FZ_ROOT)/syn/block_pdn.tcl
