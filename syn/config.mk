@@ -2,16 +2,34 @@
 
 export PLATFORM = asap7
 
-# Select the block: small (whole small build), small_cluster or small_ctrl
-# (units of the small build), cluster or ctrl (large build), or pair (two
-# cluster tiles joined)
+# Select the block: small or large (a whole build, whose cluster tiles and
+# controller stand in it as blocks of their own), small_cluster or small_ctrl
+# (blocks of the small build), cluster or ctrl (blocks of the large build), or
+# pair (two cluster tiles joined)
 FZ_BLOCK ?= small
+
+# Units of the controller that its proof against the RTL takes one at a time
+FZ_CTRL_UNITS = fz_tap fz_compressor fz_fuse_prog fz_fuse_reader fz_port_bridge fz_regs \
+                fz_stream_ctrl fz_governor fz_resp_sink fz_repair_dist
 
 ifeq ($(FZ_BLOCK),small)
   export DESIGN_NAME = fz_top
   export DESIGN_NICKNAME = fz_small
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small.f
+  FZ_MODEL_BLOCKS = small_cluster small_ctrl
+  # Lay out the tile and the controller as blocks (syn/fz_cluster_tile and
+  # syn/fz_ctrl) and place them as macros in their mesh positions. The core
+  # is sized loosely, because the macro grid must fit whatever the blocks'
+  # sizes turn out to be.
+  export BLOCKS = fz_cluster_tile fz_ctrl
+  export MACRO_PLACEMENT_TCL = $(FZ_ROOT)/syn/small_macros.tcl
+  export CORE_UTILIZATION = 30
+else ifeq ($(FZ_BLOCK),large)
+  export DESIGN_NAME = fz_top
+  export DESIGN_NICKNAME = fz_large
+  FZ_FILE_LIST = rtl/fz_large.f
+  FZ_MODEL_BLOCKS = cluster ctrl
 else ifeq ($(FZ_BLOCK),small_cluster)
   export DESIGN_NAME = fz_cluster_tile
   export DESIGN_NICKNAME = fz_small_cluster
@@ -22,6 +40,7 @@ else ifeq ($(FZ_BLOCK),small_ctrl)
   export DESIGN_NICKNAME = fz_small_ctrl
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small_ctrl.f
+  FZ_PROOF_UNITS = $(FZ_CTRL_UNITS)
 else ifeq ($(FZ_BLOCK),cluster)
   export DESIGN_NAME = fz_cluster_tile
   export DESIGN_NICKNAME = fz_cluster
@@ -30,6 +49,7 @@ else ifeq ($(FZ_BLOCK),ctrl)
   export DESIGN_NAME = fz_ctrl
   export DESIGN_NICKNAME = fz_ctrl
   FZ_FILE_LIST = rtl/fz_large_ctrl.f
+  FZ_PROOF_UNITS = $(FZ_CTRL_UNITS)
   # Keep setup slack in hand at each repair. The detailed router took about 50 ps
   # from the global route estimate of the fuse read data into the walk CRC,
   # whose hold buffer chains run long.
@@ -39,7 +59,7 @@ else ifeq ($(FZ_BLOCK),pair)
   export DESIGN_NICKNAME = fz_pair
   FZ_FILE_LIST = syn/fz_mesh_pair.f
 else
-  $(error FZ_BLOCK must be small, small_cluster, small_ctrl, cluster, ctrl or pair, not '$(FZ_BLOCK)')
+  $(error FZ_BLOCK must be small, large, small_cluster, small_ctrl, cluster, ctrl or pair, not '$(FZ_BLOCK)')
 endif
 
 FZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
@@ -50,17 +70,23 @@ export SYNTH_NETLIST_FILES = $(FZ_SYNTH_DIR)/$(DESIGN_NAME).v
 export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(FZ_ROOT)/syn/fz.sdc
 
-# Time at the slow corner and check hold at the fast one
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
 # Add the RAM macros of fz_ram_sp
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef \
                          $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+FZ_RAM_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib \
+              $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export ADDITIONAL_LIBS = $(FZ_RAM_LIBS)
+
+# Time at the slow corner and check hold at the fast one. Synthesis, the
+# models and the proofs read the cell and RAM libraries alone, and the layout
+# of a top adds its blocks' models of each corner.
+export CORNER = WC
+export CORNERS = WC BC
+export FZ_WC_CELL_LIBS = $(WC_NLDM_LIB_FILES) $(FZ_RAM_LIBS)
+export FZ_BC_CELL_LIBS = $(BC_NLDM_LIB_FILES) $(FZ_RAM_LIBS)
+FZ_BLOCK_MODELS = $(foreach block,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(block)/$(FLOW_VARIANT)/$(block)_$(1).lib)
+export WC_LIB_FILES = $(FZ_WC_CELL_LIBS) $(call FZ_BLOCK_MODELS,WC)
+export BC_LIB_FILES = $(FZ_BC_CELL_LIBS) $(call FZ_BLOCK_MODELS,BC)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
