@@ -11,3 +11,7 @@ export DESIGN_NICKNAME = fz_small_fz_ctrl
 
 # Bring the power out on M5, where the top's grid connects to it
 export PDN_TCL = $(FZ_ROOT)/syn/block_pdn.tcl
+
+# Route the block on M2 to M5 only, so the top's grid and wires pass over it
+# on M6 and M7
+export MAX_ROUTING_LAYER = M5
