@@ -71,7 +71,8 @@ VERILATOR_MAKE_FLAGS = ["OPT_FAST=-O1", "OPT_GLOBAL=-O1"]
 # took 40% less processor time to compile the governor's coverage model than -O1,
 # while its run took 3.5 s instead of 0.9 s. The top-level runs take minutes.
 VERILATOR_UNOPTIMIZED_MAKE_FLAGS = ["OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
-VERILATOR_OPTIMIZED_TOPS = {"fz_top_tb"}
+# The unit testbenches whose runs take longest are compiled with optimization too.
+VERILATOR_OPTIMIZED_TOPS = {"fz_top_tb", "tb_port_bridge", "tb_node", "tb_mbist", "tb_ra"}
 
 # Modules that a testbench links as Verilator libraries of their own. Each library
 # is Verilated and compiled once and serves every instance, which keeps the large
