@@ -48,11 +48,6 @@ Missed and unmeasured targets
        nets (78,196 and 30,522 loads) that synthesis leaves to the layout to
        buffer, so no figure of the whole build with a buffered reset exists.
        Hold is met (+37.1 ps and +17.1 ps).
-   * - Cluster tile setup margin
-     - Met with 0.0 ps at WC (``make pnr``, commit d344b40). The worst path
-       runs from a link input (``link_tile_flit``) into the enable latch of
-       a router input's clock gate, which borrows 7.9 ps, so the tile has
-       no setup margin left on that path.
    * - Hold buffers on the core ports
      - The core ports (APB, AXI4-Stream, fuse read data) count the clock
        tree on one side only, and their 40 ps minimum input delay against a
@@ -154,9 +149,17 @@ Checks outside CI
      - State
    * - Large build's top-level coverage
      - Left out of CI's coverage, whose parts are the unit, mesh and small
-       top-level tests, because the model alone takes about half an hour to
-       build and run and did not fit in memory beside the other CI parts. Its
-       model has not yet completed a build with coverage.
+       top-level tests. The large top-level tests run in ``make test`` under
+       Verilator without coverage, because their model alone took 23
+       processor-minutes to build without it. Its model has not yet
+       completed a build with coverage.
+   * - Coverage count check
+     - ``make coverage`` fails a run in which a point counts more than 8,192
+       times the run's clock cycles. Honest counts reach 4,099 per cycle,
+       where a generate loop shares one counter, so the bound is loose. It
+       caught the freed node counters of the top-level runs, but would not
+       catch counters that are wrong by less than the bound, or in runs
+       longer than 524,288 cycles.
    * - ``make model``
      - Outside CI by the requirement. The mesh flow-control model took 256 s
        of its 300 s cut-off on a loaded machine.
@@ -253,9 +256,19 @@ Weaknesses found by reasoning
        stream data behind it on the same port.
    * - Port bridge
      - The read timeout gives back the room of every outstanding read at once,
-       also of reads that are only slow. Their data is then dropped without a
-       count when egress is full. An assertion checks the drop, and no test
-       reaches it.
+       also of reads that are only slow. Their data is then dropped and
+       counted in ``ERR_EGRESS_DROP`` when egress is full, which the unit
+       test checks. No top-level test waits out a read timeout.
+   * - Port bridge
+     - Egress keeps one pooled count of reserved room, not one per read. Late
+       data of a timed-out read that arrives while a newer read holds room
+       takes that room, and the newer read's data can then find none and be
+       dropped (counted). Found by reading, not run.
+   * - Port bridge
+     - The specification does not fix the cycle in which the 1,048,576 quiet
+       cycles start or the room comes back. The unit test's boundary case
+       cannot tell a timeout one cycle early from the design's, which gives
+       the room back after 1,048,577 quiet cycles.
    * - Port bridge and response sink
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.
@@ -344,8 +357,16 @@ Weaknesses found by reasoning
        or not the fail is placed. Only valid entries and slots hold meaningful
        values, and every reader keeps to that.
    * - Fuse programmer
-     - A core reset cuts a pulse in flight short, which on a bit of the
-       session length can leave a wrong length that the next walk follows.
+     - The two length copies catch any single cut pulse or weak bit. Two
+       faults on the same bit of both copies (a bit that stays 0 in both, or
+       a weak bit in both with a reset during its retry pulse) leave equal
+       copies of a wrong length, which the next walk follows.
+   * - Fuse programmer
+     - The specification does not say whether a start with only zero repair
+       fields while appends are blocked answers as refused or as empty, nor
+       what ``PROG_NEXT_FREE`` reads while blocked. ``top_length_cut_small``
+       runs MBIST before each refused start and leaves ``PROG_NEXT_FREE``
+       unchecked there.
    * - Fuse programmer
      - A session whose length cannot be programmed is cut off like one lost
        to a power failure, and appends are then refused. ``FUSE_RETRY_LIMIT``
@@ -378,8 +399,14 @@ Weaknesses found by reasoning
        SRAM model follows the MBIST chapter and keeps its contents through a
        core reset.
    * - Top-level testbench
-     - The boot tests do not check ``STATUS.boot_bad_session``,
-       ``STATUS.boot_truncated``, ``MERGE_FLAGS`` or the reader's registers.
+     - Of the boot tests only ``top_length_cut_small`` checks
+       ``STATUS.boot_truncated`` and the reader's walk registers. None checks
+       ``STATUS.boot_bad_session`` or ``MERGE_FLAGS``, and there is no large
+       build variant of ``top_length_cut_small``.
+   * - Top-level testbench
+     - ``top_length_cut_small`` counts 410,187 checks under Verilator and
+       410,172 in the four-state simulator on the same case. The difference
+       was not looked into.
    * - Top-level testbench
      - The budget polls sample about every 12 cycles, so the per-cycle
        invariant rests on the governor's checker. The decrease bound is
@@ -412,8 +439,22 @@ Weaknesses found by reasoning
        cell table, and are forced from the start of their stream.
    * - Diagnosis runs
      - The netlist tile (2, 1) is named in both the top-level testbench and
-       the case generator, and kyupy runs without Numba (the subset's fault
-       simulation took 729 s on a loaded machine).
+       the case generator. kyupy 0.0.5 uses Numba only for fault simulation
+       without a fault callback, and the diagnosis model injects every fault
+       through one, so Numba is not installed (the subset took 185 s of
+       processor time without it and 228 s with it).
+   * - Mutant runner
+     - The build check of a mutant elaborates its test's top and file list,
+       but slang refuses ``tb_fuse_reader`` (a module header with a package
+       import and no port list), so for M44 to M47 it elaborates the RTL
+       files of the list only. Several rows' line fields are stale, and the
+       runner follows their old text, which stands once in its file.
+   * - Timing constraints
+     - The router position ports of the cluster tile are a false path,
+       because ``fz_mesh`` ties them to constants. Before placement, paths
+       through the reset pins of a block model are cut as well, because the
+       reset is not buffered until layout, and a latch's time borrowing in a
+       block model is reduced to a setup check at the falling edge.
    * - Bound checkers
      - Assertions about outputs during reset start at the second clock edge
        of a reset, because a simulation that starts with the reset low gives
