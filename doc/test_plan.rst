@@ -26,7 +26,10 @@ Unit tests
      - Every malformed packet kind, back-to-back packets at one word per
        cycle, TLAST early and late, TAP merge and abandon, read reservation
        under egress backpressure, stream data passing a read that waits for
-       egress room, the reservation given back by the read timeout, one error
+       egress room, the reservation given back by the read timeout, late read
+       data after the timeout dropped and counted when egress is full and
+       delivered without a count when it has room, data in the last cycle
+       before the timeout, one error
        cause from both sources in consecutive cycles, message packing, reset
        in mid-packet and an access in the first cycle after reset.
    * - ``tap``
@@ -115,7 +118,9 @@ Unit tests
        dry run, weak bits fixed by retries, a stuck bit and a bit already at
        one that abort, an aborted session followed by a good one, the array
        end, a core reset in mid-programming and the refused start after it,
-       and register errors.
+       a core reset in the pulse of each length and copy bit with the cut bit
+       read back as 0 and as 1, followed by the walk and the next start, and
+       register errors.
    * - ``lz_decoder``
      - Token streams from ``dv/boot/gen_boot_cases.py`` decoded against the
        LZ reference model: distances 1, 2 and 3 inside a four-byte copy at
@@ -129,6 +134,8 @@ Unit tests
      - The reader and distributor from fuse images of the reference model, in
        both builds: blank array (R9), one, two (R2) and three sessions, an
        aborted session skipped (R7), a session cut off after its marker, a
+       header whose length and copy differ in one bit, each bit both ways,
+       after two sessions that load (``fuse_reader_copies_*``), a
        flipped token flag in the last (S4) or the first session, later
        sessions exceeding spares on repaired memories, the 3% boot in one and
        two sessions (S6) with its cycle count, and a core reset in mid-boot
@@ -255,6 +262,14 @@ requests, repair chains and register values against it.
        next session found behind it (R7), a session cut off by the array end
        and a refused start, and a core reset in mid-programming with the boot
        stopping at the session that has no length.
+   * - ``top_length_cut_small``
+     - A committed session, then a core reset in the pulse of every length
+       and copy bit of a second session, with the cut bit read back as 0 and
+       as 1. After each reset the boot loads the first session alone, the
+       walk registers and ``STATUS.boot_truncated`` match the model, the
+       array matches the model's image, and the next start is refused with
+       cause 4, except where the copy is complete and the session is skipped
+       and a third session is programmed behind it.
    * - ``top_target_one_large``, ``top_target_two_large``
      - The repair boot target with 3% of the 4,096 memories repaired at
        random, in one session and in two (2% then 1%), from images the model
