@@ -39,15 +39,18 @@ Missed and unmeasured targets
    * - Target
      - State
    * - Small build layout
-     - Laid out unit by unit as its cluster tile and its controller, which
-       both meet timing, and not whole. The whole build has 1,147,560 cells
-       after synthesis, far past the 40,000 cells up to which a block goes
-       through layout whole. Its corner timing after synthesis (``make
-       synth-block FZ_BLOCK=small``, commit 1839b68) misses setup by
-       21,500.7 ps at WC and 10,481.3 ps at BC, all on the two core reset
-       nets (78,196 and 30,522 loads) that synthesis leaves to the layout to
-       buffer, so no figure of the whole build with a buffered reset exists.
-       Hold is met (+37.1 ps and +17.1 ps).
+     - Laid out whole with ``make pnr`` (commit 1968bf9, second attempt): the
+       cluster tile and the controller as blocks, sixteen tiles and the
+       controller placed as macros in a top level, 0 unrouted nets and 0
+       router DRC violations, both blocks met. The top misses setup by
+       1,354.4 ps at WC and 100.1 ps at BC (total -163.5 ns). The worst
+       paths start at the core reset synchronizer in the top, whose clock
+       arrives through a top-level tree of over 20 buffer levels, about 1 ns
+       late, because the tree is balanced against the blocks' own clock
+       trees. The first attempt stopped at the top's power grid, which could
+       not reach the blocks' pins through their wires on M6 and M7. The
+       blocks now route on M2 to M5. The top's link pins are not placed at
+       the tile edges, and the die is larger than the macro array needs.
    * - Hold buffers on the core ports
      - The core ports (APB, AXI4-Stream, fuse read data) count the clock
        tree on one side only, and their 40 ps minimum input delay against a
@@ -63,24 +66,26 @@ Missed and unmeasured targets
        inputs is checked pessimistically at WC, which costs hold buffers at
        the receiving block.
    * - Equivalence of the routed netlists
-     - Both cluster tiles pass both steps of ``make pnr``'s equivalence
-       check. The large controller's synthesized netlist against its RTL is
-       undecided within 8 GB and 2,400 s (peak 4.8 GB): the search guided by
-       the synthesis stages left 3 points open (``_171856_[6..8]``, between
-       the word and mapped stages), and the search without them 11,701. The
-       routed netlists of both controllers pass against their synthesized
-       netlists (34 s and 22 s). The small build's controller against its
-       RTL was run for 60 s only, and was undecided then, so its step against
-       the RTL has not been run to its budget.
-       On a netlist with one planted gate fault, the step against the RTL
-       ended undecided rather than failed, so it blocks such a netlist but
-       gives no trace (the step against the synthesized netlist failed with
-       a trace).
+     - Both cluster tiles pass. The controllers are proved unit by unit on a
+       synthesis that keeps their units (``make equiv-rtl``, on the
+       controllers of commit 19e07f5, before the length copy and the late
+       read count): every unit of the small controller and of the large one
+       passes except the large governor, undecided after 2,391 s on one
+       thread of a loaded machine (10 points open), and both controllers'
+       tops with their units as black boxes pass. The step from a
+       controller's flat routed netlist to the netlist with units is
+       undecided: for the small controller after 1,796 s, with 1,261
+       registers that have no partner, and the large one was stopped
+       unfinished. Laying the controller out with its units kept would
+       remove that step. It was not tried. The top of each whole build with
+       its blocks as black boxes passes. The small build's top and blocks
+       of the layout above have not been proved.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-top`` pass on the small build's
-       netlist of commit 1839b68. During ``make gate-reset`` no fuse program
-       pulse occurs, so its check of ``fuse_prog_addr`` while the pulse is
-       high never acts.
+       synthesized netlist of commit 1839b68. They can now take the routed
+       netlists of the whole small build (``GATE_FROM=routed``), which has
+       not been run. During ``make gate-reset`` no fuse program pulse occurs,
+       so its check of ``fuse_prog_addr`` while the pulse is high never acts.
    * - CI wall time
      - 78.8 minutes for ``.ci/run`` on an unloaded 8-core machine with 23 GB
        (commit 2658661), over the aim of 60 minutes (the requirement aims at
