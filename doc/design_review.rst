@@ -542,3 +542,31 @@ against the requirements. The faults below came from that reading.
        than 8,192 times its simulated clock cycles.
      - ``make coverage`` (``counts_units``, ``counts_mesh`` and
        ``counts_top_small``).
+   * - T5
+     - The small build's whole-build timing after synthesis reported
+       -21,500.7 ps, all on two core reset nets that synthesis leaves
+       unbuffered, so it gave no figure of the build's real paths.
+     - low
+     - Before placement only data pins are timed. Whole builds are timed
+       through timing models of their synthesized blocks, and paths through
+       a block model's reset pin are cut, with the reason in ``syn/fz.sdc``.
+     - ``make synth`` (builds ``small`` and ``large``).
+   * - T6
+     - The small build was laid out unit by unit, not whole, and the large
+       build had no whole-build timing.
+     - medium
+     - ``make pnr`` lays out the small build whole with its cluster tile
+       and controller as blocks placed as macros, and ``make synth`` times
+       the large build of 64 tiles and the controller with the blocks'
+       models.
+     - ``make pnr`` (block ``small``, whose top still misses setup, see the
+       known issues) and ``make synth``.
+   * - T7
+     - The controllers' synthesized netlists against their RTL stayed
+       undecided within 8 GB and 2,400 s as one proof.
+     - medium
+     - The controller is proved unit by unit on a synthesis that keeps its
+       units, and its top with the units as black boxes.
+     - ``make equiv-rtl`` (every unit but the large governor passes, and the
+       step from the flat routed netlist to the netlist with units is still
+       undecided, see the known issues).
