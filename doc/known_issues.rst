@@ -86,18 +86,26 @@ Missed and unmeasured targets
        netlists of the whole small build (``GATE_FROM=routed``), which has
        not been run. During ``make gate-reset`` no fuse program pulse occurs,
        so its check of ``fuse_prog_addr`` while the pulse is high never acts.
-   * - CI wall time
-     - 78.8 minutes for ``.ci/run`` on an unloaded 8-core machine with 23 GB
-       (commit 2658661), over the aim of 60 minutes (the requirement aims at
-       30). The run used 523 minutes of processor time, so 8 cores cannot
-       finish it in under about 65 minutes however the lanes are arranged.
-       The largest items are the large top-level tests (up to about 1,400 s
-       each), the Verilator coverage builds and runs of the unit, mesh and
-       small top-level parts, and the proofs. Less work would be needed, for
-       example by taking the small top-level tests' results from their
-       coverage runs instead of running them a second time in the simulator
-       of the test lane. That was not tried. A 2-core machine would likely
-       pass the 120-minute limit of one run.
+   * - CI time
+     - ``.ci/run`` took 36.0 minutes on an unloaded 8-core machine and 246.3
+       minutes of processor time (commit d377301), against 30 minutes and
+       200 minutes. Held to two cores it was not run, and its processor time
+       alone needs at least 123 minutes there, past the 100-minute target
+       and the 120-minute limit of one CI run, so a submission from a
+       2-core machine would not land. Two attempts: each test once under
+       Verilator with coverage, the four-state tests apart, coverage from
+       those runs, proof engines by measurement and mutants on their own
+       seed and files (252.5 minutes, commit 694b632), then the longest
+       unit testbenches compiled with optimization (246.3 minutes). The
+       time goes to model builds (97 minutes: the large top-level model 24,
+       the large mesh coverage model 19, the node testbench 13, of which 5
+       in Verilation), Verilator runs (85 minutes, 58 of them the large
+       top-level runs), four-state runs (10), proofs (22), mutants (16) and
+       lint (12). A profile of a large top-level run puts about a fifth of
+       its time in the redundancy analysis cover stage of every node, whose
+       candidate counts are evaluated in every cycle in simulation. The
+       router's generated model code is about 2.4 million lines for some
+       2,000 lines of RTL. Neither was changed.
 
 Proofs short of their aim
 -------------------------
