@@ -78,14 +78,17 @@ Missed and unmeasured targets
        registers that have no partner, and the large one was stopped
        unfinished. Laying the controller out with its units kept would
        remove that step. It was not tried. The top of each whole build with
-       its blocks as black boxes passes. The small build's top and blocks
-       of the layout above have not been proved.
+       its blocks as black boxes passes. The proofs of the small build's
+       layout (top and blocks) and of the large controller's layout of
+       commit 5672cba were stopped unfinished when the disk filled, and
+       were not run again.
    * - Gate-level checks
-     - ``make gate-reset`` and ``make gate-top`` pass on the small build's
-       synthesized netlist of commit 1839b68. They can now take the routed
-       netlists of the whole small build (``GATE_FROM=routed``), which has
-       not been run. During ``make gate-reset`` no fuse program pulse occurs,
-       so its check of ``fuse_prog_addr`` while the pulse is high never acts.
+     - ``make gate-reset`` and ``make gate-top`` pass on the routed
+       netlists of the whole small build (``GATE_FROM=routed``, layout of
+       commit 1968bf9), whose top misses setup (see the small build layout
+       above), so the runs show function only. During ``make gate-reset`` no
+       fuse program pulse occurs, so its check of ``fuse_prog_addr`` while
+       the pulse is high never acts.
    * - CI time
      - ``.ci/run`` took 36.0 minutes on an unloaded 8-core machine and 246.3
        minutes of processor time (commit d377301), against 30 minutes and
