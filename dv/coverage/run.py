@@ -513,7 +513,7 @@ def main():
         except RuntimeError as error:
             checks.record(False, "measure", str(error))
 
-    used = sum(resource.getrusage(who).ru_utime + resource.getrusage(who).ru_stime
+    used = sum(run_tests.processor_seconds(resource.getrusage(who))
                for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN))
     print(f"time: coverage step wall {time.monotonic() - start:.0f} s, processor {used:.0f} s")
     return checks.close()
