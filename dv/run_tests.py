@@ -44,6 +44,9 @@ import threading
 import time
 from pathlib import Path
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import jobserver  # noqa: E402
+
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "tests"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
@@ -101,6 +104,23 @@ VERILATOR_LIBRARY_USERS = {
     "fz_top_tb": ["fz_node", "fz_tile_core"],
 }
 VERILATOR_LIBRARY_WAIVERS = "dv/verilator_libraries.vlt"
+
+# Builds that take longest, by the processor time of their last CI runs, go ahead of
+# every run and of the other builds, in this order. Each is keyed by its testbench,
+# build and whether it has coverage.
+LONGEST_BUILDS = [
+    ("fz_top_tb", "large", False),
+    ("fz_top_tb", "large", True),
+    ("tb_mesh", "large", True),
+    ("tb_mesh", "large", False),
+    ("tb_node", "small", True),
+    ("tb_node", "small", False),
+]
+
+# The large models need about 6 GB to Verilate, so their builds wait for this much
+# free memory, for 30 minutes at most, before they start.
+LARGE_BUILD_MEMORY_GB = 8
+LARGE_BUILDS = {("fz_top_tb", "large"), ("tb_mesh", "large")}
 
 
 class ManifestError(Exception):
@@ -306,12 +326,14 @@ def verilator_folder(manifest, coverage=False):
 
 def verilator_options(options, coverage):
     """Options shared by the model and library builds."""
+    # Verilate on one thread under a job server, which Verilator does not take part in
+    threads = 1 if options.slots.shared else options.build_jobs
     command = ["--timing", "--assert",
                # Give every file the time unit of the testbenches that declare one
                "--timescale", "1ns/1ps",
                # Keep every variable's start value random, set by +verilator+rand+reset
                "--x-initial", "unique", "--x-assign", "fast",
-               "-j", str(options.build_jobs),
+               "-j", str(threads),
                # Compile many small files instead of a few large groups
                "--output-groups", "0", "--output-split", str(VERILATOR_SPLIT),
                "--output-split-cfuncs", str(VERILATOR_SPLIT_CFUNCS)]
@@ -362,8 +384,12 @@ def run_verilator(command, make_file, directory, log, label, options, optimize=T
     """
     wrapper = shlex.split(options.build_wrapper)
     deadline = time.monotonic() + options.build_timeout
-    compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name,
-                       "-j", str(options.build_jobs)]
+    compile_command = ["make", "-C", str(make_file.parent), "-f", make_file.name]
+
+    # Take the compile's jobs from the job server where make passed one, since a -j
+    # of its own would leave it
+    if not options.slots.shared:
+        compile_command += ["-j", str(options.build_jobs)]
     compile_command += VERILATOR_MAKE_FLAGS if optimize else VERILATOR_UNOPTIMIZED_MAKE_FLAGS
 
     # Compile through ccache where it is installed. Every model compiles the same
@@ -436,6 +462,8 @@ def verilator_library(module, file_list, directory, options, coverage):
 
 def verilator_build(manifest, file_list, directory, options, coverage):
     """Build the Verilator model of one test once for all of its seeds and cases."""
+    if (manifest["top"], manifest["build"]) in LARGE_BUILDS:
+        jobserver.wait_for_memory(LARGE_BUILD_MEMORY_GB, directory.name)
     libraries = [] if options.flat else VERILATOR_LIBRARY_USERS.get(manifest["top"], [])
     for module in libraries:
         file_list = verilator_library(module, file_list, directory, options, coverage)
@@ -571,14 +599,13 @@ def prepare(target, options):
 
 
 def schedule(runs, options, report, extra=None):
-    """Run every prepared input, build and run on options.jobs workers.
+    """Run every prepared input, build and run on the runner's job slots.
 
-    A model's runs are queued when its build ends, so no worker waits on a build,
+    A model's runs are queued when its build ends, so no job waits on a build,
     and a build or run that needs a prepared input is queued when that is made.
-    Prepared inputs go first. Builds and runs are then taken in the order of their
-    manifests' timeouts, the longest first, and a build goes ahead of a run of the
-    same timeout. The large top-level model is therefore built first, and its long
-    runs start as soon as it is built.
+    Prepared inputs go first, then the builds of LONGEST_BUILDS in their order.
+    The other builds and runs are taken in the order of their manifests' timeouts,
+    the longest first, and a build goes ahead of a run of the same timeout.
     """
     ready = []
     builds = {}
@@ -602,7 +629,11 @@ def schedule(runs, options, report, extra=None):
             file_list = write_file_list(model)
             return verilator_build(first.manifest, file_list, directory, options, first.coverage)
 
-        return (max(user.manifest["timeout"] for user in users[key]), 1, ("build", key, build))
+        priority = max(user.manifest["timeout"] for user in users[key])
+        model = (first.manifest["top"], first.manifest["build"], first.coverage)
+        if model in LONGEST_BUILDS:
+            priority = sys.maxsize - 1 - LONGEST_BUILDS.index(model)
+        return (priority, 1, ("build", key, build))
 
     # Share one model among the manifests that build the same testbench the same way
     tasks = []
@@ -637,10 +668,13 @@ def schedule(runs, options, report, extra=None):
             run.detail = detail
             report(run)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+    # Start a job whenever a slot is free, and look for a token again every half
+    # second while work waits
+    slots = options.slots
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.limit) as pool:
         active = {}
         while ready or active:
-            while ready and len(active) < max(1, options.jobs):
+            while ready and slots.take():
                 _, _, _, (kind, key, work) = heapq.heappop(ready)
                 if kind == "build":
                     active[pool.submit(work)] = (kind, key)
@@ -650,9 +684,14 @@ def schedule(runs, options, report, extra=None):
                     active[pool.submit(work)] = (kind, key)
                 else:
                     active[pool.submit(execute, work, options, builds)] = (kind, key)
-            done, _ = concurrent.futures.wait(active, return_when=concurrent.futures.FIRST_COMPLETED)
+            if not active:
+                continue
+            timeout = 0.5 if ready and slots.shared else None
+            done, _ = concurrent.futures.wait(active, timeout=timeout,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 kind, key = active.pop(future)
+                slots.give()
                 if kind == "prepare":
                     passed, detail = future.result()
                     for entry in held.pop(key):
@@ -679,11 +718,14 @@ def main():
     parser.add_argument("--sim", choices=["default", "verilator", "auto"], default="default",
                         help="default (the FZ_SIM_CMD simulator), verilator, or auto (the tests "
                              "that name a simulator in the default one, the others under Verilator)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1,
+                        help="most jobs at once, which take tokens of make's job server "
+                             "where make passes one")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--no-model", action="store_true", help="leave out the pytest suite")
     parser.add_argument("--build-jobs", type=int, default=VERILATOR_BUILD_JOBS,
-                        help="Verilation threads and C++ compile jobs of each Verilator build")
+                        help="Verilation threads and C++ compile jobs of each Verilator build, "
+                             "where make passes no job server")
     parser.add_argument("--build-timeout", type=int, default=VERILATOR_BUILD_TIMEOUT,
                         help="seconds allowed for each Verilator build")
     parser.add_argument("--flat", action="store_true",
@@ -707,6 +749,7 @@ def main():
     unknown = set(options.coverage_parts) - set(PARTS)
     if unknown:
         parser.error(f"unknown parts {', '.join(sorted(unknown))}, choose from {', '.join(PARTS)}")
+    options.slots = jobserver.JobSlots(options.jobs)
     options.build_records = []
     options.prepare_records = []
     options.model_record = {}
@@ -773,7 +816,7 @@ def main():
 
     default = sum(1 for run in runs if run.simulator == "default")
     coverage = sum(1 for run in runs if run.coverage)
-    print(f"{len(runs)} runs from {len(names)} manifests, {options.jobs} jobs: "
+    print(f"{len(runs)} runs from {len(names)} manifests, {options.slots.describe()}: "
           f"{len(runs) - default} under Verilator ({coverage} with coverage), "
           f"{default} in the default simulator", flush=True)
     BUILD.mkdir(parents=True, exist_ok=True)
