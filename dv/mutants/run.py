@@ -17,6 +17,9 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import prove  # noqa: E402
 
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import jobserver  # noqa: E402
+
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 BUILD = ROOT / "build" / "mutants"
@@ -30,7 +33,7 @@ EQUIVALENT = "equivalent:"
 STEPS = ("copy", "elaborate", "test", "proof")
 
 # Files of dv/ that every test run reads besides its own file list
-RUNNER_FILES = ["dv/run_tests.py", "dv/known_failures.txt", "dv/checkers.f",
+RUNNER_FILES = ["dv/run_tests.py", "dv/jobserver.py", "dv/known_failures.txt", "dv/checkers.f",
                 "dv/verilator_libraries.vlt"]
 
 # Allowance for a Verilator model build on top of the manifest's run time-out
@@ -311,7 +314,8 @@ def run_test(row, copy, test, seeds, simulator, budget):
     command = [sys.executable, "dv/run_tests.py", "-j", "1", "--no-model", "--exact",
                "--sim", simulator, "--out", str(copy / "build" / "tests"), row["test"]]
 
-    # Build a Verilator model on one core, as the rows already run side by side
+    # Build a Verilator model on one core where no job server shares the cores, as the
+    # rows already run side by side
     if simulator == "verilator":
         command[4:4] = ["--build-jobs", "1"]
     code, text = prove.run_tool(command, copy, log, wall)
@@ -420,6 +424,27 @@ def report_line(row, result):
             f"({result['seconds']:.0f} s, processor {sum(times.values()):.1f} s: {spent})")
 
 
+def expected_seconds(row, source, options):
+    """Rough length of a row: its test's time-out, and a model build under Verilator."""
+    try:
+        seconds = source.test(row["test"])["fields"]["timeout"]
+    except (OSError, RuntimeError, ValueError):
+        return 0
+    if (options.simulator or row["simulator"]) == "verilator":
+        seconds += VERILATOR_BUILD_SECONDS
+    return seconds
+
+
+def report(row, result, results, options):
+    results[row["id"]] = result
+    print(report_line(row, result), flush=True)
+    if result["proof"] is not None and result["status"] != "proved":
+        print(f"{row['id']:4} not proved: {result['proof'][1]}", flush=True)
+    if len(result["killed"]) > 1 or options.seeds:
+        listed = ", ".join(result["killed"]) or "none"
+        print(f"{row['id']:4} killing seeds: {listed}", flush=True)
+
+
 def main():
     global BUILD
     parser = argparse.ArgumentParser(description="Apply each mutant to a copy and run its test")
@@ -477,19 +502,24 @@ def main():
     prove.prepare_proofs(source.folder / "rtl")
     shared = time.process_time() - began
 
+    # Start the longest rows first and each row when a slot is free
+    slots = jobserver.JobSlots(options.jobs)
+    print(f"slots: {slots.describe()}", flush=True)
+    waiting = sorted(selected, key=lambda row: expected_seconds(row, source, options), reverse=True)
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(classify, row, source, options): row for row in selected}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            result = future.result()
-            results[row["id"]] = result
-            print(report_line(row, result), flush=True)
-            if result["proof"] is not None and result["status"] != "proved":
-                print(f"{row['id']:4} not proved: {result['proof'][1]}", flush=True)
-            if len(result["killed"]) > 1 or options.seeds:
-                listed = ", ".join(result["killed"]) or "none"
-                print(f"{row['id']:4} killing seeds: {listed}", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.limit) as pool:
+        futures = {}
+        while waiting or futures:
+            while waiting and slots.take():
+                row = waiting.pop(0)
+                futures[pool.submit(classify, row, source, options)] = row
+            timeout = 0.5 if waiting and slots.shared else None
+            done, _ = concurrent.futures.wait(futures, timeout=timeout,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                slots.give()
+                row = futures.pop(future)
+                report(row, future.result(), results, options)
 
     # Count kills, accepted survivors and failures
     passed = 0
