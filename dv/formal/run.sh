@@ -167,17 +167,69 @@ for name in "${proofs[@]}"; do
   rm -f "$build_dir/$name.result" "$build_dir/$name.cpu"
 done
 
+# Share the cores with make's job server where make passes one. The first proof
+# runs on the slot make gave this script, and every further proof takes a token
+# and gives it back when it ends. FORMAL_JOBS caps the proofs at once either way.
+jobserver=""
+if [[ ${MAKEFLAGS:-} =~ --jobserver-auth=fifo:([^ ]+) ]] && [ -p "${BASH_REMATCH[1]}" ]; then
+  exec {jobserver}<> "${BASH_REMATCH[1]}"
+  echo "proofs take tokens of the job server, at most $jobs at a time"
+fi
+declare -A slot_of=()
+own_slot_busy=0
+
+# Give back the slot of every proof that has ended
+reap_proofs() {
+  local pid slot
+  for pid in "${!slot_of[@]}"; do
+    if ! kill -0 "$pid" 2> /dev/null; then
+      wait "$pid"
+      slot=${slot_of[$pid]}
+      unset "slot_of[$pid]"
+      if [ "$slot" = own ]; then
+        own_slot_busy=0
+      elif [ "$slot" != local ]; then
+        printf '%s' "${slot#token}" >&"$jobserver"
+      fi
+    fi
+  done
+}
+
+# Wait for a free slot and name it in the variable slot
+take_slot() {
+  local token
+  while :; do
+    reap_proofs
+    if [ $own_slot_busy -eq 0 ]; then
+      own_slot_busy=1
+      slot=own
+      return
+    fi
+    if [ ${#slot_of[@]} -lt "$jobs" ]; then
+      if [ -z "$jobserver" ]; then
+        slot=local
+        return
+      fi
+      if IFS= read -r -N 1 -t 1 token <&"$jobserver"; then
+        slot="token$token"
+        return
+      fi
+    else
+      sleep 1
+    fi
+  done
+}
+
 # Run the proofs side by side and print each line as its proof ends
-running=0
 for name in "${proofs[@]}"; do
+  take_slot
   run_proof "$name" &
-  running=$((running + 1))
-  if [ $running -ge "$jobs" ]; then
-    wait -n
-    running=$((running - 1))
-  fi
+  slot_of[$!]=$slot
 done
-wait
+while [ ${#slot_of[@]} -gt 0 ]; do
+  sleep 1
+  reap_proofs
+done
 
 # Count the verdicts again from the result files
 passed=0
