@@ -23,7 +23,8 @@ JOBS ?= $(shell nproc)
 TEST_FLAGS ?=
 
 VERILATOR_LINT := verilator --lint-only -Wall rtl/fz_lint.vlt
-SLANG_LINT := slang --quiet
+# Parse on one thread, since each check holds one job slot
+SLANG_LINT := slang --quiet --threads 1
 
 MODEL_DIR := build/model
 MODEL_TIMEOUT := 300
@@ -61,6 +62,10 @@ MODEL_CHECKS := $(foreach m,$(MODELS),model_$(basename $(notdir $(m))))
 
 .PHONY: $(LINT_CHECKS) $(ELAB_CHECKS) $(MODEL_CHECKS)
 
+# A sub-make takes its jobs from the job server of the make that started it, and
+# is given -j only when it is the first.
+sub_make_jobs = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS))
+
 # The large build's Verilator lint takes about 6.4 GB. When other checks run beside
 # it, it waits for that much free memory, for 30 minutes at most.
 LINT_LARGE_MEMORY_GB ?= 0
@@ -78,7 +83,7 @@ lint_register_header:
 # Lint every shipped build with Verilator and slang
 lint:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/lint.txt
-	@$(MAKE) --no-print-directory -j $(JOBS) $(LINT_CHECKS)
+	@$(MAKE) --no-print-directory $(sub_make_jobs) $(LINT_CHECKS)
 	$(call close_checks,lint.txt,lint)
 
 $(VERILATOR_CHECKS): lint_verilator_%:
@@ -91,7 +96,7 @@ $(SLANG_CHECKS): lint_slang_%:
 # Synthesis lint of every build: no latch, loop, undriven or multiply driven net
 elab:
 	@mkdir -p $(CHECK_DIR) && rm -f $(CHECK_DIR)/elab.txt
-	@$(MAKE) --no-print-directory -j $(JOBS) $(ELAB_CHECKS)
+	@$(MAKE) --no-print-directory $(sub_make_jobs) $(ELAB_CHECKS)
 	$(call close_checks,elab.txt,elab)
 
 $(ELAB_CHECKS): elab_%:
@@ -102,6 +107,7 @@ $(ELAB_CHECKS): elab_%:
 # measures are built with coverage. A failure to make a test's input, such as the
 # case of the diagnosis subset, shows as that test failing.
 COVERAGE_PARTS ?= units mesh top_small
+# Compile jobs of each model build where make passes no job server
 TEST_BUILD_JOBS ?= 4
 
 test:
@@ -190,20 +196,13 @@ formal:
 	echo "$$summary" > $(CHECK_DIR)/formal.txt; \
 	exit $$status
 
-# CI schedule. The parts run side by side in four lanes, and each lane takes a
-# share of the cores that make is given (nproc follows taskset) and of the memory.
-# A share names the jobs of a lane on 8 cores and on 24 GB, and the smaller of
-# the two scaled figures is used, at least one. The lint lane runs at a lower
-# priority, as it has no time limit.
+# CI schedule. The four lanes run under one job server of one slot per core (nproc
+# follows taskset). Each lane's first job runs on the lane's own slot, and each
+# further job, a Verilator build's C++ compile included, takes a token and gives it
+# back when it ends, so the cores of a lane that has ended go to the lanes still
+# running. On fewer cores than lanes, a lane starts when a slot comes free.
 CORES := $(shell nproc)
 MEMORY_GB := $(shell awk '$$1 == "MemTotal:" { print int($$2 / 1048576) }' /proc/meminfo)
-share = $(shell cores=$$(( $(CORES) * $(1) / 8 )); memory=$$(( ($(MEMORY_GB) * $(2) + 12) / 24 )); \
-	  jobs=$$(( cores < memory ? cores : memory )); echo $$(( jobs > 0 ? jobs : 1 )))
-CI_TEST_JOBS ?= $(call share,5,12)
-CI_TEST_BUILD_JOBS ?= $(call share,3,12)
-CI_FORMAL_JOBS ?= $(call share,2,4)
-CI_MUTANT_JOBS ?= $(call share,1,2)
-CI_LINT_JOBS ?= $(call share,1,6)
 CI_PARTS := lint test elab mutants formal coverage
 CI_LANES := ci-test ci-formal ci-mutants ci-lint
 
@@ -223,24 +222,21 @@ define lane
 	echo "ci: $(1) ended after $$wall s, processor $$processor s"
 endef
 
-# The test lane starts the longest items first: the large top-level model and the
-# diagnosis subset's case, then the small top-level and node coverage models.
-# Coverage only merges the data of the test runs, so it follows them.
+# The test lane starts first, with the longest builds and runs. Coverage only merges
+# the data of the test runs, so it follows them.
 ci-test:
-	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) \
-	  TEST_BUILD_JOBS=$(CI_TEST_BUILD_JOBS); \
+	$(call lane,test,$(MAKE) --no-print-directory test JOBS=$(CORES); \
 	  $(MAKE) --no-print-directory coverage)
 
 ci-formal:
-	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS))
+	$(call lane,formal,$(MAKE) --no-print-directory formal FORMAL_JOBS=$(CORES))
 
 ci-mutants:
-	$(call lane,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS))
+	$(call lane,mutants,$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CORES))
 
 ci-lint:
-	$(call lane,lint,nice -n 5 $(MAKE) --no-print-directory lint JOBS=$(CI_LINT_JOBS) \
-	  LINT_LARGE_MEMORY_GB=8; \
-	  nice -n 5 $(MAKE) --no-print-directory elab JOBS=$(CI_LINT_JOBS))
+	$(call lane,lint,$(MAKE) --no-print-directory lint JOBS=$(CORES) LINT_LARGE_MEMORY_GB=8; \
+	  $(MAKE) --no-print-directory elab JOBS=$(CORES))
 
 ci-lanes: $(CI_LANES)
 
@@ -248,10 +244,8 @@ ci-lanes: $(CI_LANES)
 ci:
 	@mkdir -p $(CHECK_DIR) && rm -f $(addprefix $(CHECK_DIR)/,$(addsuffix .txt,$(CI_PARTS))) \
 	  $(CHECK_DIR)/lane_*.time
-	@echo "ci: $(CORES) cores, $(MEMORY_GB) GB; jobs: test $(CI_TEST_JOBS)" \
-	  "(builds of $(CI_TEST_BUILD_JOBS)), proofs $(CI_FORMAL_JOBS), mutants $(CI_MUTANT_JOBS)," \
-	  "lint $(CI_LINT_JOBS)"
-	-@$(MAKE) --no-print-directory -j 4 ci-lanes
+	@echo "ci: $(CORES) cores, $(MEMORY_GB) GB; the lanes share $(CORES) job slots"
+	-@$(MAKE) --no-print-directory -j $(CORES) ci-lanes
 	@echo "ci: lane      wall s  processor s"; \
 	total=0; \
 	for lane in test formal mutants lint; do \
