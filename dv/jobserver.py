@@ -66,17 +66,10 @@ class JobSlots:
                 os.write(self.fifo, self.tokens.pop())
 
 
-def wait_for_memory(gigabytes, label, limit_seconds=1800):
-    """Wait until the machine has the given free memory, up to the time limit."""
-    deadline = time.monotonic() + limit_seconds
-    said = False
-    while time.monotonic() < deadline:
-        with open("/proc/meminfo") as info:
-            fields = dict(line.split(":", 1) for line in info)
-        free = int(fields["MemAvailable"].split()[0]) / 1048576
-        if free >= gigabytes:
-            return
-        if not said:
-            print(f"{label} waits for {gigabytes} GB of free memory", flush=True)
-            said = True
-        time.sleep(10)
+def free_memory_gb():
+    """Memory that the machine can give without swapping, in GB."""
+    with open("/proc/meminfo") as info:
+        for line in info:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1048576
+    return 0.0

@@ -117,9 +117,11 @@ LONGEST_BUILDS = [
     ("tb_node", "small", False),
 ]
 
-# The large models need about 6 GB to Verilate, so their builds wait for this much
-# free memory, for 30 minutes at most, before they start.
+# The large models need about 6 GB to Verilate, so their builds are held back while
+# the machine has less than this free, for 30 minutes at most, and other work goes
+# ahead of them meanwhile
 LARGE_BUILD_MEMORY_GB = 8
+LARGE_BUILD_HOLD_SECONDS = 1800
 LARGE_BUILDS = {("fz_top_tb", "large"), ("tb_mesh", "large")}
 
 
@@ -462,8 +464,6 @@ def verilator_library(module, file_list, directory, options, coverage):
 
 def verilator_build(manifest, file_list, directory, options, coverage):
     """Build the Verilator model of one test once for all of its seeds and cases."""
-    if (manifest["top"], manifest["build"]) in LARGE_BUILDS:
-        jobserver.wait_for_memory(LARGE_BUILD_MEMORY_GB, directory.name)
     libraries = [] if options.flat else VERILATOR_LIBRARY_USERS.get(manifest["top"], [])
     for module in libraries:
         file_list = verilator_library(module, file_list, directory, options, coverage)
@@ -668,14 +668,41 @@ def schedule(runs, options, report, extra=None):
             run.detail = detail
             report(run)
 
+    # Hold back a large build while memory is short
+    held_back = []
+    hold_start = None
+    told = set()
+
+    def memory_short(kind, key):
+        if kind != "build" or (key[0], key[2]) not in LARGE_BUILDS:
+            return False
+        if time.monotonic() - (hold_start or time.monotonic()) > LARGE_BUILD_HOLD_SECONDS:
+            return False
+        return jobserver.free_memory_gb() < LARGE_BUILD_MEMORY_GB
+
     # Start a job whenever a slot is free, and look for a token again every half
     # second while work waits
     slots = options.slots
     with concurrent.futures.ThreadPoolExecutor(max_workers=slots.limit) as pool:
         active = {}
-        while ready or active:
+        while ready or active or held_back:
+            if held_back and not memory_short(*held_back[0][3][:2]):
+                for entry in held_back:
+                    heapq.heappush(ready, entry)
+                held_back.clear()
             while ready and slots.take():
-                _, _, _, (kind, key, work) = heapq.heappop(ready)
+                entry = heapq.heappop(ready)
+                _, _, _, (kind, key, work) = entry
+                if memory_short(kind, key):
+                    slots.give()
+                    if hold_start is None:
+                        hold_start = time.monotonic()
+                    if key not in told:
+                        told.add(key)
+                        print(f"HOLD  {verilator_folder(users[key][0].manifest, key[3])} until "
+                              f"{LARGE_BUILD_MEMORY_GB} GB of memory are free", flush=True)
+                    held_back.append(entry)
+                    continue
                 if kind == "build":
                     active[pool.submit(work)] = (kind, key)
                 elif kind == "prepare":
@@ -685,8 +712,11 @@ def schedule(runs, options, report, extra=None):
                 else:
                     active[pool.submit(execute, work, options, builds)] = (kind, key)
             if not active:
+                time.sleep(10)
                 continue
             timeout = 0.5 if ready and slots.shared else None
+            if held_back:
+                timeout = min(timeout or 10, 10)
             done, _ = concurrent.futures.wait(active, timeout=timeout,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
