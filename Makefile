@@ -54,10 +54,12 @@ endef
 
 all: ci
 
-VERILATOR_CHECKS := $(addprefix lint_verilator_,large $(filter-out large,$(BUILDS)))
-SLANG_CHECKS := $(addprefix lint_slang_,$(BUILDS))
+# Start each part with the large build, whose checks take longest
+LARGEST_FIRST := large $(filter-out large,$(BUILDS))
+VERILATOR_CHECKS := $(addprefix lint_verilator_,$(LARGEST_FIRST))
+SLANG_CHECKS := $(addprefix lint_slang_,$(LARGEST_FIRST))
 LINT_CHECKS := $(VERILATOR_CHECKS) $(SLANG_CHECKS) lint_register_header
-ELAB_CHECKS := $(foreach b,$(BUILDS),elab_$(b))
+ELAB_CHECKS := $(addprefix elab_,$(LARGEST_FIRST))
 MODEL_CHECKS := $(foreach m,$(MODELS),model_$(basename $(notdir $(m))))
 
 .PHONY: $(LINT_CHECKS) $(ELAB_CHECKS) $(MODEL_CHECKS)
