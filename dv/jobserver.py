@@ -3,7 +3,6 @@
 import os
 import re
 import threading
-import time
 
 
 class JobSlots:
