@@ -50,6 +50,7 @@ module fz_router_alloc
   end
 
   // Return grants to the inputs and select the winner's flit
+  // The grant is one-hot, which lets an AND-OR mux select the winner.
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       alloc_output_valid[o] = (output_grant[o] != '0);
@@ -60,13 +61,11 @@ module fz_router_alloc
       alloc_output_tail[o] = 1'b0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         alloc_input_grant[i][o] = output_grant[o][i];
-        if (output_grant[o][i]) begin
-          alloc_output_input[o] = PORT_W'(i);
-          alloc_output_slot[o] = input_alloc_slot[i][o];
-          alloc_output_vc[o] = input_alloc_vc[i][o];
-          alloc_output_head[o] = input_alloc_head[i][o];
-          alloc_output_tail[o] = input_alloc_tail[i][o];
-        end
+        alloc_output_input[o] |= {PORT_W{output_grant[o][i]}} & PORT_W'(i);
+        alloc_output_slot[o] |= {SLOT_W{output_grant[o][i]}} & input_alloc_slot[i][o];
+        alloc_output_vc[o] |= {VC_W{output_grant[o][i]}} & input_alloc_vc[i][o];
+        alloc_output_head[o] |= output_grant[o][i] && input_alloc_head[i][o];
+        alloc_output_tail[o] |= output_grant[o][i] && input_alloc_tail[i][o];
       end
     end
   end

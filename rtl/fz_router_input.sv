@@ -244,6 +244,7 @@ module fz_router_input
     end
   end
 
+  // Select the chosen VC with an AND-OR mux, because its grant is one-hot
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
       input_alloc_request[o] = 1'b0;
@@ -252,13 +253,11 @@ module fz_router_input
       input_alloc_head[o] = 1'b0;
       input_alloc_tail[o] = 1'b0;
       for (int v = 0; v < NUM_VCS; v++) begin
-        if (vc_grant[v]) begin
-          input_alloc_request[o] = vc_request[v][o];
-          input_alloc_slot[o] = vc_slot[o][v];
-          input_alloc_vc[o] = vc_out_vc[v];
-          input_alloc_head[o] = vc_head[v][o];
-          input_alloc_tail[o] = vc_tail[v][o];
-        end
+        input_alloc_request[o] |= vc_grant[v] && vc_request[v][o];
+        input_alloc_slot[o] |= {SLOT_W{vc_grant[v]}} & vc_slot[o][v];
+        input_alloc_vc[o] |= {VC_W{vc_grant[v]}} & vc_out_vc[v];
+        input_alloc_head[o] |= vc_grant[v] && vc_head[v][o];
+        input_alloc_tail[o] |= vc_grant[v] && vc_tail[v][o];
       end
     end
   end

@@ -56,20 +56,22 @@ module fz_router_mcast
 
   logic       [NUM_PORTS-1:0]                write_ports;
   logic                                      nonempty;
-  // The front flit's tail bit and the heads' length fields steer the branches.
+  // Only the heads' length fields steer the branches.
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                                  front_flit;
   fz_header_t                                link_header;
-  fz_header_t                                stay_header;
-  fz_header_t                                advance_header;
+  fz_header_t [    DEPTH-1:0]                slot_header;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [    DEPTH-1:0]                slot_head;
+  logic       [    DEPTH-1:0]                slot_tail;
+  logic       [    DEPTH-1:0][ LENGTH_W-1:0] slot_length;
+  logic                                      front_tail;
   logic       [    PTR_W-1:0]                next_ptr;
   logic       [   FRONTS-1:0]                front_valid;
   logic       [   FRONTS-1:0][NUM_PORTS-1:0] front_ports;
   logic       [   FRONTS-1:0][ LENGTH_W-1:0] front_length;
   logic       [   FRONTS-1:0][NUM_PORTS-1:0] head_fits;
   logic       [NUM_PORTS-1:0][    PTR_W-1:0] branch_slot;
-  fz_flit_t   [NUM_PORTS-1:0]                branch_flit;
+  logic       [NUM_PORTS-1:0]                branch_tail;
   logic       [NUM_PORTS-1:0][  COUNT_W-1:0] branch_waiting;
   logic       [NUM_PORTS-1:0]                branch_ready_held;
   logic       [NUM_PORTS-1:0]                branch_ready_sent;
@@ -79,7 +81,16 @@ module fz_router_mcast
   logic                                      packet_end;
 
   assign nonempty = (count_q != '0);
-  assign front_flit = slot_q[free_ptr_q];
+
+  // Split the framing and length fields out of the slots
+  for (genvar k = 0; k < DEPTH; k++) begin : g_slot
+    assign slot_header[k] = fz_header_t'(slot_q[k].data);
+    assign slot_head[k]   = slot_q[k].head;
+    assign slot_tail[k]   = slot_q[k].tail;
+    assign slot_length[k] = slot_header[k].length;
+  end
+
+  assign front_tail = slot_tail[free_ptr_q];
   assign next_ptr = (32'(free_ptr_q) == DEPTH - 1) ? '0 : free_ptr_q + 1'b1;
 
   // Keep the head's branches with every flit of the packet
@@ -91,7 +102,7 @@ module fz_router_mcast
       logic [PTR_W:0] sum;
       sum = (PTR_W + 1)'(free_ptr_q) + (PTR_W + 1)'(ahead_q[o]);
       branch_slot[o] = (32'(sum) >= DEPTH) ? PTR_W'(32'(sum) - DEPTH) : PTR_W'(sum);
-      branch_flit[o] = slot_q[branch_slot[o]];
+      branch_tail[o] = slot_tail[branch_slot[o]];
       branch_waiting[o] = count_q - COUNT_W'(ahead_q[o]);
     end
   end
@@ -102,8 +113,8 @@ module fz_router_mcast
 
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      mcast_input_head[o] = branch_flit[o].head;
-      mcast_input_tail[o] = branch_flit[o].tail;
+      mcast_input_head[o] = slot_head[branch_slot[o]];
+      mcast_input_tail[o] = branch_tail[o];
     end
   end
 
@@ -115,29 +126,27 @@ module fz_router_mcast
   end
 
   assign free_front = nonempty && (&branch_sent);
-  assign packet_end = free_front && front_flit.tail;
+  assign packet_end = free_front && front_tail;
   assign mcast_input_pop = free_front;
 
   // Find the next front head
   // A flit written this cycle becomes the front when the buffer would be empty
   // without it.
   assign link_header = fz_header_t'(link_mcast_flit.data);
-  assign stay_header = fz_header_t'(front_flit.data);
-  assign advance_header = fz_header_t'(slot_q[next_ptr].data);
   assign front_valid[STAY] = nonempty || link_mcast_write;
   assign front_valid[ADVANCE] = (count_q > COUNT_W'(1)) || link_mcast_write;
 
   always_comb begin
     if (nonempty) begin
       front_ports[STAY]  = slot_ports_q[free_ptr_q];
-      front_length[STAY] = stay_header.length;
+      front_length[STAY] = slot_length[free_ptr_q];
     end else begin
       front_ports[STAY]  = write_ports;
       front_length[STAY] = link_header.length;
     end
     if (count_q > COUNT_W'(1)) begin
       front_ports[ADVANCE]  = slot_ports_q[next_ptr];
-      front_length[ADVANCE] = advance_header.length;
+      front_length[ADVANCE] = slot_length[next_ptr];
     end else begin
       front_ports[ADVANCE]  = write_ports;
       front_length[ADVANCE] = link_header.length;
@@ -175,7 +184,7 @@ module fz_router_mcast
       if (packet_end) begin
         request_next[o] = head_fits[ADVANCE][o];
       end else if (input_mcast_grant[o]) begin
-        request_next[o] = !branch_flit[o].tail && branch_ready_sent[o] &&
+        request_next[o] = !branch_tail[o] && branch_ready_sent[o] &&
                           output_mcast_room_next[o][0];
       end else if (branch_done_q[o]) begin
         request_next[o] = 1'b0;
@@ -252,8 +261,8 @@ module fz_router_mcast
             ahead_q[o] <= input_mcast_grant[o] ? ahead_q[o] + 1'b1 : ahead_q[o] - 1'b1;
           end
           if (input_mcast_grant[o]) begin
-            branch_active_q[o] <= !branch_flit[o].tail;
-            branch_done_q[o]   <= branch_flit[o].tail;
+            branch_active_q[o] <= !branch_tail[o];
+            branch_done_q[o]   <= branch_tail[o];
           end
         end
       end

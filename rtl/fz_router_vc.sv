@@ -56,13 +56,14 @@ module fz_router_vc
   logic                                         any_request_q;
   logic     [     VC_W-1:0]                     request_vc_q;
 
-  // Only the framing bits of the front flit steer the VC.
-  /* verilator lint_off UNUSEDSIGNAL */
-  fz_flit_t                                     front_flit;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [    DEPTH-1:0]                     slot_head;
+  logic     [    DEPTH-1:0]                     slot_tail;
+  logic                                         front_head;
+  logic                                         front_tail;
   logic     [    PTR_W-1:0]                     next_ptr;
   logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] credit_next;
   logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] free_next;
+  logic     [  NUM_VCS-1:0][     NUM_PORTS-1:0] vc_credit_next;
   logic     [   FRONTS-1:0]                     front_valid;
   logic     [   FRONTS-1:0][     NUM_PORTS-1:0] front_ports;
   logic     [   FRONTS-1:0][NUM_MESH_PORTS-1:0] front_productive;
@@ -79,7 +80,14 @@ module fz_router_vc
   logic     [     VC_W-1:0]                     request_vc_next;
   logic                                         granted;
 
-  assign front_flit = slot_q[read_ptr_q];
+  // Split the framing bits out of the slots
+  for (genvar k = 0; k < DEPTH; k++) begin : g_slot
+    assign slot_head[k] = slot_q[k].head;
+    assign slot_tail[k] = slot_q[k].tail;
+  end
+
+  assign front_head = slot_head[read_ptr_q];
+  assign front_tail = slot_tail[read_ptr_q];
   assign next_ptr   = (32'(read_ptr_q) == DEPTH - 1) ? '0 : read_ptr_q + 1'b1;
   assign granted    = (input_vc_grant != '0);
 
@@ -89,6 +97,7 @@ module fz_router_vc
       for (int v = 0; v < NUM_VCS; v++) begin
         credit_next[o][v] = output_vc_room_next[o][v][0];
         free_next[o][v]   = credit_next[o][v] && !output_vc_owned_next[o][v];
+        vc_credit_next[v][o] = credit_next[o][v];
       end
     end
   end
@@ -134,16 +143,18 @@ module fz_router_vc
                      : output_vc_room_next[PORT_SOUTH][VC_UNICAST];
 
     always_comb begin
-      adaptive_pick[f] = '0;
+      adaptive_pick[f] = adaptive_candidate[f];
       if ((adaptive_candidate[f][PORT_EAST] || adaptive_candidate[f][PORT_WEST]) &&
           (adaptive_candidate[f][PORT_NORTH] || adaptive_candidate[f][PORT_SOUTH])) begin
         if ((y_room[f] & ~x_room[f]) != '0) begin
-          adaptive_pick[f][adaptive_candidate[f][PORT_NORTH]?PORT_NORTH : PORT_SOUTH] = 1'b1;
+          adaptive_pick[f][PORT_EAST] = 1'b0;
+          adaptive_pick[f][PORT_WEST] = 1'b0;
+          adaptive_pick[f][PORT_SOUTH] = !adaptive_candidate[f][PORT_NORTH];
         end else begin
-          adaptive_pick[f][adaptive_candidate[f][PORT_EAST]?PORT_EAST : PORT_WEST] = 1'b1;
+          adaptive_pick[f][PORT_NORTH] = 1'b0;
+          adaptive_pick[f][PORT_SOUTH] = 1'b0;
+          adaptive_pick[f][PORT_WEST] = !adaptive_candidate[f][PORT_EAST];
         end
-      end else begin
-        adaptive_pick[f] = adaptive_candidate[f];
       end
     end
 
@@ -174,11 +185,8 @@ module fz_router_vc
     end
 
     // Bid for the held output VC with a body flit
-    always_comb begin
-      for (int o = 0; o < NUM_PORTS; o++) begin
-        body_request[f][o] = front_valid[f] && body_port[f][o] && credit_next[o][body_vc[f]];
-      end
-    end
+    assign body_request[f] = {NUM_PORTS{front_valid[f]}} & body_port[f] &
+                             vc_credit_next[body_vc[f]];
   end
 
   // Hold the output of the packet in flight, or of the head granted now
@@ -189,7 +197,7 @@ module fz_router_vc
 
   // Select next cycle's request by this cycle's pop
   always_comb begin
-    if (granted && !front_flit.tail) begin
+    if (granted && !front_tail) begin
       request_next = body_request[ADVANCE];
       request_vc_next = body_vc[ADVANCE];
     end else if (granted) begin
@@ -220,8 +228,8 @@ module fz_router_vc
   assign vc_input_any_request = any_request_q;
   assign vc_input_out_vc = request_vc_q;
   assign vc_input_slot = read_ptr_q;
-  assign vc_input_head = front_flit.head;
-  assign vc_input_tail = front_flit.tail;
+  assign vc_input_head = front_head;
+  assign vc_input_tail = front_tail;
   assign vc_input_pop = granted;
   assign vc_input_slots = slot_q;
   assign vc_input_busy = (count_q != '0);
@@ -261,7 +269,7 @@ module fz_router_vc
       out_port_q <= '0;
       out_vc_q   <= VC;
     end else if (granted) begin
-      active_q <= !front_flit.tail;
+      active_q <= !front_tail;
       if (!active_q) begin
         out_port_q <= request_q;
         out_vc_q   <= request_vc_q;
