@@ -76,6 +76,9 @@ module fz_router_mcast
   logic       [NUM_PORTS-1:0]                branch_ready_held;
   logic       [NUM_PORTS-1:0]                branch_ready_sent;
   logic       [NUM_PORTS-1:0]                branch_sent;
+  logic       [NUM_PORTS-1:0]                branch_behind;
+  logic       [NUM_PORTS-1:0]                branch_credit;
+  logic       [   FRONTS-1:0][NUM_PORTS-1:0] packet_room;
   logic       [NUM_PORTS-1:0]                request_next;
   logic                                      free_front;
   logic                                      packet_end;
@@ -121,9 +124,12 @@ module fz_router_mcast
   // Free the front slot once every branch has sent it
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      branch_sent[o] = !slot_ports_q[free_ptr_q][o] || (ahead_q[o] != '0) || input_mcast_grant[o];
+      branch_behind[o] = (ahead_q[o] != '0);
+      branch_credit[o] = output_mcast_room_next[o][0];
     end
   end
+
+  assign branch_sent = ~slot_ports_q[free_ptr_q] | branch_behind | input_mcast_grant;
 
   assign free_front = nonempty && (&branch_sent);
   assign packet_end = free_front && front_tail;
@@ -159,9 +165,10 @@ module fz_router_mcast
   always_comb begin
     for (int f = 0; f < FRONTS; f++) begin
       for (int o = 0; o < NUM_PORTS; o++) begin
-        head_fits[f][o] = front_valid[f] && front_ports[f][o] && !output_mcast_owned_next[o] &&
-                          output_mcast_room_next[o][$clog2(ROOM_W)'(front_length[f])];
+        packet_room[f][o] = output_mcast_room_next[o][$clog2(ROOM_W)'(front_length[f])];
       end
+      head_fits[f] = {NUM_PORTS{front_valid[f]}} & front_ports[f] & ~output_mcast_owned_next &
+                     packet_room[f];
     end
   end
 
@@ -179,20 +186,16 @@ module fz_router_mcast
   // Bid per branch for next cycle
   // A branch that has not sent the head needs room for the whole packet in its
   // output VC and keeps that VC until the tail, so packets never interleave.
+  // The priority of granted, done, active and waiting branches is written as
+  // masks over all branches at once, which keeps the simulation model small.
   always_comb begin
-    for (int o = 0; o < NUM_PORTS; o++) begin
-      if (packet_end) begin
-        request_next[o] = head_fits[ADVANCE][o];
-      end else if (input_mcast_grant[o]) begin
-        request_next[o] = !branch_tail[o] && branch_ready_sent[o] &&
-                          output_mcast_room_next[o][0];
-      end else if (branch_done_q[o]) begin
-        request_next[o] = 1'b0;
-      end else if (branch_active_q[o]) begin
-        request_next[o] = branch_ready_held[o] && output_mcast_room_next[o][0];
-      end else begin
-        request_next[o] = head_fits[STAY][o];
-      end
+    if (packet_end) begin
+      request_next = head_fits[ADVANCE];
+    end else begin
+      request_next = (input_mcast_grant & ~branch_tail & branch_ready_sent & branch_credit) |
+                     (~input_mcast_grant & ~branch_done_q & branch_active_q &
+                      branch_ready_held & branch_credit) |
+                     (~input_mcast_grant & ~branch_done_q & ~branch_active_q & head_fits[STAY]);
     end
   end
 

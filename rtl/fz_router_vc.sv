@@ -96,7 +96,7 @@ module fz_router_vc
     for (int o = 0; o < NUM_PORTS; o++) begin
       for (int v = 0; v < NUM_VCS; v++) begin
         credit_next[o][v] = output_vc_room_next[o][v][0];
-        free_next[o][v]   = credit_next[o][v] && !output_vc_owned_next[o][v];
+        free_next[o][v] = credit_next[o][v] && !output_vc_owned_next[o][v];
         vc_credit_next[v][o] = credit_next[o][v];
       end
     end
@@ -147,13 +147,13 @@ module fz_router_vc
       if ((adaptive_candidate[f][PORT_EAST] || adaptive_candidate[f][PORT_WEST]) &&
           (adaptive_candidate[f][PORT_NORTH] || adaptive_candidate[f][PORT_SOUTH])) begin
         if ((y_room[f] & ~x_room[f]) != '0) begin
-          adaptive_pick[f][PORT_EAST] = 1'b0;
-          adaptive_pick[f][PORT_WEST] = 1'b0;
+          adaptive_pick[f][PORT_EAST]  = 1'b0;
+          adaptive_pick[f][PORT_WEST]  = 1'b0;
           adaptive_pick[f][PORT_SOUTH] = !adaptive_candidate[f][PORT_NORTH];
         end else begin
           adaptive_pick[f][PORT_NORTH] = 1'b0;
           adaptive_pick[f][PORT_SOUTH] = 1'b0;
-          adaptive_pick[f][PORT_WEST] = !adaptive_candidate[f][PORT_EAST];
+          adaptive_pick[f][PORT_WEST]  = !adaptive_candidate[f][PORT_EAST];
         end
       end
     end
