@@ -39,17 +39,27 @@ module fz_tap_access_checker
     end
   end
 
+
+  // Skip the first tck edge. The TAP reset's retiming flop keeps its start value
+  // until that edge when trst_n is low from the start. Testbench code, so the start
+  // value is declared.
+  logic tck_started_q = 1'b0;
+
+  always @(posedge tck) begin
+    tck_started_q <= 1'b1;
+  end
+
   // One access at a time from the test clock side
   a_push_idle :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) request_push |-> !busy_q && request_room);
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) request_push |-> !busy_q && request_room);
   a_busy_holds :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     busy_q && core_ready_tck && !response_valid |=> busy_q);
   a_response_expected :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) response_valid |-> busy_q);
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) response_valid |-> busy_q);
   // Room is missing only when a core reset has begun and is about to be seen
   a_idle_room :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     live_q[2] && !busy_q && core_ready_tck && !request_room |-> ##[1:2] !core_ready_tck);
 
   // Register port: the request holds until ready, then drops
@@ -80,7 +90,7 @@ module fz_tap_access_checker
   orphan_seen :
   cover property (@(posedge clk) disable iff (!rst_n) pending_q && regs_tap_rsp.ready && orphan_q);
   error_in_reset_seen :
-  cover property (@(posedge tck) disable iff (!tap_rst_n) accept && !core_ready_tck);
+  cover property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) accept && !core_ready_tck);
 
 endmodule
 

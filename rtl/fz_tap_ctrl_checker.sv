@@ -20,16 +20,26 @@ module fz_tap_ctrl_checker
   localparam logic [3:0] SHIFT_DR = 4'h2;
   localparam logic [3:0] SHIFT_IR = 4'ha;
 
+
+  // Skip the first tck edge. The TAP reset's retiming flop keeps its start value
+  // until that edge when trst_n is low from the start. Testbench code, so the start
+  // value is declared.
+  logic tck_started_q = 1'b0;
+
+  always @(posedge tck) begin
+    tck_started_q <= 1'b1;
+  end
+
   // tdo is driven only in the two shift states and is low elsewhere
   a_tdo_en_shift :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     tdo_en == ((state_q == SHIFT_DR) || (state_q == SHIFT_IR)));
   a_tdo_quiet :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) !tdo_en |-> !tdo);
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) !tdo_en |-> !tdo);
 
   // Test-Logic-Reset holds IDCODE
   a_reset_idcode :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     (state_q == TEST_LOGIC_RESET) |-> (ir_q == TAP_IR_IDCODE));
 
 endmodule

@@ -50,32 +50,42 @@ module fz_tap_inject_checker
     end
   end
 
+
+  // Skip the first tck edge. The TAP reset's retiming flop keeps its start value
+  // until that edge when trst_n is low from the start. Testbench code, so the start
+  // value is declared.
+  logic tck_started_q = 1'b0;
+
+  always @(posedge tck) begin
+    tck_started_q <= 1'b1;
+  end
+
   // Free space agrees with the FIFO and never exceeds it
   a_free_range :
-  assert property (@(posedge tck) disable iff (!fifo_tck_rst_n)
+  assert property (@(posedge tck) disable iff (!fifo_tck_rst_n || !tck_started_q)
     free_words <= COUNT_W'(TAP_FIFO_WORDS));
   a_free_matches_fifo :
-  assert property (@(posedge tck) disable iff (!fifo_tck_rst_n)
+  assert property (@(posedge tck) disable iff (!fifo_tck_rst_n || !tck_started_q)
     live_q[2] && core_ready_tck && (free_words != '0) |-> fifo_room);
   a_push_room :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     fifo_push |-> fifo_room && (free_words != '0) && core_ready_tck);
   a_one_push :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) !(word_push && abandon_push));
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) !(word_push && abandon_push));
 
   // Every word shifted is either pushed or counted as dropped
   a_word_fate :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     dr_inject_push |-> (word_push != word_drop));
   a_drop_counted :
-  assert property (@(posedge tck) disable iff (!tap_rst_n)
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q)
     word_drop && (dropped_q != '1) |=> dropped_q == $past(
       dropped_q
   ) + 1'b1);
   a_pending_closed :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) abandon_pending_q |-> !open_q);
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) abandon_pending_q |-> !open_q);
   a_discard_closed :
-  assert property (@(posedge tck) disable iff (!tap_rst_n) discarding_q |-> !open_q);
+  assert property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) discarding_q |-> !open_q);
 
   // Bridge side: a word holds until taken, an abandon is one lone cycle
   a_bridge_hold :
@@ -98,7 +108,7 @@ module fz_tap_inject_checker
     fifo_pop |-> fifo_valid && !out_valid_q && tap_ready_clk);
 
   drop_seen :
-  cover property (@(posedge tck) disable iff (!tap_rst_n) word_drop);
+  cover property (@(posedge tck) disable iff (!tap_rst_n || !tck_started_q) word_drop);
   abandon_seen :
   cover property (@(posedge clk) disable iff (!rst_n) tap_bridge_abandon);
 
