@@ -100,6 +100,9 @@ VERILATOR_LIBRARIES = {
                  "dv/tile/fz_tile_booth_multiplier.sv", "dv/tile/fz_tile_core.sv"],
     },
 }
+# The cluster tile is not made a library, nor a hierarchical block, because the
+# mesh checker reads each tile's retimed reset by a hierarchical name. Verilator
+# 5.052 refuses any reference to a non-port signal inside such a block.
 VERILATOR_LIBRARY_USERS = {
     "fz_top_tb": ["fz_node", "fz_tile_core"],
 }
