@@ -38,6 +38,17 @@ module fz_cluster_tile
   fz_flit_t [NODES-1:0]        node_hub_flit;
   logic [NODES-1:0]            hub_node_ready;
 
+  logic                        tile_rst_n;
+
+  // Retime the core reset at the block boundary
+  fz_reset_sync #(
+    .STAGES(BLOCK_RESET_STAGES)
+  ) u_reset_retime (
+    .clk        (clk),
+    .async_rst_n(rst_n),
+    .sync_rst_n (tile_rst_n)
+  );
+
   // Join mesh ports and the hub
   assign link_router_flit = {hub_router_flit, link_tile_flit};
   assign link_router_credit = {hub_router_credit, link_tile_credit};
@@ -51,7 +62,7 @@ module fz_cluster_tile
     .SPAN  (SPAN)
   ) u_router (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (tile_rst_n),
     .mesh_router_x     (mesh_tile_router_x),
     .mesh_router_y     (mesh_tile_router_y),
     .link_router_flit  (link_router_flit),
@@ -65,7 +76,7 @@ module fz_cluster_tile
     .SPAN(SPAN)
   ) u_hub (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (tile_rst_n),
     .mesh_hub_router_x(mesh_tile_router_x),
     .mesh_hub_router_y(mesh_tile_router_y),
     .router_hub_flit  (router_link_flit[PORT_LOCAL]),
@@ -88,7 +99,7 @@ module fz_cluster_tile
 
       fz_node u_node (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (tile_rst_n),
         .tile_x        ((COORD_W'(mesh_tile_router_x) << SPAN_SHIFT) | COORD_W'(node_x)),
         .tile_y        ((COORD_W'(mesh_tile_router_y) << SPAN_SHIFT) | COORD_W'(node_y)),
         .hub_node_flit (hub_node_flit[NODE]),

@@ -55,6 +55,9 @@ module fz_ctrl
 
   localparam int unsigned FREE_W = $clog2(EGRESS_WORDS + 1);
 
+  logic                        ctrl_rst_n;
+  logic                        ctrl_trst_n;
+
   // Port bridge links
   logic                        tap_bridge_valid;
   logic                        bridge_tap_ready;
@@ -198,6 +201,23 @@ module fz_ctrl
   logic [31:0]                 gov_stats_paused_cycles;
   logic                        gov_stats_flagged;
 
+  // Retime the core and TAP resets at the block boundary
+  fz_reset_sync #(
+    .STAGES(BLOCK_RESET_STAGES)
+  ) u_core_reset_retime (
+    .clk        (clk),
+    .async_rst_n(rst_n),
+    .sync_rst_n (ctrl_rst_n)
+  );
+
+  fz_reset_sync #(
+    .STAGES(BLOCK_RESET_STAGES)
+  ) u_tap_reset_retime (
+    .clk        (tck),
+    .async_rst_n(trst_n),
+    .sync_rst_n (ctrl_trst_n)
+  );
+
   // Split the repair window between the programmer and the fuse reader
   assign reader_window = (regs_repair_req.addr >= REG_BOOT_STATUS);
 
@@ -232,13 +252,13 @@ module fz_ctrl
   // Test access port
   fz_tap u_tap (
     .tck               (tck),
-    .trst_n            (trst_n),
+    .trst_n            (ctrl_trst_n),
     .tms               (tms),
     .tdi               (tdi),
     .tdo               (tdo),
     .tdo_en            (tdo_en),
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (ctrl_rst_n),
     .tap_bridge_valid  (tap_bridge_valid),
     .bridge_tap_ready  (bridge_tap_ready),
     .tap_bridge_data   (tap_bridge_data),
@@ -251,7 +271,7 @@ module fz_ctrl
   // Repair compressor
   fz_compressor u_compressor (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (ctrl_rst_n),
     .prog_comp_start     (prog_comp_start),
     .comp_prog_busy      (comp_prog_busy),
     .comp_inject_valid   (comp_inject_valid),
@@ -274,7 +294,7 @@ module fz_ctrl
   // Fuse programmer
   fz_fuse_prog u_fuse_prog (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (ctrl_rst_n),
     .regs_ctrl_cfg        (regs_ctrl_cfg),
     .regs_prog_req        (regs_prog_req),
     .prog_regs_rsp        (prog_regs_rsp),
@@ -303,7 +323,7 @@ module fz_ctrl
   // Fuse reader, decompressor and session merge
   fz_fuse_reader u_fuse_reader (
     .clk                  (clk),
-    .rst_n                (rst_n),
+    .rst_n                (ctrl_rst_n),
     .reader_fuse_read_en  (reader_fuse_read_en),
     .reader_fuse_read_addr(reader_fuse_read_addr),
     .fuse_read_data       (fuse_read_data),
@@ -326,7 +346,7 @@ module fz_ctrl
   // Port bridge
   fz_port_bridge u_bridge (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (ctrl_rst_n),
     .s_axis_tvalid       (s_axis_tvalid),
     .s_axis_tready       (s_axis_tready),
     .s_axis_tdata        (s_axis_tdata),
@@ -368,7 +388,7 @@ module fz_ctrl
   // Register file
   fz_regs u_regs (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (ctrl_rst_n),
     .psel              (psel),
     .penable           (penable),
     .pwrite            (pwrite),
@@ -398,7 +418,7 @@ module fz_ctrl
   // Stream control and injection
   fz_stream_ctrl u_stream (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (ctrl_rst_n),
     .bridge_stream_valid      (bridge_stream_valid),
     .stream_bridge_ready      (stream_bridge_ready),
     .bridge_stream_data       (bridge_stream_data),
@@ -467,7 +487,7 @@ module fz_ctrl
   // Power governor
   fz_governor u_governor (
     .clk                      (clk),
-    .rst_n                    (rst_n),
+    .rst_n                    (ctrl_rst_n),
     .regs_ctrl_cfg            (regs_ctrl_cfg),
     .dist_gov_repair_done     (dist_repair_done),
     .stream_gov_open_valid    (stream_gov_open_valid),
@@ -521,7 +541,7 @@ module fz_ctrl
   // Response sink
   fz_resp_sink u_sink (
     .clk                 (clk),
-    .rst_n               (rst_n),
+    .rst_n               (ctrl_rst_n),
     .mesh_ctrl_flit      (mesh_ctrl_flit),
     .ctrl_mesh_credit    (ctrl_mesh_credit),
     .sink_egress_valid   (sink_egress_valid),
@@ -547,7 +567,7 @@ module fz_ctrl
   // Repair distributor
   fz_repair_dist u_repair_dist (
     .clk              (clk),
-    .rst_n            (rst_n),
+    .rst_n            (ctrl_rst_n),
     .reader_dist_valid(reader_dist_valid),
     .dist_reader_ready(dist_reader_ready),
     .reader_dist_tile (reader_dist_tile),

@@ -58,6 +58,10 @@ package fz_pkg;
 `endif
   localparam int unsigned APB_ADDR_W = 16;
 
+  // Reset retiming stages at the boundary of every laid-out block
+  // Every block takes the same count, so every node leaves reset in one cycle.
+  localparam int unsigned BLOCK_RESET_STAGES = 1;
+
   // Link and flit
   localparam int unsigned FLIT_W = 32;
   localparam int unsigned COORD_W = 4;

@@ -15,13 +15,21 @@ module fz_reset_sync #(
     if (!async_rst_n) begin
       stage_q <= '0;
     end else begin
-      stage_q <= {stage_q[STAGES-2:0], 1'b1};
+      stage_q <= STAGES'({stage_q, 1'b1});
     end
   end
+
+  // A single stage retimes a synchronized reset at a block's boundary. Its output
+  // comes from the flop alone, so the block's reset tree starts at that flop and
+  // the net from the root synchronizer ends at its clear pin.
+  if (STAGES == 1) begin : g_retime
+    assign sync_rst_n = stage_q[0];
 
   // Hold the output low while the input is low. An input that is low from the
   // start gives the stages no falling edge, and they keep their start value until
   // the first clock edge.
-  assign sync_rst_n = stage_q[STAGES-1] && async_rst_n;
+  end else begin : g_sync
+    assign sync_rst_n = stage_q[STAGES-1] && async_rst_n;
+  end
 
 endmodule
