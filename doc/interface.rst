@@ -65,18 +65,56 @@ Clocks and resets
      - ``trst_n``
      - ``tms``, ``tdi``, ``tdo``, ``tdo_en``
 
-Both resets are active low, asserted asynchronously and released through a
-two-stage synchronizer in their own domain, so the logic leaves reset on the
-second rising edge of its clock after the pin rises. The tile's capture
-acknowledge is asynchronous to ``clk`` and passes a two-flop synchronizer.
+Both resets are active low. They are asserted asynchronously, so every flop
+of the domain is cleared as soon as the pin falls, and a reset asserted at
+any time, also in mid-traffic, clears the controller and every cluster tile
+at once. The release is synchronous and takes two steps: a two-stage
+synchronizer at the top of the domain, and then one retiming flop at the
+boundary of every block that is laid out on its own (each cluster tile and the
+controller). Every block has the same single retiming stage, so the controller
+and every node leave reset in the same cycle. The tile's capture acknowledge
+is asynchronous to ``clk`` and passes a two-flop synchronizer.
 
 A core reset returns every controller and node state to its reset value,
 empties every buffer in the mesh, clears the stream table and starts the
-repair boot again. While the core logic is in reset ``s_axis_tready``,
-``m_axis_tvalid`` and ``pready`` are low and no tile or fuse output is
-active. In the first cycle after the core reset is released every port may
-accept a transfer. Stream admission is held after every core reset until
-repair-done, so a stream opened in that first cycle is queued, not refused.
+repair boot again. Release timing is counted in rising edges of ``clk``, where
+edge 1 is the first edge at which the synchronizer samples ``rst_n`` high. The
+logic leaves reset at edge 3, and the first cycle after the core reset is the
+cycle that begins at edge 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - From the fall of ``rst_n`` to edge 3
+     - In the first cycle after the core reset
+   * - ``s_axis_tready``
+     - low
+     - high, so a beat offered in that cycle is taken at edge 4
+   * - ``m_axis_tvalid``
+     - low
+     - low, because egress is empty
+   * - ``pready``
+     - low
+     - an access whose setup phase falls in that cycle is served as at any
+       other time
+   * - ``fuse_read_en``, ``fuse_prog_pulse``
+     - low
+     - may be active
+   * - tile ``shift_strobe``, ``capture_req``, ``mem_read``, ``mem_write``,
+       ``repair_shift``, ``repair_update``
+     - low
+     - may be active
+
+The capture count of every node is 0 in the first cycle after the core
+reset. Stream admission is held after every core reset until repair-done, so
+a stream opened in that first cycle is queued, not refused.
+
+``trst_n`` takes the same path in the ``tck`` domain, a two-stage
+synchronizer and one retiming flop at the controller's boundary. With edge 1
+the first rising edge of ``tck`` at which ``trst_n`` is sampled high, the TAP
+controller stays in Test-Logic-Reset through edge 3 and first acts on ``tms``
+at edge 4. A TAP reset alone never holds ``s_axis_tready`` or ``pready`` low.
 
 A TAP reset returns the TAP controller to Test-Logic-Reset and abandons a
 half-shifted injection packet. If part of it has reached the port bridge, the
