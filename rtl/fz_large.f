@@ -5,4 +5,5 @@
 -f rtl/fz_node.f
 -f rtl/fz_hub.f
 rtl/fz_mesh.sv
+rtl/fz_mesh_checker.sv
 rtl/fz_top.sv
