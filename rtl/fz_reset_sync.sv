@@ -24,11 +24,10 @@ module fz_reset_sync #(
   // the net from the root synchronizer ends at its clear pin.
   if (STAGES == 1) begin : g_retime
     assign sync_rst_n = stage_q[0];
-
-  // Hold the output low while the input is low. An input that is low from the
-  // start gives the stages no falling edge, and they keep their start value until
-  // the first clock edge.
   end else begin : g_sync
+    // Hold the output low while the input is low. An input that is low from the
+    // start gives the stages no falling edge, and they keep their start value
+    // until the first clock edge.
     assign sync_rst_n = stage_q[STAGES-1] && async_rst_n;
   end
 
