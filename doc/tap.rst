@@ -18,8 +18,9 @@ The controller is the standard sixteen-state machine. It samples ``tms`` and
 
 Test-Logic-Reset is entered when ``trst_n`` is low and after five rising edges
 of ``tck`` with ``tms`` high, from any state. Both select IDCODE. Hold ``tms``
-high while ``trst_n`` rises. The controller leaves reset on the second rising
-edge after ``trst_n`` rises, so ``tms`` is first acted on at the third edge.
+high while ``trst_n`` rises. The controller leaves reset on the third rising
+edge after ``trst_n`` rises (two synchronizer stages and the controller's
+retiming stage), so ``tms`` is first acted on at the fourth edge.
 
 The instruction register is four bits wide. Capture-IR loads 0b0001, so the
 first two bits shifted out are 1 and 0. A new instruction takes effect as the
