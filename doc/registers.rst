@@ -157,6 +157,11 @@ zero and ignore writes.
      - RC
      - 0x0
      - 31:0 response packets dropped because egress was full
+   * - 0x00a4
+     - ``ERR_READ_TIMEOUT``
+     - RC
+     - 0x0
+     - 31:0 programming sessions ended by a signature read timeout
    * - 0x0400
      - ``PROG_CONTROL``
      - RW

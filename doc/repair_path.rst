@@ -97,8 +97,10 @@ When a session starts, the compressor reads the repair field of every tile in
 tile order. Each tile is read by three unicast register reads of node
 registers 0x60 to 0x66, 0x67 to 0x6d and 0x6e to 0x73 (word w of the field is
 register 0x60 + w). A read carries the stream tag ``TAG_INTERNAL`` plus the
-number (0 to 2) of the buffer slot that will hold the tile, so the response
-sink hands the read data to the compressor and never to egress. Requests run
+number (0 to 2) of the buffer slot that will hold the tile in tag bits 1:0,
+so the response sink hands the read data to the compressor and never to
+egress. Tag bits 3:2 hold a session count that steps at every start, so an
+answer that arrives after its session has ended is dropped. Requests run
 at most two tiles ahead of the tile being encoded, and the three slots hold
 those tiles. Responses of different tiles may arrive in any order. A word is
 placed by the slot in its tag, the tile in its header and the address in aux,
@@ -139,7 +141,8 @@ per word. The session is aborted without commit in these cases:
 * a bit reads 1 that should be 0 (cause 1),
 * a bit still reads 0 after the last retry (cause 2),
 * a token word would land on the last word of the array, which the CRC needs
-  (cause 3).
+  (cause 3),
+* a signature read timed out (cause 6, described below).
 
 An aborted session still gets its length, so later walks skip it. The length
 covers the header, the mask words and every token word up to the one that
@@ -147,6 +150,58 @@ failed, and at least the header, mask and one more word. A session cut off by
 the array end gets the rest of the array. A failure while the length itself is
 written leaves a session that the walk cannot skip, and the programmer then
 refuses further sessions until the next core reset.
+
+Signature read timeout
+~~~~~~~~~~~~~~~~~~~~~~
+
+A signature read is outstanding from the cycle its request is injected until
+the last of its data words has reached the compressor. While at least one read
+is outstanding, the compressor counts the cycles in which no read data word
+arrives and clears the count at every word. When the count reaches 4,096
+cycles (``COMP_READ_TIMEOUT``), the session ends with a read timeout. A tile
+that never answers therefore ends the session at most 4,096 cycles after the
+last data word of any other read, and never earlier than 4,096 cycles after
+its own request was injected. The count only runs while a read is outstanding,
+so a programmer that holds the encoder back (a long ``FUSE_PULSE_WIDTH``)
+never causes a timeout.
+
+After a timeout the compressor sends no more reads, drops every later answer,
+marks the byte it holds as the last one and lets the encoder finish. Its
+remaining token words are taken by the programmer and discarded. The
+programmer finishes the token word it is programming, programs no further
+token word, and ends the session as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - What is programmed
+   * - timeout before the first token word reached the programmer, or in a
+       dry run
+     - nothing. ``PROG_SESSION_WORDS`` reads 0 and ``PROG_NEXT_FREE`` is
+       unchanged.
+   * - timeout after the first token word reached the programmer
+     - the start marker, the token words whose programming had started, and
+       the length and its copy. The mask words, the CRC word and the commit
+       bit are never programmed. The length L covers the header, the mask
+       words and those token words, and is at least the mask plus two words.
+       ``PROG_SESSION_WORDS`` reads L and ``PROG_NEXT_FREE`` moves past it.
+
+In both cases ``PROG_STATUS`` reads ``done`` and ``aborted`` set, ``cause`` 6,
+and ``committed``, ``empty`` and ``length_lost`` clear (``length_lost`` is set
+if the length itself fails, as for any abort). ``PROG_SESSION_TILES`` reads 0.
+``PROG_TOKEN_BITS`` and ``PROG_ENCODE_BYTES`` count what the encoder received
+up to the timeout. Every timeout adds one to ``ERR_READ_TIMEOUT``, also when
+the session had already been aborted for another cause, in which case that
+first cause is kept.
+
+A session cut short by a timeout has no commit bit, so the boot walk skips it
+by its length and no tile is loaded from it. Note that its token words stay in
+the array and use space. Because token words are programmed while later tiles
+are still being read, a tile that stops answering after the first token word
+was produced leaves these words behind. Only a timeout that comes before the
+first token word leaves the array untouched.
 
 A start is refused, and nothing is written, when the boot walk has not
 finished (cause 5), when it found a session with a marker and no length
@@ -256,8 +311,8 @@ but ``PROG_CONTROL``. All of them reset to 0.
 ``done`` is set when a start has been answered, by a commit, an abort, a
 refusal, an empty session or the end of a dry run, and cleared by the next
 start. ``blocked`` shows that appending is refused now. ``cause`` is 0 for a
-committed, empty or dry-run session and otherwise holds the cause numbers given
-above. ``length_lost`` is set when the length of a session could not be
+committed or empty session and for a dry run that ends without a timeout, and
+otherwise holds the cause numbers given above. ``length_lost`` is set when the length of a session could not be
 written. ``PROG_ENCODE_BYTES`` divided by ``PROG_ENCODE_CYCLES`` gives the
 encoder's bytes per cycle. The encoder waits for the programmer when token
 words arrive faster than they are programmed, so only a dry run measures the
