@@ -9,6 +9,7 @@ module fz_comp_fetch
     // Session start and end
     input  logic comp_fetch_start,
     output logic fetch_comp_done,
+    output logic fetch_comp_timeout,
 
     // Signature reads into the mesh
     output logic              fetch_inject_valid,
@@ -40,52 +41,63 @@ module fz_comp_fetch
   localparam logic [COUNT_W-1:0] FIELD_WORDS = COUNT_W'(REPAIR_FIELD_WORDS);
   localparam logic [BYTE_W-1:0] LAST_BYTE = BYTE_W'(REPAIR_FIELD_BYTES - 1);
   localparam logic [TILE_W-1:0] TILE_END = TILE_W'(NUM_TILES);
+  localparam int unsigned PENDING_W = $clog2(SLOTS * REPAIR_FIELD_WORDS + 1);
+  localparam int unsigned SILENCE_W = $clog2(COMP_READ_TIMEOUT);
+  localparam logic [SILENCE_W-1:0] SILENCE_LAST = SILENCE_W'(COMP_READ_TIMEOUT - 1);
+  localparam int unsigned SESSION_SHIFT = SLOT_W;
+  localparam int unsigned SESSION_TAG_W = 2;
 
-  logic                              active_q;
-  logic           [      TILE_W-1:0] request_tile_q;
-  logic           [             1:0] request_part_q;
-  logic           [      SLOT_W-1:0] request_slot_q;
-  logic           [      TILE_W-1:0] head_tile_q;
-  logic           [      SLOT_W-1:0] head_slot_q;
-  logic           [      BYTE_W-1:0] byte_index_q;
+  logic                               active_q;
+  logic           [       TILE_W-1:0] request_tile_q;
+  logic           [              1:0] request_part_q;
+  logic           [       SLOT_W-1:0] request_slot_q;
+  logic           [       TILE_W-1:0] head_tile_q;
+  logic           [       SLOT_W-1:0] head_slot_q;
+  logic           [       BYTE_W-1:0] byte_index_q;
   // Slot arrays have a spare entry that is never written, so every pointer value
   // reads a defined entry.
-  logic           [            31:0] slot_words_q    [SLOT_ENTRIES] [1<<WORD_W];
-  logic           [     COUNT_W-1:0] slot_count_q    [SLOT_ENTRIES];
-  logic           [SLOT_ENTRIES-1:0] slot_nonzero_q;
-  logic           [TILE_INDEX_W-1:0] slot_tile_q     [SLOT_ENTRIES];
-  logic           [      SLOT_W-1:0] capture_slot_q;
-  logic           [      WORD_W-1:0] capture_word_q;
-  logic                              capture_on_q;
-  logic           [   NUM_TILES-1:0] mask_q;
-  logic                              hold_valid_q;
-  logic           [             7:0] hold_byte_q;
+  logic           [             31:0] slot_words_q    [SLOT_ENTRIES] [1<<WORD_W];
+  logic           [      COUNT_W-1:0] slot_count_q    [SLOT_ENTRIES];
+  logic           [ SLOT_ENTRIES-1:0] slot_nonzero_q;
+  logic           [ TILE_INDEX_W-1:0] slot_tile_q     [SLOT_ENTRIES];
+  logic           [       SLOT_W-1:0] capture_slot_q;
+  logic           [       WORD_W-1:0] capture_word_q;
+  logic                               capture_on_q;
+  logic           [    NUM_TILES-1:0] mask_q;
+  logic                               hold_valid_q;
+  logic           [              7:0] hold_byte_q;
+  logic           [SESSION_TAG_W-1:0] session_q;
+  logic           [    PENDING_W-1:0] pending_q;
+  logic           [    SILENCE_W-1:0] silence_q;
+  logic                               timeout_q;
 
-  logic                              request_room;
-  logic                              request_sent;
-  logic           [TILE_INDEX_W-1:0] request_tile;
-  fz_header_t                        request_header;
-  fz_ucast_addr_t                    request_address;
-  fz_reg_field_t                     request_field;
-  fz_header_t                        response_header;
-  fz_ucast_addr_t                    response_source;
-  fz_resp_field_t                    response_field;
-  logic           [      SLOT_W-1:0] response_slot;
-  logic           [             7:0] response_offset;
-  logic                              response_match;
-  logic                              word_write;
-  logic                              head_ready;
-  logic                              head_skip;
-  logic                              source_valid;
-  logic                              source_take;
-  logic           [             7:0] source_byte;
-  logic           [            31:0] source_word;
-  logic                              fetch_finished;
-  logic                              hold_take;
+  logic                               request_room;
+  logic                               request_sent;
+  logic           [ TILE_INDEX_W-1:0] request_tile;
+  fz_header_t                         request_header;
+  fz_ucast_addr_t                     request_address;
+  fz_reg_field_t                      request_field;
+  fz_header_t                         response_header;
+  fz_ucast_addr_t                     response_source;
+  fz_resp_field_t                     response_field;
+  logic           [       SLOT_W-1:0] response_slot;
+  logic           [              7:0] response_offset;
+  logic                               response_match;
+  logic                               word_write;
+  logic                               head_ready;
+  logic                               head_skip;
+  logic                               source_valid;
+  logic                               source_take;
+  logic           [              7:0] source_byte;
+  logic           [             31:0] source_word;
+  logic                               fetch_finished;
+  logic                               hold_take;
+  logic           [    PENDING_W-1:0] request_words;
+  logic                               silent_cycle;
 
   // Request the three parts of a tile, at most two tiles ahead of the one sent
   assign request_tile = request_tile_q[TILE_INDEX_W-1:0];
-  assign request_room = active_q && (request_tile_q != TILE_END) &&
+  assign request_room = active_q && !timeout_q && (request_tile_q != TILE_END) &&
                         (request_tile_q <= head_tile_q + TILE_W'(2));
   assign fetch_inject_valid = request_room;
   assign request_sent = request_room && inject_fetch_ready;
@@ -101,7 +113,8 @@ module fz_comp_fetch
     request_header.pkt_class = CLASS_UC_READ;
     request_header.length = 3'd0;
     request_header.addressing = request_address;
-    request_header.stream = TAG_INTERNAL | STREAM_W'(request_slot_q);
+    request_header.stream = TAG_INTERNAL | (STREAM_W'(session_q) << SESSION_SHIFT) |
+                            STREAM_W'(request_slot_q);
   end
 
   assign fetch_inject_data = request_header;
@@ -132,7 +145,8 @@ module fz_comp_fetch
   assign response_field = fz_resp_field_t'(response_source.field);
   assign response_slot = SLOT_W'(response_header.stream);
   assign response_offset = response_field.aux - NODE_REG_SIGNATURE_BASE;
-  assign response_match = active_q && (response_slot != SLOT_W'(SLOTS)) &&
+  assign response_match = active_q && !timeout_q && (response_slot != SLOT_W'(SLOTS)) &&
+                          (response_header.stream[SESSION_SHIFT+:SESSION_TAG_W] == session_q) &&
                           (response_offset < 8'(REPAIR_FIELD_WORDS)) &&
                           (tile_index(
       response_source.tx, response_source.ty
@@ -164,7 +178,8 @@ module fz_comp_fetch
   end
 
   // Slot fill counts, tiles and zero tracking
-  assign head_ready = active_q && (head_tile_q != TILE_END) && (slot_count_q[head_slot_q] == FIELD_WORDS);
+  assign head_ready = active_q && !timeout_q && (head_tile_q != TILE_END) &&
+                      (slot_count_q[head_slot_q] == FIELD_WORDS);
   assign head_skip = head_ready && !slot_nonzero_q[head_slot_q];
   assign source_valid = head_ready && slot_nonzero_q[head_slot_q];
   assign source_take = source_valid && (!hold_valid_q || hold_take);
@@ -221,7 +236,7 @@ module fz_comp_fetch
   end
 
   // Hold one byte back, so the final byte of the session can be marked last
-  assign fetch_finished = active_q && (head_tile_q == TILE_END);
+  assign fetch_finished = active_q && ((head_tile_q == TILE_END) || timeout_q);
   assign fetch_enc_valid = hold_valid_q && (source_valid || fetch_finished);
   assign fetch_enc_byte = hold_byte_q;
   assign fetch_enc_last = fetch_finished;
@@ -254,5 +269,46 @@ module fz_comp_fetch
 
   assign fetch_comp_done = fetch_finished && !hold_valid_q;
   assign fetch_comp_mask = mask_q;
+
+  // Count the data words still owed by sent reads
+  assign request_words = (request_part_q == 2'd2) ? PENDING_W'(REPAIR_FIELD_WORDS - 2 * PART_WORDS) :
+                                                    PENDING_W'(PART_WORDS);
+  assign silent_cycle = active_q && !timeout_q && (pending_q != '0) && !word_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_q <= '0;
+      pending_q <= '0;
+    end else if (comp_fetch_start) begin
+      session_q <= session_q + 1'b1;
+      pending_q <= '0;
+    end else if (request_sent && !word_write) begin
+      pending_q <= pending_q + request_words;
+    end else if (request_sent && word_write) begin
+      pending_q <= pending_q + request_words - 1'b1;
+    end else if (word_write && (pending_q != '0)) begin
+      pending_q <= pending_q - 1'b1;
+    end
+  end
+
+  // End the session when owed read data stops arriving for the timeout
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      silence_q <= '0;
+      timeout_q <= 1'b0;
+    end else if (comp_fetch_start) begin
+      silence_q <= '0;
+      timeout_q <= 1'b0;
+    end else if (silent_cycle && (silence_q == SILENCE_LAST)) begin
+      silence_q <= '0;
+      timeout_q <= 1'b1;
+    end else if (silent_cycle) begin
+      silence_q <= silence_q + 1'b1;
+    end else begin
+      silence_q <= '0;
+    end
+  end
+
+  assign fetch_comp_timeout = timeout_q;
 
 endmodule

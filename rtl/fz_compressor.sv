@@ -29,7 +29,8 @@ module fz_compressor
     output logic [NUM_TILES-1:0] comp_prog_mask,
     output logic [         15:0] comp_prog_token_bits,
     output logic [         31:0] comp_prog_bytes,
-    output logic [         31:0] comp_prog_cycles
+    output logic [         31:0] comp_prog_cycles,
+    output logic                 comp_prog_timeout
 );
 
   localparam int unsigned PACK_W = 48;
@@ -82,6 +83,7 @@ module fz_compressor
       .rst_n             (rst_n),
       .comp_fetch_start  (prog_comp_start && (state_q == COMP_IDLE)),
       .fetch_comp_done   (fetch_comp_done),
+      .fetch_comp_timeout(comp_prog_timeout),
       .fetch_inject_valid(comp_inject_valid),
       .inject_fetch_ready(inject_comp_ready),
       .fetch_inject_data (comp_inject_data),

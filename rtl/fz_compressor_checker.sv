@@ -15,7 +15,8 @@ module fz_compressor_checker
     input logic [      31:0] comp_prog_word,
     input logic              comp_prog_end_valid,
     input logic              prog_comp_end_ready,
-    input logic              comp_prog_busy
+    input logic              comp_prog_busy,
+    input logic              comp_prog_timeout
 );
 
   // Read requests and token words hold until taken
@@ -47,6 +48,12 @@ module fz_compressor_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     !comp_prog_busy |-> !comp_inject_valid && !comp_prog_word_valid);
 
+  // A read timeout comes only in a session and stops the reads
+  a_timeout_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(comp_prog_timeout) |-> comp_prog_busy);
+  a_timeout_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) comp_prog_timeout |-> !comp_inject_valid);
+
 endmodule
 
 bind fz_compressor fz_compressor_checker u_checker (
@@ -60,7 +67,8 @@ bind fz_compressor fz_compressor_checker u_checker (
     .comp_prog_word      (comp_prog_word),
     .comp_prog_end_valid (comp_prog_end_valid),
     .prog_comp_end_ready (prog_comp_end_ready),
-    .comp_prog_busy      (comp_prog_busy)
+    .comp_prog_busy      (comp_prog_busy),
+    .comp_prog_timeout   (comp_prog_timeout)
 );
 
 `endif

@@ -178,6 +178,8 @@ module fz_ctrl
   logic [15:0]                 comp_prog_token_bits;
   logic [31:0]                 comp_prog_bytes;
   logic [31:0]                 comp_prog_cycles;
+  logic                        comp_prog_timeout;
+  logic                        prog_regs_timeout;
   logic                        comp_inject_valid;
   logic [FLIT_W-1:0]           comp_inject_data;
   logic                        comp_inject_head;
@@ -288,7 +290,8 @@ module fz_ctrl
     .comp_prog_mask      (comp_prog_mask),
     .comp_prog_token_bits(comp_prog_token_bits),
     .comp_prog_bytes     (comp_prog_bytes),
-    .comp_prog_cycles    (comp_prog_cycles)
+    .comp_prog_cycles    (comp_prog_cycles),
+    .comp_prog_timeout   (comp_prog_timeout)
   );
 
   // Fuse programmer
@@ -312,6 +315,8 @@ module fz_ctrl
     .comp_prog_token_bits (comp_prog_token_bits),
     .comp_prog_bytes      (comp_prog_bytes),
     .comp_prog_cycles     (comp_prog_cycles),
+    .comp_prog_timeout    (comp_prog_timeout),
+    .prog_regs_timeout    (prog_regs_timeout),
     .prog_fuse_read_en    (prog_fuse_read_en),
     .prog_fuse_read_addr  (prog_fuse_read_addr),
     .fuse_read_data       (fuse_read_data),
@@ -407,6 +412,7 @@ module fz_ctrl
     .bridge_regs_errors(bridge_regs_errors),
     .stream_regs_errors(stream_regs_errors),
     .sink_regs_drop    (egress_regs_drop),
+    .prog_regs_timeout (prog_regs_timeout),
     .regs_gov_req      (regs_gov_req),
     .gov_regs_rsp      (gov_regs_rsp),
     .regs_stream_req   (regs_stream_req),

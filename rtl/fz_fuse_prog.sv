@@ -30,6 +30,10 @@ module fz_fuse_prog
     input  logic [         15:0] comp_prog_token_bits,
     input  logic [         31:0] comp_prog_bytes,
     input  logic [         31:0] comp_prog_cycles,
+    input  logic                 comp_prog_timeout,
+
+    // One pulse for each signature read timeout
+    output logic prog_regs_timeout,
 
     // Fuse macro
     output logic                       prog_fuse_read_en,
@@ -69,7 +73,8 @@ module fz_fuse_prog
     CAUSE_RETRIES  = 4'd2,
     CAUSE_FULL     = 4'd3,
     CAUSE_BLOCKED  = 4'd4,
-    CAUSE_NO_WALK  = 4'd5
+    CAUSE_NO_WALK  = 4'd5,
+    CAUSE_TIMEOUT  = 4'd6
   } prog_cause_e;
 
   typedef enum logic [3:0] {
@@ -85,7 +90,8 @@ module fz_fuse_prog
     PROG_COMMIT       = 4'd9,
     PROG_DRAIN        = 4'd10,
     PROG_ABORT_LENGTH = 4'd11,
-    PROG_FINISH       = 4'd12
+    PROG_FINISH       = 4'd12,
+    PROG_DISCARD      = 4'd13
   } prog_state_e;
 
   prog_state_e                          state_q;
@@ -107,6 +113,7 @@ module fz_fuse_prog
   logic                                 crc_arrive_q;
   logic        [                  31:0] crc_data_q;
   logic                                 ended_q;
+  logic                                 timeout_seen_q;
 
   logic                                 status_done_q;
   logic                                 status_committed_q;
@@ -152,6 +159,7 @@ module fz_fuse_prog
   logic                                 crc_arrive;
   logic        [                  31:0] read_data;
   logic                                 read_error;
+  logic        [       WORD_ADDR_W-1:0] timeout_length;
 
   // Where the next session goes
   assign free_word = own_free_q ? next_free_q : reader_prog_next_free;
@@ -282,14 +290,15 @@ module fz_fuse_prog
   always_comb begin
     case (state_q)
       PROG_TOKENS:
-      prog_comp_word_ready = dry_run_q ||
-                                          (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1)));
-      PROG_DRAIN: prog_comp_word_ready = 1'b1;
+      prog_comp_word_ready = !comp_prog_timeout &&
+          (dry_run_q || (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1))));
+      PROG_DRAIN, PROG_DISCARD: prog_comp_word_ready = 1'b1;
       default: prog_comp_word_ready = 1'b0;
     endcase
   end
   assign prog_comp_end_ready = ((state_q == PROG_TOKENS) || (state_q == PROG_WAIT_FIRST) ||
-                                (state_q == PROG_DRAIN)) && !writing_q && !comp_prog_word_valid;
+                                (state_q == PROG_DRAIN) || (state_q == PROG_DISCARD)) &&
+                               !writing_q && !comp_prog_word_valid;
   always_comb begin
     case (state_q)
       PROG_MARKER, PROG_MASK, PROG_CRC, PROG_LENGTH, PROG_COMMIT, PROG_ABORT_LENGTH:
@@ -430,7 +439,10 @@ module fz_fuse_prog
         end
 
         PROG_WAIT_FIRST: begin
-          if (comp_prog_word_valid) begin
+          if (comp_prog_timeout) begin
+            cause_q <= CAUSE_TIMEOUT;
+            state_q <= PROG_DISCARD;
+          end else if (comp_prog_word_valid) begin
             state_q <= dry_run_q ? PROG_TOKENS : PROG_MARKER;
           end else if (comp_prog_end_valid && prog_comp_end_ready) begin
             status_empty_q <= 1'b1;
@@ -451,7 +463,11 @@ module fz_fuse_prog
         end
 
         PROG_TOKENS: begin
-          if (!writing_q && !dry_run_q && comp_prog_word_valid &&
+          if (comp_prog_timeout && !writing_q) begin
+            cause_q <= CAUSE_TIMEOUT;
+            abort_length_q <= timeout_length;
+            state_q <= dry_run_q ? PROG_DISCARD : PROG_DRAIN;
+          end else if (!writing_q && !dry_run_q && comp_prog_word_valid &&
               (token_addr_q >= ARRAY_END - WORD_ADDR_W'(1))) begin
             cause_q <= CAUSE_FULL;
             abort_length_q <= ARRAY_END - start_q;
@@ -564,6 +580,14 @@ module fz_fuse_prog
           end
         end
 
+        PROG_DISCARD: begin
+          if (ended_q || (comp_prog_end_valid && prog_comp_end_ready)) begin
+            status_aborted_q <= 1'b1;
+            session_words_q <= '0;
+            state_q <= PROG_FINISH;
+          end
+        end
+
         PROG_ABORT_LENGTH: begin
           if (word_done) begin
             if (word_failed) begin
@@ -584,6 +608,20 @@ module fz_fuse_prog
       endcase
     end
   end
+
+  // Cover the words programmed so far, and at least the mask and one word
+  assign timeout_length = (token_addr_q - start_q < MIN_LENGTH) ? MIN_LENGTH : token_addr_q - start_q;
+
+  // Count each timeout once, whatever the session state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_seen_q <= 1'b0;
+    end else begin
+      timeout_seen_q <= comp_prog_timeout;
+    end
+  end
+
+  assign prog_regs_timeout = comp_prog_timeout && !timeout_seen_q;
 
   assign prog_comp_start = start_request && start_allowed;
   assign prog_busy = (state_q != PROG_IDLE);

@@ -13,7 +13,11 @@ module fz_fuse_prog_checker
     input logic                               prog_fuse_read_en,
     input logic                               fuse_prog_pulse,
     input logic         [FUSE_BIT_ADDR_W-1:0] fuse_prog_addr,
-    input logic                               prog_busy
+    input logic                               prog_busy,
+    input logic                               comp_prog_timeout,
+    input logic                               prog_regs_timeout,
+    input logic                               token_word_start,
+    input logic                               session_closing
 );
 
   logic [15:0] high_cycles_q;
@@ -55,6 +59,21 @@ module fz_fuse_prog_checker
   a_no_read_in_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) fuse_prog_pulse |-> !prog_fuse_read_en);
 
+  // After a read timeout no token word starts and nothing more of the session
+  // but its length is programmed
+  a_timeout_no_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comp_prog_timeout && prog_busy |-> !token_word_start);
+  a_timeout_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comp_prog_timeout && prog_busy |-> !session_closing);
+  a_timeout_counted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prog_regs_timeout |=> !prog_regs_timeout);
+  a_timeout_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      comp_prog_timeout
+  ) |-> prog_regs_timeout);
+
   // Every register request is answered once, for one cycle
   a_answer_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,7 +94,11 @@ bind fz_fuse_prog fz_fuse_prog_checker u_checker (
     .prog_fuse_read_en(prog_fuse_read_en),
     .fuse_prog_pulse  (fuse_prog_pulse),
     .fuse_prog_addr   (fuse_prog_addr),
-    .prog_busy        (prog_busy)
+    .prog_busy        (prog_busy),
+    .comp_prog_timeout(comp_prog_timeout),
+    .prog_regs_timeout(prog_regs_timeout),
+    .token_word_start (word_start && (state_q == PROG_TOKENS)),
+    .session_closing  ((state_q >= PROG_MASK) && (state_q <= PROG_COMMIT))
 );
 
 `endif

@@ -445,6 +445,7 @@ package fz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_TAG = 16'h0098;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_TAP_ABANDON = 16'h009c;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_EGRESS_DROP = 16'h00a0;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_READ_TIMEOUT = 16'h00a4;
   localparam logic [APB_ADDR_W-1:0] REG_REPAIR_WINDOW = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] REG_TILE_WINDOW = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] REG_STREAM_WINDOW = 16'h1000;
@@ -460,6 +461,7 @@ package fz_pkg;
   localparam int unsigned LZ_MATCH_MAX = 34;
   localparam int unsigned LZ_LITERAL_BITS = 9;
   localparam int unsigned LZ_MATCH_BITS = 14;
+  localparam int unsigned COMP_READ_TIMEOUT = 4096;
   localparam int unsigned REPAIR_FIELD_BYTES = REPAIR_FIELD_BITS / 8;
   localparam logic [31:0] FUSE_CRC_POLY = 32'hedb88320;
 

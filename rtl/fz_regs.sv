@@ -38,6 +38,7 @@ module fz_regs
     input fz_bridge_errors_t bridge_regs_errors,
     input fz_stream_errors_t stream_regs_errors,
     input logic              sink_regs_drop,
+    input logic              prog_regs_timeout,
 
     // Unit windows
     output fz_reg_req_t regs_gov_req,
@@ -83,7 +84,7 @@ module fz_regs
   localparam logic [APB_ADDR_W-1:0] TILE_WINDOW_BYTES = 16'h0400;
   localparam logic [APB_ADDR_W-1:0] STREAM_WINDOW_BYTES = APB_ADDR_W'(STREAMS * STREAM_WINDOW_STRIDE);
 
-  localparam int unsigned ERROR_COUNTERS = 9;
+  localparam int unsigned ERROR_COUNTERS = 10;
   localparam int unsigned REQUESTERS = 2;
   localparam int unsigned REQUESTER_APB = 0;
   localparam int unsigned REQUESTER_TAP = 1;
@@ -632,6 +633,7 @@ module fz_regs
     error_step[6] = 2'(bridge_regs_errors.axi.bad_tag) + 2'(bridge_regs_errors.tap.bad_tag);
     error_step[7] = 2'(bridge_regs_errors.axi.tap_abandon) + 2'(bridge_regs_errors.tap.tap_abandon);
     error_step[8] = 2'(sink_regs_drop);
+    error_step[9] = 2'(prog_regs_timeout);
   end
 
   // Count with saturation, and restart a cleared counter from the events of

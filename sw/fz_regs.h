@@ -33,6 +33,7 @@
 #define FZ_REG_ERR_BAD_TAG              0x0098u
 #define FZ_REG_ERR_TAP_ABANDON          0x009cu
 #define FZ_REG_ERR_EGRESS_DROP          0x00a0u
+#define FZ_REG_ERR_READ_TIMEOUT         0x00a4u
 #define FZ_REG_PROG_CONTROL             0x0400u
 #define FZ_REG_REPAIR_WINDOW            0x0400u
 #define FZ_REG_PROG_STATUS              0x0404u

@@ -21,11 +21,15 @@ module tb_fuse_prog;
   localparam int unsigned STATUS_ABORTED = 3;
   localparam int unsigned STATUS_REFUSED = 4;
   localparam int unsigned STATUS_EMPTY = 5;
+  localparam int unsigned STATUS_DRY_RUN = 6;
   localparam int unsigned STATUS_BLOCKED = 7;
   localparam int unsigned CAUSE_HIGH_BIT = 1;
   localparam int unsigned CAUSE_RETRIES = 2;
   localparam int unsigned CAUSE_FULL = 3;
   localparam int unsigned CAUSE_BLOCKED = 4;
+  localparam int unsigned CAUSE_TIMEOUT = 6;
+  localparam int unsigned READ_TIMEOUT = 4096;
+  localparam int unsigned TIMEOUT_SLACK = 4;
 
   logic                       clk;
   logic                       rst_n;
@@ -58,6 +62,8 @@ module tb_fuse_prog;
   logic                       prog_pulse;
   logic [FUSE_BIT_ADDR_W-1:0] prog_addr;
   logic                       busy;
+  logic                       timeout_event;
+  logic                       comp_timeout;
 
   fz_compressor u_compressor (
       .clk                 (clk),
@@ -78,7 +84,8 @@ module tb_fuse_prog;
       .comp_prog_mask      (mask),
       .comp_prog_token_bits(token_bits),
       .comp_prog_bytes     (bytes),
-      .comp_prog_cycles    (cycles)
+      .comp_prog_cycles    (cycles),
+      .comp_prog_timeout   (comp_timeout)
   );
 
   fz_fuse_prog u_prog (
@@ -101,6 +108,8 @@ module tb_fuse_prog;
       .comp_prog_token_bits (token_bits),
       .comp_prog_bytes      (bytes),
       .comp_prog_cycles     (cycles),
+      .comp_prog_timeout    (comp_timeout),
+      .prog_regs_timeout    (timeout_event),
       .prog_fuse_read_en    (read_en),
       .prog_fuse_read_addr  (read_addr),
       .fuse_read_data       (read_data),
@@ -124,6 +133,7 @@ module tb_fuse_prog;
     int unsigned count;
     int unsigned tag;
     int unsigned due;
+    bit          stale;
   } read_t;
 
   logic [31:0] case_words[CASE_WORDS];
@@ -140,6 +150,18 @@ module tb_fuse_prog;
   int unsigned cut_count;
   int unsigned reads_seen;
   int unsigned walk_skipped;
+
+  // Withheld answers: reads of one tile are kept back, and can be sent late
+  int          withheld_tile = -1;
+  int          release_tile = -1;
+  read_t       held[$];
+  bit          withheld_seen;
+  int unsigned withheld_cycle;
+  int unsigned last_data_cycle;
+  int unsigned stale_sent;
+  int unsigned timeout_count;
+  int unsigned timeout_cycle;
+  int unsigned timeout_start;
 
   initial begin
     clk = 1'b0;
@@ -191,8 +213,25 @@ module tb_fuse_prog;
       read.count = field.count + 1;
       read.tag = header.stream;
       read.due = cycle + $urandom_range(2, 60);
-      reads.push_back(read);
+      read.stale = 1'b0;
       reads_seen++;
+      if (read.tile == withheld_tile) begin
+        if (!withheld_seen) withheld_cycle = cycle;
+        withheld_seen = 1'b1;
+        read.stale = 1'b1;
+        held.push_back(read);
+      end else if ((read.tile == release_tile) && (held.size() != 0)) begin
+        // Send the old answers first, the new one after them
+        foreach (held[i]) begin
+          held[i].due = cycle;
+          reads.push_back(held[i]);
+        end
+        held.delete();
+        read.due = cycle + $urandom_range(80, 120);
+        reads.push_back(read);
+      end else begin
+        reads.push_back(read);
+      end
     end
   end
 
@@ -226,12 +265,24 @@ module tb_fuse_prog;
             sink_flit.tail = (flit == read.count);
             sink_flit.data = (flit == 0) ? header :
                              fields[read.tile][read.addr-NODE_REG_SIGNATURE_BASE+flit-1];
+            if (read.stale && (flit != 0)) sink_flit.data = ~sink_flit.data;
+            if (flit != 0) last_data_cycle = cycle;
             @(negedge clk);
             if (!rst_n) break;
           end
           sink_flit = '0;
+          if (read.stale) stale_sent++;
         end
       end
+    end
+  end
+
+  // Read timeouts as the programmer counts them
+  always @(posedge clk) begin
+    if (rst_n && timeout_event) begin
+      timeout_count++;
+      timeout_cycle = cycle;
+      timeout_start = (withheld_cycle > last_data_cycle) ? withheld_cycle : last_data_cycle;
     end
   end
 
@@ -640,6 +691,214 @@ module tb_fuse_prog;
     core_reset();
   endtask
 
+  // Tiles with a nonzero repair field in the loaded session, in tile order
+  function automatic void nonzero_tiles(output int unsigned tiles[$]);
+    tiles.delete();
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      bit nonzero;
+      nonzero = 1'b0;
+      for (int word = 0; word < REPAIR_FIELD_WORDS; word++) nonzero |= (fields[tile][word] != '0);
+      if (nonzero) tiles.push_back(tile);
+    end
+  endfunction
+
+  // Token words of the expected session that the encoder must have sent, and
+  // may have sent, before it stalls after the given number of bytes. A token is
+  // sure once the bytes past its lazy lookahead have arrived.
+  task automatic token_word_bounds(input int unsigned bytes_before, output int unsigned words_min,
+                                   output int unsigned words_max);
+    int unsigned bit_position;
+    int unsigned byte_position;
+    int unsigned total_bits;
+    int unsigned sure_bits;
+    int unsigned sent_bits;
+    total_bits = 32 * (expected.size() - MASK_WORDS - 2);
+    bit_position = 0;
+    byte_position = 0;
+    sure_bits = 0;
+    sent_bits = 0;
+    while (bit_position + LZ_LITERAL_BITS <= total_bits) begin
+      int unsigned length;
+      int unsigned size;
+      int unsigned first;
+      first = MASK_WORDS + 1 + bit_position / 32;
+      if (!expected[first][bit_position%32]) begin
+        length = 1;
+        size = LZ_LITERAL_BITS;
+      end else begin
+        length = LZ_MATCH_MIN;
+        for (int i = 0; i < 5; i++) begin
+          int unsigned position;
+          position = bit_position + 1 + i;
+          length += expected[MASK_WORDS+1+position/32][position%32] << i;
+        end
+        size = LZ_MATCH_BITS;
+      end
+      if (byte_position + LZ_MATCH_MAX + 6 <= bytes_before) sure_bits = bit_position + size;
+      if (byte_position + length <= bytes_before) sent_bits = bit_position + size;
+      byte_position += length;
+      bit_position += size;
+      if (byte_position >= bytes_before) break;
+    end
+    words_min = sure_bits / 32;
+    words_max = sent_bits / 32;
+  endtask
+
+  // Check the timeout came the set number of cycles after the last read data
+  task automatic check_timeout_timing(input string what);
+    check((timeout_cycle >= timeout_start + READ_TIMEOUT) &&
+          (timeout_cycle <= timeout_start + READ_TIMEOUT + TIMEOUT_SLACK),
+          $sformatf("%s: timeout %0d cycles after the last answer", what, timeout_cycle - timeout_start));
+    check(timeout_cycle >= withheld_cycle + READ_TIMEOUT,
+          $sformatf("%s: timeout %0d cycles after the withheld read", what, timeout_cycle - withheld_cycle));
+  endtask
+
+  // A withheld answer before the first token word: nothing is programmed
+  task automatic case_timeout_before_tokens();
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned tiles[$];
+    int unsigned timeouts_before;
+    bit          blank;
+    $display("case: the first tile of the mask never answers");
+    u_fuse.clear();
+    core_reset();
+    load_session(0);
+    nonzero_tiles(tiles);
+    check(tiles.size() >= 3, "session 0 has at least three tiles in its mask");
+    withheld_tile = tiles[0];
+    withheld_seen = 1'b0;
+    held.delete();
+    timeouts_before = timeout_count;
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && !status[STATUS_COMMITTED] && !status[STATUS_EMPTY],
+          "timed-out session is aborted");
+    check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
+    check(timeout_count == timeouts_before + 1, "one timeout counted");
+    check_timeout_timing("first tile");
+    reg_read(REG_PROG_SESSION_WORDS, value);
+    check(value == 0, $sformatf("session words %0d after a timeout before any token", value));
+    reg_read(REG_PROG_SESSION_TILES, value);
+    check(value == 0, "no tiles reported");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == 0, "next free word unchanged");
+    blank = 1'b1;
+    for (int word = 0; word < FUSE_WORDS; word++) blank &= (u_fuse.peek(word) == '0);
+    check(blank, "nothing of the timed-out session is programmed");
+    withheld_tile = -1;
+    held.delete();
+  endtask
+
+  // A withheld answer in mid-session: the words so far keep a length, no commit
+  task automatic case_timeout_after_tokens();
+    logic [31:0] status;
+    logic [31:0] length;
+    logic [31:0] value;
+    int unsigned tiles[$];
+    int unsigned start;
+    int unsigned middle;
+    int unsigned words_min;
+    int unsigned words_max;
+    int unsigned token_words;
+    int unsigned timeouts_before;
+    $display("case: a tile in the middle of the mask never answers");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(0);
+    nonzero_tiles(tiles);
+    middle = tiles.size() / 2;
+    withheld_tile = tiles[middle];
+    withheld_seen = 1'b0;
+    held.delete();
+    timeouts_before = timeout_count;
+    token_word_bounds(middle * REPAIR_FIELD_BYTES, words_min, words_max);
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && !status[STATUS_COMMITTED], "timed-out session is aborted");
+    check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
+    check(timeout_count == timeouts_before + 1, "one timeout counted");
+    check_timeout_timing("middle tile");
+    reg_read(REG_PROG_SESSION_WORDS, length);
+    token_words = (length > MASK_WORDS + 1) ? length - MASK_WORDS - 1 : 0;
+    check((length >= MASK_WORDS + 2) && (token_words >= words_min) && (token_words <= words_max + 1),
+          $sformatf("length %0d holds %0d token words, expected %0d to %0d", length, token_words, words_min,
+                    words_max));
+    check(u_fuse.peek(start) == length_header(length, 1'b0), "header has the length and no commit");
+    for (int word = 1; word <= MASK_WORDS; word++) begin
+      check(u_fuse.peek(start + word) == '0, $sformatf("mask word %0d is not programmed", word));
+    end
+    for (int word = MASK_WORDS + 1; word < length; word++) begin
+      bit blank_pad;
+      blank_pad = (word - MASK_WORDS - 1 >= words_max) && (u_fuse.peek(start + word) == '0);
+      check((u_fuse.peek(start + word) == expected[word]) || blank_pad,
+            $sformatf("token word %0d: %h expected %h", word, u_fuse.peek(start + word), expected[word]));
+    end
+    for (int word = length; word < expected.size(); word++) begin
+      check(u_fuse.peek(start + word) == '0, $sformatf("word %0d past the length is not programmed", word));
+    end
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == start + length, "next free word follows the timed-out session");
+    reg_read(REG_PROG_SESSION_TILES, value);
+    check(value == 0, "no tiles reported");
+    $display("timed-out session: %0d words, %0d token words, %0d to %0d expected", length, token_words, words_min,
+             words_max);
+    withheld_tile = -1;
+    core_reset();
+    check(!walk_blocked && (walk_skipped == 1) && (walk_next_free == start + length),
+          "walk skips the timed-out session");
+  endtask
+
+  // Late answers of the timed-out session reach the next one, which must drop them
+  task automatic case_timeout_late_answer();
+    logic [31:0] status;
+    int unsigned start;
+    int unsigned timeouts_before;
+    $display("case: the withheld answers arrive in the next session");
+    check(held.size() == 3, $sformatf("three withheld reads kept (%0d)", held.size()));
+    release_tile = held[0].tile;
+    stale_sent = 0;
+    timeouts_before = timeout_count;
+    start = walk_next_free;
+    load_session(1);
+    run_session(1'b0, status);
+    check(stale_sent == 3, $sformatf("the three late answers were sent (%0d)", stale_sent));
+    check(status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "session after late answers committed");
+    check_session_words(start, "session after late answers");
+    check_counters(session_tiles(1), "session after late answers");
+    check(timeout_count == timeouts_before, "no timeout in the session after late answers");
+    release_tile = -1;
+  endtask
+
+  // A dry run with a withheld answer ends the same way and writes nothing
+  task automatic case_timeout_dry_run();
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned tiles[$];
+    int unsigned start;
+    int unsigned timeouts_before;
+    $display("case: dry run with a tile that never answers");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(0);
+    nonzero_tiles(tiles);
+    withheld_tile = tiles[tiles.size()-1];
+    withheld_seen = 1'b0;
+    held.delete();
+    timeouts_before = timeout_count;
+    run_session(1'b1, status);
+    check(status[STATUS_ABORTED] && status[STATUS_DRY_RUN] && !status[STATUS_COMMITTED],
+          "timed-out dry run is aborted");
+    check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
+    check(timeout_count == timeouts_before + 1, "one timeout counted");
+    check_timeout_timing("dry run");
+    reg_read(REG_PROG_SESSION_WORDS, value);
+    check(value == 0, "dry run reports no session words");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == start, "dry run leaves the next free word");
+    check(u_fuse.peek(start) == '0, "dry run writes nothing");
+    withheld_tile = -1;
+    held.delete();
+    u_fuse.clear();
+    core_reset();
+  endtask
+
   task automatic case_register_errors();
     logic [31:0] value;
     bit          error;
@@ -711,6 +970,11 @@ module tb_fuse_prog;
     case_full();
     case_reset_mid_session();
     case_length_cuts();
+    case_timeout_before_tokens();
+    case_timeout_after_tokens();
+    case_timeout_late_answer();
+    case_timeout_dry_run();
+    check(timeout_count == 3, $sformatf("%0d read timeouts counted in all, 3 expected", timeout_count));
 
     check(u_fuse.errors == 0, $sformatf("fuse model saw %0d bad pulses or reads", u_fuse.errors));
     $display("%0d read requests answered, %0d good pulses, %0d pulses on weak or stuck bits", reads_seen,

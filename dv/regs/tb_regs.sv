@@ -25,6 +25,7 @@ module tb_regs;
   localparam int unsigned WINDOW_REPAIR = 0;
   localparam int unsigned WINDOW_TILE = 1;
   localparam int unsigned WINDOW_STREAM = 2;
+  localparam int unsigned ERRORS = 10;
 
   logic                                clk;
   logic                                rst_n;
@@ -47,6 +48,7 @@ module tb_regs;
   fz_bridge_errors_t                   bridge_regs_errors;
   fz_stream_errors_t                   stream_regs_errors;
   logic                                sink_regs_drop;
+  logic                                prog_regs_timeout;
   fz_reg_req_t                         regs_gov_req;
   fz_reg_rsp_t                         gov_regs_rsp;
   fz_reg_req_t                         regs_stream_req;
@@ -75,6 +77,7 @@ module tb_regs;
       .bridge_regs_errors(bridge_regs_errors),
       .stream_regs_errors(stream_regs_errors),
       .sink_regs_drop    (sink_regs_drop),
+      .prog_regs_timeout (prog_regs_timeout),
       .regs_gov_req      (regs_gov_req),
       .gov_regs_rsp      (gov_regs_rsp),
       .regs_stream_req   (regs_stream_req),
@@ -93,7 +96,7 @@ module tb_regs;
   longint unsigned           cycles_since_reset;
   longint unsigned           cycle_base;
   longint unsigned           weight_sum;
-  int unsigned               error_expected       [      9];
+  int unsigned               error_expected       [ERRORS];
   logic               [31:0] window_mem           [WINDOWS]          [logic [15:0]];
   int unsigned               window_delay_max;
   int unsigned               window_delay_min;
@@ -146,10 +149,12 @@ module tb_regs;
     bridge_regs_errors = manual_bridge_errors;
     stream_regs_errors = '0;
     sink_regs_drop = manual_drop;
+    prog_regs_timeout = 1'b0;
     if (rst_n && ($urandom_range(99) < error_pulse_pct)) begin
       bridge_regs_errors = fz_bridge_errors_t'($urandom());
       stream_regs_errors = fz_stream_errors_t'($urandom());
       sink_regs_drop = 1'($urandom_range(1));
+      prog_regs_timeout = 1'($urandom_range(1));
     end
   end
 
@@ -170,6 +175,7 @@ module tb_regs;
       error_expected[7] += 32'(bridge_regs_errors.axi.tap_abandon) +
           32'(bridge_regs_errors.tap.tap_abandon);
       error_expected[8] += 32'(sink_regs_drop);
+      error_expected[9] += 32'(prog_regs_timeout);
     end
   end
 
@@ -322,7 +328,7 @@ module tb_regs;
     if ((addr >= 16'h1000) && (addr < 16'h2000)) return 1'b1;
     if (addr <= 16'h0034) return 1'b1;
     if ((addr >= 16'h0040) && (addr <= 16'h0048)) return 1'b1;
-    if ((addr >= 16'h0080) && (addr <= 16'h00a0)) return 1'b1;
+    if ((addr >= 16'h0080) && (addr <= 16'h00a4)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -330,7 +336,7 @@ module tb_regs;
     cycles_since_reset = 0;
     cycle_base = 0;
     weight_sum = 0;
-    for (int i = 0; i < 9; i++) error_expected[i] = 0;
+    for (int i = 0; i < ERRORS; i++) error_expected[i] = 0;
     shadow.delete();
     foreach (reg_table[i]) begin
       shadow[reg_table[i].addr] = reg_table[i].reset_value;
@@ -369,7 +375,7 @@ module tb_regs;
     check(regs_ctrl_cfg.fuse_read_latency == 4'd2, "fuse latency output at reset");
     check(regs_ctrl_cfg.fuse_pulse_width == 16'd1066, "fuse pulse output at reset");
     check(regs_ctrl_cfg.fuse_retry_limit == 4'd3, "fuse retry output at reset");
-    for (logic [15:0] addr = 16'h0080; addr <= 16'h00a0; addr += 4) begin
+    for (logic [15:0] addr = 16'h0080; addr <= 16'h00a4; addr += 4) begin
       apb_read(addr, rdata, error);
       check(!error && (rdata == 0), $sformatf("error counter %04h at reset", addr));
     end
@@ -445,7 +451,7 @@ module tb_regs;
       16'h003c,
       16'h004c,
       16'h007c,
-      16'h00a4,
+      16'h00a8,
       16'h00fc,
       16'h03fc,
       16'h0c00,
@@ -481,7 +487,7 @@ module tb_regs;
       check(error, "partial write to a window answers an error");
       check(window_served[WINDOW_TILE] == served_before, "partial write is not forwarded");
     end
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < ERRORS; i++) begin
       apb_write(16'h0080 + 16'(4 * i), 0, 4'b0001, error);
       check(error, "partial write to an error counter answers an error");
     end
@@ -724,7 +730,7 @@ module tb_regs;
     repeat (2000) @(posedge clk);
     error_pulse_pct = 0;
     repeat (2) @(posedge clk);
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < ERRORS; i++) begin
       apb_read(16'h0080 + 16'(4 * i), rdata, error);
       check(!error && (rdata == error_expected[i]), $sformatf(
             "error counter %0d read %0d, expected %0d", i, rdata, error_expected[i]));
@@ -770,7 +776,7 @@ module tb_regs;
     logic [31:0] rdata;
     bit error;
     $display("[%0d] a clear meets an event", cycle);
-    for (int i = 0; i < 9; i++) begin
+    for (int i = 0; i < ERRORS; i++) begin
       apb_write(16'h0080 + 16'(4 * i), 0, 4'b1111, error);
     end
     // Events in the setup cycle of the clearing write are kept
@@ -1117,6 +1123,7 @@ module tb_regs;
     bridge_regs_errors = '0;
     stream_regs_errors = '0;
     sink_regs_drop = 1'b0;
+    prog_regs_timeout = 1'b0;
     manual_bridge_errors = '0;
     manual_drop = 1'b0;
     gov_regs_rsp = '0;
