@@ -21,7 +21,11 @@ leaves, and collects the responses that come back. Four units do this work.
      - sends every tile its repair field at boot and raises repair-done
 
 The governor keeps the stream table itself and places each of its other
-functions in a module of its own, each with a bound checker.
+functions in a module of its own, each with a bound checker. The wide adders
+and compares of the totals and of admission sit in ``fz_governor_fit``, which
+has no registers and is placed inside ``fz_governor_totals``. It is a unit of
+its own so that the equivalence proof can take it alone and leave it as a
+black box in the rest of the governor. The totals checker covers its results.
 
 .. list-table::
    :header-rows: 1
@@ -44,6 +48,9 @@ functions in a module of its own, each with a bound checker.
      - completion timeout scan
    * - ``fz_governor_totals``
      - ``ADMITTED_WEIGHT``, ``PAUSING_WEIGHT``, the live budget and the pending decrease
+   * - ``fz_governor_fit``
+     - next totals and every weight compare against the live budget, for the
+       totals and for admission
 
 Life of a stream
 ----------------

@@ -16,6 +16,7 @@ rtl/fz_governor_age.sv
 rtl/fz_governor_decrease.sv
 rtl/fz_governor_release.sv
 rtl/fz_governor_timeout.sv
+rtl/fz_governor_fit.sv
 rtl/fz_governor_totals.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv

@@ -128,6 +128,9 @@ module fz_governor
   logic                           admit_valid;
   logic [STREAM_W-1:0]            admit_stream;
   logic [BUDGET_W-1:0]            admit_weight;
+  logic [STREAMS-1:0]             admit_weight_fit;
+  logic                           admit_fits;
+  logic                           admit_over_budget;
   logic [NUM_TILES-1:0]           admit_set;
   logic                           admit_flag_valid;
   logic [STREAM_W-1:0]            admit_flag_stream;
@@ -262,8 +265,9 @@ module fz_governor
     .gov_aged           (aged),
     .gov_addr           (addr_q),
     .gov_weight         (weight_q),
-    .gov_charged_total  (total_q),
-    .gov_live_budget    (live_q),
+    .gov_weight_fit     (admit_weight_fit),
+    .gov_admit_fits     (admit_fits),
+    .gov_over_budget    (admit_over_budget),
     .gov_release_valid  (release_valid),
     .admit_age_candidate(admit_age_candidate),
     .age_admit_pick     (age_admit_pick),
@@ -425,7 +429,10 @@ module fz_governor
     .live_q          (live_q),
     .target_q        (target_q),
     .budget_pending_q(budget_pending_q),
-    .weight_ok_q     (weight_ok_q)
+    .weight_ok_q     (weight_ok_q),
+    .admit_weight_fit(admit_weight_fit),
+    .admit_fits      (admit_fits),
+    .admit_over_budget(admit_over_budget)
   );
 
   // Per-stream events of this cycle

@@ -21,9 +21,11 @@ module fz_governor_admit
   input  fz_mcast_addr_t [STREAMS-1:0]     gov_addr,
   input  logic [STREAMS-1:0][BUDGET_W-1:0] gov_weight,
 
-  // Budget
-  input  logic [BUDGET_W:0]                gov_charged_total,
-  input  logic [BUDGET_W-1:0]              gov_live_budget,
+  // Checks against the totals and the live budget, of every stream's weight and of the
+  // examined stream (admit_weight)
+  input  logic [STREAMS-1:0]               gov_weight_fit,
+  input  logic                             gov_admit_fits,
+  input  logic                             gov_over_budget,
 
   // Tiles or weight given back this cycle
   input  logic                             gov_release_valid,
@@ -62,7 +64,6 @@ module fz_governor_admit
   logic [BUDGET_W-1:0]   check_weight_q;
   logic                  check_aged_q;
 
-  logic [BUDGET_W:0]     free_budget;
   logic [STREAMS-1:0]    weight_fit;
   logic                  pick_found;
   logic [STREAM_W-1:0]   pick_stream;
@@ -80,17 +81,11 @@ module fz_governor_admit
   logic                  remove;
   logic                  conflict;
   logic                  fits;
-  logic [BUDGET_W+1:0]   needed;
   logic                  flagged;
   logic                  block;
 
   // Streams that fit the budget left, by weight alone
-  assign free_budget = ((BUDGET_W + 1)'(gov_live_budget) >= gov_charged_total)
-                     ? (BUDGET_W + 1)'(gov_live_budget) - gov_charged_total : '0;
-
-  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_fit
-    assign weight_fit[stream] = ((BUDGET_W + 1)'(gov_weight[stream]) <= free_budget);
-  end
+  assign weight_fit = gov_weight_fit;
 
   // Examine the oldest listed stream not yet tried in this round. A stream that does not fit
   // by weight is left out unless it is aged, because an aged stream must be seen to block.
@@ -131,13 +126,12 @@ module fz_governor_admit
 
   // Check against the live busy map and totals
   assign conflict = ((check_set_q & tiles_busy) != '0);
-  assign needed = (BUDGET_W + 2)'(gov_charged_total) + (BUDGET_W + 2)'(check_weight_q);
-  assign fits = (needed <= (BUDGET_W + 2)'(gov_live_budget));
+  assign fits = gov_admit_fits;
   assign remove = check_valid_q && listed_q[check_stream_q] && !gov_admit_hold && !conflict && fits;
 
   // An aged stream that is not admitted sends the walk back to the oldest stream, unless it
   // is over the live budget or needs a tile of a paused stream
-  assign flagged = (check_weight_q > gov_live_budget) || ((check_set_q & tiles_paused) != '0);
+  assign flagged = gov_over_budget || ((check_set_q & tiles_paused) != '0);
   assign block = check_valid_q && listed_q[check_stream_q] && check_aged_q && !flagged && !remove;
 
   assign admit_flag_valid = check_valid_q && listed_q[check_stream_q];
