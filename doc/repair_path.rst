@@ -157,11 +157,11 @@ Signature read timeout
 A signature read is outstanding from the cycle its request is injected until
 the last of its data words has reached the compressor. While at least one read
 is outstanding, the compressor counts the cycles in which no read data word
-arrives and clears the count at every word. When the count reaches 4,096
-cycles (``COMP_READ_TIMEOUT``), the session ends with a read timeout. A tile
-that never answers therefore ends the session at most 4,096 cycles after the
-last data word of any other read, and never earlier than 4,096 cycles after
-its own request was injected. The count only runs while a read is outstanding,
+arrives and clears the count at every word. After 4,096 such cycles in a row
+(``COMP_READ_TIMEOUT``), the session ends with a read timeout, which takes
+effect in the next cycle. A tile that never answers therefore ends the session
+4,097 cycles after the later of its own request and the last data word of any
+other read. The count only runs while a read is outstanding,
 so a programmer that holds the encoder back (a long ``FUSE_PULSE_WIDTH``)
 never causes a timeout.
 

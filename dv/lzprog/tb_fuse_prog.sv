@@ -29,7 +29,6 @@ module tb_fuse_prog;
   localparam int unsigned CAUSE_BLOCKED = 4;
   localparam int unsigned CAUSE_TIMEOUT = 6;
   localparam int unsigned READ_TIMEOUT = 4096;
-  localparam int unsigned TIMEOUT_SLACK = 4;
 
   logic                       clk;
   logic                       rst_n;
@@ -744,12 +743,13 @@ module tb_fuse_prog;
     words_max = sent_bits / 32;
   endtask
 
-  // Check the timeout came the set number of cycles after the last read data
+  // Check the timeout took effect the cycle after the set number of silent cycles
   task automatic check_timeout_timing(input string what);
-    check((timeout_cycle >= timeout_start + READ_TIMEOUT) &&
-          (timeout_cycle <= timeout_start + READ_TIMEOUT + TIMEOUT_SLACK),
+    $display("%s: timeout %0d cycles after the last answer or the withheld read", what,
+             timeout_cycle - timeout_start);
+    check(timeout_cycle == timeout_start + READ_TIMEOUT + 1,
           $sformatf("%s: timeout %0d cycles after the last answer", what, timeout_cycle - timeout_start));
-    check(timeout_cycle >= withheld_cycle + READ_TIMEOUT,
+    check(timeout_cycle >= withheld_cycle + READ_TIMEOUT + 1,
           $sformatf("%s: timeout %0d cycles after the withheld read", what, timeout_cycle - withheld_cycle));
   endtask
 
