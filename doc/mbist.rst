@@ -161,11 +161,21 @@ Run sequence
 A run starts at the setup marker of an MBIST stream. The engine first reads
 the repair chain back: the node raises ``repair_shift`` for 640 cycles with
 ``repair_si`` driven straight from ``repair_so`` and never raises
-``repair_update``. The read-back waits while a repair load is shifting, and a
-repair load waits while a read-back runs. The enabled memories are then tested
-in increasing index, each with every element of the program, and each is
-followed by its redundancy analysis. Disabled memories are skipped and keep a
-zero record and zero status bits.
+``repair_update``. The read-back waits while a repair load is shifting. The
+enabled memories are then tested in increasing index, each with every element
+of the program, and each is followed by its redundancy analysis. Disabled
+memories are skipped and keep a zero record and zero status bits.
+
+The chain must hold the read-back's contents until the run ends, because
+redundancy analysis counts the spares used there as taken. A repair load that
+becomes ready during the stream (its three parts in) is therefore held from
+the setup marker until the stream's done response has left the node, whether
+it arrives during the read-back, during the memory tests and their analysis,
+in a pause or after the done pulse. The signature and the done response are
+those of a run without the load, and the repair-loaded response comes after
+the done response. A pause, resume or abort marker is not delayed by a held
+load, because the repair packets leave their slots as they arrive. The
+repair chain section of the test node chapter gives the load itself.
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +238,8 @@ Reset
 -----
 
 A core reset ends a run without a done response, clears the program to its
-reset values and clears the signature. A reset during the read-back leaves the
+reset values and clears the signature. It also drops a repair load that was
+held for the run, without a repair-loaded response. A reset during the read-back leaves the
 chain rotated by the bits shifted so far. The repair boot that follows every
 core reset reloads every chain, so this has no lasting effect.
 

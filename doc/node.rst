@@ -172,43 +172,87 @@ effect.
 Inside a window, with window cycle 0 the first cycle with ``scan_enable`` low:
 
 * ``capture_req`` rises in the first window cycle whose global count modulo P
-  equals ``CAPTURE_OFFSET`` modulo P. A matching cycle is skipped while the
-  synchronized acknowledge of an earlier handshake is still high (that is,
-  when ``capture_ack`` was high at the port three cycles before), and the
-  request then waits for the next matching cycle.
+  equals ``CAPTURE_OFFSET`` modulo P and in which the handshake rule below
+  allows it. A matching cycle that the rule does not allow is skipped, and the
+  request waits for the next matching cycle.
 * It falls in the cycle after the synchronized acknowledge is seen high.
 * With ``CAPTURE_TIMEOUT`` T not zero, it falls after T cycles high when no
   acknowledge was seen, and the window counts one capture error.
 * It is low again in the first cycle after the window. A window that ends
-  without an acknowledge, including one in which no matching cycle came,
-  counts one capture error unless it already timed out.
-* A request that fell without an acknowledge (at a timeout or at the end of
-  its window) leaves the handshake open, and no request rises until the late
-  acknowledge of that request has been seen. A matching cycle can be used
-  again when ``capture_ack`` was high at the port in some cycle from the one
-  before the request fell up to four cycles before the matching cycle.
-  Windows that pass while the handshake is open have no request and count one
-  capture error each. The next setup marker closes an open handshake.
+  without an acknowledge, including one in which no request rose, counts one
+  capture error unless it already timed out.
+* At most one request rises in a window.
 
 Two nodes whose offsets differ modulo P therefore never raise ``capture_req``
 in the same cycle, whatever the phase of their windows. A fail queue hold or a
 longer path through the mesh moves a node's window but not the cycles in which
 its request may rise.
 
-Unless a handshake is open, the request rises within the first P cycles of the
-window. A window of at
-least P + L cycles, where L is the number of cycles from the request to the
-synchronized acknowledge, captures in every pattern. A shorter window captures
-only in the patterns whose window reaches the node's phase in time, and counts
-a capture error in the others.
+Unless a handshake is still open, the request rises within the first P cycles
+of the window. A window of at least P + L cycles, where L is the number of
+cycles from the request to the synchronized acknowledge, captures in every
+pattern. A shorter window captures only in the patterns whose window reaches
+the node's phase in time, and counts a capture error in the others.
 
-A late acknowledge is therefore never taken for a later window's request. A
-clock controller that never answers gets one request in the first window of a
-stream and none in its later windows, and every window counts a capture error.
+The acknowledge passes a two-flop synchronizer, so the synchronized
+acknowledge of cycle n is ``capture_ack`` as it was at the port in cycle n - 2.
+Every capture error sets the sticky capture error bit in ``STATUS``, and
+shifting goes on at the window's end in every case.
 
-The acknowledge passes a two-flop synchronizer, so it is seen two cycles after
-it rises at the port. Every capture error sets the sticky capture error bit in
-``STATUS``, and shifting goes on at the window's end in every case.
+Capture handshake
+~~~~~~~~~~~~~~~~~
+
+The request and acknowledge form a four-phase handshake. A handshake opens in
+the cycle ``capture_req`` rises. It completes in the first cycle in which the
+request is low and the synchronized acknowledge is low, after the
+synchronized acknowledge has been high in at least one cycle since the rise.
+An acknowledge that comes after the request fell (at a timeout or at the end
+of the window) still completes the handshake, but it does not count as an
+acknowledge of its window.
+
+A request may rise in cycle r only when both of these hold:
+
+* the synchronized acknowledge is low in cycle r - 1,
+* the previous handshake has completed or been released in cycle r - 1 or
+  earlier.
+
+A late acknowledge is therefore never taken for a later request, also when it
+arrives after the next stream's setup marker. A setup marker, an end marker
+and an abort marker leave an open handshake open.
+
+With T not zero, a handshake that has not completed T cycles after its request
+fell is released. The release happens in the T-th cycle with the request low,
+unless the handshake completes in that cycle, and counts one capture error in
+``CAPTURE_ERRORS`` (done response word 4). A handshake in which the
+acknowledge was seen but stays high for T cycles after the request fell is
+released and counted the same way, although its window was acknowledged.
+With T at 0 a handshake is never released and stays open until it completes
+or the node is reset, across stream boundaries too. A clock controller that
+never answers then gets one request and no further one, and every later
+window counts a capture error.
+
+A stream's done response waits until its handshake has completed or been
+released, so with T not zero every capture error of a stream is counted in
+its own done response, and no handshake is open when the next stream starts.
+The wait is at most T cycles after the last request fell.
+
+The capture errors of a stream are thus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Errors
+   * - window that ends without an acknowledge seen while its request was high
+       (also when no request rose in it)
+     - 1
+   * - request timeout inside a window (instead of the error above)
+     - 1
+   * - release of a handshake that did not complete within T cycles after its
+       request fell
+     - 1
+
+A window end and a release can fall in the same cycle, and then count 2.
 
 End of a stream
 ~~~~~~~~~~~~~~~
@@ -236,8 +280,8 @@ behind it takes effect after the pause. A setup marker that reaches the head of 
 stream ends that stream like an end marker, and the new stream starts after
 the done response.
 
-When the stream has ended and every fail entry has left the node, the node
-sends one done response:
+When the stream has ended, every fail entry has left the node and the capture
+handshake is closed (see Capture handshake), the node sends one done response:
 
 .. list-table::
    :header-rows: 1
@@ -515,15 +559,44 @@ The node keeps the 640-bit repair field in a buffer of 20 words. Each repair
 packet writes its payload words at its word offset (0, 7 or 14) and frees its
 slot. A repair packet with any other offset is consumed and dropped, and a
 second packet with the same offset overwrites the first. When all three parts
-have arrived, in any order, the node shifts the field into the chain, bit 0
-first, with ``repair_shift`` high for 640 consecutive cycles. It raises
+have arrived, in any order, the node loads the chain: it shifts the field in,
+bit 0 first, with ``repair_shift`` high for 640 consecutive cycles, raises
 ``repair_update`` for one cycle right after the last shift and then sends a
-repair-loaded response with stream field 0 and the tile type in aux 3:0. A
-repair packet that arrives during the shift waits in its slot until the
-response has been sent. Before an MBIST run the node also reads the chain
-back by shifting it round once, as the MBIST chapter describes. Repair packets
-are still copied into the buffer during the read-back, and the load starts when
-the read-back has ended.
+repair-loaded response with stream field 0 and the tile type in aux 3:0.
+``STATUS`` bit 3 is set with the update. A repair packet that arrives during
+the shift waits in its slot until the response has been sent. Before an
+MBIST run the node also reads the chain back by shifting it round once, as
+the MBIST chapter describes.
+
+A load never starts while an MBIST stream is active, that is from the cycle
+after its setup marker is taken until its done response has left the node
+(``STATUS`` bit 1). The chain then keeps the contents that the run read back
+until the run, its redundancy analysis and its signature are complete, so
+redundancy analysis never assigns a spare that a load has used meanwhile.
+Only the load is held. Repair packets are still copied into the buffer and
+free their slots, so the stream's pause, resume and abort markers reach the
+node as usual, and a part that arrives twice during the hold is overwritten
+as above. The held load starts in the cycle after the done response has left,
+with the buffer as it is then.
+
+What you see for a repair load sent to a node while its MBIST stream is
+active:
+
+* the signature and the done response are those of a run without the load,
+* the done response comes first, and the repair-loaded response follows
+  after the 640 shift cycles of the load,
+* a later MBIST run reads back the loaded chain.
+
+A load that has started before the setup marker of an MBIST stream is taken
+runs to its end, and the run's read-back waits for it (see the MBIST chapter),
+so the read-back sees the loaded chain. The load is held the same way on a
+harvested node, which runs no MBIST but keeps its stream active until the
+end marker.
+
+A node reset during the hold clears the buffer's progress, so the held load
+is dropped without a response and nothing reaches the chain. After the reset
+the three parts must be sent again, as the repair boot after every core reset
+does.
 
 Clock gating and reset
 ----------------------
@@ -531,14 +604,15 @@ Clock gating and reset
 The node's clock gate is enabled while the node holds or is receiving a
 packet, runs a stream, writes registers, loads the repair chain or has a
 response to send. The slot storage, the ready logic, the acknowledge
-synchronizer and the capture phase counter run on the free-running clock. A gated node keeps every tile
-output steady.
+synchronizer, the capture handshake and the capture phase counter run on the
+free-running clock, so a late acknowledge completes a handshake also while the
+node is gated. A gated node keeps every tile output steady.
 
 A node reset clears every slot, the arrival order, the stream, the fail queue,
-the repair buffer's progress and every register to the reset values above,
-and drives every tile output low. A stream or repair load that was running or
-paused is abandoned without a response, and the node shifts again only after
-the next setup marker.
+the capture handshake, the repair buffer's progress and every register to the
+reset values above, and drives every tile output low. A stream, a repair load
+or a held repair load that was running or paused is abandoned without a
+response, and the node shifts again only after the next setup marker.
 
 Limits of this release
 ----------------------
@@ -546,10 +620,11 @@ Limits of this release
 * The capture phase assumes that every node leaves reset in the same clock
   cycle, as it does from the single reset synchronizer at the top. A reset
   tree that releases nodes in different cycles shifts their phases.
-* A setup marker closes an open capture handshake, so an acknowledge that
-  arrives after the next stream's setup marker and while that stream's first
-  request is high would be taken for it. A clock controller that is this late
-  is outside the handshake's timing.
+* A handshake that was released, or that a node reset closed, does not wait
+  for its acknowledge. A clock controller that answers later than T cycles
+  after the request fell, or that keeps answering across a node reset, is
+  outside the handshake's timing, and its acknowledge can be taken for the
+  next request.
 
 Verification
 ------------
