@@ -68,6 +68,9 @@ module fz_node
   logic                                                    phase_capture_match_next;
   logic                                                    capture_tile_req;
   logic                                                    capture_shifter_error;
+  logic                                                    capture_shifter_release_error;
+  logic                                                    capture_shifter_open;
+  logic                                                    shifter_mbist_active;
 
   // Compare
   logic                                                    compare_shifter_hold;
@@ -140,7 +143,7 @@ module fz_node
   // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
   assign clock_enable = ingress_busy || shifter_busy || regs_busy || repair_busy || resp_busy ||
-                        compare_resp_valid || mbist_busy;
+                        compare_resp_valid || mbist_busy || capture_shifter_open;
 
   fz_clk_gate u_clk_gate (
       .clk        (clk),
@@ -209,6 +212,8 @@ module fz_node
       .shifter_window_active       (shifter_window_active),
       .shifter_window_active_next  (shifter_window_active_next),
       .capture_shifter_error       (capture_shifter_error),
+      .capture_shifter_release_error(capture_shifter_release_error),
+      .capture_shifter_open        (capture_shifter_open),
       .regs_harvested              (regs_harvested),
       .shifter_mbist_start         (shifter_mbist_start),
       .shifter_mbist_pause         (shifter_mbist_pause),
@@ -232,6 +237,7 @@ module fz_node
       .shifter_capture_error_sticky(shifter_capture_error_sticky),
       .shifter_stream_active       (shifter_stream_active),
       .shifter_stream_paused       (shifter_stream_paused),
+      .shifter_mbist_active        (shifter_mbist_active),
       .shifter_busy                (shifter_busy)
   );
 
@@ -245,17 +251,20 @@ module fz_node
       .phase_capture_match_next(phase_capture_match_next)
   );
 
+  // The handshake stays on the free-running clock, so a late acknowledge that comes
+  // and goes while the node is gated still completes it.
   fz_node_capture u_capture (
-      .clk                       (gated_clk),
-      .rst_n                     (rst_n),
-      .shifter_window_active     (shifter_window_active),
-      .shifter_window_active_next(shifter_window_active_next),
-      .shifter_stream_setup      (shifter_stream_setup),
-      .regs_capture_timeout      (regs_capture_timeout),
-      .phase_capture_match_next  (phase_capture_match_next),
-      .tile_capture_ack_sync     (capture_ack_sync),
-      .capture_tile_req          (capture_tile_req),
-      .capture_shifter_error     (capture_shifter_error)
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .shifter_window_active        (shifter_window_active),
+      .shifter_window_active_next   (shifter_window_active_next),
+      .regs_capture_timeout         (regs_capture_timeout),
+      .phase_capture_match_next     (phase_capture_match_next),
+      .tile_capture_ack_sync        (capture_ack_sync),
+      .capture_tile_req             (capture_tile_req),
+      .capture_shifter_error        (capture_shifter_error),
+      .capture_shifter_release_error(capture_shifter_release_error),
+      .capture_shifter_open         (capture_shifter_open)
   );
 
   // Compare and fail log
@@ -370,6 +379,7 @@ module fz_node
       .mbist_repair_readback(mbist_repair_readback),
       .repair_mbist_readback_done(repair_mbist_readback_done),
       .repair_mbist_field (repair_mbist_field),
+      .shifter_repair_hold(shifter_mbist_active),
       .repair_loaded      (repair_loaded),
       .repair_busy        (repair_busy)
   );

@@ -29,6 +29,10 @@ module fz_node_repair
     output logic                         repair_mbist_readback_done,
     output logic [REPAIR_FIELD_BITS-1:0] repair_mbist_field,
 
+    // Hold chain loads while an MBIST stream is active. An instance that runs only
+    // the read-back may leave it open.
+    input logic shifter_repair_hold = 1'b0,
+
     output logic repair_loaded,
     output logic repair_busy
 );
@@ -189,7 +193,8 @@ module fz_node_repair
   assign fetch_next = (state_q == REPAIR_STATE_SHIFT) && (bit_index_q == '0) && (word_addr_q != LAST_WORD);
   assign received_next = received_q | ((copying_q && copy_last) ? copy_part_q : '0);
   assign readback_start = (state_q == REPAIR_STATE_COLLECT) && mbist_repair_readback &&
-                          !readback_shift_q && !readback_done_q && (received_next != '1);
+                          !readback_shift_q && !readback_done_q &&
+                          ((received_next != '1) || shifter_repair_hold);
   assign readback_last = (readback_count_q == READBACK_LAST);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -207,7 +212,7 @@ module fz_node_repair
           if (readback_start) begin
             state_q <= REPAIR_STATE_READBACK;
             readback_count_q <= '0;
-          end else if (received_next == '1) begin
+          end else if ((received_next == '1) && !shifter_repair_hold) begin
             state_q <= REPAIR_STATE_FETCH;
             word_addr_q <= '0;
           end
@@ -308,8 +313,9 @@ module fz_node_repair
   assign repair_tile_update = update_q;
   assign repair_resp_request = (state_q == REPAIR_STATE_REPORT);
   assign repair_loaded = loaded_q;
-  assign repair_busy = copying_q || (state_q != REPAIR_STATE_COLLECT) || readback_shift_q ||
-                       readback_done_q;
+  // A held load keeps the clock running, so it starts as soon as the hold ends
+  assign repair_busy = copying_q || (state_q != REPAIR_STATE_COLLECT) || (received_q == '1) ||
+                       readback_shift_q || readback_done_q;
   assign repair_mbist_readback_done = readback_done_q;
   assign repair_mbist_field = readback_field_q;
 

@@ -38,6 +38,8 @@ module fz_node_shifter
     output logic shifter_window_active,
     output logic shifter_window_active_next,
     input  logic capture_shifter_error,
+    input  logic capture_shifter_release_error,
+    input  logic capture_shifter_open,
 
     // Harvested bit, taken at the setup marker
     input logic regs_harvested,
@@ -69,6 +71,7 @@ module fz_node_shifter
     output logic        shifter_capture_error_sticky,
     output logic        shifter_stream_active,
     output logic        shifter_stream_paused,
+    output logic        shifter_mbist_active,
     output logic        shifter_busy
 );
 
@@ -632,8 +635,9 @@ module fz_node_shifter
       if (slot_lost) begin
         lost_strobes_q <= lost_strobes_q + 32'd1;
       end
-      if (capture_shifter_error) begin
-        capture_errors_q <= capture_errors_q + 32'd1;
+      if (capture_shifter_error || capture_shifter_release_error) begin
+        capture_errors_q <= capture_errors_q + 32'(capture_shifter_error) +
+                            32'(capture_shifter_release_error);
         capture_error_sticky_q <= 1'b1;
       end
     end
@@ -689,7 +693,8 @@ module fz_node_shifter
   assign shifter_mbist_pause = mbist_pause_q;
   assign shifter_mbist_resume = mbist_resume_q;
   assign shifter_mbist_abort = mbist_abort_q;
-  assign shifter_done_request = (state_q == STREAM_STATE_REPORT) && !pause_report_q;
+  assign shifter_done_request = (state_q == STREAM_STATE_REPORT) && !pause_report_q &&
+                                !capture_shifter_open;
   assign shifter_paused_request = pause_report_q && compare_shifter_idle;
   assign shifter_stream_number = stream_q;
   assign shifter_shift_slots = shift_slots_q;
@@ -699,6 +704,7 @@ module fz_node_shifter
   assign shifter_capture_error_sticky = capture_error_sticky_q;
   assign shifter_stream_active = !idle;
   assign shifter_stream_paused = paused;
+  assign shifter_mbist_active = mbist_q && !idle;
   assign shifter_busy = !idle || shift_strobe_q || mbist_start_q;
 
 endmodule

@@ -11,6 +11,7 @@ bind fz_node fz_node_checker u_checker (
     .capture_ack_sync  (capture_ack_sync),
     .capture_offset    (regs_capture_offset),
     .capture_period    (regs_capture_period),
+    .capture_timeout   (regs_capture_timeout),
     .accept_enable     (u_ingress.accept_enable_q),
     .in_packet         (u_ingress.in_packet_q),
     .order_push        (u_ingress.order_push),
@@ -35,7 +36,8 @@ bind fz_node fz_node_checker u_checker (
     .mbist_pause       (shifter_mbist_pause),
     .mbist_resume      (shifter_mbist_resume),
     .mbist_abort       (shifter_mbist_abort),
-    .capture_unanswered(u_capture.unanswered_q),
+    .stream_active     (shifter_stream_active),
+    .readback_done     (repair_mbist_readback_done),
     .timeout_now       (u_capture.timeout_now),
     .fail_push         (u_compare.fail_push),
     .fail_fifo_ready   (u_compare.fifo_in_ready)

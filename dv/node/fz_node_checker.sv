@@ -13,6 +13,7 @@ module fz_node_checker
     input logic         capture_ack_sync,
     input logic [ 15:0] capture_offset,
     input logic [  3:0] capture_period,
+    input logic [ 15:0] capture_timeout,
 
     // Ingress
     input logic accept_enable,
@@ -43,7 +44,8 @@ module fz_node_checker
     input logic mbist_pause,
     input logic mbist_resume,
     input logic mbist_abort,
-    input logic capture_unanswered,
+    input logic stream_active,
+    input logic readback_done,
 
     // Capture and compare
     input logic timeout_now,
@@ -54,6 +56,11 @@ module fz_node_checker
   logic        out_of_reset_q;
   logic [15:0] global_cycle_q;
   logic [15:0] phase_mask;
+  logic        handshake_open_q;
+  logic        handshake_ack_q;
+  logic [15:0] handshake_low_q;
+  logic        handshake_closing;
+  logic        chain_frozen_q;
 
   // Skip the first edge after reset for the past-value checks
   always_ff @(posedge clk or negedge rst_n) begin
@@ -189,10 +196,52 @@ module fz_node_checker
   assert property (@(posedge clk) disable iff (!rst_n) !(done_request && paused_request))
   else $error("done and paused responses requested together");
 
-  // No request while an earlier one waits for its late acknowledge
+  // Follow the handshake at the port side of the synchronizer. It closes once the
+  // acknowledge has been high and is low again with the request low, or when the
+  // timeout releases it.
+  assign handshake_closing = handshake_open_q && !node_tile_ctl.capture_req &&
+                             ((handshake_ack_q && !capture_ack_sync) ||
+                              ((capture_timeout != '0) && (handshake_low_q >= capture_timeout - 16'd1)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handshake_open_q <= 1'b0;
+      handshake_ack_q <= 1'b0;
+      handshake_low_q <= '0;
+    end else if (handshake_closing) begin
+      handshake_open_q <= 1'b0;
+      handshake_ack_q <= 1'b0;
+      handshake_low_q <= '0;
+    end else if (node_tile_ctl.capture_req) begin
+      handshake_open_q <= 1'b1;
+      handshake_ack_q <= (handshake_open_q && handshake_ack_q) || capture_ack_sync;
+      handshake_low_q <= '0;
+    end else if (handshake_open_q) begin
+      handshake_ack_q <= handshake_ack_q || capture_ack_sync;
+      handshake_low_q <= (handshake_low_q == '1) ? handshake_low_q : handshake_low_q + 16'd1;
+    end
+  end
+
+  // No request while an earlier handshake is open, and so never while the
+  // acknowledge of an earlier request is still high
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-                   $rose(node_tile_ctl.capture_req) |-> !$past(capture_unanswered))
+                   $rose(node_tile_ctl.capture_req) |-> !$past(handshake_open_q) || $past(handshake_closing))
   else $error("capture request raised while an earlier handshake is open");
+
+  // Keep the chain as read back until the MBIST stream has ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_frozen_q <= 1'b0;
+    end else if (readback_done) begin
+      chain_frozen_q <= 1'b1;
+    end else if (!stream_active) begin
+      chain_frozen_q <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chain_frozen_q |-> !node_tile_ctl.repair_shift && !node_tile_ctl.repair_update)
+  else $error("repair chain loaded during an MBIST run");
 
   // Fail entries always fit
   assert property (@(posedge clk) disable iff (!rst_n) fail_push |-> fail_fifo_ready)

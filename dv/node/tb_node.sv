@@ -24,9 +24,8 @@ module tb_node;
   // port, was still high: two synchronizer flops and the request flop.
   localparam int unsigned ACK_BLOCK_CYCLES = 3;
 
-  // A late acknowledge clears an unanswered handshake when it is seen with the request
-  // low: two synchronizer flops and the flag itself, before the request decision.
-  localparam int unsigned ACK_CLEAR_CYCLES = 4;
+  // The synchronized acknowledge of a cycle is the port's acknowledge this many cycles before
+  localparam int unsigned ACK_SYNC_CYCLES = 2;
 
   // CAPTURE_PERIOD from reset, 2 to the power of 1 cycles
   localparam int unsigned CAPTURE_PERIOD_RESET = 1;
@@ -35,6 +34,15 @@ module tb_node;
   // the pause marker directly: the resume and the next data packet pass the control
   // and data slots one after the other.
   localparam int unsigned RESUME_GAP_MAX = 40;
+
+  // Capture handshake of one node, carried from window to window and across streams
+  typedef struct {
+    bit          open;
+    int unsigned rise;
+    int unsigned fall;
+    bit          acked;
+    int unsigned releases;
+  } handshake_t;
 
   class tb_packet;
     logic [31:0] words[$];
@@ -178,6 +186,10 @@ module tb_node;
   int unsigned     unused_index;
   int unsigned     unused_records;
   int unsigned     open_handshake_skips;
+  handshake_t      main_handshake;
+  handshake_t      peer_handshake;
+  bit              ack_history[$];
+  bit              peer_ack_history[$];
 
   // MBIST hooks seen at the engine's ports, and a scripted engine forced onto them
   int unsigned     mbist_starts;
@@ -421,6 +433,19 @@ module tb_node;
     forever begin
       @(negedge clk);
       #1;
+      if (!rst_n) begin
+        ack_history.delete();
+        peer_ack_history.delete();
+      end else begin
+        while (ack_history.size() < global_cycle) begin
+          ack_history.push_back(1'b0);
+          peer_ack_history.push_back(1'b0);
+        end
+        if (ack_history.size() == global_cycle) begin
+          ack_history.push_back(tile_node_sts.capture_ack);
+          peer_ack_history.push_back(peer_tile_sts.capture_ack);
+        end
+      end
       if (u_dut.u_shifter.slot_hold) begin
         hold_cycles++;
       end
@@ -533,6 +558,8 @@ module tb_node;
 
   // Register model
   task automatic model_reset();
+    main_handshake = '{open: 1'b0, rise: 0, fall: 0, acked: 1'b0, releases: 0};
+    peer_handshake = '{open: 1'b0, rise: 0, fall: 0, acked: 1'b0, releases: 0};
     foreach (model_regs[addr]) begin
       model_regs[addr] = '0;
     end
@@ -847,47 +874,89 @@ module tb_node;
     packets.push_back(packet);
   endtask
 
-  // Request rise inside a window, -1 when the window ends first. The request waits
-  // for the global phase of its offset, for the synchronized acknowledge to be low and,
-  // after a request that was dropped unanswered at cycle unanswered_drop, for the late
-  // acknowledge of that request.
+  // Synchronized acknowledge of a global cycle, from the port history
+  function automatic bit ack_sync_at(ref bit history[$], input int unsigned at);
+    if ((at < ACK_SYNC_CYCLES) || (at - ACK_SYNC_CYCLES >= history.size())) begin
+      return 1'b0;
+    end
+    return history[at-ACK_SYNC_CYCLES];
+  endfunction
+
+  // Close an open handshake by global cycle last: it completes in the first cycle
+  // after its fall with the synchronized acknowledge low, once that was high since
+  // the rise, and is released in the timeout-th cycle after the fall otherwise.
+  // A release counts one capture error when it falls at or after count_from.
+  function automatic bit handshake_closed(ref handshake_t handshake, input int unsigned last,
+                                          input int unsigned timeout, ref bit history[$],
+                                          input int unsigned count_from);
+    bit seen = 1'b0;
+    if (!handshake.open) begin
+      return 1'b1;
+    end
+    for (int unsigned at = handshake.rise; at <= last; at++) begin
+      bit ack = ack_sync_at(history, at);
+      if (at > handshake.fall) begin
+        if (seen && !ack) begin
+          handshake.open = 1'b0;
+          return 1'b1;
+        end
+        if ((timeout != 0) && (at - handshake.fall >= timeout)) begin
+          handshake.open = 1'b0;
+          if (at >= count_from) begin
+            handshake.releases++;
+          end
+          return 1'b1;
+        end
+      end
+      seen |= ack;
+    end
+    return 1'b0;
+  endfunction
+
+  // Request rise inside a window (trace indices), -1 when the window ends first. The
+  // request waits for the global phase of its offset, for the synchronized
+  // acknowledge to be low in the cycle before and for the previous handshake to
+  // have closed by then. A rise opens the next handshake, whose request falls at
+  // the acknowledge, the timeout or the window end.
   function automatic int rise_in_window(input int unsigned start, input int unsigned length,
                                         input int unsigned offset, input int unsigned period_log2,
-                                        ref int unsigned cycles[$], ref bit ack[$],
-                                        inout int unanswered_drop);
+                                        input int unsigned timeout, ref int unsigned cycles[$],
+                                        ref bit history[$], ref handshake_t handshake);
     int unsigned period = 1 << period_log2;
     for (int unsigned at = start; at < start + length; at++) begin
       bit phase_match;
+      bit closed;
       if (at >= cycles.size()) begin
         return -1;
       end
-      if (unanswered_drop >= 0) begin
-        for (int late = unanswered_drop - 1; late + ACK_CLEAR_CYCLES <= int'(at); late++) begin
-          if ((late >= 0) && ack[late]) begin
-            unanswered_drop = -1;
+      phase_match = ((cycles[at] % period) == (offset % period));
+      if (!phase_match) begin
+        continue;
+      end
+      closed = handshake_closed(handshake, cycles[at] - 1, timeout, history, cycles[0]);
+      if (!closed) begin
+        open_handshake_skips++;
+      end else if (!ack_sync_at(history, cycles[at] - 1)) begin
+        int unsigned window_last = cycles[at] - at + start + length - 1;
+        handshake.open = 1'b1;
+        handshake.rise = cycles[at];
+        handshake.fall = window_last;
+        handshake.acked = 1'b0;
+        for (int unsigned high = cycles[at]; high <= window_last; high++) begin
+          if (ack_sync_at(history, high)) begin
+            handshake.fall = high;
+            handshake.acked = 1'b1;
+            break;
+          end
+          if ((timeout != 0) && (high - cycles[at] == timeout - 1)) begin
+            handshake.fall = high;
             break;
           end
         end
-      end
-      phase_match = ((cycles[at] % period) == (offset % period));
-      if (phase_match && (unanswered_drop >= 0)) begin
-        open_handshake_skips++;
-      end
-      if (phase_match && (unanswered_drop < 0) && ((at < ACK_BLOCK_CYCLES) || !ack[at-ACK_BLOCK_CYCLES])) begin
         return int'(at);
       end
     end
     return -1;
-  endfunction
-
-  // Cycle in which an unacknowledged request falls: its timeout or the window end
-  function automatic int unanswered_drop_cycle(input stream_cfg_t cfg, input int rise,
-                                               input int unsigned window_start);
-    int window_last = int'(window_start + cfg.window) - 1;
-    if ((cfg.timeout != 0) && (rise + int'(cfg.timeout) - 1 < window_last)) begin
-      return rise + int'(cfg.timeout) - 1;
-    end
-    return window_last;
   endfunction
 
   // Capture error of one window from its request rise and the clock controller's behaviour
@@ -947,7 +1016,7 @@ module tb_node;
     int unsigned pause_records;
     int unsigned pause_slot;
     int unsigned pause_gap;
-    int unanswered_drop;
+    int unsigned releases_before;
     bit paused_seen;
     tb_packet paused_response;
 
@@ -1097,7 +1166,7 @@ module tb_node;
     windows = 0;
     window_errors = 0;
     pause_gap = 0;
-    unanswered_drop = -1;
+    releases_before = main_handshake.releases;
     if (cfg.check_timing && (strobe_count != 0)) begin
       int unsigned slot = trace_strobes[0].cycle;
       int unsigned matched = 0;
@@ -1107,16 +1176,17 @@ module tb_node;
           matched++;
           if ((cfg.shift_count != 0) && (matched % cfg.shift_count == 0) && (cfg.window != 0)) begin
             int unsigned window_start = slot + cfg.divisor;
-            int rise = rise_in_window(window_start, cfg.window, cfg.offset, cfg.period_log2, trace_global,
-                                      trace_ack, unanswered_drop);
-            bit failed = window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start));
+            int rise = rise_in_window(window_start, cfg.window, cfg.offset, cfg.period_log2, cfg.timeout,
+                                      trace_global, ack_history, main_handshake);
+            bit failed = (rise < 0) || !main_handshake.acked;
+            if ((cfg.mode == CAPTURE_NORMAL) && (cfg.timeout == 0)) begin
+              check(failed == window_failed(cfg, (rise < 0) ? -1 : rise - int'(window_start)), $sformatf(
+                    "acknowledge of the window at cycle %0d off the clock controller's delay", window_start));
+            end
             windows++;
             window_errors += failed;
             if (rise >= 0) begin
               expected_rises.push_back(rise);
-              if (failed) begin
-                unanswered_drop = unanswered_drop_cycle(cfg, rise, window_start);
-              end
             end
             for (int unsigned at = window_start; at < window_start + cfg.window; at++) begin
               if (at < trace_enable.size()) begin
@@ -1209,8 +1279,21 @@ module tb_node;
     end
     logged = expected_fails.size() / 2;
     if (cfg.check_timing) begin
-      errors_expected = window_errors;
+      // A release after the last window still counts, because the done response waits for it
+      if (trace_global.size() != 0) begin
+        void'(handshake_closed(main_handshake, trace_global[trace_global.size()-1], cfg.timeout, ack_history,
+                               trace_global[0]));
+      end
+      if (cfg.timeout != 0) begin
+        check(!main_handshake.open, "capture handshake still open at the done response");
+      end
+      errors_expected = window_errors + (main_handshake.releases - releases_before);
+      if (main_handshake.releases != releases_before) begin
+        $display("[%0d] stream %s: %0d handshakes released", cycle, name, main_handshake.releases - releases_before);
+      end
     end else begin
+      void'(handshake_closed(main_handshake, global_cycle - 1, cfg.timeout, ack_history, global_cycle));
+      check(!main_handshake.open, "stream without a timing check starts with an open capture handshake");
       check(window_error_static(cfg) != 2, "stream without a timing check has phase-dependent capture errors");
       errors_expected = (window_error_static(cfg) == 1) ? windows : 0;
     end
@@ -1428,17 +1511,18 @@ module tb_node;
   // Capture windows of one node from its strobes; check that every request rises
   // where the capture rule puts it, and return the global cycles of the rises
   task automatic check_node_capture(input string who, input stream_cfg_t cfg, ref strobe_t strobes[$],
-                                    ref bit enable[$], ref bit req[$], ref bit ack[$],
-                                    output int unsigned starts[$], output int unsigned rises[$]);
+                                    ref bit enable[$], ref bit req[$], ref bit history[$],
+                                    ref handshake_t handshake, output int unsigned starts[$],
+                                    output int unsigned rises[$]);
     int unsigned expected[$];
     int unsigned observed[$];
     int unsigned period = 1 << cfg.period_log2;
-    int unanswered = -1;
     starts.delete();
     rises.delete();
     for (int unsigned group = 1; group * cfg.shift_count <= strobes.size(); group++) begin
       int unsigned start = strobes[group*cfg.shift_count-1].cycle + cfg.divisor;
-      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, trace_global, ack, unanswered);
+      int rise = rise_in_window(start, cfg.window, cfg.offset, cfg.period_log2, cfg.timeout, trace_global, history,
+                                handshake);
       starts.push_back(start);
       check(rise >= 0, $sformatf("%s: no capture request phase in the window at cycle %0d", who, start));
       if (rise >= 0) begin
@@ -1611,10 +1695,10 @@ module tb_node;
                                                           peer_strobes.size(), records.size()));
 
     // Each node requests capture at its own phase
-    check_node_capture("first node", cfg, trace_strobes, trace_enable, trace_req, trace_ack, main_starts,
-                       main_rises);
-    check_node_capture("second node", peer_cfg, peer_strobes, peer_enable, peer_req, peer_ack, peer_starts,
-                       peer_rises);
+    check_node_capture("first node", cfg, trace_strobes, trace_enable, trace_req, ack_history, main_handshake,
+                       main_starts, main_rises);
+    check_node_capture("second node", peer_cfg, peer_strobes, peer_enable, peer_req, peer_ack_history,
+                       peer_handshake, peer_starts, peer_rises);
     check(main_rises.size() == records.size() / cfg.shift_count, $sformatf(
           "%s: %0d capture requests for %0d patterns", name, main_rises.size(), records.size() / cfg.shift_count));
     check(peer_rises.size() == main_rises.size(), $sformatf("%s: %0d and %0d capture requests", name,
@@ -2276,6 +2360,7 @@ module tb_node;
   task automatic test_late_ack();
     stream_cfg_t cfg;
     int unsigned skips_before;
+    int unsigned releases_before;
     for (int unsigned round = 0; round < 3; round++) begin
       cfg = base_stream(2);
       cfg.shift_count = 2;
@@ -2289,6 +2374,25 @@ module tb_node;
       run_stream(cfg, $sformatf("late acknowledge in the next window/%0d", round));
       check(open_handshake_skips > skips_before, "no late acknowledge reached a later window");
     end
+
+    // The acknowledge comes after the timeout and before the release, and the next
+    // window starts before it has fallen
+    cfg = base_stream(2);
+    cfg.shift_count = 1;
+    cfg.records = 2;
+    cfg.extra_bits = 0;
+    cfg.delay = 20;
+    cfg.timeout = 16;
+    cfg.window = 20;
+    cfg.offset = 0;
+    cfg.period_log2 = 0;
+    skips_before = open_handshake_skips;
+    releases_before = main_handshake.releases;
+    run_stream(cfg, "acknowledge after a timeout in the next window");
+    check(open_handshake_skips > skips_before, "no acknowledge after a timeout reached a later window");
+    check(main_handshake.releases == releases_before, "handshake released although its acknowledge came in time");
+
+    // The acknowledge comes after the release and may be taken by a later request
     cfg = base_stream(2);
     cfg.shift_count = 3;
     cfg.records = 45;
@@ -2296,9 +2400,89 @@ module tb_node;
     cfg.timeout = 4;
     cfg.window = 8;
     cfg.period_log2 = 0;
-    skips_before = open_handshake_skips;
-    run_stream(cfg, "acknowledge after a timeout in the next window");
-    check(open_handshake_skips > skips_before, "no acknowledge after a timeout reached a later window");
+    releases_before = main_handshake.releases;
+    run_stream(cfg, "acknowledge after the release");
+    check(main_handshake.releases > releases_before, "no handshake released before its late acknowledge");
+  endtask
+
+  // A late acknowledge of one stream's last request arrives in the next stream
+  task automatic test_late_ack_across_streams();
+    stream_cfg_t cfg;
+    int unsigned skips_before;
+    int unsigned releases_before;
+    int unsigned first_rise;
+
+    // Without a timeout the handshake stays open over the stream boundary: the
+    // next stream's first request waits for the late acknowledge to come and go
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg = base_stream(3);
+      cfg.shift_count = 4;
+      cfg.records = 8;
+      cfg.mode = CAPTURE_LATE;
+      cfg.delay = 600 + round * 150;
+      cfg.window = 12;
+      cfg.offset = 0;
+      cfg.period_log2 = 0;
+      run_stream(cfg, $sformatf("late acknowledge behind the stream end/%0d", round));
+      check(main_handshake.open, "handshake closed before the late acknowledge");
+      cfg = base_stream(2);
+      cfg.shift_count = 40;
+      cfg.records = 480;
+      cfg.window = 16;
+      cfg.offset = 0;
+      cfg.period_log2 = round;
+      skips_before = open_handshake_skips;
+      run_stream(cfg, $sformatf("capture after a late acknowledge from the stream before/%0d", round));
+      check(open_handshake_skips > skips_before, "no window of the next stream waited for the late acknowledge");
+      check(!main_handshake.open, "handshake still open after the next stream");
+      for (first_rise = 1; first_rise < trace_req.size(); first_rise++) begin
+        if (trace_req[first_rise] && !trace_req[first_rise-1]) begin
+          break;
+        end
+      end
+      check(first_rise < trace_req.size(), "no capture request in the stream after the late acknowledge");
+      // The late acknowledge must fall inside this stream and before its first request
+      if (first_rise < trace_req.size()) begin
+        int unsigned rise_global = trace_global[first_rise];
+        int late_high = -1;
+        for (int unsigned at = trace_global[0]; (at < rise_global) && (at < ack_history.size()); at++) begin
+          if (ack_history[at]) begin
+            late_high = int'(at);
+          end
+        end
+        check(late_high >= 0, "the late acknowledge did not reach the next stream");
+        check(int'(rise_global) >= late_high + int'(ACK_SYNC_CYCLES) + 2, $sformatf(
+              "first request at global cycle %0d, before the late acknowledge at %0d was seen low", rise_global,
+              late_high));
+      end
+    end
+
+    // With a timeout the done response waits until the late acknowledge has come
+    // and gone, so the next stream starts with the handshake closed
+    cfg = base_stream(3);
+    cfg.shift_count = 4;
+    cfg.records = 8;
+    cfg.mode = CAPTURE_LATE;
+    cfg.delay = 60;
+    cfg.timeout = 200;
+    cfg.window = 12;
+    cfg.offset = 0;
+    cfg.period_log2 = 0;
+    releases_before = main_handshake.releases;
+    run_stream(cfg, "done response after the late acknowledge");
+    check(!main_handshake.open, "handshake open after the done response");
+    check(main_handshake.releases == releases_before, "handshake released although its acknowledge came in time");
+
+    // A late acknowledge past the timeout is released and counted before the done response
+    cfg.delay = 300;
+    cfg.timeout = 40;
+    releases_before = main_handshake.releases;
+    run_stream(cfg, "done response after a released handshake");
+    check(main_handshake.releases > releases_before, "late handshake not released");
+    repeat (400) @(posedge clk);
+    cfg = base_stream(2);
+    cfg.timeout = 40;
+    run_stream(cfg, "stream after a released handshake");
   endtask
 
   // Drive the engine's outputs from the testbench
@@ -2628,6 +2812,7 @@ module tb_node;
     test_pause();
     test_finished_pause();
     test_late_ack();
+    test_late_ack_across_streams();
     test_harvested();
     test_mbist();
     test_reset();
