@@ -2709,6 +2709,208 @@ module tb_node;
     check(tile_activity == activity_before, "MBIST streams raised scan enable, strobe or capture request");
   endtask
 
+  // Send the three repair packets of a field, in a random order
+  task automatic send_repair_field(input logic [REPAIR_FIELD_BITS-1:0] field, input int unsigned parts = 3);
+    int unsigned offsets[3] = '{0, 7, 14};
+    int unsigned sizes[3] = '{7, 7, 6};
+    int unsigned order[3] = '{0, 1, 2};
+    order.shuffle();
+    for (int unsigned position = 0; position < parts; position++) begin
+      int unsigned part = order[position];
+      logic [31:0] words[$];
+      words.push_back(make_header(CLASS_REPAIR, sizes[part], unicast(12'(offsets[part])), 6'($urandom_range(63))));
+      for (int unsigned word = 0; word < sizes[part]; word++) begin
+        words.push_back(field[(offsets[part]+word)*32+:32]);
+      end
+      send(words, $urandom_range(0, 10));
+    end
+  endtask
+
+  // Load a field outside any stream and check the chain
+  task automatic load_repair_field(input logic [REPAIR_FIELD_BITS-1:0] field, input string what);
+    tb_packet response;
+    send_repair_field(field);
+    wait_response(RESP_REPAIR_LOADED, response);
+    check_response_header(response, RESP_REPAIR_LOADED, 0, {4'd0, TILE_TYPE}, '0);
+    @(posedge clk);
+    check(u_tile.repair_applied == field, $sformatf("%s: repair chain contents differ from the field", what));
+  endtask
+
+  // A repair load sent while an MBIST stream is active waits for the stream's done
+  // response. The run reads back and tests with the chain as it was at the setup
+  // marker, so its signature is that of a run without the load.
+  task automatic test_repair_during_mbist();
+    localparam int unsigned FAULT_ROW = 1;
+    localparam int unsigned FAILING_ROW = 5;
+    localparam int unsigned ROWS = 512;
+    localparam int unsigned RUN_OPERATIONS = 2 * ROWS;
+    string phases[4] = '{"read-back", "memory test", "after the run", "node reset"};
+    logic [REPAIR_FIELD_BITS-1:0] free_field;
+    logic [REPAIR_FIELD_BITS-1:0] used_field;
+    logic [31:0] expected_signature[$];
+    logic [31:0] expected[5];
+    fz_repair_record_t record;
+    logic [31:0] values[$];
+
+    // Memory 0 has a stuck-at-1 row: one must-repair row with every spare free
+    free_field = '0;
+    record = '0;
+    record.row0_valid = 1'b1;
+    record.row0 = 12'(FAILING_ROW);
+    for (int unsigned word = 0; word < REPAIR_FIELD_WORDS; word++) begin
+      expected_signature.push_back('0);
+    end
+    expected_signature[0] = record[31:0];
+    expected_signature[1] = 32'(record[REPAIR_RECORD_BITS-1:32]);
+    expected_signature.push_back(32'h0001_0001);
+    expected_signature.push_back(32'h0000_0000);
+    expected = '{1, 0, 1, 0, 0};
+
+    // The held field uses every spare of memory 0, so a run that read it back
+    // would find the memory unrepairable
+    used_field = '0;
+    record = '0;
+    record.row0_valid = 1'b1;
+    record.row0 = 12'd1;
+    record.row1_valid = 1'b1;
+    record.row1 = 12'd2;
+    record.col0 = 7'd1;
+    record.col1 = 7'd2;
+    used_field[REPAIR_RECORD_BITS-1:0] = record;
+    for (int unsigned bit_index = REPAIR_RECORD_BITS; bit_index < REPAIR_FIELD_BITS; bit_index++) begin
+      used_field[bit_index] = $urandom_range(1);
+    end
+
+    // Program: w0 then r0 over one memory of 512 rows of 8 bits, once no run is active
+    begin
+      logic [31:0] status[$];
+      int unsigned waited = 0;
+      do begin
+        reg_read(NODE_REG_MBIST_STATUS, 1, 6'd11, status);
+        waited++;
+      end while (status[0][0] && (waited < 1000));
+      check(!status[0][0], "MBIST engine still busy before the repair cases");
+    end
+    u_tile.u_sram.configure(0, 8, 0, ROWS);
+    u_tile.u_sram.add_fault(0, FAULT_ROW, FAILING_ROW, 0, 0, 1'b1);
+    values = '{32'h0000_0044, 32'h0000_0004};
+    reg_write(NODE_REG_MARCH_BASE, values, 1);
+    values = '{32'h0001_0002};
+    reg_write(NODE_REG_MBIST_CONTROL, values, 1);
+    values = '{32'((ROWS << 12) | 8)};
+    reg_write(NODE_REG_GEOMETRY_BASE, values, 1);
+    reg_read_check(NODE_REG_MARCH_BASE, 2, "program of the repair cases");
+    begin
+      logic [31:0] control[$];
+      logic [31:0] geometry[$];
+      reg_read(NODE_REG_MBIST_CONTROL, 1, 6'd12, control);
+      reg_read(NODE_REG_GEOMETRY_BASE, 1, 6'd13, geometry);
+      check(control[0] == 32'h0001_0002, $sformatf("MBIST control of the repair cases reads %08h", control[0]));
+      check(geometry[0] == 32'((ROWS << 12) | 8), $sformatf("geometry of the repair cases reads %08h", geometry[0]));
+    end
+
+    foreach (phases[phase]) begin
+      tb_packet response;
+      logic [31:0] signature[$];
+      int unsigned stream = 40 + phase;
+      int unsigned dones = mbist_dones;
+      int unsigned starts = mbist_starts;
+      int unsigned updates_before;
+      int unsigned shifts_before;
+      longint unsigned writes_before = u_tile.u_sram.writes;
+
+      load_repair_field(free_field, {"clear chain before ", phases[phase]});
+      updates_before = u_tile.repair_update_count;
+      shifts_before = repair_shifts;
+      $display("[%0d] repair during MBIST: load in the %s", cycle, phases[phase]);
+      send_queue.push_back(marker_packet(MARKER_SETUP, stream, MODE_MBIST));
+      if (phase != 2) begin
+        send_queue.push_back(marker_packet(MARKER_END, stream));
+      end
+      drain_sends();
+      wait_count(mbist_starts, starts + 1, "engine start");
+      case (phase)
+        0: begin
+          send_repair_field(used_field);
+          drain_sends();
+          check(repair_shifts - shifts_before < REPAIR_FIELD_BITS, "repair packets arrived after the read-back");
+        end
+        1, 3: begin
+          while ((repair_shifts - shifts_before < REPAIR_FIELD_BITS) || (u_tile.u_sram.writes - writes_before < 16)) begin
+            @(posedge clk);
+          end
+          repeat ($urandom_range(0, RUN_OPERATIONS / 2)) @(posedge clk);
+          send_repair_field(used_field);
+          drain_sends();
+          repeat (30) @(posedge clk);
+          check(mbist_dones == dones, "repair packets arrived after the run");
+        end
+        default: begin
+          while (mbist_dones == dones) begin
+            @(posedge clk);
+          end
+          send_repair_field(used_field);
+          drain_sends();
+          repeat ($urandom_range(700, 900)) @(posedge clk);
+          check_no_response(RESP_REPAIR_LOADED, "load before the end marker");
+          check(repair_shifts - shifts_before == REPAIR_FIELD_BITS, "chain shifted before the done response");
+          send_queue.push_back(marker_packet(MARKER_END, stream));
+        end
+      endcase
+
+      // A node reset drops the held load
+      if (phase == 3) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        response_queue.delete();
+        model_reset();
+        @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        check(u_tile.repair_applied == free_field, "reset during the run changed the chain");
+        model_status = '0;
+        reg_read_check(NODE_REG_STATUS, 1, "status after a reset with a held repair load");
+        repeat (REPAIR_FIELD_BITS + 100) @(posedge clk);
+        check(u_tile.repair_update_count == updates_before, "held repair load reached the chain after reset");
+        expect_no_responses("held repair load after reset");
+
+        // Two parts alone start nothing, because the reset cleared the progress
+        send_repair_field(used_field, 2);
+        repeat (REPAIR_FIELD_BITS + 100) @(posedge clk);
+        check(u_tile.repair_update_count == updates_before, "repair load started without all three parts");
+        expect_no_responses("two repair parts after reset");
+        load_repair_field(used_field, "load after reset");
+        model_status[3] = 1'b1;
+        continue;
+      end
+
+      wait_response(RESP_DONE, response);
+      check_done_words(response, stream, expected, $sformatf("MBIST stream with a load in the %s", phases[phase]));
+      check_no_response(RESP_REPAIR_LOADED, "repair-loaded response before the done response");
+      check(u_tile.repair_update_count == updates_before, "chain updated before the done response");
+      check(u_tile.repair_applied == free_field, "chain changed before the done response");
+      for (int unsigned first = 0; first < REPAIR_FIELD_WORDS + 2; first += PAYLOAD_WORDS) begin
+        logic [31:0] part[$];
+        int unsigned count = (REPAIR_FIELD_WORDS + 2 - first < PAYLOAD_WORDS) ? REPAIR_FIELD_WORDS + 2 - first :
+                             PAYLOAD_WORDS;
+        reg_read(NODE_REG_SIGNATURE_BASE + 8'(first), count, 6'd9, part);
+        signature = {signature, part};
+      end
+      check(signature == expected_signature, $sformatf("signature with a load in the %s is %p, expected %p",
+                                                       phases[phase], signature, expected_signature));
+      wait_response(RESP_REPAIR_LOADED, response);
+      check_response_header(response, RESP_REPAIR_LOADED, 0, {4'd0, TILE_TYPE}, '0);
+      @(posedge clk);
+      check(u_tile.repair_update_count == updates_before + 1, "held repair load not applied once");
+      check(u_tile.repair_applied == used_field, "chain after the held load differs from the field");
+      check(repair_shifts - shifts_before == 2 * REPAIR_FIELD_BITS, $sformatf(
+            "chain shifted %0d times for the read-back and the load", repair_shifts - shifts_before));
+      expect_no_responses("MBIST stream with a held repair load");
+    end
+    u_tile.u_sram.clear_faults(0);
+  endtask
+
   // Reset in mid-stream and an access in the first cycle after it
   task automatic test_reset();
     stream_cfg_t cfg;
@@ -2815,6 +3017,7 @@ module tb_node;
     test_late_ack_across_streams();
     test_harvested();
     test_mbist();
+    test_repair_during_mbist();
     test_reset();
     check(offered_in_reset != 0, "no flit was offered during reset");
 
