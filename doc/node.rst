@@ -231,10 +231,11 @@ or the node is reset, across stream boundaries too. A clock controller that
 never answers then gets one request and no further one, and every later
 window counts a capture error.
 
-A stream's done response waits until its handshake has completed or been
-released, so with T not zero every capture error of a stream is counted in
-its own done response, and no handshake is open when the next stream starts.
-The wait is at most T cycles after the last request fell.
+With T not zero, a stream's done response waits until its handshake has
+completed or been released, at most T cycles after the last request fell.
+Every capture error of the stream is then counted in its own done response,
+and no handshake is open when the next stream starts. With T at 0 the done
+response does not wait.
 
 The capture errors of a stream are thus:
 
@@ -576,8 +577,8 @@ redundancy analysis never assigns a spare that a load has used meanwhile.
 Only the load is held. Repair packets are still copied into the buffer and
 free their slots, so the stream's pause, resume and abort markers reach the
 node as usual, and a part that arrives twice during the hold is overwritten
-as above. The held load starts in the cycle after the done response has left,
-with the buffer as it is then.
+as above. The held load starts when ``STATUS`` bit 1 falls, with the buffer as
+it is then.
 
 What you see for a repair load sent to a node while its MBIST stream is
 active:
@@ -676,6 +677,29 @@ place a late acknowledge inside the next window in three settings and after a
 timeout, and reset the node in a pause. After each reset a stream runs at the
 reset capture period without writing it.
 
+The capture model in the testbench follows the handshake rules above from the
+recorded acknowledge at the port, across windows and streams, and gives every
+request rise and the capture errors of each done response, releases included.
+Further capture cases send a late acknowledge that comes after the timeout and
+before the release (the next window waits for it, nothing is released), one
+that comes after the release (released and counted), and late acknowledges
+across a stream boundary. Without a timeout the last request of a stream is
+answered 600 to 750 cycles late, and the test checks that the next stream's
+first request rises only after that acknowledge has been seen low. With a
+timeout the done response is checked to wait for the late acknowledge, or for
+the release when the acknowledge comes later than the timeout.
+
+Repair loads are sent to a node while its MBIST stream runs a w0, r0 program
+on one memory of 512 rows with a stuck row: during the read-back, during the
+memory test, after the engine has finished but before the end marker, and
+during the memory test followed by a node reset. The load uses every spare of
+that memory. In each case the test checks the done counts and the signature
+against the record that the redundancy rules give with every spare free, that
+the chain keeps its contents and is not updated until the done response, that
+the repair-loaded response follows the done response and that the chain then
+holds the loaded field. After the reset no load and no response comes, and two
+parts sent afterwards start no load.
+
 The MBIST cases run against the engine as built (start, done counts taken
 from its done pulse, a pause answered after it finished) and against an
 engine whose outputs the testbench forces: pause answered at a boundary,
@@ -694,7 +718,9 @@ that every request rise is the one the phase rule gives for its window, and
 that the two nodes never raise their requests in the same cycle. The bound
 checker ``fz_node_checker`` holds the concurrent assertions, among them that a
 request rises only at the global phase of its offset and never while an
-earlier handshake is open, that a paused stream counts no slot, that
+earlier handshake is open (followed at the port, apart from the design), that
+the repair chain neither shifts nor updates between the read-back and the end
+of an MBIST stream, that a paused stream counts no slot, that
 harvested and MBIST streams leave the scan port idle and that the engine hooks
 are single pulses. The test also builds and runs under Verilator.
 
