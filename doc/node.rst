@@ -216,9 +216,10 @@ A request may rise in cycle r only when both of these hold:
 * the previous handshake has completed or been released in cycle r - 1 or
   earlier.
 
-A late acknowledge is therefore never taken for a later request, also when it
-arrives after the next stream's setup marker. A setup marker, an end marker
-and an abort marker leave an open handshake open.
+A late acknowledge that arrives before its handshake is released is therefore
+never taken for a later request, also when it arrives after the next stream's
+setup marker. A setup marker, an end marker and an abort marker leave an open
+handshake open, and so does a node that is gated.
 
 With T not zero, a handshake that has not completed T cycles after its request
 fell is released. The release happens in the T-th cycle with the request low,
