@@ -219,7 +219,7 @@ A request may rise in cycle r only when both of these hold:
 A late acknowledge that arrives before its handshake is released is therefore
 never taken for a later request, also when it arrives after the next stream's
 setup marker. A setup marker, an end marker and an abort marker leave an open
-handshake open, and so does a node that is gated.
+handshake open.
 
 With T not zero, a handshake that has not completed T cycles after its request
 fell is released. The release happens in the T-th cycle with the request low,
@@ -604,11 +604,13 @@ Clock gating and reset
 ----------------------
 
 The node's clock gate is enabled while the node holds or is receiving a
-packet, runs a stream, writes registers, loads the repair chain or has a
-response to send. The slot storage, the ready logic, the acknowledge
-synchronizer, the capture handshake and the capture phase counter run on the
-free-running clock, so a late acknowledge completes a handshake also while the
-node is gated. A gated node keeps every tile output steady.
+packet, runs a stream, writes registers, loads the repair chain, has a
+response to send or has a capture handshake open. A late acknowledge therefore
+completes its handshake also after the stream has ended, and with
+``CAPTURE_TIMEOUT`` at 0 a clock controller that never answers keeps the node
+clock running until the node is reset. The slot storage, the ready logic, the
+acknowledge synchronizer and the capture phase counter run on the
+free-running clock. A gated node keeps every tile output steady.
 
 A node reset clears every slot, the arrival order, the stream, the fail queue,
 the capture handshake, the repair buffer's progress and every register to the

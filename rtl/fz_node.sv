@@ -70,6 +70,7 @@ module fz_node
   logic                                                    capture_shifter_error;
   logic                                                    capture_shifter_release_error;
   logic                                                    capture_shifter_open;
+  logic                                                    capture_busy;
   logic                                                    shifter_mbist_active;
 
   // Compare
@@ -143,7 +144,7 @@ module fz_node
   // Gate the node clock while idle, never in reset. Ingress and the acknowledge synchronizer
   // stay on the free-running clock.
   assign clock_enable = ingress_busy || shifter_busy || regs_busy || repair_busy || resp_busy ||
-                        compare_resp_valid || mbist_busy || capture_shifter_open;
+                        compare_resp_valid || mbist_busy || capture_busy;
 
   fz_clk_gate u_clk_gate (
       .clk        (clk),
@@ -251,10 +252,8 @@ module fz_node
       .phase_capture_match_next(phase_capture_match_next)
   );
 
-  // The handshake stays on the free-running clock, so a late acknowledge that comes
-  // and goes while the node is gated still completes it.
   fz_node_capture u_capture (
-      .clk                          (clk),
+      .clk                          (gated_clk),
       .rst_n                        (rst_n),
       .shifter_window_active        (shifter_window_active),
       .shifter_window_active_next   (shifter_window_active_next),
@@ -264,7 +263,8 @@ module fz_node
       .capture_tile_req             (capture_tile_req),
       .capture_shifter_error        (capture_shifter_error),
       .capture_shifter_release_error(capture_shifter_release_error),
-      .capture_shifter_open         (capture_shifter_open)
+      .capture_shifter_open         (capture_shifter_open),
+      .capture_busy                 (capture_busy)
   );
 
   // Compare and fail log

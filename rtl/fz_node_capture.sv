@@ -18,7 +18,8 @@ module fz_node_capture (
 
     output logic capture_shifter_error,
     output logic capture_shifter_release_error,
-    output logic capture_shifter_open
+    output logic capture_shifter_open,
+    output logic capture_busy
 );
 
   logic        req_q;
@@ -109,5 +110,9 @@ module fz_node_capture (
 
   assign capture_tile_req = req_q;
   assign capture_shifter_open = open_q && !req_q && timeout_set;
+
+  // Keep the node clock running while a handshake is open, so that a late
+  // acknowledge is seen even when nothing else is going on
+  assign capture_busy = open_q;
 
 endmodule
