@@ -2778,7 +2778,7 @@ module tb_node;
     record.col1 = 7'd2;
     used_field[REPAIR_RECORD_BITS-1:0] = record;
     for (int unsigned bit_index = REPAIR_RECORD_BITS; bit_index < REPAIR_FIELD_BITS; bit_index++) begin
-      used_field[bit_index] = $urandom_range(1);
+      used_field[bit_index] = 1'($urandom_range(1));
     end
 
     // Program: w0 then r0 over one memory of 512 rows of 8 bits, once no run is active
