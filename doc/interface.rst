@@ -235,7 +235,8 @@ The fields of the tile structures are listed below, most significant first.
      - capture acknowledge, asynchronous
    * - ``tile_sts.mem_rdata``
      - 72
-     - SRAM read data, the cycle after ``mem_read``
+     - SRAM read data, sampled at the end of the second cycle after
+       ``mem_read`` (cycle t + 2 for a read in cycle t)
    * - ``tile_sts.repair_so``
      - 1
      - repair chain serial output
@@ -586,6 +587,9 @@ bits ``40m + 39`` to ``40m``.
 The controller sends each tile three repair packets with the field's words 0
 to 6, 7 to 13 and 14 to 19 (class 5, class field = first word offset).
 Repair-done is reached when every tile has sent its repair-loaded response.
+A repair packet that reaches a node while an MBIST stream is active there is
+stored, but the node loads its chain only after it has sent that stream's done
+response, so the repair-loaded response follows the done response.
 How a node shifts, captures, compares and loads its repair chain is given in
 the chapter on the test node below.
 
@@ -769,6 +773,10 @@ response, or until a core reset, so a late done response can never be counted
 for a reopened stream. Writing 0 to the state word of a stream in error
 releases it at once, for a tile table that names a tile the stream never
 reached.
+
+With a capture timeout set, a node's done response can come up to that many
+cycles after the stream's last capture window, because it waits for the
+capture handshake to close.
 
 At boot the fuse reader first walks every committed session and reads it whole
 to check its CRC. A session whose CRC fails is excluded from the boot and
