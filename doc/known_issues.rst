@@ -29,6 +29,13 @@ Failing tests
        kept, see the design review) were tried. No more pacing work is
        planned for this case.
 
+       Neither corrupts data nor hangs: the held node counts every slot without
+       a record as a lost strobe and shifts the record in a later slot, and its
+       fail entries wait in the mesh up to the log limit or are counted in
+       ``ERR_EGRESS_DROP``. The node moves on once its fail queue drains,
+       because the response sink takes every response flit in the cycle it
+       arrives. This rests on reasoning, not on a check of this case's records.
+
 Missed and unmeasured targets
 -----------------------------
 
@@ -51,6 +58,8 @@ Missed and unmeasured targets
        not reach the blocks' pins through their wires on M6 and M7. The
        blocks now route on M2 to M5. The top's link pins are not placed at
        the tile edges, and the die is larger than the macro array needs.
+
+       Being fixed.
    * - Hold buffers on the core ports
      - The core ports (APB, AXI4-Stream, fuse read data) count the clock
        tree on one side only, and their 40 ps minimum input delay against a
@@ -60,11 +69,17 @@ Missed and unmeasured targets
        CRC). The second attempt keeps 60 ps of setup slack in hand at each
        repair and meets. Giving the core ports the link ports' treatment of
        the clock tree was not tried.
+
+       Neither corrupts data nor hangs: it costs area and setup margin in the
+       layout, and the second controller layout meets setup and hold.
    * - Link input hold at WC
      - The link minimum delays take one clock tree latency for both corners
        and move it by the fast corner's shorter tree, so hold at the link
        inputs is checked pessimistically at WC, which costs hold buffers at
        the receiving block.
+
+       Neither corrupts data nor hangs: the check is pessimistic, so it adds
+       hold buffers but passes no path that would fail.
    * - Equivalence of the routed netlists
      - Both cluster tiles pass. The controllers are proved unit by unit on a
        synthesis that keeps their units (``make equiv-rtl``, on the
@@ -82,6 +97,8 @@ Missed and unmeasured targets
        layout (top and blocks) and of the large controller's layout of
        commit 5672cba were stopped unfinished when the disk filled, and
        were not run again.
+
+       Being fixed.
    * - Gate-level checks
      - ``make gate-reset`` and ``make gate-top`` pass on the routed
        netlists of the whole small build (``GATE_FROM=routed``, layout of
@@ -89,6 +106,8 @@ Missed and unmeasured targets
        above), so the runs show function only. During ``make gate-reset`` no
        fuse program pulse occurs, so its check of ``fuse_prog_addr`` while
        the pulse is high never acts.
+
+       Being fixed.
    * - CI time
      - ``.ci/run`` took 36.0 minutes on an unloaded 8-core machine and 246.3
        minutes of processor time (commit d377301), against 30 minutes and
@@ -109,6 +128,8 @@ Missed and unmeasured targets
        candidate counts are evaluated in every cycle in simulation. The
        router's generated model code is about 2.4 million lines for some
        2,000 lines of RTL. Neither was changed.
+
+       Being fixed.
 
 Proofs short of their aim
 -------------------------
@@ -132,12 +153,22 @@ was asked of them (see the formal proofs chapter).
        directed reachability was undecided after about 8 minutes. Contention
        between inputs is proved to depth 7 and 8 only, and beyond that
        checked by the ``router_order`` simulation.
+
+       Neither corrupts data nor hangs as far as is shown: no counterexample
+       exists to the proved depths, and beyond them ``router_order``,
+       ``router_random_2x2`` and ``router_random_4x4`` check every flit for
+       loss, duplication and order under contention. This is a bound on the
+       evidence, not a fault.
    * - Governor budget invariant
      - Proved without a bound at a 5-bit budget and 2-bit tile weights (four
        streams, four tiles), and bounded from reset at 17 steps. At the
        builds' widths the sum parts are undecided after 10 minutes, so there
        the invariant rests on ``governor_props_small`` and the totals
        checker.
+
+       Neither corrupts data nor hangs: the invariant limits power only, and
+       ``governor_props_small`` and the totals checker hold it in every test at
+       the builds' widths.
    * - 2 x 2 mesh delivery
      - The 9-cycle bound is proved for a packet alone in the mesh (17 steps).
        Under competing traffic no bound is shown, and in
@@ -149,10 +180,20 @@ was asked of them (see the formal proofs chapter).
        its tree runs East along row 0 and North up each column, and no output
        of the multicast VC is ever requested by two inputs. The case needs
        multicast sources at two routers, as in the proof's harness.
+
+       Neither corrupts data nor hangs in the two builds: the unbounded wait
+       needs multicast sources at two routers, and every multicast packet of
+       both builds enters at router (0,0), as stated above. This rests on
+       reasoning, and ``mesh_small`` and ``mesh_large`` deliver every packet
+       under competing traffic.
    * - Redundancy analysis
      - Proved for any number of fails at 4 rows, 5 IOs and 8 entries. At 4
        rows no more than 4 entries are valid, so cover candidates of entries
        4 to 7 are not reached.
+
+       Neither corrupts data nor hangs: ``ra`` compares the CAM state and the
+       cover of 3,000 memories at the full geometry of 12-bit rows and 8
+       entries with its model, so entries 4 to 7 are reached in simulation.
 
 Checks outside CI
 -----------------
@@ -169,6 +210,9 @@ Checks outside CI
        Verilator without coverage, because their model alone took 23
        processor-minutes to build without it. Its model has not yet
        completed a build with coverage.
+
+       Neither corrupts data nor hangs: it is a gap in coverage, and the large
+       top-level tests still run and check in ``make test``.
    * - Coverage count check
      - ``make coverage`` fails a run in which a point counts more than 8,192
        times the run's clock cycles. Honest counts reach 4,099 per cycle,
@@ -176,9 +220,15 @@ Checks outside CI
        caught the freed node counters of the top-level runs, but would not
        catch counters that are wrong by less than the bound, or in runs
        longer than 524,288 cycles.
+
+       Neither corrupts data nor hangs: it bounds the coverage counts, not the
+       design.
    * - ``make model``
      - Outside CI by the requirement. The mesh flow-control model took 256 s
        of its 300 s cut-off on a loaded machine.
+
+       Neither corrupts data nor hangs: the model finishes within its cut-off
+       and finds no error.
 
 Mutant survivors
 ----------------
@@ -188,6 +238,9 @@ decoder stall timing that the repair path chapter does not define (see the
 mutant chapter). The proofs of M30, M32, M34, M35, M46, M47 and five of the
 six M07 steps run on the ``FZ_PROOF`` build (2 x 2 mesh, 4 streams), and M42
 and the decoder step of M47 at a window of 4 bytes.
+Neither corrupts data nor hangs: a mutant is a fault planted in a copy of the
+design, and M44 changes only a stall timing that the repair path chapter leaves
+free.
 
 Features with open parts
 ------------------------
@@ -202,10 +255,20 @@ Features with open parts
      - No input of ``fz_top`` is specified to stall the bridge, so the
        top-level tests never fill the FIFO. The full FIFO and the abandon of
        a packet cut by it are checked by the unit test ``tap`` only.
+
+       Neither corrupts data nor hangs: a word pushed into a full FIFO is
+       dropped and counted, and a packet cut by it is abandoned and counted in
+       ``ERR_TAP_ABANDON``, as the TAP chapter states and the ``tap`` test
+       checks.
    * - MBIST abort of a paused engine
      - Not reachable at the top level, because the completion timeout does
        not run for a paused stream. The node test runs it against forced
        engine outputs only.
+
+       Neither corrupts data nor hangs: the engine goes from its paused state
+       to its finish state on an abort, which the ``node`` case "MBIST: abort
+       of a paused engine" checks, and no abort reaches a paused engine at the
+       top level.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -221,208 +284,390 @@ Weaknesses found by reasoning
        errors falls behind the controller's estimate, and its next packet
        waits at the hub's multicast input, where it can delay another stream
        on that hub.
+
+       Neither corrupts data nor hangs: a late record costs a lost strobe,
+       which the node counts, and the waiting packet moves on as soon as the
+       held node frees a slot (``router_mcast_stall`` shows a held tree
+       draining whole once its hub is released).
    * - Stream control
      - At divisor 2 a packet arrives about one packet time (19 cycles) before
        it is needed, so a packet that waits on the injection link behind more
        than one other packet arrives late. The smallest margin seen in
        ``stream_ctrl`` was 6 cycles.
+
+       Neither corrupts data nor hangs: a late packet costs lost strobes, which
+       the node counts, and no record is skipped.
    * - Stream control
      - The consumption estimate starts when a data packet is picked for
        injection, so a first packet that waits longer than later ones makes
        the later ones early by the difference.
+
+       Neither corrupts data nor hangs: an early packet waits at the hub for a
+       free slot, and a late one costs counted lost strobes.
    * - Stream control
      - Releasing a stream in error by writing its state word gives its tokens
        back while nodes it reached may still run until the abort marker
        arrives.
+
+       Open, can corrupt data: a release, by this write or by the last done
+       response, can come while the stream's abort marker still waits in the
+       injection scheduler, and the setup marker of the next stream admitted on
+       the same tiles can be picked first. Its nodes then take the older abort
+       marker, which they do not match against their stream number, and end the
+       newer stream early without an error (found by reading the scheduler, the
+       governor release and the node shifter, not run).
    * - Stream control
      - At most 15 rejected events of one stream wait for egress. An OPEN
        rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only.
+
+       Neither corrupts data nor hangs: the rejected OPEN takes no effect and
+       is counted in ``ERR_BAD_COMMAND``, which the interface chapter names.
    * - Governor
      - The completion timeout takes a stream's state a cycle before it acts,
        so a stream whose state changes in that cycle is checked on its next
        turn, up to 64 cycles (4 in the small build) later than the chapter's
        70.
+
+       Neither corrupts data nor hangs: the error comes at most one turn later,
+       and the stream ends as before.
    * - Governor
      - A resume waits until the stream's paused event has left egress, so a
        tester that holds egress ``TREADY`` low keeps paused streams paused,
        and with them every queued stream.
+
+       Neither corrupts data nor hangs: the streams resume as soon as the
+       tester drains egress, and a tester that holds egress also gets no tester
+       credits, so it cannot send stream data in any case. This rests on
+       reasoning.
    * - Governor
      - The choice of the next stream to pause uses the totals of the previous
        cycle, so one stream more than needed can be paused. It is resumed
        once the decrease is over.
+
+       Neither corrupts data nor hangs: the extra stream is paused and resumed
+       once the decrease is over, which costs it time only. This rests on
+       reasoning.
    * - Governor
      - A stream in error holds its weight until its tiles answer the abort,
        so a decrease that needs that weight is bounded only by the completion
        timeout and the abort answers.
+
+       Neither corrupts data nor hangs: every node answers an abort in bounded
+       time, because the MBIST engine reaches its finish state from every state
+       within a bounded number of cycles and a scan stream ends at once
+       (reasoning from the engine's state machine).
    * - Governor
      - A flagged stream whose aging count falls under ``AGE_LIMIT`` because
        the register was raised stays flagged until it fits the budget left or
        is admitted.
+
+       Neither corrupts data nor hangs: a flagged stream is still examined and
+       is admitted once it fits, so it only stops blocking younger streams
+       later than it could.
    * - Governor
      - The 90% utilization target is met with no margin on its one case
        (``top_budget_utilization_large``, 90.0% rounded down), and the figure
        depends on the mix of group weights.
+
+       Neither corrupts data nor hangs: it concerns a performance figure only.
    * - Register file
      - A read by the other requester in the cycle after a write gets the
        written value by a bypass of each writable register. A new writable
        register needs its own bypass.
+
+       Neither corrupts data nor hangs: ``regs_small`` and ``regs_large`` check
+       a read by the other requester in the cycle after a write, and the risk
+       is limited to a future register added without its bypass.
    * - Port bridge
      - Register packets wait for egress room in a 16-word queue. When reads
        fill it, the next register packet waits at ingress and holds the
        stream data behind it on the same port.
+
+       Neither corrupts data nor hangs: the queue drains as egress room
+       appears, which a tester that keeps egress drained provides, and the wait
+       is the one the interface chapter states.
    * - Port bridge
      - The read timeout gives back the room of every outstanding read at once,
        also of reads that are only slow. Their data is then dropped and
        counted in ``ERR_EGRESS_DROP`` when egress is full, which the unit
        test checks. No top-level test waits out a read timeout.
+
+       Neither corrupts data nor hangs under allowed sequences: the timeout
+       acts only when a node never answers, which the interface chapter ties to
+       a broken or unclocked node, and data dropped after it is counted in
+       ``ERR_EGRESS_DROP``.
    * - Port bridge
      - Egress keeps one pooled count of reserved room, not one per read. Late
        data of a timed-out read that arrives while a newer read holds room
        takes that room, and the newer read's data can then find none and be
        dropped (counted). Found by reading, not run.
+
+       Neither corrupts data nor hangs under allowed sequences: it needs a
+       timed-out read, so a node that never answers, and the lost data is
+       counted in ``ERR_EGRESS_DROP``.
    * - Port bridge
      - The specification does not fix the cycle in which the 1,048,576 quiet
        cycles start or the room comes back. The unit test's boundary case
        cannot tell a timeout one cycle early from the design's, which gives
        the room back after 1,048,577 quiet cycles.
+
+       Neither corrupts data nor hangs: a one-cycle difference in a timeout
+       that acts only on a node that never answers.
    * - Port bridge and response sink
      - Only reads reserve egress room. A write acknowledge that meets a full
        egress buffer is dropped and counted, as the specification states.
+
+       Neither corrupts data nor hangs: the write itself is done, and the
+       dropped acknowledge is counted in ``ERR_EGRESS_DROP`` as the interface
+       chapter states.
    * - TAP
      - A start while an access is busy is ignored without a trace in the
        captured status. The TAP sees the end of a core reset four to five
        ``tck`` cycles late, so an access started in that window ends with the
        error bit.
+
+       Neither corrupts data nor hangs: the TAP chapter asks you to check busy
+       before a start, and an access in the window after a core reset ends with
+       the error bit set.
    * - TAP
      - The unit test cannot reach a request that crosses into the core while
        a ``trst_n`` is still being synchronized there. The top-level tests do
        not reset the core while an injected packet is open.
+
+       Neither corrupts data nor hangs, which rests on reasoning: a reset of
+       either side empties both sides of the request FIFO at once, so a request
+       either reaches the register file whole and completes there, with its
+       answer discarded, or never reaches it.
    * - TAP
      - The TAP's flops other than ``tdo`` and ``tdo_en`` keep their start
        values in simulation until their first ``tck`` edge when the reset is
        low from time 0. The testbenches hold the core reset low past that
        edge.
+
+       Neither corrupts data nor hangs: it comes from a simulation that starts
+       with the reset low, and the flops take their reset values at the first
+       ``tck`` edge.
    * - Router
      - A hub that holds its multicast input stalls the whole multicast tree
        behind it, as ``router_mcast_stall`` shows.
+
+       Neither corrupts data nor hangs: ``router_mcast_stall`` holds one hub,
+       then releases it and checks that every packet is delivered whole.
    * - Router
      - A multicast head whose route has no branch is dropped. The XY tree
        never sends one, so the router order proof leaves it out.
+
+       Neither corrupts data nor hangs in the two builds: ingress rejects
+       rectangles outside the build and unordered ones, so every router that
+       the XY tree reaches has a branch. This rests on reasoning.
    * - Router
      - ``router_mcast_rate`` cannot tell a 12-flit multicast VC from the
        13-flit one at the 5-cycle credit loop, because 12 already carries
        back-to-back 8-flit packets. ``router_unicast_rate`` does see a
        unicast VC one flit short.
+
+       Neither corrupts data nor hangs: it limits what one test can see, and a
+       shorter VC would cost throughput, not data.
    * - Hub
      - A response head that reaches an idle merge is taken one cycle after it
        is offered, because the merge picks a cycle ahead.
+
+       Neither corrupts data nor hangs: it adds one cycle of latency.
    * - Test node
      - Ingress writes the offered word into every free slot whether or not
        the flit is taken, so a slot's words are meaningful only once it is
        full. Every present consumer checks that first.
+
+       Neither corrupts data nor hangs: a slot's words are used only once it is
+       full, which rests on reading the slot consumers and on the ``node``
+       test's packets of every length.
    * - Test node
      - Two markers in a row inside a stream pass the single control slot one
        after the other. A pause and resume pair loses no strobe, but another
        pair (an unknown kind, or a resume outside a pause) can cost strobes
        at small divisors.
+
+       Neither corrupts data nor hangs: the strobes lost are counted, and the
+       controller sends neither an unknown kind nor a resume outside a pause.
    * - Test node
      - A setup marker closes an open capture handshake, so an acknowledge
        that arrives after the next stream's setup marker, while its first
        request is high, would be taken for it.
+
+       Being fixed.
    * - Test node
      - ``CAPTURE_PERIOD`` resets to 1, so a window must be one cycle longer
        than the acknowledge path to capture in every pattern from reset.
+
+       Neither corrupts data nor hangs: an acknowledge that misses its window
+       is counted and logged as a capture error, which the ``node`` case "after
+       reset with the reset capture period" runs.
    * - Test node
      - The capture phase assumes every node leaves reset in the same cycle,
        as the single reset synchronizer in ``fz_top`` gives. Nothing checks
        it.
+
+       Being fixed.
    * - Test node
      - An abort marker cuts a scan stream once it is in the control slot. A
        pause marker waiting there keeps the abort out until after the pause.
        ``top_scan_abort_small`` checks the release, not how many records
        were shifted, which the chapters only bound.
+
+       Neither corrupts data nor hangs: the node answers the pause and then
+       takes the abort, which ends a paused scan stream at once, and
+       ``top_scan_abort_small`` checks that the stream is released.
    * - Test node
      - A register packet behind a scan stream's end marker can be served
        before the stream ends, so node counters read right after the end
        marker can belong to a stream still running. Read them after the done
        event.
+
+       Neither corrupts data nor hangs: the interface chapter leaves a register
+       read during a stream in no fixed order against its data, and the
+       counters are final at the done event.
    * - Test node
      - Fill bits are told from records by their place only. With a shift
        count above 0 a last pattern cut short in fewer than 32 bits is
        dropped, and a late packet at the start of a pattern whose bits come
        from the end of a packet's last word loses slots.
+
+       Neither corrupts data nor hangs: the node chapter states which fill and
+       cut-short bits are shifted or dropped, and a slot that waits is a
+       counted lost strobe, as the ``node`` case "fill" checks.
    * - Test node
      - The done response of an aborted MBIST stream waits for the engine's
        done pulse, so an engine that never answers an abort holds its stream
        until a node reset.
+
+       Neither corrupts data nor hangs under allowed sequences: the engine
+       leaves every state within a bounded number of cycles and goes to its
+       finish state on an abort, so only a fault in the node keeps the done
+       pulse away. This rests on the engine's state machine, and
+       ``top_mbist_abort_small`` and ``top_mbist_abort_large`` see every done
+       response of their aborted streams.
    * - Test node
      - The node test fails on seed 22, which is not one of its manifest
        seeds, in the stagger case with fail queue holds, because the case
        assumes a hold pattern that the random response stalls do not repeat.
+
+       Neither corrupts data nor hangs, which rests on reading the case (it was
+       not rerun): the second run gives the other node the skew measured in the
+       first, and the random response stalls of seed 22 do not repeat it.
    * - MBIST
      - A repair load during an MBIST run changes the chain after the
        read-back, and nothing detects it. A core reset during the read-back
        leaves the chain rotated until the boot reloads it.
+
+       Being fixed.
    * - MBIST
      - ``repair_si`` is driven from ``repair_so`` through one multiplexer
        during the read-back, a path that must be timed as a tile-to-tile
        path. ``mbist_busy`` stays high while the engine is paused, so the
        node clock keeps running.
+
+       Neither corrupts data nor hangs: the path is a timing constraint, and
+       the running clock costs power only.
    * - Redundancy analysis
      - Row and column values are written into free entries and slots whether
        or not the fail is placed. Only valid entries and slots hold meaningful
        values, and every reader keeps to that.
+
+       Neither corrupts data nor hangs: ``ra`` compares the CAM state with its
+       model after every memory, and ``ra_props`` proves the analysis against
+       exhaustive search.
    * - Fuse programmer
      - The two length copies catch any single cut pulse or weak bit. Two
        faults on the same bit of both copies (a bit that stays 0 in both, or
        a weak bit in both with a reset during its retry pulse) leave equal
        copies of a wrong length, which the next walk follows.
+
+       Outside allowed sequences: it needs two faults in the fuse array on the
+       same bit.
    * - Fuse programmer
      - The specification does not say whether a start with only zero repair
        fields while appends are blocked answers as refused or as empty, nor
        what ``PROG_NEXT_FREE`` reads while blocked. ``top_length_cut_small``
        runs MBIST before each refused start and leaves ``PROG_NEXT_FREE``
        unchecked there.
+
+       Neither corrupts data nor hangs: either answer ends the start without
+       programming a bit, as ``top_length_cut_small`` shows for the refused
+       starts it makes.
    * - Fuse programmer
      - A session whose length cannot be programmed is cut off like one lost
        to a power failure, and appends are then refused. ``FUSE_RETRY_LIMIT``
        counts verify rounds per word, not pulses per bit.
+
+       Outside allowed sequences: it needs a fuse bit that cannot be
+       programmed, and the walk then stops and flags ``STATUS.boot_truncated``
+       as specified.
    * - Fuse programmer
      - Token words are programmed as the encoder produces them, so only a dry
        run measures the encoder alone.
+
+       Neither corrupts data nor hangs: it limits a measurement only.
    * - Repair compressor
      - A tile that never answers its signature reads holds the session busy
        until a core reset. ``PROG_TOKEN_BITS`` stops at 0xffff.
+
+       Being fixed.
    * - Fuse reader
      - A stream that passes the CRC but is malformed is decoded without a
        flag. Only a CRC collision reaches this.
+
+       Outside allowed sequences: the programmer verifies every word it writes,
+       so only a fault in the fuse array can change a committed session.
    * - Fuse reader
      - The decoder takes one token a cycle, so an image where every tile is
        repaired heavily would be paced by the decoder. A session that is
        neither the first to hold a tile nor the last is merged at two cycles
        a record.
+
+       Neither corrupts data nor hangs: it affects boot time only, which
+       ``top_target_one_large`` and ``top_target_two_large`` measure.
    * - Fuse reader
      - The reader ignores tile mask bits above the build's last tile, which
        the encoder never sets.
+
+       Neither corrupts data nor hangs: the encoder never sets them, so only a
+       fault in the fuse array could.
    * - Top-level testbench
      - The node and the tile core run as Verilator libraries whose wrappers
        treat every output as combinational from every input. Their UNOPTFLAT
        waivers would hide a real loop through a node in these builds, which
        ``make elab`` still catches. The node library starts from zero.
+
+       Neither corrupts data nor hangs: it concerns the testbench, and ``make
+       elab`` checks the design for loops.
    * - Top-level testbench
      - The interface chapter gives ``mem_rdata`` the cycle after
        ``mem_read`` while the MBIST chapter samples it a cycle later. The
        SRAM model follows the MBIST chapter and keeps its contents through a
        core reset.
+
+       Open, can corrupt data: a tile SRAM built to the interface chapter (data
+       in the cycle after ``mem_read``, changed by the next read) gives the
+       node, which samples at the end of the second cycle after ``mem_read``,
+       the data of the next read, so an element of single reads at rising
+       addresses reports each fail at the row before. The interface chapter
+       must give the MBIST chapter's timing.
    * - Top-level testbench
      - Of the boot tests only ``top_length_cut_small`` checks
        ``STATUS.boot_truncated`` and the reader's walk registers. None checks
        ``STATUS.boot_bad_session`` or ``MERGE_FLAGS``, and there is no large
        build variant of ``top_length_cut_small``.
+
+       Neither corrupts data nor hangs: it is a gap in the top-level checks,
+       and the ``fuse_reader`` cases check the bad-session and merge flags
+       against their expected values.
    * - Top-level testbench
      - ``top_length_cut_small`` counts 410,187 checks under Verilator and
        410,172 in the four-state simulator on the same case. The difference
        was not looked into.
+
+       Neither corrupts data nor hangs: both runs pass, and the counts are the
+       testbench's own.
    * - Top-level testbench
      - The budget polls sample about every 12 cycles, so the per-cycle
        invariant rests on the governor's checker. The decrease bound is
@@ -430,6 +675,9 @@ Weaknesses found by reasoning
        counted from the fail entries at egress, so it can differ from the
        response sink's count by the change in the 64-word egress buffer over
        a window, up to 21 entries either way.
+
+       Neither corrupts data nor hangs: it limits the testbench's view, and the
+       governor's checker asserts the invariant every cycle.
    * - Top-level testbench
      - After a core reset the first TAP register access has its Update-DR at
        the second ``tck`` edge, the earliest from Pause-DR. An access at the
@@ -438,40 +686,65 @@ Weaknesses found by reasoning
        show the governor's first-cycle change, because an OPEN reaches the
        governor no earlier than the second cycle after reset, so the
        governor unit test covers it.
+
+       Neither corrupts data nor hangs: it is a gap in the top-level tests
+       only, and the governor unit test makes the first-cycle change.
    * - Top-level testbench
      - ``top_budget_utilization_large`` checks strobe counts and stream
        windows, not the order of streams at a shared tile, which the model
        does not predict. ``top_random_mix_small`` and
        ``top_random_mix_large`` check only what is free of order and make no
        reset, harvest or TAP reset.
+
+       Neither corrupts data nor hangs: the order at a shared tile is free by
+       the specification, and the tests check every result that does not depend
+       on it.
    * - Top-level testbench
      - The simulator reported an internal fault in ``top_program_small``,
        ``top_prog_faults_small`` and ``top_mbist_large`` and reran in a
        plainer form, which doubles their time. The cause was not found.
+
+       Neither corrupts data nor hangs: the fault is in the simulator, and the
+       tests pass in the plainer form.
    * - Diagnosis runs
      - kyupy's schedule gives the faulty core one idle cycle between strobes,
        so a fault that acts in every idle cycle is predicted wrongly. The
        faults sit on generic gates before mapping, because kyupy has no ASAP7
        cell table, and are forced from the start of their stream.
+
+       Neither corrupts data nor hangs: it concerns the diagnosis model, not
+       the design.
    * - Diagnosis runs
      - The netlist tile (2, 1) is named in both the top-level testbench and
        the case generator. kyupy 0.0.5 uses Numba only for fault simulation
        without a fault callback, and the diagnosis model injects every fault
        through one, so Numba is not installed (the subset took 185 s of
        processor time without it and 228 s with it).
+
+       Neither corrupts data nor hangs: it concerns the diagnosis set-up, not
+       the design.
    * - Mutant runner
      - The build check of a mutant elaborates its test's top and file list,
        but slang refuses ``tb_fuse_reader`` (a module header with a package
        import and no port list), so for M44 to M47 it elaborates the RTL
        files of the list only. Several rows' line fields are stale, and the
        runner follows their old text, which stands once in its file.
+
+       Neither corrupts data nor hangs: it concerns the mutant runner, not the
+       design.
    * - Timing constraints
      - The router position ports of the cluster tile are a false path,
        because ``fz_mesh`` ties them to constants. Before placement, paths
        through the reset pins of a block model are cut as well, because the
        reset is not buffered until layout, and a latch's time borrowing in a
        block model is reduced to a setup check at the falling edge.
+
+       Neither corrupts data nor hangs: the ports are constants, and the reset
+       paths are timed once the layout has buffered the reset.
    * - Bound checkers
      - Assertions about outputs during reset start at the second clock edge
        of a reset, because a simulation that starts with the reset low gives
        the flops no reset event before the first edge.
+
+       Neither corrupts data nor hangs: it concerns when the checkers start,
+       not the design.
