@@ -29,9 +29,8 @@ module fz_node_repair
     output logic                         repair_mbist_readback_done,
     output logic [REPAIR_FIELD_BITS-1:0] repair_mbist_field,
 
-    // Hold chain loads while an MBIST stream is active. An instance that runs only
-    // the read-back may leave it open.
-    input logic shifter_repair_hold = 1'b0,
+    // Hold chain loads while an MBIST stream is active
+    input logic shifter_repair_hold,
 
     output logic repair_loaded,
     output logic repair_busy

@@ -166,6 +166,7 @@ module tb_mbist;
       .mbist_repair_readback     (readback),
       .repair_mbist_readback_done(readback_done),
       .repair_mbist_field        (readback_field),
+      .shifter_repair_hold       (1'b0),
       .repair_loaded             (repair_loaded),
       .repair_busy               (repair_busy)
   );
