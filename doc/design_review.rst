@@ -570,3 +570,68 @@ against the requirements. The faults below came from that reading.
      - ``make equiv-rtl`` (every unit but the large governor passes, and the
        step from the flat routed netlist to the netlist with units is still
        undecided, see the known issues).
+   * - C1
+     - The small build laid out whole missed setup by 1,354.4 ps at WC and
+       100.1 ps at BC on paths from the core reset synchronizer in the top
+       across the die into the reset trees of all seventeen blocks. The
+       large build has the same structure with 65 blocks.
+     - high
+     - Every laid-out block registers its core reset once at its boundary
+       in a retiming flop that is cleared asynchronously by the block's reset
+       pin and released on the block's own clock, and the controller does
+       the same with the TAP reset. The top-level reset net ends at one flop
+       per block and is timed as a one-cycle path. Every block has one
+       stage, so every node leaves reset in the same cycle.
+     - ``fz_mesh_checker`` (every tile's retimed reset releases in the same
+       cycle, one edge after the mesh's reset), every reset and first-cycle
+       test of both builds (``top_reset_*``, ``top_random_state_small``,
+       ``top_tap_*``, ``top_boot_*``), ``top_mid_traffic_reset_small``, and
+       ``make pnr`` of the small build whole.
+   * - C2
+     - A setup marker closed an open capture handshake, so an acknowledge
+       that came after the next stream's setup marker, while its first
+       request was high, was taken for the new request, and the tile
+       captured in the wrong window.
+     - high
+     - A node raises a request only after the previous handshake has
+       completed with the acknowledge seen low. A handshake that does not
+       complete within the capture timeout is released and counted as a
+       capture error, and the done response waits for the handshake to
+       close.
+     - ``node`` (late acknowledge across a stream boundary, acknowledge
+       after the timeout and after the release, done response that waits),
+       the node checker's handshake assertion, and
+       ``top_capture_late_small`` and ``top_capture_late_large``.
+   * - C3
+     - A repair chain load during an MBIST run changed the chain after the
+       read-back, so redundancy analysis could assign a spare that the load
+       had already used.
+     - high
+     - A chain load does not start while an MBIST stream is active in the
+       node. Its packets are still stored and free their slots, and the
+       repair-loaded response follows the stream's done response.
+     - ``node`` (loads during the read-back, the memory test and after the
+       run, and a node reset with a load held), the node checker's hold
+       assertion, and ``top_repair_during_mbist_small`` (signature,
+       compressor session and boot checked against the model).
+   * - C4
+     - A tile that never answered its signature read kept the compressor's
+       session busy until a core reset.
+     - medium
+     - A signature read times out after ``COMP_READ_TIMEOUT`` quiet cycles.
+       The session then ends with an error status and cause, later answers
+       are dropped by a session tag, and ``ERR_READ_TIMEOUT`` counts it.
+     - ``fuse_prog_small`` and ``fuse_prog_large`` (withheld answers of the
+       first and a middle tile, late answers into the next session, a dry
+       run) and ``top_signature_timeout_small``.
+   * - C5
+     - ``.ci/run`` held to two cores took 124.5 minutes, past the 120-minute
+       limit of one CI run, because the test lane had a fixed share of one
+       job on two cores and one core idled once the other lanes ended.
+     - high
+     - The CI lanes run under one job server with a slot per core, every
+       runner takes a token for each job beyond its first, and the longest
+       builds and runs start first. The router's simulation model was made
+       smaller and the redundancy analysis cover stage is evaluated only in
+       the cycles that load it.
+     - ``.ci/run`` held to two cores, measured (see the README).
