@@ -1,6 +1,8 @@
 # Equivalence of each routed netlist to its RTL
 
 EQUIV_WALL ?= 2400
+# Budgets of single units that need more than EQUIV_WALL to decide
+EQUIV_WALL_fz_governor ?= 4800
 EQUIV_THREADS ?= 4
 EQUIV_RSS_GB ?= 8
 EQUIV_STAGES ?= read words mapped sized
@@ -19,7 +21,7 @@ equiv_controls = controls=$$(python3 $(CURDIR)/syn/netlist_module.py $(1) $(2) -
 equiv_job = sed -e "s|@TOP@|$(1)|" -e "s|@GOLDEN@|$(2)|" -e "s|@CANDIDATE@|$(3)|" \
 	-e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" -e "s|@RESETS@|$$resets|" \
 	-e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
-	-e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
+	-e "s|@WALL@|$${wall:-$(EQUIV_WALL)}|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
 	tools/$(4) > $(5)
 
 # Run the checker in one folder and keep its verdict there. A verdict other than
@@ -55,7 +57,7 @@ equiv_join = for word in fail error refused undecided; do \
 	  if grep -qx $$word $(1); then echo $$word; exit 0; fi; done; \
 	  if [ -s $(1) ] && ! grep -qvx pass $(1); then echo pass; else echo error; fi
 
-.PHONY: equiv-block equiv-rtl equiv-rtl-whole equiv-rtl-units
+.PHONY: equiv-block equiv-block-whole equiv-block-units equiv-rtl equiv-rtl-whole equiv-rtl-units
 
 # The proof goes in two steps, because the stages of synthesis that guide the
 # RTL proof name the synthesized netlist, and the layout resizes its cells and
@@ -68,6 +70,11 @@ equiv_join = for word in fail error refused undecided; do \
 # own results there (FZ_LAYOUT_WORK, FZ_LAYOUT_NICK). The blocks of a whole
 # build are black boxes in its top, compared at their pins.
 equiv-block:
+	$(eval units := $(strip $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS)))
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(if $(units),equiv-block-units FZ_PROOF_UNITS="$(units)",equiv-block-whole) FZ_BLOCK=$(FZ_BLOCK)
+
+equiv-block-whole:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval work := $(or $(FZ_LAYOUT_WORK),$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)))
@@ -135,54 +142,68 @@ equiv-rtl-whole:
 	  $(call equiv_job,$(top),$$golden,$$candidate,equiv_rtl.job,$(dir)/job.yaml)
 	@$(call equiv_run,$(dir),net.v,$(dir)/summary.txt,$(top))
 
-# A block too large to prove whole is proved unit by unit. A second synthesis of
-# the same RTL with the same options keeps each unit of FZ_PROOF_UNITS as a
-# module of its own, with the ports of the RTL and no logic moved over them.
-# Each unit is proved against its RTL with the other units as black boxes, and
-# so is the block's top, where the boxes are compared at their pins. The
-# synthesized netlist that the layout takes is then proved against this one
-# register by register, which closes the chain from the RTL to the layout.
+# A block too large to prove whole keeps the units of FZ_PROOF_UNITS as modules
+# of their own through synthesis and layout, each with the ports of its RTL.
+# Each unit of the netlist is proved against its RTL with the other units as
+# black boxes, and so is the block's top, where the boxes are compared at
+# their pins. No step compares the whole block. equiv-rtl-units takes the
+# synthesized netlist, and equiv-block-units the routed one of a layout.
+equiv-block-units:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval work := $(or $(FZ_LAYOUT_WORK),$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)))
+	$(eval design := $(or $(FZ_LAYOUT_NICK),$(nick)))
+	$(eval results := $(work)/results/asap7/$(design)/base)
+	$(eval verdict := $(work)/equivalence_$(design).txt)
+	@echo "equiv: $(FZ_BLOCK) ($(top)), routed netlist against the RTL unit by unit"
+	@rm -f $(verdict)
+	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(verdict); exit 1; }
+	@cmp -s $(SYNTH_ROOT)/$(nick)/$(top).v $(results)/1_2_yosys.v || { \
+	  echo "equiv: $(SYNTH_ROOT)/$(nick)/$(top).v is not the netlist that was laid out"; echo error > $(verdict); exit 1; }
+	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-units FZ_BLOCK=$(FZ_BLOCK) \
+	  FZ_UNITS_NETLIST=$(results)/6_final.v FZ_UNITS_DIR=$(work)/equiv/$(design)
+	@verdict=$$(cat $(work)/equiv/$(design)/verdict.txt 2> /dev/null || echo error); \
+	  echo $$verdict > $(verdict); echo "equiv: $(design) against the RTL: $$verdict"; [ $$verdict = pass ]
+
 equiv-rtl-units:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
-	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
-	$(eval proof := $(SYNTH_ROOT)/$(nick)/proof)
-	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-units FZ_BLOCK=$(FZ_BLOCK) \
+	  FZ_UNITS_NETLIST=$(SYNTH_ROOT)/$(nick)/$(top).v FZ_UNITS_DIR=$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl
+
+# Prove FZ_UNITS_NETLIST unit by unit in FZ_UNITS_DIR. The stages of the
+# synthesis describe the whole block, which is over the checker's size limit,
+# so no ladder is given and each unit is proved without hints.
+equiv-units:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval netlist := $(FZ_UNITS_NETLIST))
+	$(eval dir := $(FZ_UNITS_DIR))
 	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
 	$(eval list := $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST))
-	$(eval modules := $(FZ_PROOF_UNITS) $(top))
-	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL in $(words $(modules)) units"
+	$(eval modules := $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS) $(top))
+	@echo "equiv: $(FZ_BLOCK) ($(top)), $(notdir $(netlist)) against the RTL in $(words $(modules)) units"
 	@rm -rf $(dir) && mkdir -p $(dir)
 	@test -f $(netlist) || { echo "equiv: no netlist $(netlist)"; echo error > $(dir)/verdict.txt; exit 1; }
-	@mkdir -p $(proof)
-	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_KEEP_MODULES="$(FZ_PROOF_UNITS)" \
-	  $(SYNTH) tools/synth.tcl $(top) $(list) syn/fz.sdc $(proof) \
-	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" $(libs) > $(proof)/synth.log 2>&1 \
-	  || { tail -20 $(proof)/synth.log; echo error > $(dir)/verdict.txt; exit 1; }
-	@grep -h "FLOW-04[0-6]\|FLOW-06[0-9]\|FLOW-08[5-6]\|SV-014" $(proof)/synth.log || true
 	@for module in $(modules); do \
 	  unit=$(dir)/$$module; mkdir -p $$unit/in; \
 	  echo "equiv: unit $$module"; \
+	  wall=$(EQUIV_WALL); for pair in $(foreach unit,$(modules),$(if $(EQUIV_WALL_$(unit)),$(unit)=$(EQUIV_WALL_$(unit)))); do \
+	    [ "$${pair%%=*}" != $$module ] || wall=$${pair#*=}; done; \
 	  boxes=$$(for other in $(modules); do [ $$other = $$module ] || printf -- "--blackbox %s " $$other; done); \
 	  if ! $(SYNTH) ref --top $$module -f $(list) $(EQUIV_BOXES) $$boxes --findings $$unit/in/ref.found \
 	      -o $$unit/in/ref.v > $$unit/ref.log 2>&1 \
-	    || ! python3 syn/netlist_module.py $(proof)/$(top).v $$module --output $$unit/in/net.v \
-	    || ! cp -r $(proof)/stages $$unit/in/stages || ! { $(call equiv_stages,$$unit/in/stages); }; then \
+	    || ! python3 syn/netlist_module.py $(netlist) $$module --output $$unit/in/net.v; then \
 	    tail -5 $$unit/ref.log; echo error > $$unit/verdict.txt; echo "$$module error" >> $(dir)/summary.txt; continue; \
 	  fi; \
 	  $(call equiv_box_file,$$unit/in); $(call equiv_inputs,$$unit/in); \
 	  $(call equiv_controls,$$unit/in/net.v,$$module); \
-	  $(call equiv_job,$$module,$$golden,$$candidate,equiv_rtl.job,$$unit/job.yaml); \
+	  $(call equiv_job,$$module,$$golden,$$candidate,equiv_units.job,$$unit/job.yaml); \
+	  grep "^budget_wall_s" $$unit/job.yaml; \
 	  ( $(call equiv_run,$$unit,net.v,$(dir)/summary.txt,$$module) ); \
+	  rm -rf $$unit/in; \
 	done
-	@echo "equiv: synthesized netlist against the one kept in units"
-	@mkdir -p $(dir)/whole/in
-	cp $(proof)/$(top).v $(dir)/whole/in/units.v
-	cp $(netlist) $(dir)/whole/in/synth.v
-	@$(call equiv_controls,$(netlist),$(top)); \
-	  $(call equiv_job,$(top),'in/units.v','in/synth.v',equiv_layout.job,$(dir)/whole/job.yaml)
-	@$(call equiv_run,$(dir)/whole,synth.v,$(dir)/summary.txt,whole)
 	@echo "equiv: unit verdicts"; column -t $(dir)/summary.txt
 	@cut -d' ' -f2 $(dir)/summary.txt > $(dir)/verdicts.txt; \
+	  test $$(wc -l < $(dir)/verdicts.txt) -eq $(words $(modules)) || echo error >> $(dir)/verdicts.txt; \
 	  verdict=$$($(call equiv_join,$(dir)/verdicts.txt)); echo $$verdict > $(dir)/verdict.txt; \
 	  echo "equiv: $(FZ_BLOCK) against the RTL: $$verdict"; [ $$verdict = pass ]

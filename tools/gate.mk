@@ -23,7 +23,7 @@ GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 # would only flag the zero-delay races of a functional run, so they are left out.
 GATE_SIM := poppy sim -nospecify
 
-.PHONY: gate-sim gate-reset gate-top gate-files
+.PHONY: gate-sim gate-reset gate-top gate-program gate-files
 
 # Rename the top's module, so that the testbench wrapper can take its name
 gate-files:
@@ -55,4 +55,14 @@ gate-top: gate-files
 	  status=$$?; grep "RESULT" $(GATE_DIR)/top_$(GATE_CASE).log || tail -20 $(GATE_DIR)/top_$(GATE_CASE).log; \
 	  [ $$status -eq 0 ] && grep -q "RESULT: PASS" $(GATE_DIR)/top_$(GATE_CASE).log
 
-gate-sim: gate-reset gate-top
+# Program a fuse session on the netlist, so that the program address is
+# checked while the pulse is high. A run without a pulse fails.
+GATE_PROGRAM_CASE ?= program_small
+
+gate-program:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) gate-top GATE_CASE=$(GATE_PROGRAM_CASE)
+	@grep "^gate: .* program pulse high" $(GATE_DIR)/top_$(GATE_PROGRAM_CASE).log; \
+	  cycles=$$(sed -n 's/^gate: \([0-9]*\) cycles with the fuse program pulse high.*/\1/p' $(GATE_DIR)/top_$(GATE_PROGRAM_CASE).log); \
+	  [ -n "$$cycles" ] && [ "$$cycles" -gt 0 ] || { echo "gate: no fuse program pulse in $(GATE_PROGRAM_CASE)"; exit 1; }
+
+gate-sim: gate-reset gate-top gate-program

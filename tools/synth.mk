@@ -49,12 +49,13 @@ synth-block:
 	@echo "synth: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD)"
 	@mkdir -p $(out)
 	@git rev-parse HEAD > $(out)/commit.txt
-	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) $(SYNTH) tools/synth.tcl $(top) \
+	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) \
+	  SYNTH_KEEP_MODULES="$(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS)" $(SYNTH) tools/synth.tcl $(top) \
 	  $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) syn/fz.sdc $(out) \
 	  "$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
 	  $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) > $(out)/synth.log 2>&1 \
 	  || { tail -20 $(out)/synth.log; exit 1; }
-	@grep -h "FLOW-04[0-6]" $(out)/synth.log || true
+	@grep -h "FLOW-04[0-6]\|FLOW-06[0-9]\|FLOW-08[5-6]" $(out)/synth.log || true
 	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
 	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" \
 	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS)" \
@@ -137,7 +138,7 @@ pnr: synth-tools
 # otherwise run its own synthesis step again. A whole build is synthesized as
 # its top and its blocks, and the stock flow lays out each block of BLOCKS
 # from syn/<module>/config.mk before the top. Each block is then proved apart.
-.PHONY: pnr-block pnr-layout
+.PHONY: pnr-block pnr-layout pnr-clean
 pnr-block:
 	$(eval blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
@@ -146,6 +147,7 @@ pnr-block:
 	done
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(if $(blocks),synth-build,synth-block) FZ_BLOCK=$(FZ_BLOCK)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-layout FZ_BLOCK=$(FZ_BLOCK)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-clean FZ_BLOCK=$(FZ_BLOCK)
 	@failed=""; \
 	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block FZ_BLOCK=$(FZ_BLOCK) || failed="$$failed $(FZ_BLOCK)"; \
 	for block in $(blocks); do \
@@ -174,3 +176,22 @@ pnr-layout:
 	@echo "pnr: $(FZ_BLOCK) routed, log in $(work)/flow.log"
 
 include tools/equiv.mk
+
+# Remove the intermediate databases of every design of a block's flow once the
+# flow has ended. The report reads the logs and reports, the proofs read the
+# first and the routed netlist, and the gate-level runs the routed netlists,
+# which stay with the final layout, the abstracts and the timing models. The
+# flow folders of the small build took the disk past its end otherwise.
+pnr-clean:
+	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval designs := $(nick) $(addprefix $(nick)_,$(call orfs_var,$(FZ_BLOCK),BLOCKS)))
+	$(eval work := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK))
+	@for design in $(designs); do \
+	  results=$(work)/results/asap7/$$design/base; \
+	  test -f $$results/6_final.v || { echo "pnr: no routed netlist of $$design, nothing removed"; continue; }; \
+	  before=$$(du -sm $(work) | cut -f1); \
+	  rm -f $$results/[1-5]_*.odb $$results/6_1_*.odb $$results/*.tmp.*; \
+	  rm -rf $(work)/objects/asap7/$$design; \
+	  echo "pnr: removed the intermediate files of $$design, $$before MB to $$(du -sm $(work) | cut -f1) MB"; \
+	done
+	@df -h $(SYNTH_ROOT) | tail -1 | awk '{ print "pnr: " $$4 " free on the disk" }'
