@@ -104,7 +104,6 @@ foreach port [all_outputs] {
     lappend core_outputs $port
   }
 }
-set reset_inputs [get_ports -quiet $reset_names]
 
 # Apply core port delays
 set_input_delay -clock clk -max $core_input_max $core_inputs
@@ -136,39 +135,29 @@ if {$have_tck} {
   }
 }
 
-# Give the reset ports the budgets of their clock's inputs
-set_input_delay -clock clk -max $core_input_max [get_ports -quiet rst_n]
-set_input_delay -clock clk -min $core_input_min [get_ports -quiet rst_n]
+# Time the core reset into a block like a link input. The root synchronizer
+# in fz_top releases it from a flop, and inside the block it ends at the
+# asynchronous clear of one retiming flop, so the net between them is a
+# one-cycle recovery and removal path that the top closes with the blocks'
+# models. The TAP reset crosses into the controller the same way on tck.
+if {$design eq "fz_top"} {
+  set_input_delay -clock clk -max $core_input_max [get_ports -quiet rst_n]
+  set_input_delay -clock clk -min $core_input_min [get_ports -quiet rst_n]
+} else {
+  set_input_delay -clock link_clk -max $link_input_max [get_ports -quiet rst_n]
+  set_input_delay -clock link_clk -min $link_input_min [get_ports -quiet rst_n]
+}
 if {$have_tck && [llength [get_ports -quiet trst_n]] > 0} {
   set_input_delay -clock tck -max $tap_input_max [get_ports trst_n]
   set_input_delay -clock tck -min $tap_input_min [get_ports trst_n]
 }
 
-# The whole chip top takes raw resets into fz_reset_sync, which asserts at
-# once and releases on its own clock, so the reset ports are cut there and
-# keep their delays only so that every port has one. Blocks below it get a
-# reset that was already released by such a synchronizer, so their reset
-# ports are timed like data to recovery and removal.
+# The chip top takes raw resets into fz_reset_sync, which asserts at once and
+# releases on its own clock, so the reset ports of fz_top have no timing
+# relation to any clock and are cut. The ports keep their delays only so that
+# every port has one.
 if {$design eq "fz_top"} {
-  set_false_path -from $reset_inputs
-}
-
-# Cut each reset port from the flops of the other clock. trst_n reaches the
-# core clock, and rst_n the test clock, only at the asynchronous reset pins of
-# fz_reset_sync instances, which assert at once and release after their own
-# stages. Neither edge has a timing relation to that clock, and the later
-# stages take up a metastable release, so these are not timed paths. The
-# release from stage to stage inside the synchronizer stays timed.
-#
-# The layout estimate of synthesis still timed trst_n into those
-# synchronizers under the clock groups and under an exception to the core
-# clock, and an exception through the joined reset of the dual-clock FIFOs
-# left their second stages timed. Only an exception from the port alone
-# holds, so trst_n is cut whole. The rest of trst_n is its release into the
-# TAP's own flops, which the chip top times from its tck synchronizer.
-if {$design ne "fz_top" && $have_tck && [llength [get_ports -quiet trst_n]] > 0} {
-  set_false_path -from [get_ports trst_n]
-  set_false_path -from [get_ports -quiet rst_n] -to [get_clocks tck]
+  set_false_path -from [get_ports -quiet {rst_n trst_n}]
 }
 
 # The capture acknowledge comes from the tile clock controller with no

@@ -31,8 +31,9 @@ read_sdc $::env(SDC_FILE)
 set_clock_latency 0 [all_clocks]
 set_clock_latency -source 0 [all_clocks]
 
-# Leave the asynchronous reset pins out, as in the block's own timing
-sta::set_recovery_removal_checks_enabled 0
+# Keep the recovery and removal check of the reset ports at the block's
+# retiming flop, so that the top times its reset nets into the block
+sta::set_recovery_removal_checks_enabled 1
 
 write_timing_model -scene $corner -library_name ${top}_$corner -cell_name $top $::env(FZ_MODEL_FILE)
 puts "model: wrote $::env(FZ_MODEL_FILE)"

@@ -1,7 +1,7 @@
 # Macro placement of the small build's top
 
-# Channel between neighbouring blocks for the top-level link wires, in um
-set channel 20.0
+# Take the channel between neighbouring blocks, in um, from the die sizing
+set channel $::env(FZ_MACRO_CHANNEL)
 
 set block [ord::get_db_block]
 set units [$block getDbUnitsPerMicron]

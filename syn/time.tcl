@@ -86,30 +86,15 @@ link_design $top
 report_memory "$corner netlist linked"
 read_sdc $::env(SDC_FILE)
 
-# Time data pins only until placement. The reset nets have no buffers before
-# then (a small cluster tile alone puts 5,176 pins on rst_n), so their delays
-# say nothing about the layout. Recovery and removal are cut, and so is every
-# path through the reset pins of the blocks in a top (into the blocks' clock
-# gate enables, and on to outputs that reset holds, such as s_axis_tready of
-# the controller). Inside a block the reset port is ideal, so the data pins
-# that the reset reaches through logic stay timed from it there.
-sta::set_recovery_removal_checks_enabled 0
-set block_cells [lsort -unique [lmap model $models {
-  regsub {_(WC|BC)\.lib$} [file tail $model] {}
-}]]
-set block_reset_pins {}
-foreach cell_name $block_cells {
-  foreach instance [get_cells -quiet -filter "ref_name == $cell_name" *] {
-    foreach pin [get_pins -of_objects $instance] {
-      if {[get_property $pin lib_pin_name] in {rst_n trst_n}} {
-        lappend block_reset_pins $pin
-      }
-    }
-  }
-}
-if {[llength $block_reset_pins] > 0} {
-  set_false_path -through $block_reset_pins
-  puts "time: $corner reset nets cut at [llength $block_reset_pins] block pins"
+# Time data pins only until placement inside a block. Its reset nets have no
+# buffers before then (a small cluster tile alone puts 5,176 pins on its
+# retimed reset), so their delays say nothing about the layout. A top with
+# blocks as models times recovery and removal, because its reset nets end at
+# one retiming flop per block, whose check each model holds at its reset pin.
+if {[llength $models] == 0} {
+  sta::set_recovery_removal_checks_enabled 0
+} else {
+  sta::set_recovery_removal_checks_enabled 1
 }
 
 # Report unclocked registers and loops once

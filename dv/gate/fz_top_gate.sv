@@ -62,6 +62,20 @@ module fz_top
     .sync_rst_n (core_rst_n)
   );
 
+  // Check the program address while the program pulse is high
+  int unsigned prog_pulse_cycles;
+
+  always @(posedge clk) begin
+    if (core_rst_n === 1'b1 && fuse_prog_pulse === 1'b1) begin
+      prog_pulse_cycles++;
+      if ($isunknown(fuse_prog_addr)) begin
+        $error("gate: fuse_prog_addr is %h while the program pulse is high", fuse_prog_addr);
+      end
+    end
+  end
+
+  final $display("gate: %0d cycles with the fuse program pulse high", prog_pulse_cycles);
+
   fz_top_gates u_gates (
     .clk             (clk),
     .rst_n           (rst_n),
