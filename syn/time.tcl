@@ -91,8 +91,15 @@ read_sdc $::env(SDC_FILE)
 # retimed reset), so their delays say nothing about the layout. A top with
 # blocks as models times recovery and removal, because its reset nets end at
 # one retiming flop per block, whose check each model holds at its reset pin.
+# Inside a block the retiming flops drive the whole tree from one cell, so
+# the paths that start there are cut as well until the tree is built.
 if {[llength $models] == 0} {
   sta::set_recovery_removal_checks_enabled 0
+  set retime_flops [get_cells -quiet {*reset_retime*}]
+  if {[llength $retime_flops] > 0} {
+    set_false_path -from $retime_flops
+    puts "time: $corner paths from [llength $retime_flops] reset retiming flops cut"
+  }
 } else {
   sta::set_recovery_removal_checks_enabled 1
 }
