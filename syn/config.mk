@@ -18,7 +18,7 @@ FZ_CTRL_UNITS = fz_tap fz_compressor fz_fuse_prog fz_fuse_reader fz_port_bridge 
                 fz_stream_ctrl fz_governor fz_resp_sink fz_repair_dist \
                 $(if $(wildcard $(FZ_ROOT)/rtl/fz_governor_fit.sv),fz_governor_fit)
 
-# Add up a sum of lengths in um
+# Add up a sum of lengths in um, once when the file is read
 fz_sum = $(if $(1),$(shell python3 -c 'print(round($(1), 3))'))
 
 # Die sizes of the small build's blocks and top in um. The blocks have fixed
@@ -33,8 +33,8 @@ FZ_SMALL_CTRL_WIDTH = 329.4
 FZ_SMALL_CTRL_HEIGHT = 329.4
 FZ_SMALL_CHANNEL = 20
 FZ_SMALL_MARGIN = 2
-FZ_SMALL_WIDTH = $(call fz_sum,2 * $(FZ_SMALL_MARGIN) + 6 * $(FZ_SMALL_CHANNEL) + $(FZ_SMALL_CTRL_WIDTH) + 4 * $(FZ_SMALL_TILE_WIDTH))
-FZ_SMALL_HEIGHT = $(call fz_sum,2 * $(FZ_SMALL_MARGIN) + 2 * $(FZ_SMALL_CHANNEL) + \
+FZ_SMALL_WIDTH := $(call fz_sum,2 * $(FZ_SMALL_MARGIN) + 6 * $(FZ_SMALL_CHANNEL) + $(FZ_SMALL_CTRL_WIDTH) + 4 * $(FZ_SMALL_TILE_WIDTH))
+FZ_SMALL_HEIGHT := $(call fz_sum,2 * $(FZ_SMALL_MARGIN) + 2 * $(FZ_SMALL_CHANNEL) + \
   max(4 * $(FZ_SMALL_TILE_HEIGHT) + 3 * $(FZ_SMALL_CHANNEL), $(FZ_SMALL_CTRL_HEIGHT)))
 
 ifeq ($(FZ_BLOCK),small)
@@ -48,8 +48,8 @@ ifeq ($(FZ_BLOCK),small)
   export BLOCKS = fz_cluster_tile fz_ctrl
   export MACRO_PLACEMENT_TCL = $(FZ_ROOT)/syn/small_macros.tcl
   export FZ_MACRO_CHANNEL = $(FZ_SMALL_CHANNEL)
-  export DIE_AREA = 0 0 $(FZ_SMALL_WIDTH) $(FZ_SMALL_HEIGHT)
-  export CORE_AREA = $(FZ_SMALL_MARGIN) $(FZ_SMALL_MARGIN) \
+  export DIE_AREA := 0 0 $(FZ_SMALL_WIDTH) $(FZ_SMALL_HEIGHT)
+  export CORE_AREA := $(FZ_SMALL_MARGIN) $(FZ_SMALL_MARGIN) \
     $(call fz_sum,$(FZ_SMALL_WIDTH) - $(FZ_SMALL_MARGIN)) $(call fz_sum,$(FZ_SMALL_HEIGHT) - $(FZ_SMALL_MARGIN))
 else ifeq ($(FZ_BLOCK),large)
   export DESIGN_NAME = fz_top
@@ -61,8 +61,8 @@ else ifeq ($(FZ_BLOCK),small_cluster)
   export DESIGN_NICKNAME = fz_small_cluster
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small_cluster.f
-  export DIE_AREA = 0 0 $(FZ_SMALL_TILE_WIDTH) $(FZ_SMALL_TILE_HEIGHT)
-  export CORE_AREA = $(FZ_BLOCK_MARGIN) $(FZ_BLOCK_MARGIN) \
+  export DIE_AREA := 0 0 $(FZ_SMALL_TILE_WIDTH) $(FZ_SMALL_TILE_HEIGHT)
+  export CORE_AREA := $(FZ_BLOCK_MARGIN) $(FZ_BLOCK_MARGIN) \
     $(call fz_sum,$(FZ_SMALL_TILE_WIDTH) - $(FZ_BLOCK_MARGIN)) $(call fz_sum,$(FZ_SMALL_TILE_HEIGHT) - $(FZ_BLOCK_MARGIN))
 else ifeq ($(FZ_BLOCK),small_ctrl)
   export DESIGN_NAME = fz_ctrl
@@ -70,8 +70,8 @@ else ifeq ($(FZ_BLOCK),small_ctrl)
   export VERILOG_DEFINES = -D FZ_SMALL
   FZ_FILE_LIST = rtl/fz_small_ctrl.f
   FZ_PROOF_UNITS = $(FZ_CTRL_UNITS)
-  export DIE_AREA = 0 0 $(FZ_SMALL_CTRL_WIDTH) $(FZ_SMALL_CTRL_HEIGHT)
-  export CORE_AREA = $(FZ_BLOCK_MARGIN) $(FZ_BLOCK_MARGIN) \
+  export DIE_AREA := 0 0 $(FZ_SMALL_CTRL_WIDTH) $(FZ_SMALL_CTRL_HEIGHT)
+  export CORE_AREA := $(FZ_BLOCK_MARGIN) $(FZ_BLOCK_MARGIN) \
     $(call fz_sum,$(FZ_SMALL_CTRL_WIDTH) - $(FZ_BLOCK_MARGIN)) $(call fz_sum,$(FZ_SMALL_CTRL_HEIGHT) - $(FZ_BLOCK_MARGIN))
 else ifeq ($(FZ_BLOCK),cluster)
   export DESIGN_NAME = fz_cluster_tile
