@@ -35,6 +35,14 @@ set_clock_latency -source 0 [all_clocks]
 # retiming flop, so that the top times its reset nets into the block
 sta::set_recovery_removal_checks_enabled 1
 
+# Cut the paths from the retiming flops, which drive the block's whole reset
+# tree from one cell until the layout builds the tree. Left in, the unbuffered
+# tree put 164 ns into the controller model's clock to s_axis_tready arc.
+set retime_flops [get_cells -quiet {*reset_retime*}]
+if {[llength $retime_flops] > 0} {
+  set_false_path -from $retime_flops
+}
+
 write_timing_model -scene $corner -library_name ${top}_$corner -cell_name $top $::env(FZ_MODEL_FILE)
 puts "model: wrote $::env(FZ_MODEL_FILE)"
 exit 0
