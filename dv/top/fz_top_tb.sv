@@ -140,9 +140,12 @@ module fz_top_tb;
     end
   end
 
-  // Cycles since the core reset left the nodes, the count of their capture phase
+  // Count the nodes' capture phase from the reset pin. Edge 1 is the first edge that samples
+  // rst_n high, and the nodes count 0 in the cycle that begins at edge 3.
+  int unsigned release_edges;
   int unsigned node_cycle;
-  always @(posedge clk) node_cycle <= (dut.core_rst_n === 1'b1) ? node_cycle + 1 : 0;
+  always @(posedge clk) release_edges <= (ctl.rst_n === 1'b1) ? release_edges + 1 : 0;
+  assign node_cycle = (release_edges >= RESET_RELEASE_EDGES) ? release_edges - RESET_RELEASE_EDGES : 0;
 
   // Tile (2, 1) runs the gate netlist of the core under FZ_TILE_NETLIST, because the
   // diagnosis cases stream to that tile alone
@@ -244,9 +247,9 @@ module fz_top_tb;
   int unsigned reset_age;
   always @(posedge clk) begin
     bit in_reset;
-    // The logic leaves reset at the second edge after the pin rises. The first edge is
+    // The logic leaves reset at the third edge after the pin rises. The first edge is
     // skipped because a synchronizer flop that starts at 0 gives the core no reset edge.
-    in_reset = ((ctl.rst_n === 1'b0) || (reset_age <= 1)) && fz_log::cycle != 0;
+    in_reset = ((ctl.rst_n === 1'b0) || (reset_age < RESET_RELEASE_EDGES)) && fz_log::cycle != 0;
     if (in_reset && runner != null) begin
       bit quiet;
       quiet = (ingress.tready === 1'b0) && (egress.tvalid === 1'b0) && (apb.pready === 1'b0)
@@ -262,7 +265,7 @@ module fz_top_tb;
                                      fuse_prog_pulse));
     end
     if (ctl.rst_n !== 1'b1) reset_age <= 0;
-    else if (reset_age < 3) reset_age <= reset_age + 1;
+    else if (reset_age <= RESET_RELEASE_EDGES) reset_age <= reset_age + 1;
   end
 
   // Port rules

@@ -14,6 +14,10 @@ package fz_top_tb_pkg;
   // Capture stagger period of the nodes from reset; the cases never write it
   localparam int unsigned NODE_CAPTURE_PERIOD = 2;
 
+  // Rising edges of clk from the first one that samples rst_n high to the one at which the
+  // logic leaves reset (the synchronizer's two stages and the block retiming stage)
+  localparam int unsigned RESET_RELEASE_EDGES = 3;
+
   localparam int unsigned OP_END = 'h00;
   localparam int unsigned OP_BUILD = 'h01;
   localparam int unsigned OP_TILE_TYPES = 'h02;
@@ -970,7 +974,7 @@ package fz_top_tb_pkg;
       fz_log::check(tap.tdo_en === 1'b0 && tap.tdo === 1'b0, "tdo or tdo_en high with trst_n low");
       repeat (cycles) @(negedge tap.tck);
       tap.trst_n = 1'b1;
-      repeat (2) step(1'b1);
+      repeat (RESET_RELEASE_EDGES) step(1'b1);
       scramble = 1;
     endtask
 
@@ -1139,7 +1143,7 @@ package fz_top_tb_pkg;
       ctl.rst_n <= 1'b0;
       wait_cycles(cycles);
       ctl.rst_n <= 1'b1;
-      wait_cycles(2);
+      wait_cycles(RESET_RELEASE_EDGES);
       if ((flags & (RESET_APB_FIRST | RESET_APB_WRITE)) == (RESET_APB_FIRST | RESET_APB_WRITE)) begin
         apb.write(addr, expected, slverr);
         fz_log::check(!slverr, $sformatf("first access after reset: write of %08h to %04h answered with pslverr",
@@ -1195,7 +1199,7 @@ package fz_top_tb_pkg;
                       $sformatf("fuse model counted %0d cut pulses, expected 1",
                                 ctl.fuse_pulses_cut - cut_before));
       ctl.rst_n <= 1'b1;
-      wait_cycles(2);
+      wait_cycles(RESET_RELEASE_EDGES);
     endtask
 
     // Reset the core and count the cycles from the reset pin's release to repair-done,
