@@ -161,6 +161,9 @@ module fz_top_tb;
     logic capture_req_q;
     logic repair_update_q;
     logic readback_due_q;
+    logic capture_ack_q;
+    logic withhold_request;
+    logic withheld = 1'b0;
     int unsigned readback_shifts;
 
     fz_tile_model #(
@@ -172,18 +175,62 @@ module fz_top_tb;
       .sts  (model_sts[tile])
     );
 
-    // Apply the case file's SRAM commands
+    // Apply the case file's SRAM, clock controller and response commands
+    initial withhold_request = 1'b0;
+
     always @(posedge clk) begin
       while (fz_model_bus::sram[tile].size() != 0) begin
         fz_model_command_t command;
         command = fz_model_bus::sram[tile].pop_front();
-        if (command.op == SRAM_CONFIGURE)
+        case (command.op)
+          SRAM_CONFIGURE:
           u_tile.u_sram.configure(command.memory, command.first, command.second, command.third);
-        else
+          SRAM_ADD_FAULT:
           u_tile.u_sram.add_fault(command.memory, command.first, command.second, command.third,
                                   command.fourth, command.fifth[0]);
+          CLOCK_CONFIGURE:
+          u_tile.configure_capture(fz_tile_pkg::fz_capture_mode_e'(command.first), command.second);
+          default: withhold_request = command.first[0];
+        endcase
       end
     end
+
+    // Withhold the node's responses by forcing its response link idle and not ready. This
+    // reaches inside the design, because no port sequence keeps a node from answering. The
+    // case sets it only while the node has no response to send, so no packet is cut.
+    localparam int unsigned TILE_X = tile % TILE_GRID_DIM;
+    localparam int unsigned TILE_Y = tile / TILE_GRID_DIM;
+
+`ifdef VERILATOR
+    // The Verilator model builds the node as a library of its own, so the force cannot
+    // reach it there, and a case that asks for it fails.
+    always @(negedge clk) begin
+      if (withhold_request && !withheld) begin
+        fz_log::check(0, $sformatf("tile %0d: withholding a node needs the default simulator",
+                                   tile));
+        withheld = 1'b1;
+      end else if (!withhold_request) begin
+        withheld = 1'b0;
+      end
+    end
+`else
+    always @(negedge clk) begin
+      if (withhold_request && !withheld) begin
+        force dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.node_hub_flit = '0;
+        force dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.hub_node_ready = 1'b0;
+        withheld = 1'b1;
+        fz_log::check(dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.tile_x == TILE_X
+                      && dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.tile_y == TILE_Y,
+                      $sformatf("tile %0d: withheld node has other coordinates", tile));
+        fz_log::note($sformatf("tile %0d: node responses withheld", tile));
+      end else if (!withhold_request && withheld) begin
+        release dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.node_hub_flit;
+        release dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.hub_node_ready;
+        withheld = 1'b0;
+        fz_log::note($sformatf("tile %0d: node responses released", tile));
+      end
+    end
+`endif
 
     always_comb begin
       tile_sts[tile] = model_sts[tile];
@@ -198,6 +245,16 @@ module fz_top_tb;
           tile_board.on_scan_enable_fall(tile);
         if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
           tile_board.on_capture_request(tile, node_cycle);
+        if (capture_req_q === 1'b1 && tile_ctl[tile].capture_req === 1'b0)
+          tile_board.on_request_fall(tile);
+        if (capture_ack_q === 1'b0 && tile_sts[tile].capture_ack === 1'b1)
+          tile_board.on_capture_ack(tile);
+        if (tile_ctl[tile].mem_read === 1'b1 || tile_ctl[tile].mem_write === 1'b1)
+          tile_board.on_sram_access(tile);
+        if (tile_ctl[tile].scan_enable === 1'b1 || tile_ctl[tile].shift_strobe === 1'b1
+            || tile_ctl[tile].capture_req === 1'b1 || tile_ctl[tile].mem_read === 1'b1
+            || tile_ctl[tile].mem_write === 1'b1 || tile_ctl[tile].repair_shift === 1'b1)
+          tile_board.on_active(tile);
         if (tile_ctl[tile].repair_shift === 1'b1)
           tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si, tile_sts[tile].repair_so);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
@@ -223,15 +280,73 @@ module fz_top_tb;
       if (ctl.rst_n !== 1'b1 || tile_ctl[tile].repair_update === 1'b1) begin
         readback_shifts <= 0;
       end else if (tile_ctl[tile].repair_shift === 1'b1 && tile_board != null
-                   && !tile_board.tiles[tile].repair_expected) begin
+                   && tile_board.tiles[tile].shift_was_readback) begin
         readback_shifts <= readback_shifts + 1;
         readback_due_q <= ((readback_shifts + 1) % REPAIR_FIELD_BITS) == 0;
       end
       repair_update_q <= tile_ctl[tile].repair_update;
       scan_enable_q <= tile_ctl[tile].scan_enable;
       capture_req_q <= tile_ctl[tile].capture_req;
+      capture_ack_q <= tile_sts[tile].capture_ack;
     end
   end
+
+  // Repair packets from the case file enter the controller's link as if the distributor sent
+  // them, between its packets. No port sequence reaches this: the distributor sends repair
+  // data only after a core reset, before admission opens. Driving its injection port keeps
+  // the controller's VC choice and credit count in charge of the link into router (0,0).
+  logic [31:0] repair_inject_data;
+  logic        repair_inject_head;
+  logic        repair_inject_tail;
+
+`ifdef VERILATOR
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fz_model_bus::repair_packets != 0) begin
+        fz_log::check(0, "injecting a repair packet needs the default simulator");
+        fz_model_bus::repair_words.delete();
+        fz_model_bus::repair_packets = 0;
+      end
+    end
+  end
+`else
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fz_model_bus::repair_packets != 0) begin
+        int unsigned length;
+        length = fz_model_bus::repair_words[0][28:26] + 1;
+        fz_log::check(dut.u_ctrl.u_stream.dist_inject_valid === 1'b0,
+                      "repair packet injected while the distributor sends");
+        fz_log::note($sformatf("repair packet %08h injected into the controller's link",
+                               fz_model_bus::repair_words[0]));
+        repair_inject_data = fz_model_bus::repair_words[0];
+        repair_inject_head = 1'b1;
+        repair_inject_tail = (length == 1);
+        force dut.u_ctrl.u_stream.dist_inject_valid = 1'b1;
+        force dut.u_ctrl.u_stream.dist_inject_data = repair_inject_data;
+        force dut.u_ctrl.u_stream.dist_inject_head = repair_inject_head;
+        force dut.u_ctrl.u_stream.dist_inject_tail = repair_inject_tail;
+        for (int i = 0; i < length; i++) begin
+          do @(posedge clk); while (dut.u_ctrl.u_stream.inject_dist_ready !== 1'b1);
+          @(negedge clk);
+          if (i + 1 < length) begin
+            repair_inject_data = fz_model_bus::repair_words[i+1];
+            repair_inject_head = 1'b0;
+            repair_inject_tail = (i + 2 == length);
+          end
+        end
+        release dut.u_ctrl.u_stream.dist_inject_valid;
+        release dut.u_ctrl.u_stream.dist_inject_data;
+        release dut.u_ctrl.u_stream.dist_inject_head;
+        release dut.u_ctrl.u_stream.dist_inject_tail;
+        repeat (length) void'(fz_model_bus::repair_words.pop_front());
+        fz_model_bus::repair_packets--;
+      end
+    end
+  end
+`endif
 
   // Cycle count and watchdog
   always @(posedge clk) begin

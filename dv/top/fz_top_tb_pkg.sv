@@ -31,6 +31,8 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_EXP_CAPTURE_ORDER = 'h0A;
   localparam int unsigned OP_CHECK_LOST = 'h0B;
   localparam int unsigned OP_NOTE = 'h0C;
+  localparam int unsigned OP_CHECK_DONE_AFTER = 'h0D;
+  localparam int unsigned OP_CHECK_LOAD_AFTER = 'h0E;
   localparam int unsigned OP_EXP_TILE_MODE = 'h18;
   localparam int unsigned OP_CHECK_UTILIZATION = 'h19;
   localparam int unsigned OP_EXP_TAP_CAPTURE = 'h1C;
@@ -64,6 +66,9 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_RESET_IN_PULSE = 'h3C;
   localparam int unsigned OP_WATCH_BUDGET = 'h40;
   localparam int unsigned OP_MEASURE_IRQ = 'h41;
+  localparam int unsigned OP_CLOCK_MODE = 'h42;
+  localparam int unsigned OP_WITHHOLD = 'h43;
+  localparam int unsigned OP_INJECT_REPAIR = 'h44;
   localparam int unsigned OP_TAP_RESET = 'h48;
   localparam int unsigned OP_TAP_IR = 'h49;
   localparam int unsigned OP_TAP_SCAN = 'h4A;
@@ -82,8 +87,12 @@ package fz_top_tb_pkg;
   localparam int unsigned EGRESS_MAY_DROP = 1;
   localparam int unsigned RESET_APB_FIRST = 1;
   localparam int unsigned RESET_APB_WRITE = 2;
+  localparam int unsigned RESET_MID_TRAFFIC = 4;
+  localparam int unsigned RESET_ACTIVE_WINDOW = 4;
   localparam int unsigned SRAM_CONFIGURE = 0;
   localparam int unsigned SRAM_ADD_FAULT = 1;
+  localparam int unsigned CLOCK_CONFIGURE = 2;
+  localparam int unsigned NODE_WITHHOLD = 3;
   localparam int unsigned FUSE_SET_WORD = 0;
   localparam int unsigned FUSE_SET_WEAK = 1;
   localparam int unsigned FUSE_SET_STUCK = 2;
@@ -147,6 +156,8 @@ package fz_top_tb_pkg;
     static logic [31:0] fuse_image[FUSE_WORDS];
     static bit fuse_present = 0;
     static bit fuse_dump_request = 0;
+    static logic [31:0] repair_words[$];
+    static int unsigned repair_packets = 0;
 
     static function void sram_command(int unsigned tile, fz_model_command_t command);
       sram[tile].push_back(command);
@@ -607,6 +618,13 @@ package fz_top_tb_pkg;
     int unsigned  mode;
     longint unsigned idle_cycles;
     longint unsigned unchecked_strobes;
+    bit           shift_was_readback;
+    longint       last_ack;
+    longint       last_request_fall;
+    longint       last_sram_access;
+    longint       last_readback_shift;
+    longint       load_start;
+    longint       last_active;
   endclass
 
   // Tile-side scoreboard
@@ -639,6 +657,12 @@ package fz_top_tb_pkg;
         tiles[i].readback_expected = 0;
         tiles[i].readback_shifts = 0;
         tiles[i].mode = TILE_CHECKED;
+        tiles[i].last_ack = -1;
+        tiles[i].last_request_fall = -1;
+        tiles[i].last_sram_access = -1;
+        tiles[i].last_readback_shift = -1;
+        tiles[i].load_start = -1;
+        tiles[i].last_active = -1;
       end
       capture_order.delete();
     endfunction
@@ -732,7 +756,12 @@ package fz_top_tb_pkg;
     function void on_repair_shift(int unsigned tile, logic bit_in, logic bit_out);
       fz_tile_state state;
       state = tiles[tile];
-      if (!state.repair_expected) begin
+      // A read-back that is due comes ahead of an expected load, which waits for the MBIST
+      // stream to end
+      state.shift_was_readback = !state.repair_expected
+                                 || state.readback_shifts < state.readback_expected;
+      if (state.shift_was_readback) begin
+        state.last_readback_shift = fz_log::cycle;
         // A read-back shifts the chain round through its serial output
         if (state.readback_shifts < state.readback_expected) begin
           fz_log::check(bit_in === bit_out,
@@ -745,6 +774,7 @@ package fz_top_tb_pkg;
         end
         return;
       end
+      if (state.repair_position == 0) state.load_start = fz_log::cycle;
       if (state.repair_position < state.repair_bits.size())
         fz_log::check(bit_in === state.repair_bits[state.repair_position],
                       $sformatf("tile %0d: repair bit %0d is %b, expected %b", tile,
@@ -761,6 +791,31 @@ package fz_top_tb_pkg;
                               state.repair_position));
       state.repair_position = 0;
       state.repair_loads++;
+    endfunction
+
+    // Handshake and SRAM times, kept across drains for the order checks
+    function void on_capture_ack(int unsigned tile);
+      tiles[tile].last_ack = fz_log::cycle;
+    endfunction
+
+    function void on_request_fall(int unsigned tile);
+      tiles[tile].last_request_fall = fz_log::cycle;
+    endfunction
+
+    function void on_sram_access(int unsigned tile);
+      tiles[tile].last_sram_access = fz_log::cycle;
+    endfunction
+
+    function void on_active(int unsigned tile);
+      tiles[tile].last_active = fz_log::cycle;
+    endfunction
+
+    // Tiles that shifted, captured, tested memories or loaded their chain in recent cycles
+    function int unsigned active_tiles(longint unsigned window);
+      int unsigned count;
+      count = 0;
+      foreach (tiles[i]) if (tiles[i].last_active >= 0 && tiles[i].last_active + window >= fz_log::cycle) count++;
+      return count;
     endfunction
 
     // A tile held idle shows no scan enable, strobe, capture request or SRAM access
@@ -1140,6 +1195,15 @@ package fz_top_tb_pkg;
       logic [31:0] rdata;
       bit          slverr;
       fz_log::note($sformatf("core reset for %0d cycles", cycles));
+      if ((flags & RESET_MID_TRAFFIC) != 0) begin
+        int unsigned active;
+        active = tiles.active_tiles(RESET_ACTIVE_WINDOW);
+        fz_log::note($sformatf("%0d tiles active in the last %0d cycles before the reset", active,
+                               RESET_ACTIVE_WINDOW));
+        fz_log::check(active >= flags[15:8],
+                      $sformatf("reset meant for mid-traffic finds %0d active tiles, expected at least %0d",
+                                active, flags[15:8]));
+      end
       ctl.rst_n <= 1'b0;
       wait_cycles(cycles);
       ctl.rst_n <= 1'b1;
@@ -1155,6 +1219,45 @@ package fz_top_tb_pkg;
                                 rdata, expected));
       end
     endtask
+
+    // A stream event after a tile's capture handshake ended: after its last acknowledge when
+    // one is due, and at least the given cycles after its last request fell
+    function void check_done_after(int unsigned tile, int unsigned stream, int unsigned code,
+                                   int unsigned after_fall, bit ack_due);
+      fz_tile_state state;
+      longint       seen;
+      state = tiles.tiles[tile];
+      if (!egress.event_seen(stream, code)) begin
+        fz_log::check(0, $sformatf("stream %0d event %0d not seen before its order check", stream,
+                                   code));
+        return;
+      end
+      seen = egress.seen_event[stream * 256 + code];
+      fz_log::note($sformatf("tile %0d: last request fell at cycle %0d, last acknowledge at %0d, stream %0d event %0d at %0d",
+                             tile, state.last_request_fall, state.last_ack, stream, code, seen));
+      if (ack_due)
+        fz_log::check(state.last_ack >= 0 && seen > state.last_ack,
+                      $sformatf("stream %0d event %0d at cycle %0d, before the acknowledge of tile %0d at %0d",
+                                stream, code, seen, tile, state.last_ack));
+      fz_log::check(state.last_request_fall >= 0
+                    && seen >= state.last_request_fall + longint'(after_fall),
+                    $sformatf("stream %0d event %0d at cycle %0d, less than %0d cycles after the request of tile %0d fell at %0d",
+                              stream, code, seen, after_fall, tile, state.last_request_fall));
+    endfunction
+
+    // A held repair load starts after the tile's MBIST accesses and read-back
+    function void check_load_after(int unsigned tile);
+      fz_tile_state state;
+      state = tiles.tiles[tile];
+      fz_log::note($sformatf("tile %0d: last SRAM access at cycle %0d, last read-back shift at %0d, load from %0d",
+                             tile, state.last_sram_access, state.last_readback_shift,
+                             state.load_start));
+      fz_log::check(state.load_start >= 0 && state.load_start > state.last_sram_access
+                    && state.load_start > state.last_readback_shift,
+                    $sformatf("tile %0d: repair load from cycle %0d, last SRAM access %0d, last read-back shift %0d",
+                              tile, state.load_start, state.last_sram_access,
+                              state.last_readback_shift));
+    endfunction
 
     // Reset the core a set number of cycles into the n-th pulse on one fuse bit. The pulse is
     // sampled and the reset pulled at falling edges, after the fuse model has seen the pulse
@@ -1787,6 +1890,22 @@ package fz_top_tb_pkg;
             end
           end
           OP_NOTE: fz_log::note($sformatf("step %0d", arg(0)));
+          OP_CHECK_DONE_AFTER: check_done_after(arg(0), arg(1), arg(2), arg(3), arg(4));
+          OP_CHECK_LOAD_AFTER: check_load_after(arg(0));
+          OP_CLOCK_MODE, OP_WITHHOLD: begin
+            fz_model_command_t command;
+            command.op = (op == OP_CLOCK_MODE) ? CLOCK_CONFIGURE : NODE_WITHHOLD;
+            command.first = arg(1);
+            command.second = (count > 2) ? arg(2) : 0;
+            for (int t = 0; t < NUM_TILES; t++)
+              if (arg(0) == ALL_TILES || arg(0) == t) fz_model_bus::sram_command(t, command);
+            while (!fz_model_bus::sram_idle()) @(posedge ctl.clk);
+          end
+          OP_INJECT_REPAIR: begin
+            for (int i = 0; i < count; i++) fz_model_bus::repair_words.push_back(arg(i));
+            fz_model_bus::repair_packets++;
+            while (fz_model_bus::repair_packets != 0) @(posedge ctl.clk);
+          end
           OP_EXP_TILE_MODE: begin
             longint unsigned total;
             total = 0;
