@@ -20,6 +20,8 @@ OP_EXP_ORDER = 0x09
 OP_EXP_CAPTURE_ORDER = 0x0A
 OP_CHECK_LOST = 0x0B
 OP_NOTE = 0x0C
+OP_CHECK_DONE_AFTER = 0x0D
+OP_CHECK_LOAD_AFTER = 0x0E
 OP_EXP_TILE_MODE = 0x18
 OP_CHECK_UTILIZATION = 0x19
 OP_EXP_TAP_CAPTURE = 0x1C
@@ -54,6 +56,9 @@ OP_FUSE_CUT_VALUE = 0x3B
 OP_RESET_IN_PULSE = 0x3C
 OP_WATCH_BUDGET = 0x40
 OP_MEASURE_IRQ = 0x41
+OP_CLOCK_MODE = 0x42
+OP_WITHHOLD = 0x43
+OP_INJECT_REPAIR = 0x44
 OP_TAP_RESET = 0x48
 OP_TAP_IR = 0x49
 OP_TAP_SCAN = 0x4A
@@ -77,6 +82,7 @@ EGRESS_MAY_DROP = 1 << 0
 # Reset step flags
 RESET_APB_FIRST = 1 << 0
 RESET_APB_WRITE = 1 << 1
+RESET_MID_TRAFFIC = 1 << 2
 
 ALL_TILES = 0xFFFF
 ANY_STREAM = 0xFFFF
@@ -85,6 +91,11 @@ ANY_STREAM = 0xFFFF
 TILE_CHECKED = 0
 TILE_IDLE = 1
 TILE_UNCHECKED = 2
+
+# Clock controller modes of the tile model
+CAPTURE_NORMAL = 0
+CAPTURE_NEVER = 1
+CAPTURE_LATE = 2
 
 # TAP step modes and flags
 TAP_RESET_TRST = 0
@@ -170,6 +181,21 @@ class CaseWriter:
 
     def check_lost(self, sequence_id, limit_ppm):
         self.step(OP_CHECK_LOST, [sequence_id, limit_ppm])
+
+    def check_done_after(self, tile, stream, event, after_fall, ack_due):
+        self.step(OP_CHECK_DONE_AFTER, [tile, stream, event, after_fall, int(ack_due)])
+
+    def check_load_after(self, tile):
+        self.step(OP_CHECK_LOAD_AFTER, [tile])
+
+    def clock_mode(self, tile, mode, delay=4):
+        self.step(OP_CLOCK_MODE, [tile, mode, delay])
+
+    def withhold(self, tile, on):
+        self.step(OP_WITHHOLD, [tile, int(on)])
+
+    def inject_repair(self, packet):
+        self.step(OP_INJECT_REPAIR, list(packet.words))
 
     # Stimulus
 

@@ -7,6 +7,7 @@ import sys
 
 import budget_cases
 import casefile as cf
+import hazard_cases
 import length_cut_cases
 import network as nw
 import packets as pk
@@ -535,6 +536,8 @@ CASES.update(random_cases.CASES)
 BUILD_LIST.update(random_cases.BUILD_LIST)
 CASES.update(length_cut_cases.CASES)
 BUILD_LIST.update(length_cut_cases.BUILD_LIST)
+CASES.update(hazard_cases.CASES)
+BUILD_LIST.update(hazard_cases.BUILD_LIST)
 
 
 def generate_all():

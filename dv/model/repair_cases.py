@@ -92,16 +92,8 @@ class RepairScenario(Scenario):
         runs = {}
         longest = 0
         for index in self.chip.members(rect):
-            enable = self.control_enable[index]
-            run = ra.run_tile(self.memories[index], program, enable, self.chains[index])
-            runs[index] = run
-            for offset, word in enumerate(run.signature_words()):
-                self.chip.registers[index][mbist.REG_SIGNATURE + offset] = word
-            cycles = READBACK_SHIFTS
-            for memory, geometry in self.memories[index].geometries.items():
-                if enable >> memory & 1:
-                    cycles += mbist.march_cycles(program, geometry) + MEMORY_OVERHEAD
-            longest = max(longest, cycles)
+            runs[index] = self.runs_for(index, program)
+            longest = max(longest, self.run_cycles(index, program))
             self.out.expect_readback(index, READBACK_SHIFTS)
         self.out.expect_egress(pk.stream_event(number, pk.EVENT_ADMITTED))
         self.out.expect_egress(pk.stream_event(number, pk.EVENT_DONE))
@@ -109,8 +101,27 @@ class RepairScenario(Scenario):
                                         capture_window=0, shift_count=0), cf.PKT_OPEN)
         self.out.packet(pk.close_command(number, rect))
         self.out.wait_drain(2 * longest + 6000)
+        self.check_mbist_window(number, runs, weight)
+        return runs
 
-        # Done counts, summed in the stream window
+    def runs_for(self, index, program):
+        """The model's run of one tile; its signature becomes the node's signature registers."""
+        run = ra.run_tile(self.memories[index], program, self.control_enable[index],
+                          self.chains[index])
+        for offset, word in enumerate(run.signature_words()):
+            self.chip.registers[index][mbist.REG_SIGNATURE + offset] = word
+        return run
+
+    def run_cycles(self, index, program):
+        """Cycles of one tile's run: the read-back and each enabled memory's test."""
+        cycles = READBACK_SHIFTS
+        for memory, geometry in self.memories[index].geometries.items():
+            if self.control_enable[index] >> memory & 1:
+                cycles += mbist.march_cycles(program, geometry) + MEMORY_OVERHEAD
+        return cycles
+
+    def check_mbist_window(self, number, runs, weight):
+        """Done counts, summed in the stream window."""
         done = [sum(run.done_words()[word] for run in runs.values()) for word in range(5)]
         word = lambda index: rg.stream_word(number, index)
         self.out.apb_read(word(rg.STREAM_STATE),
@@ -121,7 +132,6 @@ class RepairScenario(Scenario):
         self.out.apb_read(word(rg.STREAM_OVERFLOWS), done[3])
         self.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), done[4])
         self.out.apb_read(word(rg.STREAM_WEIGHT), weight * len(runs))
-        return runs
 
     def set_enables(self, enables):
         self.control_enable = dict(enables)

@@ -188,7 +188,7 @@ class Scenario:
             self.out.packet(packet, flags, held_stream, held_event)
         self.out.packet(spec.close_packet())
 
-    def check_stream_stats(self, spec, results, drops_counted=False):
+    def check_stream_stats(self, spec, results, drops_counted=False, capture_errors=0):
         """Read the stream window after the done event and compare with the model."""
         members = self.chip.members(spec.rect)
         packets = spec.data_packets()
@@ -205,7 +205,7 @@ class Scenario:
             self.out.check_drops(word(rg.STREAM_EGRESS_DROPS))
         else:
             self.out.apb_read(word(rg.STREAM_EGRESS_DROPS), 0)
-        self.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), 0)
+        self.out.apb_read(word(rg.STREAM_CAPTURE_ERRORS), capture_errors)
         self.out.apb_read(word(rg.STREAM_WEIGHT), self.chip.stream_weight(spec))
 
     def stream_cycles(self, spec):
