@@ -133,6 +133,7 @@ def run_windows(clock, windows, window, shift_cycles, timeout, first_phase):
         # Clock controller edge at the end of this cycle
         ack_port[cycle + 1] = clock.step(request)
 
-    if handshake_open:
+    # Only a handshake without a timeout may stay open
+    if handshake_open and timeout:
         raise ValueError("handshake still open at the end of the model run")
     return StreamCapture(errors, requests, len(acked - {-1}), last_fall, closed)

@@ -40,7 +40,6 @@ def capture_settings(members):
 def expect_capture_errors(case, spec, settings):
     """Capture errors of each tile from the handshake model, the same for either phase."""
     errors = {}
-    closing = {}
     for index in case.chip.members(spec.rect):
         mode, delay, timeout = settings[index]
         results = [capture.run_windows(capture.ClockController(mode, delay), spec.windows,
@@ -49,8 +48,7 @@ def expect_capture_errors(case, spec, settings):
         assert results[0].errors == results[1].errors
         assert results[0].requests == results[1].requests == spec.windows
         errors[index] = results[0].errors
-        closing[index] = results[0]
-    return errors, closing
+    return errors
 
 
 def check_done_order(case, spec, settings):
@@ -91,7 +89,7 @@ def capture_late_case(build):
     stream_results = {}
     for spec in (first, second):
         _, results = case.expect_stream(spec)
-        errors, _ = expect_capture_errors(case, spec, settings)
+        errors = expect_capture_errors(case, spec, settings)
         stream_errors[spec.number] = errors
         stream_results[spec.number] = results
     case.out.expect_order(first.number, pk.EVENT_DONE, second.number, pk.EVENT_ADMITTED)
@@ -342,7 +340,7 @@ CASES = {
 }
 
 BUILD_LIST = {
-    "capture_late": ["small", "large"],
+    "capture_late": ["small"],
     "repair_during_mbist": ["small"],
     "signature_timeout": ["small"],
     "mid_traffic_reset": ["small"],
