@@ -814,7 +814,10 @@ package fz_top_tb_pkg;
     function int unsigned active_tiles(longint unsigned window);
       int unsigned count;
       count = 0;
-      foreach (tiles[i]) if (tiles[i].last_active >= 0 && tiles[i].last_active + window >= fz_log::cycle) count++;
+      foreach (tiles[i]) begin
+        if (tiles[i].last_active >= 0 && tiles[i].last_active + window >= fz_log::cycle)
+          count++;
+      end
       return count;
     endfunction
 
