@@ -262,6 +262,30 @@ requests, repair chains and register values against it.
        next session found behind it (R7), a session cut off by the array end
        and a refused start, and a core reset in mid-programming with the boot
        stopping at the session that has no length.
+   * - ``top_capture_late_small``
+     - The capture handshake against tile clock controllers that answer
+       inside the window, after it, long after it, with no timeout set, and
+       never, over two streams on the same tiles, the second opened behind
+       the first. Every window raises one request, each tile's capture errors
+       equal a cycle model of the node chapter's handshake rules (in the
+       stream window and ``CAPTURE_ERRORS``), and each done event leaves after
+       the tiles' last acknowledge or at least the timeout after the last
+       request fell.
+   * - ``top_repair_during_mbist_small``
+     - Repair packets injected into the controller's link while two tiles
+       run MBIST, one during the read-back and one during the memory tests.
+       Each load starts after the tile's last SRAM access, the signatures and
+       done counts are those of a run without the loads, the session holds
+       those repairs, a second run reads back the loaded chains and counts
+       their spares as used, and the boot loads the session.
+   * - ``top_signature_timeout_small``
+     - A programming session whose first tile the testbench withholds is
+       still busy 200 cycles before the read timeout and ends after it with
+       cause 6, nothing programmed and ``ERR_READ_TIMEOUT`` counting it. The
+       late answer is dropped and the next session commits. A session whose
+       last repaired tile is withheld ends the same way after token words
+       were programmed, keeps its length with blank mask words, and the boot
+       skips it and loads the committed session.
    * - ``top_length_cut_small``
      - A committed session, then a core reset in the pulse of every length
        and copy bit of a second session, with the cut bit read back as 0 and
@@ -437,8 +461,8 @@ first cycle after it ends.
      - Programming
      - Boot
    * - core (``rst_n``)
-     - ``top_reset_small``
-     - ``top_core_reset_mbist_small``
+     - ``top_reset_small``, ``top_mid_traffic_reset_small``
+     - ``top_core_reset_mbist_small``, ``top_mid_traffic_reset_small``
      - ``top_core_reset_mbist_small`` (start written in the first cycle),
        ``top_prog_reset_small``
      - ``top_boot_reset_small``
@@ -448,6 +472,14 @@ first cycle after it ends.
      - ``top_tap_reset_traffic_small``
      - ``top_tap_reset_traffic_small``
      - ``top_tap_reset_traffic_small``
+
+``top_mid_traffic_reset_small`` holds ``rst_n`` low for one cycle while twelve
+tiles shift at divisor 2 and four run MBIST, after checking that every tile
+was active in the four cycles before. Every port and tile output must be
+quiet in that cycle, so a block whose flops were cleared only at its next
+clock edge fails. ``ADMITTED_WEIGHT`` reads 0 in the first cycle after the
+reset, and a stream over every tile with alternating capture offsets checks
+that every node left reset at the edge the interface chapter gives.
 
 The first access after each reset is made on every port. After the core
 reset it falls in the first ``clk`` cycle in which the logic is out of reset.
