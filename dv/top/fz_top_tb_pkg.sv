@@ -635,7 +635,10 @@ package fz_top_tb_pkg;
     int unsigned  capture_errors;
 
     function new();
-      foreach (tiles[i]) tiles[i] = new();
+      foreach (tiles[i]) begin
+        tiles[i] = new();
+        tiles[i].last_active = -1;
+      end
       abandon();
     endfunction
 
@@ -662,7 +665,6 @@ package fz_top_tb_pkg;
         tiles[i].last_sram_access = -1;
         tiles[i].last_readback_shift = -1;
         tiles[i].load_start = -1;
-        tiles[i].last_active = -1;
       end
       capture_order.delete();
     endfunction
