@@ -128,12 +128,20 @@ def repair_packets(tx, ty, field):
             for offset, count in ((0, 7), (7, 7), (14, 6))]
 
 
-def spare_row_field(case, index):
-    """One spare row of the tile's first tested memory, on a row without a fault."""
-    memory = min(case.memories[index].geometries)
-    model = case.memories[index].memories[memory]
-    taken = {fault.first for fault in model.faults}
-    row = max(row for row in range(model.geometry.rows) if row not in taken)
+def spare_row_field(case, index, on_fault):
+    """One spare row of a tested memory of the tile.
+
+    With on_fault the row is a faulty one of the last memory that the run tests, so a load
+    that reached the chain during the run would hide that fault from the run.
+    """
+    if on_fault:
+        memory = max(case.memories[index].geometries)
+        row = case.memories[index].memories[memory].faults[0].first
+    else:
+        memory = min(case.memories[index].geometries)
+        model = case.memories[index].memories[memory]
+        taken = {fault.first for fault in model.faults}
+        row = max(row for row in range(model.geometry.rows) if row not in taken)
     return mbist.make_record([row], []) << (mbist.RECORD_BITS * memory)
 
 
@@ -144,7 +152,7 @@ def repair_during_mbist_case(build):
     rect = pk.Rect(0, 0, 1, 0, pk.TYPE_ANY)
     program = prepare_mbist(case, rect)
     early, late = case.chip.members(rect)
-    loads = {index: spare_row_field(case, index) for index in (early, late)}
+    loads = {early: spare_row_field(case, early, False), late: spare_row_field(case, late, True)}
 
     # The run reads back zero chains and is not changed by the loads, which follow it
     number = 44
