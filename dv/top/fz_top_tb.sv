@@ -41,7 +41,7 @@ module fz_top_tb;
   fz_tap_driver        tap_driver;
 
   // Clocks
-  // Start the clock after the reset pin has fallen, so that a random start state meets a
+  // Start the clock after the reset pins have fallen, so that a random start state meets a
   // real asynchronous reset edge before the first clock edge.
   initial begin
     clk = 1'b0;
@@ -51,8 +51,10 @@ module fz_top_tb;
 
   initial begin
     ctl.rst_n = 1'b1;
+    tap_bus.trst_n = 1'b1;
     #1;
     ctl.rst_n = 1'b0;
+    tap_bus.trst_n = 1'b0;
   end
 
   initial begin
@@ -431,7 +433,6 @@ module fz_top_tb;
     int    file;
     string prefixes[3];
 
-    tap_bus.trst_n = 1'b0;
     tap_bus.tms = 1'b1;
     tap_bus.tdi = 1'b0;
     foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
