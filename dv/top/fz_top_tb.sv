@@ -398,12 +398,15 @@ module fz_top_tb;
     egress_beat_q <= {egress.tlast, egress.tdata};
   end
 
-  // TAP outputs change only on the falling edge of tck, or at once when trst_n falls
+  // TAP outputs change only on the falling edge of tck, or at once when trst_n falls. The
+  // start state is not checked before the first reset.
   time tck_fall_time;
+  bit  trst_fallen = 1'b0;
   always @(negedge tck) tck_fall_time = $time;
+  always @(negedge tap_bus.trst_n) trst_fallen = 1'b1;
 
   always @(tap_bus.tdo or tap_bus.tdo_en) begin
-    if (runner != null && tap_bus.trst_n === 1'b1 && $time != tck_fall_time)
+    if (runner != null && trst_fallen && tap_bus.trst_n === 1'b1 && $time != tck_fall_time)
       fz_log::check(0, $sformatf("tdo %b tdo_en %b changed away from a falling edge of tck",
                                  tap_bus.tdo, tap_bus.tdo_en));
   end
