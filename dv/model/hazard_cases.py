@@ -348,7 +348,7 @@ CASES = {
 }
 
 BUILD_LIST = {
-    "capture_late": ["small"],
+    "capture_late": ["small", "large"],
     "repair_during_mbist": ["small"],
     "signature_timeout": ["small"],
     "mid_traffic_reset": ["small"],
