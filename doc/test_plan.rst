@@ -262,7 +262,7 @@ requests, repair chains and register values against it.
        next session found behind it (R7), a session cut off by the array end
        and a refused start, and a core reset in mid-programming with the boot
        stopping at the session that has no length.
-   * - ``top_capture_late_small``
+   * - ``top_capture_late_small``, ``top_capture_late_large``
      - The capture handshake against tile clock controllers that answer
        inside the window, after it, long after it, with no timeout set, and
        never, over two streams on the same tiles, the second opened behind
