@@ -277,7 +277,11 @@ requests, repair chains and register values against it.
        Each load starts after the tile's last SRAM access, the signatures and
        done counts are those of a run without the loads, the session holds
        those repairs, a second run reads back the loaded chains and counts
-       their spares as used, and the boot loads the session.
+       their spares as used, and the boot loads the session. No port
+       sequence puts a repair packet next to an MBIST run, because the
+       distributor sends repair data only before admission opens, so the
+       testbench drives the packets into the distributor's port of the
+       controller's link.
    * - ``top_signature_timeout_small``
      - A programming session whose first tile the testbench withholds is
        still busy 200 cycles before the read timeout and ends after it with
@@ -285,7 +289,8 @@ requests, repair chains and register values against it.
        late answer is dropped and the next session commits. A session whose
        last repaired tile is withheld ends the same way after token words
        were programmed, keeps its length with blank mask words, and the boot
-       skips it and loads the committed session.
+       skips it and loads the committed session. The testbench withholds a
+       tile by forcing its node's response link idle and not ready.
    * - ``top_length_cut_small``
      - A committed session, then a core reset in the pulse of every length
        and copy bit of a second session, with the cut bit read back as 0 and
