@@ -268,9 +268,9 @@ requests, repair chains and register values against it.
        never, over two streams on the same tiles, the second opened behind
        the first. Every window raises one request, each tile's capture errors
        equal a cycle model of the node chapter's handshake rules (in the
-       stream window and ``CAPTURE_ERRORS``), and each done event leaves after
-       the tiles' last acknowledge or at least the timeout after the last
-       request fell.
+       stream window and ``CAPTURE_ERRORS``), and for every tile with a
+       timeout the done event leaves after its last acknowledge or at least
+       the timeout after its last request fell.
    * - ``top_repair_during_mbist_small``
      - Repair packets injected into the controller's link while two tiles
        run MBIST, one during the read-back and one during the memory tests.

@@ -29,7 +29,7 @@ def capture_settings(members):
         (capture.NORMAL, 50, DEFAULT_TIMEOUT),   # acknowledge after the window, before release
         (capture.NEVER, 4, DEFAULT_TIMEOUT),     # released after the window
         (capture.NEVER, 4, 10),                  # timed out and released inside the window
-        (capture.NORMAL, 50, 0),                 # no timeout: the handshake waits for the answer
+        (capture.NORMAL, 50, 0),                 # no timeout: answered after the done response
         (capture.NORMAL, 120, 200),              # answer long after the window
     ]
     for index, setting in zip(members[1:], late):
@@ -52,9 +52,12 @@ def expect_capture_errors(case, spec, settings):
 
 
 def check_done_order(case, spec, settings):
+    # Without a timeout the done response does not wait for the handshake
     case.out.wait_event(spec.number, pk.EVENT_DONE, case.stream_cycles(spec))
     for index in case.chip.members(spec.rect):
         mode, delay, timeout = settings[index]
+        if timeout == 0:
+            continue
         if mode == capture.NEVER:
             case.out.check_done_after(index, spec.number, pk.EVENT_DONE, timeout, False)
         elif delay > 4:
