@@ -931,12 +931,14 @@ package fz_top_tb_pkg;
     int unsigned      state;
     int unsigned      edges;
     bit               scramble;
+    bit               reset_seen;
 
     function new(virtual fz_tap_if tap);
       this.tap = tap;
       state = TAP_RESET;
       edges = 0;
       scramble = 1;
+      reset_seen = 0;
       request_valid = 0;
       response_valid = 0;
     endfunction
@@ -1031,8 +1033,15 @@ package fz_top_tb_pkg;
       tap.tms = 1'b1;
       tap.trst_n = 1'b0;
       #1;
-      fz_log::check(tap.tdo_en === 1'b0 && tap.tdo === 1'b0, "tdo or tdo_en high with trst_n low");
+      if (reset_seen)
+        fz_log::check(tap.tdo_en === 1'b0 && tap.tdo === 1'b0, "tdo or tdo_en high with trst_n low");
       repeat (cycles) @(negedge tap.tck);
+
+      // The first reset of the run is checked after a tck edge, because the retimed TAP reset
+      // holds its start value until then when the pin started low
+      if (!reset_seen)
+        fz_log::check(tap.tdo_en === 1'b0 && tap.tdo === 1'b0, "tdo or tdo_en high with trst_n low");
+      reset_seen = 1;
       tap.trst_n = 1'b1;
       repeat (RESET_RELEASE_EDGES) step(1'b1);
       scramble = 1;
