@@ -1,4 +1,4 @@
-# Capture handshake, held repair load and signature read timeout cases
+# Capture handshake, repair hold, read timeout and mid-traffic reset cases
 
 import capture
 import casefile as cf
@@ -15,8 +15,6 @@ CAPTURE_WINDOW = 24
 CAPTURE_DIVISOR = 4
 DEFAULT_TIMEOUT = 100
 
-PROG_CAUSE_READ_TIMEOUT = 6
-ERR_READ_TIMEOUT = 0x00A4
 READ_TIMEOUT_CYCLES = 4096
 
 
@@ -211,10 +209,10 @@ def repair_during_mbist_case(build):
 # Signature read timeout
 
 def expect_timeout_status(case, timeouts):
-    status = rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(PROG_CAUSE_READ_TIMEOUT)
+    status = rg.PROG_DONE | rg.PROG_ABORTED | rg.prog_cause(rg.CAUSE_READ_TIMEOUT)
     case.out.apb_read(rg.PROG_STATUS, status, rg.PROG_STATUS_MASK)
     case.out.apb_read(rg.PROG_SESSION_TILES, 0)
-    case.out.apb_read(ERR_READ_TIMEOUT, timeouts)
+    case.out.apb_read(rg.ERR_READ_TIMEOUT, timeouts)
 
 
 def signature_timeout_case(build):
@@ -231,7 +229,7 @@ def signature_timeout_case(build):
     first_tile, last_tile = 0, max(case.chip.members(rect))
 
     # The first tile never answers: the session ends after the timeout with nothing programmed
-    case.out.apb_read(ERR_READ_TIMEOUT, 0)
+    case.out.apb_read(rg.ERR_READ_TIMEOUT, 0)
     case.out.withhold(first_tile, True)
     case.start_program()
     case.out.idle(READ_TIMEOUT_CYCLES - 200)
