@@ -41,7 +41,7 @@ module fz_top_tb;
   fz_tap_driver        tap_driver;
 
   // Clocks
-  // Start the clock after the reset pin has fallen, so that a random start state meets a
+  // Start the clock after the reset pins have fallen, so that a random start state meets a
   // real asynchronous reset edge before the first clock edge.
   initial begin
     clk = 1'b0;
@@ -51,8 +51,10 @@ module fz_top_tb;
 
   initial begin
     ctl.rst_n = 1'b1;
+    tap_bus.trst_n = 1'b1;
     #1;
     ctl.rst_n = 1'b0;
+    tap_bus.trst_n = 1'b0;
   end
 
   initial begin
@@ -140,9 +142,12 @@ module fz_top_tb;
     end
   end
 
-  // Cycles since the core reset left the nodes, the count of their capture phase
+  // Count the nodes' capture phase from the reset pin. Edge 1 is the first edge that samples
+  // rst_n high, and the nodes count 0 in the cycle that begins at edge 3.
+  int unsigned release_edges;
   int unsigned node_cycle;
-  always @(posedge clk) node_cycle <= (dut.core_rst_n === 1'b1) ? node_cycle + 1 : 0;
+  always @(posedge clk) release_edges <= (ctl.rst_n === 1'b1) ? release_edges + 1 : 0;
+  assign node_cycle = (release_edges >= RESET_RELEASE_EDGES) ? release_edges - RESET_RELEASE_EDGES : 0;
 
   // Tile (2, 1) runs the gate netlist of the core under FZ_TILE_NETLIST, because the
   // diagnosis cases stream to that tile alone
@@ -158,6 +163,9 @@ module fz_top_tb;
     logic capture_req_q;
     logic repair_update_q;
     logic readback_due_q;
+    logic capture_ack_q;
+    logic withhold_request;
+    logic withheld = 1'b0;
     int unsigned readback_shifts;
 
     fz_tile_model #(
@@ -169,18 +177,62 @@ module fz_top_tb;
       .sts  (model_sts[tile])
     );
 
-    // Apply the case file's SRAM commands
+    // Apply the case file's SRAM, clock controller and response commands
+    initial withhold_request = 1'b0;
+
     always @(posedge clk) begin
       while (fz_model_bus::sram[tile].size() != 0) begin
         fz_model_command_t command;
         command = fz_model_bus::sram[tile].pop_front();
-        if (command.op == SRAM_CONFIGURE)
+        case (command.op)
+          SRAM_CONFIGURE:
           u_tile.u_sram.configure(command.memory, command.first, command.second, command.third);
-        else
+          SRAM_ADD_FAULT:
           u_tile.u_sram.add_fault(command.memory, command.first, command.second, command.third,
                                   command.fourth, command.fifth[0]);
+          CLOCK_CONFIGURE:
+          u_tile.configure_capture(fz_tile_pkg::fz_capture_mode_e'(command.first), command.second);
+          default: withhold_request = command.first[0];
+        endcase
       end
     end
+
+    // Withhold the node's responses by forcing its response link idle and not ready. This
+    // reaches inside the design, because no port sequence keeps a node from answering. The
+    // case sets it only while the node has no response to send, so no packet is cut.
+    localparam int unsigned TILE_X = tile % TILE_GRID_DIM;
+    localparam int unsigned TILE_Y = tile / TILE_GRID_DIM;
+
+`ifdef VERILATOR
+    // The Verilator model builds the node as a library of its own, so the force cannot
+    // reach it there, and a case that asks for it fails.
+    always @(negedge clk) begin
+      if (withhold_request && !withheld) begin
+        fz_log::check(0, $sformatf("tile %0d: withholding a node needs the default simulator",
+                                   tile));
+        withheld = 1'b1;
+      end else if (!withhold_request) begin
+        withheld = 1'b0;
+      end
+    end
+`else
+    always @(negedge clk) begin
+      if (withhold_request && !withheld) begin
+        force dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.node_hub_flit = '0;
+        force dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.hub_node_ready = 1'b0;
+        withheld = 1'b1;
+        fz_log::check(dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.tile_x == TILE_X
+                      && dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.tile_y == TILE_Y,
+                      $sformatf("tile %0d: withheld node has other coordinates", tile));
+        fz_log::note($sformatf("tile %0d: node responses withheld", tile));
+      end else if (!withhold_request && withheld) begin
+        release dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.node_hub_flit;
+        release dut.u_mesh.g_x[TILE_X/ROUTER_SPAN].g_y[TILE_Y/ROUTER_SPAN].u_cluster.g_row[TILE_Y%ROUTER_SPAN].g_col[TILE_X%ROUTER_SPAN].u_node.hub_node_ready;
+        withheld = 1'b0;
+        fz_log::note($sformatf("tile %0d: node responses released", tile));
+      end
+    end
+`endif
 
     always_comb begin
       tile_sts[tile] = model_sts[tile];
@@ -195,6 +247,16 @@ module fz_top_tb;
           tile_board.on_scan_enable_fall(tile);
         if (capture_req_q === 1'b0 && tile_ctl[tile].capture_req === 1'b1)
           tile_board.on_capture_request(tile, node_cycle);
+        if (capture_req_q === 1'b1 && tile_ctl[tile].capture_req === 1'b0)
+          tile_board.on_request_fall(tile);
+        if (capture_ack_q === 1'b0 && tile_sts[tile].capture_ack === 1'b1)
+          tile_board.on_capture_ack(tile);
+        if (tile_ctl[tile].mem_read === 1'b1 || tile_ctl[tile].mem_write === 1'b1)
+          tile_board.on_sram_access(tile);
+        if (tile_ctl[tile].scan_enable === 1'b1 || tile_ctl[tile].shift_strobe === 1'b1
+            || tile_ctl[tile].capture_req === 1'b1 || tile_ctl[tile].mem_read === 1'b1
+            || tile_ctl[tile].mem_write === 1'b1 || tile_ctl[tile].repair_shift === 1'b1)
+          tile_board.on_active(tile);
         if (tile_ctl[tile].repair_shift === 1'b1)
           tile_board.on_repair_shift(tile, tile_ctl[tile].repair_si, tile_sts[tile].repair_so);
         if (tile_ctl[tile].repair_update === 1'b1) tile_board.on_repair_update(tile);
@@ -220,15 +282,73 @@ module fz_top_tb;
       if (ctl.rst_n !== 1'b1 || tile_ctl[tile].repair_update === 1'b1) begin
         readback_shifts <= 0;
       end else if (tile_ctl[tile].repair_shift === 1'b1 && tile_board != null
-                   && !tile_board.tiles[tile].repair_expected) begin
+                   && tile_board.tiles[tile].shift_was_readback) begin
         readback_shifts <= readback_shifts + 1;
         readback_due_q <= ((readback_shifts + 1) % REPAIR_FIELD_BITS) == 0;
       end
       repair_update_q <= tile_ctl[tile].repair_update;
       scan_enable_q <= tile_ctl[tile].scan_enable;
       capture_req_q <= tile_ctl[tile].capture_req;
+      capture_ack_q <= tile_sts[tile].capture_ack;
     end
   end
+
+  // Repair packets from the case file enter the controller's link as if the distributor sent
+  // them, between its packets. No port sequence reaches this: the distributor sends repair
+  // data only after a core reset, before admission opens. Driving its injection port keeps
+  // the controller's VC choice and credit count in charge of the link into router (0,0).
+  logic [31:0] repair_inject_data;
+  logic        repair_inject_head;
+  logic        repair_inject_tail;
+
+`ifdef VERILATOR
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fz_model_bus::repair_packets != 0) begin
+        fz_log::check(0, "injecting a repair packet needs the default simulator");
+        fz_model_bus::repair_words.delete();
+        fz_model_bus::repair_packets = 0;
+      end
+    end
+  end
+`else
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fz_model_bus::repair_packets != 0) begin
+        int unsigned length;
+        length = fz_model_bus::repair_words[0][28:26] + 1;
+        fz_log::check(dut.u_ctrl.u_stream.dist_inject_valid === 1'b0,
+                      "repair packet injected while the distributor sends");
+        fz_log::note($sformatf("repair packet %08h injected into the controller's link",
+                               fz_model_bus::repair_words[0]));
+        repair_inject_data = fz_model_bus::repair_words[0];
+        repair_inject_head = 1'b1;
+        repair_inject_tail = (length == 1);
+        force dut.u_ctrl.u_stream.dist_inject_valid = 1'b1;
+        force dut.u_ctrl.u_stream.dist_inject_data = repair_inject_data;
+        force dut.u_ctrl.u_stream.dist_inject_head = repair_inject_head;
+        force dut.u_ctrl.u_stream.dist_inject_tail = repair_inject_tail;
+        for (int i = 0; i < length; i++) begin
+          do @(posedge clk); while (dut.u_ctrl.u_stream.inject_dist_ready !== 1'b1);
+          @(negedge clk);
+          if (i + 1 < length) begin
+            repair_inject_data = fz_model_bus::repair_words[i+1];
+            repair_inject_head = 1'b0;
+            repair_inject_tail = (i + 2 == length);
+          end
+        end
+        release dut.u_ctrl.u_stream.dist_inject_valid;
+        release dut.u_ctrl.u_stream.dist_inject_data;
+        release dut.u_ctrl.u_stream.dist_inject_head;
+        release dut.u_ctrl.u_stream.dist_inject_tail;
+        repeat (length) void'(fz_model_bus::repair_words.pop_front());
+        fz_model_bus::repair_packets--;
+      end
+    end
+  end
+`endif
 
   // Cycle count and watchdog
   always @(posedge clk) begin
@@ -244,9 +364,9 @@ module fz_top_tb;
   int unsigned reset_age;
   always @(posedge clk) begin
     bit in_reset;
-    // The logic leaves reset at the second edge after the pin rises. The first edge is
+    // The logic leaves reset at the third edge after the pin rises. The first edge is
     // skipped because a synchronizer flop that starts at 0 gives the core no reset edge.
-    in_reset = ((ctl.rst_n === 1'b0) || (reset_age <= 1)) && fz_log::cycle != 0;
+    in_reset = ((ctl.rst_n === 1'b0) || (reset_age < RESET_RELEASE_EDGES)) && fz_log::cycle != 0;
     if (in_reset && runner != null) begin
       bit quiet;
       quiet = (ingress.tready === 1'b0) && (egress.tvalid === 1'b0) && (apb.pready === 1'b0)
@@ -262,7 +382,7 @@ module fz_top_tb;
                                      fuse_prog_pulse));
     end
     if (ctl.rst_n !== 1'b1) reset_age <= 0;
-    else if (reset_age < 3) reset_age <= reset_age + 1;
+    else if (reset_age <= RESET_RELEASE_EDGES) reset_age <= reset_age + 1;
   end
 
   // Port rules
@@ -278,12 +398,15 @@ module fz_top_tb;
     egress_beat_q <= {egress.tlast, egress.tdata};
   end
 
-  // TAP outputs change only on the falling edge of tck, or at once when trst_n falls
+  // TAP outputs change only on the falling edge of tck, or at once when trst_n falls. The
+  // start state is not checked before the first reset.
   time tck_fall_time;
+  bit  trst_fallen = 1'b0;
   always @(negedge tck) tck_fall_time = $time;
+  always @(negedge tap_bus.trst_n) trst_fallen = 1'b1;
 
   always @(tap_bus.tdo or tap_bus.tdo_en) begin
-    if (runner != null && tap_bus.trst_n === 1'b1 && $time != tck_fall_time)
+    if (runner != null && trst_fallen && tap_bus.trst_n === 1'b1 && $time != tck_fall_time)
       fz_log::check(0, $sformatf("tdo %b tdo_en %b changed away from a falling edge of tck",
                                  tap_bus.tdo, tap_bus.tdo_en));
   end
@@ -313,7 +436,6 @@ module fz_top_tb;
     int    file;
     string prefixes[3];
 
-    tap_bus.trst_n = 1'b0;
     tap_bus.tms = 1'b1;
     tap_bus.tdi = 1'b0;
     foreach (ctl.tile_type[i]) ctl.tile_type[i] = 4'd0;
