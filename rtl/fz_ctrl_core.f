@@ -10,6 +10,7 @@ rtl/fz_stream_stats.sv
 rtl/fz_stream_ctrl.sv
 rtl/fz_governor_tiles.sv
 rtl/fz_governor_queue.sv
+rtl/fz_governor_tally.sv
 rtl/fz_governor_weight.sv
 rtl/fz_governor_admit.sv
 rtl/fz_governor_age.sv

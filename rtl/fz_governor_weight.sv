@@ -33,6 +33,8 @@ module fz_governor_weight
 );
 
   localparam int unsigned ROW_COUNT_W = $clog2(TILE_GRID_DIM + 1);
+  localparam int unsigned TALLY_INPUTS = 4;
+  localparam int unsigned ROW_GROUPS = (TILE_GRID_DIM + TALLY_INPUTS - 1) / TALLY_INPUTS;
   localparam int unsigned PRODUCT_W = (WEIGHT_W + TILE_COUNT_W > BUDGET_W) ?
                                       WEIGHT_W + TILE_COUNT_W : BUDGET_W + 1;
 
@@ -62,6 +64,8 @@ module fz_governor_weight
   logic                         queue_pop;
   logic [ROW_COUNT_W-1:0]       row_tiles [TILE_GRID_DIM];
   logic [ROW_COUNT_W-1:0]       row_live [TILE_GRID_DIM];
+  logic [ROW_GROUPS-1:0][TILE_COUNT_W-1:0] group_tiles;
+  logic [ROW_GROUPS-1:0][TILE_COUNT_W-1:0] group_live;
   logic [TILE_COUNT_W-1:0]      tiles_sum;
   logic [TILE_COUNT_W-1:0]      live_sum;
   logic [PRODUCT_W-1:0]         product;
@@ -105,14 +109,62 @@ module fz_governor_weight
     end
   end
 
-  // Add the rows
-  always_comb begin
-    tiles_sum = '0;
-    live_sum = '0;
-    for (int row = 0; row < TILE_GRID_DIM; row++) begin
-      tiles_sum += TILE_COUNT_W'(rows_tiles_q[row]);
-      live_sum += TILE_COUNT_W'(rows_live_q[row]);
+  // Add the rows four at a time. Each sum is a unit of its own, so that synthesis
+  // keeps it apart and its equivalence proof stays small.
+  for (genvar group = 0; group < ROW_GROUPS; group++) begin : g_group
+    logic [TALLY_INPUTS-1:0][TILE_COUNT_W-1:0] group_rows_tiles;
+    logic [TALLY_INPUTS-1:0][TILE_COUNT_W-1:0] group_rows_live;
+
+    for (genvar index = 0; index < TALLY_INPUTS; index++) begin : g_row
+      if (group * TALLY_INPUTS + index < TILE_GRID_DIM) begin : g_inside
+        assign group_rows_tiles[index] = TILE_COUNT_W'(rows_tiles_q[group*TALLY_INPUTS+index]);
+        assign group_rows_live[index] = TILE_COUNT_W'(rows_live_q[group*TALLY_INPUTS+index]);
+      end else begin : g_outside
+        assign group_rows_tiles[index] = '0;
+        assign group_rows_live[index] = '0;
+      end
     end
+
+    fz_governor_tally u_tiles (
+      .weight_tally_counts(group_rows_tiles),
+      .tally_weight_sum   (group_tiles[group])
+    );
+
+    fz_governor_tally u_live (
+      .weight_tally_counts(group_rows_live),
+      .tally_weight_sum   (group_live[group])
+    );
+  end
+
+  // Add the groups
+  if (ROW_GROUPS == 1) begin : g_one_group
+    assign tiles_sum = group_tiles[0];
+    assign live_sum = group_live[0];
+  end else if (ROW_GROUPS <= TALLY_INPUTS) begin : g_groups
+    logic [TALLY_INPUTS-1:0][TILE_COUNT_W-1:0] groups_tiles;
+    logic [TALLY_INPUTS-1:0][TILE_COUNT_W-1:0] groups_live;
+
+    for (genvar group = 0; group < TALLY_INPUTS; group++) begin : g_group
+      if (group < ROW_GROUPS) begin : g_inside
+        assign groups_tiles[group] = group_tiles[group];
+        assign groups_live[group] = group_live[group];
+      end else begin : g_outside
+        assign groups_tiles[group] = '0;
+        assign groups_live[group] = '0;
+      end
+    end
+
+    fz_governor_tally u_tiles (
+      .weight_tally_counts(groups_tiles),
+      .tally_weight_sum   (tiles_sum)
+    );
+
+    fz_governor_tally u_live (
+      .weight_tally_counts(groups_live),
+      .tally_weight_sum   (live_sum)
+    );
+  end else begin : g_wide_grid
+    $error("fz_governor_weight: the tile grid is wider than 16 tiles");
   end
 
   assign product = PRODUCT_W'(sum_tile_weight_q) * PRODUCT_W'(sum_live_q);

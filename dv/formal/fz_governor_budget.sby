@@ -6,7 +6,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --no-synthesis-define -DFZ_SMALL -DFZ_PROOF -DFZ_PROOF_NARROW -DFORMAL -DFZ_GOVERNOR_BUDGET fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_queue.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor_decrease.sv fz_governor_release.sv fz_governor_timeout.sv fz_governor_fit.sv fz_governor_totals.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
+read_slang --no-synthesis-define -DFZ_SMALL -DFZ_PROOF -DFZ_PROOF_NARROW -DFORMAL -DFZ_GOVERNOR_BUDGET fz_pkg.sv fz_fifo.sv fz_governor_tiles.sv fz_governor_queue.sv fz_governor_tally.sv fz_governor_weight.sv fz_governor_admit.sv fz_governor_age.sv fz_governor_decrease.sv fz_governor_release.sv fz_governor_timeout.sv fz_governor_fit.sv fz_governor_totals.sv fz_governor.sv fz_governor_props.sv fz_governor_formal.sv --top fz_governor_formal
 prep -top fz_governor_formal
 flatten
 # Free the completion timeout, the pass counts, the tile table outputs and the weight
@@ -22,6 +22,7 @@ opt_clean
 ../../rtl/fz_fifo.sv
 ../../rtl/fz_governor_tiles.sv
 ../../rtl/fz_governor_queue.sv
+../../rtl/fz_governor_tally.sv
 ../../rtl/fz_governor_weight.sv
 ../../rtl/fz_governor_admit.sv
 ../../rtl/fz_governor_age.sv
