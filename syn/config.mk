@@ -10,7 +10,8 @@ FZ_BLOCK ?= small
 
 # Units of the controller that its proof against the RTL takes one at a time
 FZ_CTRL_UNITS = fz_tap fz_compressor fz_fuse_prog fz_fuse_reader fz_port_bridge fz_regs \
-                fz_stream_ctrl fz_governor fz_resp_sink fz_repair_dist
+                fz_stream_ctrl fz_governor fz_governor_fit fz_governor_tally fz_resp_sink \
+                fz_repair_dist
 
 ifeq ($(FZ_BLOCK),small)
   export DESIGN_NAME = fz_top
