@@ -15,8 +15,12 @@ equiv_controls = controls=$$(python3 $(CURDIR)/syn/netlist_module.py $(1) $(2) -
 	resets=$$(for name in $$controls; do case $$name in rst_n|trst_n) printf "%s: 0, " $$name;; esac; done | sed 's/, $$//'); \
 	case "$$clocks" in *,*) rule="control_rule: off";; *) rule="";; esac
 
-# Fill in one job file: $(1) top, $(2) golden, $(3) candidate, $(4) template, $(5) job
-equiv_job = sed -e "s|@TOP@|$(1)|" -e "s|@GOLDEN@|$(2)|" -e "s|@CANDIDATE@|$(3)|" \
+# Fill in one job file: $(1) top, $(2) golden, $(3) candidate, $(4) template, $(5) job.
+# A unit of logic alone has no clock or reset, and the checker refuses a job
+# that names an empty reset, so its job leaves out the clock and reset lines.
+equiv_job = case "$$clocks" in "") unclocked="-e /^clock:/d -e /^reset:/d -e /^reset_cycles:/d";; \
+	  *) unclocked="";; esac; \
+	sed $$unclocked -e "s|@TOP@|$(1)|" -e "s|@GOLDEN@|$(2)|" -e "s|@CANDIDATE@|$(3)|" \
 	-e "s|@CLOCKS@|$$clocks|" -e "s|@CONTROL_RULE@|$$rule|" -e "s|@RESETS@|$$resets|" \
 	-e "s|@LIBS@|$(foreach lib,$(libs),'$(lib)',)|" -e "s|,\]|]|" \
 	-e "s|@WALL@|$(EQUIV_WALL)|" -e "s|@RSS@|$(EQUIV_RSS_GB)|" -e "s|@THREADS@|$(EQUIV_THREADS)|" \
