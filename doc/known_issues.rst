@@ -490,11 +490,23 @@ Weaknesses found by reasoning
        Neither corrupts data nor hangs: the strobes lost are counted, and the
        controller sends neither an unknown kind nor a resume outside a pause.
    * - Test node
-     - A setup marker closes an open capture handshake, so an acknowledge
-       that arrives after the next stream's setup marker, while its first
-       request is high, would be taken for it.
+     - An acknowledge that arrives after its handshake was released by the
+       capture timeout, or across a node reset, can be taken for the next
+       request, because nothing is left that marks it as late.
 
-       Being fixed.
+       Neither corrupts data nor hangs under allowed settings: the release
+       comes ``CAPTURE_TIMEOUT`` cycles after the request fell, so only a
+       clock controller slower than the programmed timeout reaches it, and
+       the release has then counted a capture error that the tester sees.
+   * - Test node
+     - With ``CAPTURE_TIMEOUT`` at 0 a handshake is never released, so a
+       clock controller that never answers keeps its node's clock running
+       until a reset, and every later window of that node counts a capture
+       error.
+
+       Neither corrupts data nor hangs: every such window is counted, and
+       the done response does not wait for the handshake when the timeout is
+       0.
    * - Test node
      - ``CAPTURE_PERIOD`` resets to 1, so a window must be one cycle longer
        than the acknowledge path to capture in every pattern from reset.
@@ -502,12 +514,6 @@ Weaknesses found by reasoning
        Neither corrupts data nor hangs: an acknowledge that misses its window
        is counted and logged as a capture error, which the ``node`` case "after
        reset with the reset capture period" runs.
-   * - Test node
-     - The capture phase assumes every node leaves reset in the same cycle,
-       as the single reset synchronizer in ``fz_top`` gives. Nothing checks
-       it.
-
-       Being fixed.
    * - Test node
      - An abort marker cuts a scan stream once it is in the control slot. A
        pause marker waiting there keeps the abort out until after the pause.
@@ -546,21 +552,12 @@ Weaknesses found by reasoning
        pulse away. This rests on the engine's state machine, and
        ``top_mbist_abort_small`` and ``top_mbist_abort_large`` see every done
        response of their aborted streams.
-   * - Test node
-     - The node test fails on seed 22, which is not one of its manifest
-       seeds, in the stagger case with fail queue holds, because the case
-       assumes a hold pattern that the random response stalls do not repeat.
-
-       Neither corrupts data nor hangs: the ``node`` test now passes on seed 22
-       (272,259 checks), since its stagger case takes the expected bits of the
-       failing records from the tile chain, so both runs of the pair hold the
-       same slots.
    * - MBIST
-     - A repair load during an MBIST run changes the chain after the
-       read-back, and nothing detects it. A core reset during the read-back
-       leaves the chain rotated until the boot reloads it.
+     - A core reset during the read-back leaves the chain rotated until the
+       boot reloads it.
 
-       Being fixed.
+       Neither corrupts data nor hangs: every core reset starts the repair
+       boot, which loads every chain again before any stream is admitted.
    * - MBIST
      - ``repair_si`` is driven from ``repair_so`` through one multiplexer
        during the read-back, a path that must be timed as a tile-to-tile
@@ -642,17 +639,36 @@ Weaknesses found by reasoning
        Neither corrupts data nor hangs: it concerns the testbench, and ``make
        elab`` checks the design for loops.
    * - Top-level testbench
-     - The interface chapter gives ``mem_rdata`` the cycle after
-       ``mem_read`` while the MBIST chapter samples it a cycle later. The
-       SRAM model follows the MBIST chapter and keeps its contents through a
-       core reset.
+     - No port sequence sends a repair packet to a tile while its MBIST
+       runs, because repair packets come only from the distributor before
+       admission opens, and no port withholds a node's answer.
+       ``top_repair_during_mbist_small`` and ``top_signature_timeout_small``
+       therefore force signals inside the design (the distributor's injection
+       port, a node's response link), and run in the four-state simulator
+       only, because Verilator cannot force into the node library.
 
-       Open, can corrupt data: a tile SRAM built to the interface chapter (data
-       in the cycle after ``mem_read``, changed by the next read) gives the
-       node, which samples at the end of the second cycle after ``mem_read``,
-       the data of the next read, so an element of single reads at rising
-       addresses reports each fail at the row before. The interface chapter
-       must give the MBIST chapter's timing.
+       Neither corrupts data nor hangs: it concerns the testbench, and the
+       ``node`` and ``fuse_prog`` unit tests reach the same cases at their
+       ports.
+   * - Top-level testbench
+     - When ``trst_n`` is low from the start of a run, the retimed TAP reset
+       in the controller keeps its start value until the first ``tck`` edge,
+       because its flop sees no falling edge. The top-level testbench gives
+       both reset pins a falling edge 1 ns into the run, and the TAP checkers
+       skip the first ``tck`` edge.
+
+       Neither corrupts data nor hangs: a real flop is cleared while its
+       clear input is low, so this is a property of the simulation only.
+   * - Top-level testbench
+     - The SRAM model keeps its contents through a core reset.
+
+       Neither corrupts data nor hangs: the interface chapter gave
+       ``mem_rdata`` the cycle after ``mem_read``, a cycle earlier than the
+       node samples it, so a tile SRAM built to it would have reported each
+       fail of an ascending single-read element at the row before. The
+       interface chapter now gives the sampling of the MBIST chapter and the
+       engine (end of the second cycle after ``mem_read``), which the SRAM
+       model follows.
    * - Top-level testbench
      - Of the boot tests only ``top_length_cut_small`` checks
        ``STATUS.boot_truncated`` and the reader's walk registers. None checks
