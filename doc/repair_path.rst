@@ -99,9 +99,9 @@ registers 0x60 to 0x66, 0x67 to 0x6d and 0x6e to 0x73 (word w of the field is
 register 0x60 + w). A read carries the stream tag ``TAG_INTERNAL`` plus the
 number (0 to 2) of the buffer slot that will hold the tile in tag bits 1:0,
 so the response sink hands the read data to the compressor and never to
-egress. Tag bits 3:2 hold a session count that steps at every start, so an
-answer that arrives after its session has ended is dropped. Requests run
-at most two tiles ahead of the tile being encoded, and the three slots hold
+egress. Tag bits 3:2 hold a pass count that steps at every start of the
+compressor, so an answer that arrives after its pass has ended is dropped.
+Requests run at most two tiles ahead of the tile being encoded, and the three slots hold
 those tiles. Responses of different tiles may arrive in any order. A word is
 placed by the slot in its tag, the tile in its header and the address in aux,
 and a response whose tile does not match its slot is dropped. Reads are
@@ -124,11 +124,17 @@ Tokens are packed into 32-bit words in stream order.
 Programming a session
 ---------------------
 
-The programmer writes the start marker first, then the token words as the
-encoder produces them, then the tile mask, the CRC word, the length and its
-copy, and the commit bit last. A session in which every repair field is zero is not
-programmed. The mask words are reserved behind the header while the tokens are
-written. The CRC is computed over the mask words and the token words read back
+A session that programs runs the compressor twice. The first pass (the check
+pass) reads and encodes every tile as a dry run does, and nothing is written
+to the array. The second pass (the programming pass) starts only when the
+check pass has ended without a signature read timeout, and reads and encodes
+every tile again from tile 0. A session in which every repair field is zero
+ends as empty after the check pass and is not programmed.
+
+In the programming pass the programmer writes the start marker first, then the
+token words as the encoder produces them, then the tile mask, the CRC word, the
+length and its copy, and the commit bit last. The mask words are reserved
+behind the header while the tokens are written. The CRC is computed over the mask words and the token words read back
 from the array. The first session after a core reset starts at the first free
 word that the boot walk found, and each later one right after the session
 before it.
@@ -161,7 +167,7 @@ arrives and clears the count at every word. After 4,096 such cycles in a row
 (``COMP_READ_TIMEOUT``), the session ends with a read timeout, which takes
 effect in the next cycle. A tile that never answers therefore ends the session
 4,097 cycles after the later of its own request and the last data word of any
-other read. The count only runs while a read is outstanding,
+other read of the same pass. The count only runs while a read is outstanding,
 so a programmer that holds the encoder back (a long ``FUSE_PULSE_WIDTH``)
 never causes a timeout.
 
@@ -177,31 +183,37 @@ token word, and ends the session as follows:
 
    * - Case
      - What is programmed
-   * - timeout before the first token word reached the programmer, or in a
-       dry run
+   * - timeout in the check pass or in a dry run
      - nothing. ``PROG_SESSION_WORDS`` reads 0 and ``PROG_NEXT_FREE`` is
        unchanged.
-   * - timeout after the first token word reached the programmer
+   * - timeout in the programming pass before its first token word reached
+       the programmer
+     - nothing, as above.
+   * - timeout in the programming pass after its first token word reached
+       the programmer
      - the start marker, the token words whose programming had started, and
        the length and its copy. The mask words, the CRC word and the commit
        bit are never programmed. The length L covers the header, the mask
        words and those token words, and is at least the mask plus two words.
        ``PROG_SESSION_WORDS`` reads L and ``PROG_NEXT_FREE`` moves past it.
 
-In both cases ``PROG_STATUS`` reads ``done`` and ``aborted`` set, ``cause`` 6,
+In every case ``PROG_STATUS`` reads ``done`` and ``aborted`` set, ``cause`` 6,
 and ``committed``, ``empty`` and ``length_lost`` clear (``length_lost`` is set
 if the length itself fails, as for any abort). ``PROG_SESSION_TILES`` reads 0.
 ``PROG_TOKEN_BITS`` and ``PROG_ENCODE_BYTES`` count what the encoder received
-up to the timeout. Every timeout adds one to ``ERR_READ_TIMEOUT``, also when
-the session had already been aborted for another cause, in which case that
-first cause is kept.
+in the pass that timed out, up to the timeout. Every timeout adds one to
+``ERR_READ_TIMEOUT``, also when the session had already been aborted for
+another cause, in which case that first cause is kept. A session has at most
+one timeout, because a timeout in the check pass ends the session.
 
-A session cut short by a timeout has no commit bit, so the boot walk skips it
-by its length and no tile is loaded from it. Note that its token words stay in
-the array and use space. Because token words are programmed while later tiles
-are still being read, a tile that stops answering after the first token word
-was produced leaves these words behind. Only a timeout that comes before the
-first token word leaves the array untouched.
+A tile that never answers times out in the check pass, so the array is left
+untouched. Words are left behind only by a tile that answers the check pass
+and then stops answering in the programming pass. Such a session has no commit
+bit, so the boot walk skips it by its length and no tile is loaded from it, but
+its token words stay in the array and use space.
+
+The check pass adds the time of one dry run to every session that programs.
+The boot time and the fuse image are not affected.
 
 A start is refused, and nothing is written, when the boot walk has not
 finished (cause 5), when it found a session with a marker and no length
@@ -310,12 +322,15 @@ but ``PROG_CONTROL``. All of them reset to 0.
 
 ``done`` is set when a start has been answered, by a commit, an abort, a
 refusal, an empty session or the end of a dry run, and cleared by the next
-start. ``blocked`` shows that appending is refused now. ``cause`` is 0 for a
-committed or empty session and for a dry run that ends without a timeout, and
-otherwise holds the cause numbers given above. ``length_lost`` is set when the length of a session could not be
-written. ``PROG_ENCODE_BYTES`` divided by ``PROG_ENCODE_CYCLES`` gives the
-encoder's bytes per cycle. The encoder waits for the programmer when token
-words arrive faster than they are programmed, so only a dry run measures the
+start. ``busy`` stays set through both passes of a session. ``blocked`` shows
+that appending is refused now. ``cause`` is 0 for a committed or empty session
+and for a dry run that ends without a timeout, and otherwise holds the cause
+numbers given above. ``length_lost`` is set when the length of a session could
+not be written. ``PROG_TOKEN_BITS``, ``PROG_ENCODE_BYTES`` and ``PROG_ENCODE_CYCLES``
+describe the last pass of the session, which is the programming pass unless
+the session ended in its check pass. ``PROG_ENCODE_BYTES`` divided by
+``PROG_ENCODE_CYCLES`` gives the encoder's bytes per cycle. The encoder waits
+for the programmer when token words arrive faster than they are programmed, so only a dry run measures the
 encoder alone.
 
 Booting
