@@ -44,56 +44,56 @@ module fz_comp_fetch
   localparam int unsigned PENDING_W = $clog2(SLOTS * REPAIR_FIELD_WORDS + 1);
   localparam int unsigned SILENCE_W = $clog2(COMP_READ_TIMEOUT);
   localparam logic [SILENCE_W-1:0] SILENCE_LAST = SILENCE_W'(COMP_READ_TIMEOUT - 1);
-  localparam int unsigned SESSION_SHIFT = SLOT_W;
-  localparam int unsigned SESSION_TAG_W = 2;
+  localparam int unsigned PASS_SHIFT = SLOT_W;
+  localparam int unsigned PASS_TAG_W = 3;
 
-  logic                               active_q;
-  logic           [       TILE_W-1:0] request_tile_q;
-  logic           [              1:0] request_part_q;
-  logic           [       SLOT_W-1:0] request_slot_q;
-  logic           [       TILE_W-1:0] head_tile_q;
-  logic           [       SLOT_W-1:0] head_slot_q;
-  logic           [       BYTE_W-1:0] byte_index_q;
+  logic                              active_q;
+  logic           [      TILE_W-1:0] request_tile_q;
+  logic           [             1:0] request_part_q;
+  logic           [      SLOT_W-1:0] request_slot_q;
+  logic           [      TILE_W-1:0] head_tile_q;
+  logic           [      SLOT_W-1:0] head_slot_q;
+  logic           [      BYTE_W-1:0] byte_index_q;
   // Slot arrays have a spare entry that is never written, so every pointer value
   // reads a defined entry.
-  logic           [             31:0] slot_words_q    [SLOT_ENTRIES] [1<<WORD_W];
-  logic           [      COUNT_W-1:0] slot_count_q    [SLOT_ENTRIES];
-  logic           [ SLOT_ENTRIES-1:0] slot_nonzero_q;
-  logic           [ TILE_INDEX_W-1:0] slot_tile_q     [SLOT_ENTRIES];
-  logic           [       SLOT_W-1:0] capture_slot_q;
-  logic           [       WORD_W-1:0] capture_word_q;
-  logic                               capture_on_q;
-  logic           [    NUM_TILES-1:0] mask_q;
-  logic                               hold_valid_q;
-  logic           [              7:0] hold_byte_q;
-  logic           [SESSION_TAG_W-1:0] session_q;
-  logic           [    PENDING_W-1:0] pending_q;
-  logic           [    SILENCE_W-1:0] silence_q;
-  logic                               timeout_q;
+  logic           [            31:0] slot_words_q    [SLOT_ENTRIES] [1<<WORD_W];
+  logic           [     COUNT_W-1:0] slot_count_q    [SLOT_ENTRIES];
+  logic           [SLOT_ENTRIES-1:0] slot_nonzero_q;
+  logic           [TILE_INDEX_W-1:0] slot_tile_q     [SLOT_ENTRIES];
+  logic           [      SLOT_W-1:0] capture_slot_q;
+  logic           [      WORD_W-1:0] capture_word_q;
+  logic                              capture_on_q;
+  logic           [   NUM_TILES-1:0] mask_q;
+  logic                              hold_valid_q;
+  logic           [             7:0] hold_byte_q;
+  logic           [  PASS_TAG_W-1:0] pass_q;
+  logic           [   PENDING_W-1:0] pending_q;
+  logic           [   SILENCE_W-1:0] silence_q;
+  logic                              timeout_q;
 
-  logic                               request_room;
-  logic                               request_sent;
-  logic           [ TILE_INDEX_W-1:0] request_tile;
-  fz_header_t                         request_header;
-  fz_ucast_addr_t                     request_address;
-  fz_reg_field_t                      request_field;
-  fz_header_t                         response_header;
-  fz_ucast_addr_t                     response_source;
-  fz_resp_field_t                     response_field;
-  logic           [       SLOT_W-1:0] response_slot;
-  logic           [              7:0] response_offset;
-  logic                               response_match;
-  logic                               word_write;
-  logic                               head_ready;
-  logic                               head_skip;
-  logic                               source_valid;
-  logic                               source_take;
-  logic           [              7:0] source_byte;
-  logic           [             31:0] source_word;
-  logic                               fetch_finished;
-  logic                               hold_take;
-  logic           [    PENDING_W-1:0] request_words;
-  logic                               silent_cycle;
+  logic                              request_room;
+  logic                              request_sent;
+  logic           [TILE_INDEX_W-1:0] request_tile;
+  fz_header_t                        request_header;
+  fz_ucast_addr_t                    request_address;
+  fz_reg_field_t                     request_field;
+  fz_header_t                        response_header;
+  fz_ucast_addr_t                    response_source;
+  fz_resp_field_t                    response_field;
+  logic           [      SLOT_W-1:0] response_slot;
+  logic           [             7:0] response_offset;
+  logic                              response_match;
+  logic                              word_write;
+  logic                              head_ready;
+  logic                              head_skip;
+  logic                              source_valid;
+  logic                              source_take;
+  logic           [             7:0] source_byte;
+  logic           [            31:0] source_word;
+  logic                              fetch_finished;
+  logic                              hold_take;
+  logic           [   PENDING_W-1:0] request_words;
+  logic                              silent_cycle;
 
   // Request the three parts of a tile, at most two tiles ahead of the one sent
   assign request_tile = request_tile_q[TILE_INDEX_W-1:0];
@@ -113,7 +113,7 @@ module fz_comp_fetch
     request_header.pkt_class = CLASS_UC_READ;
     request_header.length = 3'd0;
     request_header.addressing = request_address;
-    request_header.stream = TAG_INTERNAL | (STREAM_W'(session_q) << SESSION_SHIFT) |
+    request_header.stream = TAG_INTERNAL | (STREAM_W'(pass_q) << PASS_SHIFT) |
                             STREAM_W'(request_slot_q);
   end
 
@@ -146,7 +146,7 @@ module fz_comp_fetch
   assign response_slot = SLOT_W'(response_header.stream);
   assign response_offset = response_field.aux - NODE_REG_SIGNATURE_BASE;
   assign response_match = active_q && !timeout_q && (response_slot != SLOT_W'(SLOTS)) &&
-                          (response_header.stream[SESSION_SHIFT+:SESSION_TAG_W] == session_q) &&
+                          (response_header.stream[PASS_SHIFT+:PASS_TAG_W] == pass_q) &&
                           (response_offset < 8'(REPAIR_FIELD_WORDS)) &&
                           (tile_index(
       response_source.tx, response_source.ty
@@ -277,10 +277,10 @@ module fz_comp_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      session_q <= '0;
+      pass_q <= '0;
       pending_q <= '0;
     end else if (comp_fetch_start) begin
-      session_q <= session_q + 1'b1;
+      pass_q <= pass_q + 1'b1;
       pending_q <= '0;
     end else if (request_sent && !word_write) begin
       pending_q <= pending_q + request_words;

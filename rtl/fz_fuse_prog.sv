@@ -97,6 +97,7 @@ module fz_fuse_prog
   prog_state_e                          state_q;
   logic                                 writing_q;
   logic                                 dry_run_q;
+  logic                                 check_q;
   logic                                 own_free_q;
   logic        [       WORD_ADDR_W-1:0] next_free_q;
   logic                                 blocked_q;
@@ -160,10 +161,17 @@ module fz_fuse_prog
   logic        [                  31:0] read_data;
   logic                                 read_error;
   logic        [       WORD_ADDR_W-1:0] timeout_length;
+  logic                                 dry_pass;
+  logic                                 check_done;
 
   // Where the next session goes
   assign free_word = own_free_q ? next_free_q : reader_prog_next_free;
   assign free_blocked = own_free_q ? blocked_q : reader_prog_blocked;
+
+  // Passes that program nothing: a dry run, and the check pass of a session
+  assign dry_pass = dry_run_q || check_q;
+  assign check_done = check_q && (state_q == PROG_CRC_MASK) &&
+                      (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1));
 
   // Register requests
   assign control_write = regs_prog_req.valid && !answered_q && regs_prog_req.write &&
@@ -291,7 +299,7 @@ module fz_fuse_prog
     case (state_q)
       PROG_TOKENS:
       prog_comp_word_ready = !comp_prog_timeout &&
-          (dry_run_q || (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1))));
+          (dry_pass || (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1))));
       PROG_DRAIN, PROG_DISCARD: prog_comp_word_ready = 1'b1;
       default: prog_comp_word_ready = 1'b0;
     endcase
@@ -303,7 +311,7 @@ module fz_fuse_prog
     case (state_q)
       PROG_MARKER, PROG_MASK, PROG_CRC, PROG_LENGTH, PROG_COMMIT, PROG_ABORT_LENGTH:
       word_start = !writing_q;
-      PROG_TOKENS: word_start = !dry_run_q && comp_prog_word_valid && prog_comp_word_ready;
+      PROG_TOKENS: word_start = !dry_pass && comp_prog_word_valid && prog_comp_word_ready;
       default: word_start = 1'b0;
     endcase
   end
@@ -357,6 +365,7 @@ module fz_fuse_prog
       state_q <= PROG_IDLE;
       writing_q <= 1'b0;
       dry_run_q <= 1'b0;
+      check_q <= 1'b0;
       own_free_q <= 1'b0;
       next_free_q <= '0;
       blocked_q <= 1'b0;
@@ -410,6 +419,7 @@ module fz_fuse_prog
             status_length_lost_q <= 1'b0;
             cause_q <= CAUSE_NONE;
             dry_run_q <= start_dry;
+            check_q <= !start_dry;
             retries_q <= '0;
             session_tiles_q <= '0;
             ended_q <= 1'b0;
@@ -443,7 +453,7 @@ module fz_fuse_prog
             cause_q <= CAUSE_TIMEOUT;
             state_q <= PROG_DISCARD;
           end else if (comp_prog_word_valid) begin
-            state_q <= dry_run_q ? PROG_TOKENS : PROG_MARKER;
+            state_q <= dry_pass ? PROG_TOKENS : PROG_MARKER;
           end else if (comp_prog_end_valid && prog_comp_end_ready) begin
             status_empty_q <= 1'b1;
             status_done_q <= 1'b1;
@@ -466,13 +476,13 @@ module fz_fuse_prog
           if (comp_prog_timeout && !writing_q) begin
             cause_q <= CAUSE_TIMEOUT;
             abort_length_q <= timeout_length;
-            state_q <= dry_run_q ? PROG_DISCARD : PROG_DRAIN;
-          end else if (!writing_q && !dry_run_q && comp_prog_word_valid &&
+            state_q <= dry_pass ? PROG_DISCARD : PROG_DRAIN;
+          end else if (!writing_q && !dry_pass && comp_prog_word_valid &&
               (token_addr_q >= ARRAY_END - WORD_ADDR_W'(1))) begin
             cause_q <= CAUSE_FULL;
             abort_length_q <= ARRAY_END - start_q;
             state_q <= PROG_DRAIN;
-          end else if (dry_run_q && comp_prog_word_valid) begin
+          end else if (dry_pass && comp_prog_word_valid) begin
             token_addr_q <= token_addr_q + 1'b1;
           end else if (word_failed) begin
             cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
@@ -484,7 +494,7 @@ module fz_fuse_prog
             length_q <= token_addr_q + WORD_ADDR_W'(1) - start_q;
             mask_index_q <= '0;
             crc_q <= '1;
-            state_q <= dry_run_q ? PROG_CRC_MASK : PROG_MASK;
+            state_q <= dry_pass ? PROG_CRC_MASK : PROG_MASK;
           end
         end
 
@@ -510,7 +520,13 @@ module fz_fuse_prog
             read_addr_q   <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
             read_left_q   <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
             arrive_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
-            if (dry_run_q) begin
+            if (check_q) begin
+              check_q <= 1'b0;
+              session_tiles_q <= '0;
+              token_addr_q <= start_q + MASK_WORDS + WORD_ADDR_W'(1);
+              ended_q <= 1'b0;
+              state_q <= PROG_WAIT_FIRST;
+            end else if (dry_run_q) begin
               session_words_q <= length_q;
               status_done_q <= 1'b1;
               state_q <= PROG_IDLE;
@@ -623,7 +639,8 @@ module fz_fuse_prog
 
   assign prog_regs_timeout = comp_prog_timeout && !timeout_seen_q;
 
-  assign prog_comp_start = start_request && start_allowed;
+  // Start the programming pass once the check pass has read every tile
+  assign prog_comp_start = (start_request && start_allowed) || check_done;
   assign prog_busy = (state_q != PROG_IDLE);
 
 endmodule

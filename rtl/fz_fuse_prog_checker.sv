@@ -17,10 +17,12 @@ module fz_fuse_prog_checker
     input logic                               comp_prog_timeout,
     input logic                               prog_regs_timeout,
     input logic                               token_word_start,
-    input logic                               session_closing
+    input logic                               session_closing,
+    input logic                               check_pass
 );
 
   logic [15:0] high_cycles_q;
+  logic        check_timeout_q;
   logic [15:0] width;
 
   assign width = (regs_ctrl_cfg.fuse_pulse_width == '0) ? 16'd1 : regs_ctrl_cfg.fuse_pulse_width;
@@ -74,6 +76,22 @@ module fz_fuse_prog_checker
       comp_prog_timeout
   ) |-> prog_regs_timeout);
 
+  // The check pass programs nothing, and a timeout in it leaves the session unprogrammed
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_timeout_q <= 1'b0;
+    end else if (!prog_busy) begin
+      check_timeout_q <= 1'b0;
+    end else if (comp_prog_timeout && check_pass) begin
+      check_timeout_q <= 1'b1;
+    end
+  end
+
+  a_check_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) check_pass |-> !fuse_prog_pulse);
+  a_check_timeout_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) check_timeout_q |-> !fuse_prog_pulse);
+
   // Every register request is answered once, for one cycle
   a_answer_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,7 +116,8 @@ bind fz_fuse_prog fz_fuse_prog_checker u_checker (
     .comp_prog_timeout(comp_prog_timeout),
     .prog_regs_timeout(prog_regs_timeout),
     .token_word_start (word_start && (state_q == PROG_TOKENS)),
-    .session_closing  ((state_q >= PROG_MASK) && (state_q <= PROG_COMMIT))
+    .session_closing  ((state_q >= PROG_MASK) && (state_q <= PROG_COMMIT)),
+    .check_pass       (check_q)
 );
 
 `endif

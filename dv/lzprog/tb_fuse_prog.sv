@@ -150,9 +150,24 @@ module tb_fuse_prog;
   int unsigned reads_seen;
   int unsigned walk_skipped;
 
-  // Withheld answers: reads of one tile are kept back, and can be sent late
+  // Compressor passes, told apart by the pass count in the read tag
+  int unsigned pass_count;
+  bit          pass_seen;
+  logic [2:0]  pass_tag;
+  int unsigned pass_cycle[$];
+  int unsigned pass_pulses[$];
+  int unsigned pulse_cycles;
+  int unsigned start_cycle;
+  int unsigned start_pulses;
+  int unsigned start_pass;
+  int unsigned idle_cycle;
+  logic        busy_q;
+
+  // Withheld answers: reads of one tile from a given pass on are kept back, and can be sent late
   int          withheld_tile = -1;
+  int unsigned withheld_pass;
   int          release_tile = -1;
+  int unsigned release_pass;
   read_t       held[$];
   bit          withheld_seen;
   int unsigned withheld_cycle;
@@ -186,6 +201,15 @@ module tb_fuse_prog;
   // A core reset ends the pulse in flight short, which the fuse model must accept
   always @(negedge rst_n) u_fuse.cut_pulse();
 
+  // The pass count restarts at a core reset, so the next request begins a pass
+  always @(negedge rst_n) pass_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (prog_pulse) pulse_cycles++;
+    if (busy_q && !busy) idle_cycle = cycle;
+    busy_q <= busy;
+  end
+
   // Tile signatures: take each read request and answer it later, tiles in any order
   always @(negedge clk) begin
     inject_ready = rst_n && ($urandom_range(3) != 0);
@@ -214,12 +238,19 @@ module tb_fuse_prog;
       read.due = cycle + $urandom_range(2, 60);
       read.stale = 1'b0;
       reads_seen++;
-      if (read.tile == withheld_tile) begin
+      if (!pass_seen || (header.stream[4:2] != pass_tag)) begin
+        pass_count++;
+        pass_cycle.push_back(cycle);
+        pass_pulses.push_back(pulse_cycles);
+        pass_seen = 1'b1;
+        pass_tag  = header.stream[4:2];
+      end
+      if ((read.tile == withheld_tile) && (pass_count >= withheld_pass)) begin
         if (!withheld_seen) withheld_cycle = cycle;
         withheld_seen = 1'b1;
         read.stale = 1'b1;
         held.push_back(read);
-      end else if ((read.tile == release_tile) && (held.size() != 0)) begin
+      end else if ((read.tile == release_tile) && (pass_count >= release_pass) && (held.size() != 0)) begin
         // Send the old answers first, the new one after them
         foreach (held[i]) begin
           held[i].due = cycle;
@@ -371,6 +402,9 @@ module tb_fuse_prog;
   // Start a session and wait until the programmer is idle
   task automatic run_session(input bit dry_run, output logic [31:0] status);
     logic [31:0] value;
+    start_cycle  = cycle;
+    start_pulses = pulse_cycles;
+    start_pass   = pass_count;
     reg_write(REG_PROG_CONTROL, {30'd0, dry_run, 1'b1});
     do begin
       repeat (20) @(negedge clk);
@@ -403,6 +437,29 @@ module tb_fuse_prog;
     check(value >= tiles * REPAIR_FIELD_BYTES, $sformatf("%s encode cycles %0d", what, value));
   endtask
 
+  // The last session ran a check pass that programmed nothing, then a programming pass
+  task automatic check_two_passes(input string what);
+    check(pass_count == start_pass + 2,
+          $sformatf("%s ran %0d compressor passes, 2 expected", what, pass_count - start_pass));
+    if (pass_count == start_pass + 2) begin
+      check(pass_pulses[pass_count-1] == start_pulses,
+            $sformatf("%s check pass pulsed the fuse for %0d cycles", what, pass_pulses[pass_count-1] - start_pulses));
+    end
+  endtask
+
+  task automatic check_one_pass(input string what);
+    check(pass_count == start_pass + 1,
+          $sformatf("%s ran %0d compressor passes, 1 expected", what, pass_count - start_pass));
+  endtask
+
+  // The array is blank from the given word on
+  task automatic check_blank(input int unsigned start, input string what);
+    bit blank;
+    blank = 1'b1;
+    for (int word = start; word < FUSE_WORDS; word++) blank &= (u_fuse.peek(word) == '0);
+    check(blank, what);
+  endtask
+
   // Header of a session as the programmer leaves it, with the length and its copy
   function automatic logic [31:0] length_header(input int unsigned length, input bit commit);
     return {FUSE_MARKER, 1'b0, 11'(length), 11'(length), commit};
@@ -421,6 +478,7 @@ module tb_fuse_prog;
     load_session(0);
     run_session(1'b0, status);
     check(status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "first session committed");
+    check_two_passes("first session");
     check_session_words(0, "first session");
     check_counters(session_tiles(0), "first session");
     first_length = expected.size();
@@ -433,6 +491,7 @@ module tb_fuse_prog;
     load_session(1);
     run_session(1'b0, status);
     check(status[STATUS_COMMITTED], "second session committed");
+    check_two_passes("second session");
     check_session_words(first_length, "second session");
     check_counters(session_tiles(1), "second session");
     reg_read(REG_PROG_NEXT_FREE, value);
@@ -448,10 +507,12 @@ module tb_fuse_prog;
     load_session(2);
     run_session(1'b0, status);
     check(status[STATUS_EMPTY] && !status[STATUS_COMMITTED], "empty session reported");
+    check_one_pass("empty session");
     check(u_fuse.peek(free_before) == '0, "empty session writes nothing");
     load_session(0);
     run_session(1'b1, status);
     check(!status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "dry run neither commits nor aborts");
+    check_one_pass("dry run");
     check(u_fuse.peek(free_before) == '0, "dry run writes nothing");
     check_counters(session_tiles(0), "dry run");
     reg_read(REG_PROG_NEXT_FREE, free_after);
@@ -667,6 +728,11 @@ module tb_fuse_prog;
     check(cycles_done <= bytes_done + 8, "dry run encodes one byte per cycle");
     run_session(1'b0, status);
     check(status[STATUS_COMMITTED], "3% session committed");
+    check_two_passes("3% session");
+    if (pass_count == start_pass + 2) begin
+      $display("3%% session: check pass %0d cycles, whole session %0d cycles", pass_cycle[pass_count-1] - start_cycle,
+               idle_cycle - start_cycle);
+    end
     check_session_words(0, "3% session");
     reg_read(REG_PROG_SESSION_WORDS, words);
     $display("image size, one session: %0d bits in %0d tiles", words * 32, session_tiles(4));
@@ -753,13 +819,12 @@ module tb_fuse_prog;
           $sformatf("%s: timeout %0d cycles after the withheld read", what, timeout_cycle - withheld_cycle));
   endtask
 
-  // A withheld answer before the first token word: nothing is programmed
-  task automatic case_timeout_before_tokens();
+  // A first tile that never answers times out in the check pass: nothing is programmed
+  task automatic case_timeout_first_tile();
     logic [31:0] status;
     logic [31:0] value;
     int unsigned tiles[$];
     int unsigned timeouts_before;
-    bit          blank;
     $display("case: the first tile of the mask never answers");
     u_fuse.clear();
     core_reset();
@@ -767,6 +832,7 @@ module tb_fuse_prog;
     nonzero_tiles(tiles);
     check(tiles.size() >= 3, "session 0 has at least three tiles in its mask");
     withheld_tile = tiles[0];
+    withheld_pass = pass_count + 1;
     withheld_seen = 1'b0;
     held.delete();
     timeouts_before = timeout_count;
@@ -776,21 +842,61 @@ module tb_fuse_prog;
     check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
     check(timeout_count == timeouts_before + 1, "one timeout counted");
     check_timeout_timing("first tile");
+    check_one_pass("first tile");
     reg_read(REG_PROG_SESSION_WORDS, value);
-    check(value == 0, $sformatf("session words %0d after a timeout before any token", value));
+    check(value == 0, $sformatf("session words %0d after a timeout in the check pass", value));
     reg_read(REG_PROG_SESSION_TILES, value);
     check(value == 0, "no tiles reported");
     reg_read(REG_PROG_NEXT_FREE, value);
     check(value == 0, "next free word unchanged");
-    blank = 1'b1;
-    for (int word = 0; word < FUSE_WORDS; word++) blank &= (u_fuse.peek(word) == '0);
-    check(blank, "nothing of the timed-out session is programmed");
+    check(pulse_cycles == start_pulses, "no fuse pulse in the timed-out session");
+    check_blank(0, "nothing of the timed-out session is programmed");
     withheld_tile = -1;
     held.delete();
   endtask
 
-  // A withheld answer in mid-session: the words so far keep a length, no commit
-  task automatic case_timeout_after_tokens();
+  // A middle tile that never answers also times out in the check pass, after
+  // the tiles before it have been encoded
+  task automatic case_timeout_middle_tile();
+    logic [31:0] status;
+    logic [31:0] value;
+    int unsigned tiles[$];
+    int unsigned start;
+    int unsigned timeouts_before;
+    $display("case: a tile in the middle of the mask never answers");
+    reg_read(REG_PROG_NEXT_FREE, start);
+    load_session(0);
+    nonzero_tiles(tiles);
+    withheld_tile = tiles[tiles.size()/2];
+    withheld_pass = pass_count + 1;
+    withheld_seen = 1'b0;
+    held.delete();
+    timeouts_before = timeout_count;
+    run_session(1'b0, status);
+    check(status[STATUS_ABORTED] && !status[STATUS_COMMITTED] && !status[STATUS_EMPTY],
+          "timed-out session is aborted");
+    check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
+    check(timeout_count == timeouts_before + 1, "one timeout counted");
+    check_timeout_timing("middle tile");
+    check_one_pass("middle tile");
+    reg_read(REG_PROG_ENCODE_BYTES, value);
+    check(value == (tiles.size() / 2) * REPAIR_FIELD_BYTES,
+          $sformatf("%0d bytes encoded before the middle tile, %0d expected", value,
+                    (tiles.size() / 2) * REPAIR_FIELD_BYTES));
+    reg_read(REG_PROG_SESSION_WORDS, value);
+    check(value == 0, $sformatf("session words %0d after a timeout in the check pass", value));
+    reg_read(REG_PROG_SESSION_TILES, value);
+    check(value == 0, "no tiles reported");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    check(value == start, "next free word unchanged");
+    check(pulse_cycles == start_pulses, "no fuse pulse in the timed-out session");
+    check_blank(start, "nothing of the timed-out session is programmed");
+    withheld_tile = -1;
+  endtask
+
+  // A tile that answers the check pass and not the programming pass: the words
+  // so far keep a length, no commit
+  task automatic case_timeout_intermittent();
     logic [31:0] status;
     logic [31:0] length;
     logic [31:0] value;
@@ -801,12 +907,13 @@ module tb_fuse_prog;
     int unsigned words_max;
     int unsigned token_words;
     int unsigned timeouts_before;
-    $display("case: a tile in the middle of the mask never answers");
+    $display("case: a tile in the middle of the mask stops answering after the check pass");
     reg_read(REG_PROG_NEXT_FREE, start);
     load_session(0);
     nonzero_tiles(tiles);
     middle = tiles.size() / 2;
     withheld_tile = tiles[middle];
+    withheld_pass = pass_count + 2;
     withheld_seen = 1'b0;
     held.delete();
     timeouts_before = timeout_count;
@@ -815,7 +922,8 @@ module tb_fuse_prog;
     check(status[STATUS_ABORTED] && !status[STATUS_COMMITTED], "timed-out session is aborted");
     check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
     check(timeout_count == timeouts_before + 1, "one timeout counted");
-    check_timeout_timing("middle tile");
+    check_timeout_timing("intermittent tile");
+    check_two_passes("intermittent tile");
     reg_read(REG_PROG_SESSION_WORDS, length);
     token_words = (length > MASK_WORDS + 1) ? length - MASK_WORDS - 1 : 0;
     check((length >= MASK_WORDS + 2) && (token_words >= words_min) && (token_words <= words_max + 1),
@@ -831,9 +939,7 @@ module tb_fuse_prog;
       check((u_fuse.peek(start + word) == expected[word]) || blank_pad,
             $sformatf("token word %0d: %h expected %h", word, u_fuse.peek(start + word), expected[word]));
     end
-    for (int word = length; word < expected.size(); word++) begin
-      check(u_fuse.peek(start + word) == '0, $sformatf("word %0d past the length is not programmed", word));
-    end
+    check_blank(start + length, "nothing past the length of the timed-out session is programmed");
     reg_read(REG_PROG_NEXT_FREE, value);
     check(value == start + length, "next free word follows the timed-out session");
     reg_read(REG_PROG_SESSION_TILES, value);
@@ -841,30 +947,40 @@ module tb_fuse_prog;
     $display("timed-out session: %0d words, %0d token words, %0d to %0d expected", length, token_words, words_min,
              words_max);
     withheld_tile = -1;
-    core_reset();
-    check(!walk_blocked && (walk_skipped == 1) && (walk_next_free == start + length),
-          "walk skips the timed-out session");
   endtask
 
-  // Late answers of the timed-out session reach the next one, which must drop them
-  task automatic case_timeout_late_answer();
+  // Late answers of the timed-out session reach the next one, which must drop
+  // them, in its check pass or in its programming pass
+  task automatic case_timeout_late_answer(input int unsigned pass, input string what);
     logic [31:0] status;
     int unsigned start;
     int unsigned timeouts_before;
-    $display("case: the withheld answers arrive in the next session");
+    $display("case: the withheld answers arrive in the %s of the next session", what);
     check(held.size() == 3, $sformatf("three withheld reads kept (%0d)", held.size()));
     release_tile = held[0].tile;
+    release_pass = pass_count + pass;
     stale_sent = 0;
     timeouts_before = timeout_count;
-    start = walk_next_free;
+    reg_read(REG_PROG_NEXT_FREE, start);
     load_session(1);
     run_session(1'b0, status);
     check(stale_sent == 3, $sformatf("the three late answers were sent (%0d)", stale_sent));
     check(status[STATUS_COMMITTED] && !status[STATUS_ABORTED], "session after late answers committed");
+    check_two_passes("session after late answers");
     check_session_words(start, "session after late answers");
     check_counters(session_tiles(1), "session after late answers");
     check(timeout_count == timeouts_before, "no timeout in the session after late answers");
     release_tile = -1;
+  endtask
+
+  // The walk skips the timed-out session and ends behind the committed ones
+  task automatic case_timeout_walk(input int unsigned skipped);
+    logic [31:0] value;
+    $display("case: walk after the timed-out sessions");
+    reg_read(REG_PROG_NEXT_FREE, value);
+    core_reset();
+    check(!walk_blocked && (walk_skipped == skipped) && (walk_next_free == value),
+          $sformatf("walk skips %0d sessions and ends at %0d (%0d expected)", walk_skipped, walk_next_free, value));
   endtask
 
   // A dry run with a withheld answer ends the same way and writes nothing
@@ -879,6 +995,7 @@ module tb_fuse_prog;
     load_session(0);
     nonzero_tiles(tiles);
     withheld_tile = tiles[tiles.size()-1];
+    withheld_pass = pass_count + 1;
     withheld_seen = 1'b0;
     held.delete();
     timeouts_before = timeout_count;
@@ -888,11 +1005,12 @@ module tb_fuse_prog;
     check(status[11:8] == CAUSE_TIMEOUT, $sformatf("abort cause %0d is the read timeout", status[11:8]));
     check(timeout_count == timeouts_before + 1, "one timeout counted");
     check_timeout_timing("dry run");
+    check_one_pass("dry run");
     reg_read(REG_PROG_SESSION_WORDS, value);
     check(value == 0, "dry run reports no session words");
     reg_read(REG_PROG_NEXT_FREE, value);
     check(value == start, "dry run leaves the next free word");
-    check(u_fuse.peek(start) == '0, "dry run writes nothing");
+    check_blank(start, "dry run writes nothing");
     withheld_tile = -1;
     held.delete();
     u_fuse.clear();
@@ -970,11 +1088,14 @@ module tb_fuse_prog;
     case_full();
     case_reset_mid_session();
     case_length_cuts();
-    case_timeout_before_tokens();
-    case_timeout_after_tokens();
-    case_timeout_late_answer();
+    case_timeout_first_tile();
+    case_timeout_middle_tile();
+    case_timeout_late_answer(1, "check pass");
+    case_timeout_intermittent();
+    case_timeout_late_answer(2, "programming pass");
+    case_timeout_walk(1);
     case_timeout_dry_run();
-    check(timeout_count == 3, $sformatf("%0d read timeouts counted in all, 3 expected", timeout_count));
+    check(timeout_count == 4, $sformatf("%0d read timeouts counted in all, 4 expected", timeout_count));
 
     check(u_fuse.errors == 0, $sformatf("fuse model saw %0d bad pulses or reads", u_fuse.errors));
     $display("%0d read requests answered, %0d good pulses, %0d pulses on weak or stuck bits", reads_seen,
