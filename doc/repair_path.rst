@@ -99,8 +99,10 @@ registers 0x60 to 0x66, 0x67 to 0x6d and 0x6e to 0x73 (word w of the field is
 register 0x60 + w). A read carries the stream tag ``TAG_INTERNAL`` plus the
 number (0 to 2) of the buffer slot that will hold the tile in tag bits 1:0,
 so the response sink hands the read data to the compressor and never to
-egress. Tag bits 3:2 hold a pass count that steps at every start of the
+egress. Tag bits 4:2 hold a pass count that steps at every start of the
 compressor, so an answer that arrives after its pass has ended is dropped.
+The count wraps after eight passes, so an answer that comes back more than
+seven passes late can be taken as data of the current pass.
 Requests run at most two tiles ahead of the tile being encoded, and the three slots hold
 those tiles. Responses of different tiles may arrive in any order. A word is
 placed by the slot in its tag, the tile in its header and the address in aux,
