@@ -215,7 +215,11 @@ bit, so the boot walk skips it by its length and no tile is loaded from it, but
 its token words stay in the array and use space.
 
 The check pass adds the time of one dry run to every session that programs.
-The boot time and the fuse image are not affected.
+For the 3% repair case of the large build (99 tiles in the mask, 7,920 bytes)
+it took 12,376 to 12,571 cycles over seeds 1 to 3, about 24 us at 533 MHz, in
+a testbench whose tiles answer each read 2 to 60 cycles after it is taken
+(``make test``, ``fuse_prog_large``). The boot time and the fuse image are not
+affected.
 
 A start is refused, and nothing is written, when the boot walk has not
 finished (cause 5), when it found a session with a marker and no length
