@@ -49,11 +49,15 @@ module fz_stream_ctrl_checker
   input logic [STREAMS-1:0]               sched_pausing,
   input logic [STREAMS-1:0]               sched_pause_sent,
   input logic [STREAMS-1:0]               sched_end_sent_flags,
+  input logic [STREAMS-1:0]               sched_abort_request,
+  input logic                             sched_abort_taken,
+  input logic [STREAM_W-1:0]              sched_abort_taken_stream,
   input logic [STREAMS-1:0]               table_mbist
 );
 
-  logic       mesh_in_packet_q;
-  logic [3:0] mcast_credit_q;
+  logic               mesh_in_packet_q;
+  logic [3:0]         mcast_credit_q;
+  logic [STREAMS-1:0] opened_since_abort_q;
 
   // Requester handshakes hold until taken
   a_stream_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -145,6 +149,29 @@ module fz_stream_ctrl_checker
     sched_pick && (sched_pick_marker == MARKER_PAUSE)
     |-> table_mbist[sched_pick_stream] || !sched_end_sent_flags[sched_pick_stream]);
 
+  // No setup marker or data packet while an abort marker can be picked
+  a_abort_first: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_pick && (sched_pick_data || (sched_pick_marker == MARKER_SETUP))
+    |-> (sched_abort_request == '0));
+
+  // Track OPENs between the pick of an abort marker and the build of its header
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened_since_abort_q <= '0;
+    end else begin
+      if (sched_pick && (sched_pick_marker == MARKER_ABORT)) begin
+        opened_since_abort_q[sched_pick_stream] <= 1'b0;
+      end
+      if (ingress_open_valid) begin
+        opened_since_abort_q[ingress_open_stream] <= 1'b1;
+      end
+    end
+  end
+
+  // An abort header is built from the table of the use that timed out
+  a_abort_number_held: assert property (@(posedge clk) disable iff (!rst_n)
+    sched_abort_taken |-> !opened_since_abort_q[sched_abort_taken_stream]);
+
 endmodule
 
 bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
@@ -192,6 +219,9 @@ bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
   .sched_pausing             (u_sched.pausing_q),
   .sched_pause_sent          (u_sched.pause_sent_q),
   .sched_end_sent_flags      (u_sched.end_sent_q),
+  .sched_abort_request       (u_sched.abort_request),
+  .sched_abort_taken         (u_sched.abort_taken),
+  .sched_abort_taken_stream  (u_sched.queue_desc.stream),
   .table_mbist               (table_mbist)
 );
 

@@ -48,7 +48,7 @@ module fz_stream_sched
   // End marker sent, for the state word
   output logic [STREAMS-1:0]          sched_end_sent,
 
-  // Abort marker still to be sent, which holds the stream number
+  // Abort marker whose header is not built yet, which holds the stream number
   output logic [STREAMS-1:0]          sched_abort_pending
 );
 
@@ -66,6 +66,7 @@ module fz_stream_sched
   logic [STREAMS-1:0]  setup_sent_q;
   logic [STREAMS-1:0]  end_sent_q;
   logic [STREAMS-1:0]  abort_wanted_q;
+  logic [STREAMS-1:0]  abort_queued_q;
   logic [STREAMS-1:0]  pausing_q;
   logic [STREAMS-1:0]  pause_sent_q;
   logic [STREAMS-1:0]  resume_wanted_q;
@@ -77,11 +78,16 @@ module fz_stream_sched
   logic [STREAMS-1:0]  end_request;
   logic [STREAMS-1:0]  abort_request;
   logic [STREAMS-1:0]  request;
+  logic                abort_first;
+  logic [STREAMS-1:0]  arb_request;
   logic [STREAMS-1:0]  grant;
   logic [STREAM_W-1:0] grant_stream;
   logic                pick;
   logic                desc_ready;
   desc_t               desc;
+  desc_t               queue_desc;
+  logic                abort_taken;
+  logic                unused_queue_desc;
 
   // Requests from registered state. A pausing stream sends nothing after its pause marker,
   // and a resumed stream sends its resume marker before anything else.
@@ -96,12 +102,18 @@ module fz_stream_sched
   assign request = setup_request | data_request | end_request | pause_request | resume_request
                  | abort_request;
 
+  // Offer only the streams with an abort marker to send while there are any. A node does not
+  // check the stream of a marker, so the abort of a released stream must reach its tiles
+  // ahead of the setup marker of any stream admitted onto them later.
+  assign abort_first = (abort_request != '0);
+  assign arb_request = abort_first ? abort_request : request;
+
   fz_rr_arb #(
     .N(STREAMS)
   ) u_arb (
     .clk    (clk),
     .rst_n  (rst_n),
-    .request(request),
+    .request(arb_request),
     .advance(pick),
     .grant  (grant)
   );
@@ -157,6 +169,12 @@ module fz_stream_sched
   assign sched_pace_add_stream = grant_stream;
   assign sched_pace_add_words = desc.words;
 
+  // Abort descriptor taken by the injector, which reads the stream table for its header
+  assign queue_desc = desc_t'(sched_inject_desc);
+  assign abort_taken = sched_inject_valid && inject_sched_ready && !queue_desc.is_data
+                    && (queue_desc.marker == MARKER_ABORT);
+  assign unused_queue_desc = ^{queue_desc.slot, queue_desc.words};
+
   // Marker flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,6 +182,7 @@ module fz_stream_sched
       setup_sent_q <= '0;
       end_sent_q <= '0;
       abort_wanted_q <= '0;
+      abort_queued_q <= '0;
       pausing_q <= '0;
       pause_sent_q <= '0;
       resume_wanted_q <= '0;
@@ -213,10 +232,19 @@ module fz_stream_sched
       if (pick && (desc.marker == MARKER_ABORT)) begin
         abort_wanted_q[grant_stream] <= 1'b0;
       end
+
+      // Hold the number until the abort header is built. An OPEN accepted earlier would
+      // rewrite the rectangle that the header is built from.
+      if (abort_taken) begin
+        abort_queued_q[queue_desc.stream] <= 1'b0;
+      end
+      if (pick && (desc.marker == MARKER_ABORT)) begin
+        abort_queued_q[grant_stream] <= 1'b1;
+      end
     end
   end
 
   assign sched_end_sent = end_sent_q;
-  assign sched_abort_pending = abort_wanted_q;
+  assign sched_abort_pending = abort_wanted_q | abort_queued_q;
 
 endmodule
