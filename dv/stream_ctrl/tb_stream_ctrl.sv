@@ -187,6 +187,23 @@ module tb_stream_ctrl;
   int unsigned          bad_command_count;
   int unsigned          no_stream_count;
 
+  // Abort of each stream as requested, kept for a reopen that comes before the marker
+  bit                   abort_requested[STREAMS];
+  bit                   abort_reopened[STREAMS];
+  fz_mcast_addr_t       abort_addr[STREAMS];
+  logic [31:0]          abort_word0[STREAMS];
+
+  // Tile (0,0) as its node takes the link order. A node does not check the stream of a
+  // marker, so an abort ends whatever stream runs.
+  localparam logic [3:0] TILE_TYPE = 4'd0;
+  bit                   tile_model_on;
+  bit                   tile_running;
+  int                   tile_stream;
+  int unsigned          tile_taken[STREAMS];
+  int unsigned          tile_dropped;
+  int unsigned          tile_end_done[STREAMS];
+  int unsigned          tile_abort_done[STREAMS];
+
   // Mesh side
   logic [31:0]          mesh_packet[$];
   int unsigned          mesh_flits;
@@ -304,6 +321,7 @@ module tb_stream_ctrl;
           check(expected[word] == mesh_packet[word],
                 $sformatf("stream %0d word %0d %h expected %h", stream, word, mesh_packet[word], expected[word]));
         end
+        if (tile_model_on) tile_take(header, MARKER_NONE, 1'b1);
         data_seen[stream]++;
         data_cycle[stream].push_back(cycle);
         data_bits[stream].push_back(32 * (mesh_packet.size() - 1));
@@ -312,8 +330,14 @@ module tb_stream_ctrl;
     end else if (header.pkt_class == CLASS_STREAM) begin
       fz_stream_word0_t word0;
       check(vc == VC_MCAST, "marker on the multicast VC");
-      check(header.addressing == model_addr[stream], "marker addressing");
       word0 = fz_stream_word0_t'(mesh_packet[1]);
+      if (word0.kind == MARKER_ABORT) begin
+        check(header.addressing == abort_addr[stream],
+              $sformatf("abort marker of stream %0d addressed as the use that timed out", stream));
+      end else begin
+        check(header.addressing == model_addr[stream], "marker addressing");
+      end
+      if (tile_model_on) tile_take(header, fz_marker_e'(word0.kind), 1'b0);
       case (word0.kind)
         MARKER_SETUP: begin
           check(model_mesh_phase[stream] == 0, "setup first");
@@ -349,10 +373,18 @@ module tb_stream_ctrl;
           model_mesh_phase[stream] = (model_mesh_phase[stream] == 5) ? 2 : 1;
         end
         MARKER_ABORT: begin
-          check(model_mesh_phase[stream] == 2, $sformatf("abort of stream %0d after its end marker", stream));
+          check(abort_requested[stream], $sformatf("abort marker of stream %0d only after its request", stream));
           check(mesh_packet.size() == 2, "abort length");
-          check({4'(MARKER_ABORT), model_word0[stream][27:0]} == mesh_packet[1], "abort word 0");
-          model_mesh_phase[stream] = 3;
+          check({4'(MARKER_ABORT), abort_word0[stream][27:0]} == mesh_packet[1], "abort word 0");
+          if (abort_reopened[stream]) begin
+            check(model_mesh_phase[stream] == 0,
+                  $sformatf("abort of the previous use of stream %0d ahead of the reopened stream", stream));
+          end else begin
+            check(model_mesh_phase[stream] == 2, $sformatf("abort of stream %0d after its end marker", stream));
+            model_mesh_phase[stream] = 3;
+          end
+          abort_requested[stream] = 1'b0;
+          abort_reopened[stream] = 1'b0;
           abort_markers[stream]++;
         end
         default: check(1'b0, "unknown marker");
@@ -362,6 +394,37 @@ module tb_stream_ctrl;
     end else begin
       check(1'b0, "unexpected class on the link");
     end
+  endtask
+
+  // Node of tile (0,0): setup starts a stream, end and abort finish whatever runs
+  task automatic tile_take(input fz_header_t header, input fz_marker_e kind, input bit is_data);
+    fz_mcast_addr_t addr;
+    addr = fz_mcast_addr_t'(header.addressing);
+    if ((addr.tx0 != '0) || (addr.ty0 != '0)) return;
+    if ((addr.tile_type != 4'd15) && (addr.tile_type != TILE_TYPE)) return;
+    if (is_data) begin
+      if (tile_running) tile_taken[tile_stream]++;
+      else tile_dropped++;
+      return;
+    end
+    case (kind)
+      MARKER_SETUP: begin
+        tile_running = 1'b1;
+        tile_stream = int'(header.stream);
+        tile_taken[tile_stream] = 0;
+        tile_end_done[tile_stream] = 0;
+        tile_abort_done[tile_stream] = 0;
+      end
+      MARKER_END: begin
+        if (tile_running) tile_end_done[tile_stream]++;
+        tile_running = 1'b0;
+      end
+      MARKER_ABORT: begin
+        if (tile_running) tile_abort_done[tile_stream]++;
+        tile_running = 1'b0;
+      end
+      default: ;
+    endcase
   endtask
 
   // Compare a register packet with the next one the bridge sent
@@ -500,6 +563,10 @@ module tb_stream_ctrl;
       gov_stream_abort_valid <= (abort_q.size() != 0);
       if (abort_q.size() != 0) begin
         gov_stream_abort_stream <= STREAM_W'(abort_q[0]);
+        abort_requested[abort_q[0]] = 1'b1;
+        abort_reopened[abort_q[0]] = 1'b0;
+        abort_addr[abort_q[0]] = model_addr[abort_q[0]];
+        abort_word0[abort_q[0]] = model_word0[abort_q[0]];
         void'(abort_q.pop_front());
       end
     end
@@ -575,15 +642,52 @@ module tb_stream_ctrl;
     wait_cycles(4);
   endtask
 
-  // Commands
-  task automatic send_open(input int stream, input int divisor, input fz_format_e format,
-                           input int shift_count, input int window, input bit expect_ok,
-                           input bit mbist = 1'b0);
+  function automatic fz_mcast_addr_t make_rect(input int tx0, input int ty0, input int tx1, input int ty1);
+    fz_mcast_addr_t addr;
+    addr.tx0 = 4'(tx0);
+    addr.ty0 = 4'(ty0);
+    addr.tx1 = 4'(tx1);
+    addr.ty1 = 4'(ty1);
+    addr.tile_type = 4'd15;
+    return addr;
+  endfunction
+
+  // Model of an accepted OPEN
+  task automatic model_open_stream(input int stream, input fz_mcast_addr_t addr, input logic [31:0] word0,
+                                   input logic [31:0] word1, input bit mbist);
+    model_open[stream] = 1'b1;
+    model_closed[stream] = 1'b0;
+    model_addr[stream] = addr;
+    model_word0[stream] = word0;
+    model_word1[stream] = word1;
+    model_mbist[stream] = mbist;
+    admitted_events[stream] = 0;
+    model_pausing[stream] = 1'b0;
+    model_resumed[stream] = 1'b0;
+    pause_markers[stream] = 0;
+    resume_markers[stream] = 0;
+    paused_events[stream] = 0;
+    resumed_events[stream] = 0;
+    model_mesh_phase[stream] = 0;
+    model_data[stream].delete();
+    tester_credits[stream] = STREAM_START_CREDITS;
+    data_sent[stream] = 0;
+    flits_sent[stream] = 0;
+    data_seen[stream] = 0;
+    credits_back[stream] = 0;
+    data_cycle[stream].delete();
+    data_bits[stream].delete();
+    data_head_cycle[stream].delete();
+    model_state[stream] = STREAM_QUEUED;
+    if (abort_requested[stream]) abort_reopened[stream] = 1'b1;
+  endtask
+
+  // OPEN packet words
+  function automatic packet_t open_words(input int stream, input fz_mcast_addr_t addr, input int divisor,
+                                         input fz_format_e format, input int shift_count, input int window,
+                                         input bit mbist);
     fz_stream_word0_t word0;
     fz_stream_word1_t word1;
-    fz_mcast_addr_t   addr;
-    logic [31:0]      words[$];
-    addr = random_rect();
     word0 = '0;
     word0.kind = CMD_OPEN;
     word0.mode = mbist ? MODE_MBIST : MODE_SCAN;
@@ -593,33 +697,22 @@ module tb_stream_ctrl;
     word0.weight = 8'($urandom_range(1, 255));
     word1.capture_window = 16'(window);
     word1.shift_count = 16'(shift_count);
-    words = '{make_header(CLASS_STREAM, 2, addr, stream), word0, word1};
-    if (expect_ok) begin
-      model_open[stream] = 1'b1;
-      model_closed[stream] = 1'b0;
-      model_addr[stream] = addr;
-      model_word0[stream] = word0;
-      model_word1[stream] = word1;
-      model_mbist[stream] = mbist;
-      admitted_events[stream] = 0;
-      model_pausing[stream] = 1'b0;
-      model_resumed[stream] = 1'b0;
-      pause_markers[stream] = 0;
-      resume_markers[stream] = 0;
-      paused_events[stream] = 0;
-      resumed_events[stream] = 0;
-      model_mesh_phase[stream] = 0;
-      model_data[stream].delete();
-      tester_credits[stream] = STREAM_START_CREDITS;
-      data_sent[stream] = 0;
-      flits_sent[stream] = 0;
-      data_seen[stream] = 0;
-      credits_back[stream] = 0;
-      data_cycle[stream].delete();
-      data_bits[stream].delete();
-      data_head_cycle[stream].delete();
-      model_state[stream] = STREAM_QUEUED;
-    end
+    return '{make_header(CLASS_STREAM, 2, addr, stream), word0, word1};
+  endfunction
+
+  // Commands
+  task automatic send_open(input int stream, input int divisor, input fz_format_e format,
+                           input int shift_count, input int window, input bit expect_ok,
+                           input bit mbist = 1'b0);
+    send_open_at(stream, random_rect(), divisor, format, shift_count, window, expect_ok, mbist);
+  endtask
+
+  task automatic send_open_at(input int stream, input fz_mcast_addr_t addr, input int divisor,
+                              input fz_format_e format, input int shift_count, input int window,
+                              input bit expect_ok, input bit mbist = 1'b0);
+    packet_t words;
+    words = open_words(stream, addr, divisor, format, shift_count, window, mbist);
+    if (expect_ok) model_open_stream(stream, addr, words[1], words[2], mbist);
     push_packet(words);
   endtask
 
@@ -1323,6 +1416,111 @@ module tb_stream_ctrl;
     end
   endtask
 
+  // Phase 12: the abort of a released stream reaches tile (0,0) ahead of the setup marker of a
+  // stream admitted there later, with the link and descriptor queue held by three other streams
+  task automatic phase_abort_order();
+    int          old_stream;
+    int          new_stream;
+    int          others[$];
+    int unsigned aborts_before;
+    int unsigned open_before;
+    int unsigned limit;
+    packet_t     words;
+    string       label;
+    $display("phase 12: abort of a released stream ahead of the setup of a newer stream on its tile");
+    egress_ready_percent = 100;
+    tile_model_on = 1'b1;
+    for (int variant = 0; variant < 3; variant++) begin
+      old_stream = 40;
+      new_stream = (variant == 2) ? old_stream : 2;
+      case (variant)
+        0: label = "release by a state word write";
+        1: label = "release by the last done response";
+        default: label = "stream number reused";
+      endcase
+      $display("  %s, stream %0d after stream %0d", label, new_stream, old_stream);
+      mesh_credit_delay = 2;
+      tile_running = 1'b0;
+      aborts_before = abort_markers[old_stream];
+
+      // Stream A on tiles (0,0) to (1,1) sends its end marker
+      send_open_at(old_stream, make_rect(0, 0, 1, 1), 4, FORMAT_COMPARE, 16, 2, 1'b1);
+      if (new_stream != old_stream) begin
+        send_open_at(new_stream, make_rect(0, 0, 0, 0), 4, FORMAT_COMPARE, 16, 2, 1'b1);
+      end
+      wait_ingress_empty();
+      admit_q.push_back(old_stream);
+      send_data(old_stream, 7, 1'b1);
+      send_close(old_stream, 1'b1);
+      wait_stream_end(old_stream);
+
+      // Streams C1 to C3 on other tiles fill the link and the descriptor queue
+      mesh_credit_hold = 1'b1;
+      others.delete();
+      for (int index = 0; index < 3; index++) begin
+        others.push_back(41 + index);
+        send_open_at(others[index], make_rect(8 + 2 * index, 8, 9 + 2 * index, 9), 16, FORMAT_LOAD_ONLY, 100, 0,
+                     1'b1);
+      end
+      wait_ingress_empty();
+      foreach (others[index]) admit_q.push_back(others[index]);
+      foreach (others[index]) begin
+        send_data(others[index], 7, 1'b1);
+        send_data(others[index], 7, 1'b1);
+      end
+      wait_ingress_empty();
+      wait_cycles(40);
+
+      // A times out and is released before its abort marker can be picked
+      abort_q.push_back(old_stream);
+      wait_cycles((variant == 1) ? 30 : 1);
+      release_q.push_back(old_stream);
+      wait_cycles(4);
+
+      if (new_stream != old_stream) begin
+        // Stream B is admitted onto tile (0,0), then the link moves again
+        admit_q.push_back(new_stream);
+        wait_cycles((variant == 1) ? 20 : 3);
+        mesh_credit_hold = 1'b0;
+      end else begin
+        // A slow link keeps the picked abort marker queued while the number is opened again
+        mesh_credit_delay = 150;
+        mesh_credit_hold = 1'b0;
+        words = open_words(new_stream, make_rect(0, 0, 0, 0), 4, FORMAT_COMPARE, 16, 2, 1'b0);
+        open_before = open_pulses[new_stream];
+        limit = cycle + 5000;
+        while ((open_pulses[new_stream] == open_before) && (cycle < limit)) begin
+          push_packet(words);
+          wait_ingress_empty();
+          wait_cycles(2);
+        end
+        check(open_pulses[new_stream] == open_before + 1, $sformatf("stream %0d opened again", new_stream));
+        $display("  OPEN accepted with %0d abort markers on the link", abort_markers[old_stream] - aborts_before);
+        model_open_stream(new_stream, make_rect(0, 0, 0, 0), words[1], words[2], 1'b0);
+        mesh_credit_delay = 2;
+        admit_q.push_back(new_stream);
+      end
+
+      // B shifts every record
+      for (int packet = 0; packet < 3; packet++) send_data(new_stream, 7, 1'b1);
+      send_close(new_stream, 1'b1);
+      finish_stream(new_stream);
+      check(abort_markers[old_stream] == aborts_before + 1, $sformatf("one abort marker of stream %0d", old_stream));
+      check(data_seen[new_stream] == 3, $sformatf("every packet of stream %0d injected", new_stream));
+      check(tile_abort_done[new_stream] == 0, $sformatf("stream %0d not ended by an abort at tile (0,0)", new_stream));
+      check(tile_end_done[new_stream] == 1, $sformatf("stream %0d ended by its end marker at tile (0,0)", new_stream));
+      check(tile_taken[new_stream] == data_sent[new_stream],
+            $sformatf("tile (0,0) took %0d of %0d packets of stream %0d", tile_taken[new_stream],
+                      data_sent[new_stream], new_stream));
+      foreach (others[index]) begin
+        send_close(others[index], 1'b1);
+        finish_stream(others[index]);
+        check(data_seen[others[index]] == 2, "held streams inject every packet");
+      end
+    end
+    tile_model_on = 1'b0;
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1338,6 +1536,7 @@ module tb_stream_ctrl;
     sink_stats_counts = '0;
     mesh_credit_delay = 2;
     mesh_credit_hold = 1'b0;
+    tile_model_on = 1'b0;
     egress_ready_percent = 100;
     for (int stream = 0; stream < STREAMS; stream++) model_state[stream] = STREAM_FREE;
     // A command offered in the first cycle after reset is taken
@@ -1364,6 +1563,7 @@ module tb_stream_ctrl;
     phase_bridge();
     phase_pause();
     phase_open_data();
+    phase_abort_order();
 
     wait_cycles(50);
     if (errors == 0) begin
