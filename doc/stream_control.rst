@@ -94,7 +94,8 @@ admitted stream may be paused and later resumed on the way.
      - completion timeout expired
 
 A stream is free for a new OPEN in state ``FREE`` or ``DONE``, and in state
-``ERROR`` once it has been released and its abort marker has left.
+``ERROR`` once it has been released and its abort marker has entered the
+injection queue (see Injection).
 
 Commands
 --------
@@ -106,7 +107,7 @@ following hold:
 * the divisor is 2 to 16 and the mode is 0 (scan) or 1 (MBIST),
 * the stream is free, no credit or event message of its previous use is still
   waiting for egress, and no abort marker of its previous use is still waiting
-  for injection.
+  to enter the injection queue.
 
 An accepted OPEN stores the rectangle, tile type, per-tile weight, mode,
 format, compare enable, divisor, shift count and capture window, gives the
@@ -199,6 +200,37 @@ their markers into this order.
      - word 0 as the OPEN word 0 with kind 5
 
 Markers carry the stream's OPEN rectangle and type.
+
+Abort markers are picked first. While any stream has an abort marker that can
+be sent, the round-robin pick is made among those streams only, and every
+setup marker and data packet waits. An abort marker can be sent once the
+stream's setup marker has been picked, or at once if the stream has been
+released before that. A stream that also waits to send its resume marker
+sends the resume marker first.
+
+The rule exists because a node does not compare the stream number of a marker
+with the stream it runs. An abort marker stops whatever stream the node runs,
+so the abort of a stream must reach each of its tiles before the setup marker
+of any stream that is admitted onto one of them later. The governor requests
+the abort when the stream goes to ``ERROR``, which is before either release (by
+the last done response or by a write of 0 to the state word), and a tile of the
+stream can be given to another stream only after the release. From the
+release on, the abort marker can be sent, so it is picked ahead of that
+stream's setup marker. Stream packets enter router (0,0) in the order they are
+picked, and every multicast packet reaches a given tile on the same XY path
+over the multicast VC, so the abort marker arrives first at every tile. A
+node that has finished the stream ignores the marker, and one that still runs
+it stops and answers with a done response. Each pending abort marker delays
+the other streams by one pick, and at most one abort marker per stream number
+can wait.
+
+The injector reads the header and word 0 of a marker from the stream table
+when it takes the marker from the scheduler, and places the finished marker in
+its eight-word injection queue. An OPEN of the stream number is refused until
+the abort marker has entered that queue, because an OPEN accepted earlier
+would give the abort marker the new rectangle and type. The setup marker of the
+reopened stream is picked only after its admission, so it follows the abort
+marker on the link.
 
 Each stream is paced so that no node ever holds more than its two data slots
 of the stream. The controller models the consumption from the setup marker on:
@@ -423,9 +455,10 @@ Bound on the decrease
 ---------------------
 
 The time from a write of a lower target to the live budget taking it is
-bounded when no stream in error holds weight and the multicast VC into router
-(0,0) is not held by the mesh. With n streams to pause, H the largest hop count
-from router (0,0) to a tile of those streams, N the number of their tiles, R
+bounded when no stream in error holds weight or waits to send its abort
+marker, and the multicast VC into router (0,0) is not held by the mesh. With
+n streams to pause, H the largest hop count from router (0,0) to a tile of
+those streams, N the number of their tiles, R
 the record bits, D the divisor, S the shift count and W the capture window of
 the slowest of them, and B the response backlog defined below, it is at most
 
@@ -507,7 +540,12 @@ Writing 0 to its state word releases a stream in error at once. Use it only
 for a tile table that names a tile the stream never reached, because the
 tokens and tiles are given back while the nodes that did get the stream may
 still be running. The abort marker is sent even when this release comes first,
-and the stream number cannot be opened again until the marker has left.
+and the stream number cannot be opened again until the marker has entered the
+injection queue. A node that was still running answers the abort marker with a
+done response that carries the stream number. If the number has been opened
+again and admitted by then, that response is counted for the new stream, so
+after this release you should open a different stream number while any node
+of the released stream may still be running.
 
 Events
 ------
@@ -668,7 +706,12 @@ run in every test.
        a pause chosen before the setup marker could leave and no admitted
        event until it left, three rejected OPENs giving three events, and
        four data packets of each size from one to seven words sent right
-       behind their OPEN, every packet injected in order
+       behind their OPEN, every packet injected in order, and the abort marker
+       of a released stream reaching a modelled node at tile (0,0) ahead of
+       the setup marker of a stream admitted there later, with three streams
+       on other tiles holding the link (release by a state word write, by the
+       last done response, and the number reused over a slow link), the
+       newer stream taking every packet and ending at its own end marker
    * - ``governor_small``, ``governor_large``
      - admission held until repair-done for a stream opened right after reset,
        charged weight, age order, weight fit, disjoint tile sets, harvested
@@ -706,6 +749,15 @@ slots went out of step as well, and with other streams beside it (seed 8 of
 with the one-cycle wait described under Data packets. The bound checker
 asserts that no slot is taken while its stream's open result is applied, that
 every grant finds a written packet and that every freed slot was taken.
+
+A stream admitted onto a tile of a timed-out stream once lost its data. The
+scheduler picked round-robin among all requests, so when the link was held
+and the timed-out stream was released before its abort marker could leave,
+the newer stream's setup marker could be picked first. Its node then took the
+setup marker, ended the newer stream at the abort marker with a normal done
+response and dropped the rest of its data. Without the abort-first rule the
+first two cases of phase 12 of ``stream_ctrl`` fail on every seed, and without
+the number hold the third one does. The bound checker asserts both rules.
 
 The buffer's one word per cycle was measured by ``make test`` (``stream_ctrl``,
 phase 4) at 1.000 words per cycle at ingress and on the link, with router
