@@ -619,11 +619,16 @@ against the requirements. The faults below came from that reading.
        session busy until a core reset.
      - medium
      - A signature read times out after ``COMP_READ_TIMEOUT`` quiet cycles.
-       The session then ends with an error status and cause, later answers
-       are dropped by a session tag, and ``ERR_READ_TIMEOUT`` counts it.
-     - ``fuse_prog_small`` and ``fuse_prog_large`` (withheld answers of the
-       first and a middle tile, late answers into the next session, a dry
-       run) and ``top_signature_timeout_small``.
+       Every programming session first runs a check pass that reads and
+       encodes every tile and programs nothing, so a tile that never answers
+       ends the session with an error status and cause before any fuse bit
+       is programmed. Later answers are dropped by a pass tag, and
+       ``ERR_READ_TIMEOUT`` counts the timeout.
+     - ``fuse_prog_small`` and ``fuse_prog_large`` (a tile withheld from the
+       check pass, a tile withheld only from the programming pass, late
+       answers into both passes of the next session, a timed-out dry run),
+       the programmer checker's quiet check pass, and
+       ``top_signature_timeout_small``.
    * - C5
      - ``.ci/run`` held to two cores took 124.5 minutes, past the 120-minute
        limit of one CI run, because the test lane had a fixed share of one
@@ -635,3 +640,18 @@ against the requirements. The faults below came from that reading.
        smaller and the redundancy analysis cover stage is evaluated only in
        the cycles that load it.
      - ``.ci/run`` held to two cores, measured (see the README).
+   * - C6
+     - A stream in error could be released, by its last done response or by
+       a write of 0 to its state word, while its abort marker still waited
+       in the injection scheduler. The setup marker of a newer stream on the
+       same tiles could then be picked first, and its nodes took the older
+       abort marker and ended the newer stream early without an error.
+     - high
+     - Pending abort markers win every pick over setup markers and data, so
+       on every tile an older stream's abort arrives ahead of a newer
+       stream's setup on the in-order multicast path. A stream number stays
+       held until its abort marker's header has been built.
+     - ``stream_ctrl`` (phase 12: release by the state word and by the last
+       done response, and a reused number), the stream control checker's
+       ``a_abort_first`` and ``a_abort_number_held``, and
+       ``top_abort_order_small``.

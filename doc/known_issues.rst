@@ -307,15 +307,16 @@ Weaknesses found by reasoning
    * - Stream control
      - Releasing a stream in error by writing its state word gives its tokens
        back while nodes it reached may still run until the abort marker
-       arrives.
+       arrives. A node still running the old stream answers the abort with a
+       done response that carries the old stream number, so if that number
+       has been opened again and admitted, the response counts for the new
+       stream. The stream control chapter tells you to open another number
+       in that case.
 
-       Open, can corrupt data: a release, by this write or by the last done
-       response, can come while the stream's abort marker still waits in the
-       injection scheduler, and the setup marker of the next stream admitted on
-       the same tiles can be picked first. Its nodes then take the older abort
-       marker, which they do not match against their stream number, and end the
-       newer stream early without an error (found by reading the scheduler, the
-       governor release and the node shifter, not run).
+       Neither corrupts data nor hangs when the chapter's rule is kept: the
+       abort marker reaches every tile ahead of any newer stream's setup
+       marker (``stream_ctrl`` phase 12, ``top_abort_order_small``), and only
+       a reopened number can take the late done response.
    * - Stream control
      - At most 15 rejected events of one stream wait for egress. An OPEN
        rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only.
@@ -606,10 +607,19 @@ Weaknesses found by reasoning
 
        Neither corrupts data nor hangs: it limits a measurement only.
    * - Repair compressor
-     - A tile that never answers its signature reads holds the session busy
-       until a core reset. ``PROG_TOKEN_BITS`` stops at 0xffff.
+     - A tile that answers the check pass and stops answering in the
+       programming pass leaves an uncommitted session with its start marker,
+       its token words so far and its length in the array. A session that
+       does not fit the array also leaves its words (cause 3), which the
+       check pass could catch but the chapter does not ask for. Signatures
+       are read twice, so a field that a concurrent MBIST changes between
+       the passes is programmed as the second pass reads it.
+       ``PROG_TOKEN_BITS`` stops at 0xffff.
 
-       Being fixed.
+       Neither corrupts data nor hangs: the session is uncommitted, so every
+       boot walk skips it by its length, and ``PROG_STATUS`` gives the cause.
+       A tile that never answers times out in the check pass and leaves the
+       array untouched (``fuse_prog_small``, ``top_signature_timeout_small``).
    * - Fuse reader
      - A stream that passes the CRC but is malformed is decoded without a
        flag. Only a CRC collision reaches this.
