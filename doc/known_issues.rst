@@ -229,6 +229,17 @@ Checks outside CI
 
        Neither corrupts data nor hangs: the model finishes within its cut-off
        and finds no error.
+   * - Stream protocol model
+     - The Murphi model of the stream protocol keeps a node's state per
+       stream number, where a node of the design holds one stream and does
+       not match a marker's stream number. It therefore cannot show an older
+       stream's abort marker ending a newer stream, which the review of the
+       known issues found by reading and ``stream_ctrl`` phase 12 now runs.
+       The model has not been changed to a node of one stream.
+
+       Neither corrupts data nor hangs: it limits what the model can show,
+       and the scheduler's abort ordering is checked by ``stream_ctrl`` and
+       its checker.
 
 Mutant survivors
 ----------------

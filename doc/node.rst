@@ -622,8 +622,9 @@ Limits of this release
 ----------------------
 
 * The capture phase assumes that every node leaves reset in the same clock
-  cycle, as it does from the single reset synchronizer at the top. A reset
-  tree that releases nodes in different cycles shifts their phases.
+  cycle. It does, because every cluster tile retimes the core reset in one
+  stage, and ``fz_mesh_checker`` asserts it. A reset tree that released nodes
+  in different cycles would shift their phases.
 * A handshake that was released, or that a node reset closed, does not wait
   for its acknowledge. A clock controller that answers later than T cycles
   after the request fell, or that keeps answering across a node reset, is
