@@ -119,8 +119,11 @@ Unit tests
        one that abort, an aborted session followed by a good one, the array
        end, a core reset in mid-programming and the refused start after it,
        a core reset in the pulse of each length and copy bit with the cut bit
-       read back as 0 and as 1, followed by the walk and the next start, and
-       register errors.
+       read back as 0 and as 1, followed by the walk and the next start,
+       register errors, a tile withheld from the check pass (first and
+       middle tile of the mask, nothing programmed), a tile withheld only
+       from the programming pass, late answers into both passes of the next
+       session, and a timed-out dry run.
    * - ``lz_decoder``
      - Token streams from ``dv/boot/gen_boot_cases.py`` decoded against the
        LZ reference model: distances 1, 2 and 3 inside a four-byte copy at
@@ -283,14 +286,19 @@ requests, repair chains and register values against it.
        testbench drives the packets into the distributor's port of the
        controller's link.
    * - ``top_signature_timeout_small``
-     - A programming session whose first tile the testbench withholds is
-       still busy 200 cycles before the read timeout and ends after it with
-       cause 6, nothing programmed and ``ERR_READ_TIMEOUT`` counting it. The
-       late answer is dropped and the next session commits. A session whose
-       last repaired tile is withheld ends the same way after token words
-       were programmed, keeps its length with blank mask words, and the boot
-       skips it and loads the committed session. The testbench withholds a
-       tile by forcing its node's response link idle and not ready.
+     - Sessions whose signature reads the testbench withholds. With the
+       first tile of the mask withheld the session is still busy 200 cycles
+       before the read timeout and ends after it with cause 6, nothing
+       programmed and ``ERR_READ_TIMEOUT`` counting it. The middle tile and
+       then the last repaired tile withheld for the whole session also time
+       out in the check pass, with nothing programmed and the array equal to
+       the model's. Late answers are dropped and the next session commits.
+       Then the last repaired tile is withheld from the first fuse pulse on,
+       which comes from the programming pass. That session ends with cause 6,
+       keeps its length behind the committed session with blank mask words
+       and the model's first two token words, and the boot skips it and
+       loads the committed session. The testbench withholds a tile by
+       forcing its node's response link idle and not ready.
    * - ``top_length_cut_small``
      - A committed session, then a core reset in the pulse of every length
        and copy bit of a second session, with the cut bit read back as 0 and

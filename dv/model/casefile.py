@@ -54,6 +54,7 @@ OP_FUSE_CLEAR = 0x39
 OP_FUSE_TIMING = 0x3A
 OP_FUSE_CUT_VALUE = 0x3B
 OP_RESET_IN_PULSE = 0x3C
+OP_WAIT_PULSE = 0x3D
 OP_WATCH_BUDGET = 0x40
 OP_MEASURE_IRQ = 0x41
 OP_CLOCK_MODE = 0x42
@@ -86,6 +87,7 @@ RESET_MID_TRAFFIC = 1 << 2
 
 ALL_TILES = 0xFFFF
 ANY_STREAM = 0xFFFF
+ANY_ADDRESS = 0xFFFFFFFF
 
 # Tile monitor modes
 TILE_CHECKED = 0
@@ -286,6 +288,9 @@ class CaseWriter:
 
     def reset_in_pulse(self, bit_address, pulse, delay, reset_cycles, timeout):
         self.step(OP_RESET_IN_PULSE, [bit_address, pulse, delay, reset_cycles, timeout])
+
+    def wait_pulse(self, bit_address, timeout):
+        self.step(OP_WAIT_PULSE, [bit_address, timeout])
 
     def fuse_compare(self, first, words):
         self.step(OP_FUSE_COMPARE, [first, len(words)] + list(words))

@@ -215,6 +215,23 @@ def expect_timeout_status(case, timeouts):
     case.out.apb_read(rg.ERR_READ_TIMEOUT, timeouts)
 
 
+def expect_nothing_programmed(case, timeouts):
+    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, 4 * READ_TIMEOUT_CYCLES)
+    expect_timeout_status(case, timeouts)
+    case.out.apb_read(rg.PROG_SESSION_WORDS, 0)
+    case.out.apb_read(rg.PROG_NEXT_FREE, case.next_free)
+    case.out.fuse_compare(0, case.image)
+
+
+def withheld_in_check_pass(case, tile, timeouts):
+    """A tile withheld from the start times out in the check pass, and nothing is programmed."""
+    case.out.withhold(tile, True)
+    case.start_program()
+    expect_nothing_programmed(case, timeouts)
+    case.out.withhold(tile, False)
+    case.out.wait_drain(4000)
+
+
 def signature_timeout_case(build):
     case = RepairScenario(f"signature_timeout_{build.name}", build, [0] * build.tiles,
                           "programming sessions whose signature read the testbench withholds",
@@ -226,9 +243,11 @@ def signature_timeout_case(build):
         case.read_signature(index)
     case.out.wait_drain(8000)
     case.fuse_timing(PULSE_WIDTH)
-    first_tile, last_tile = 0, max(case.chip.members(rect))
+    repaired = sorted(case.signature_fields())
+    assert len(repaired) >= 3
+    first_tile, middle_tile = repaired[0], repaired[len(repaired) // 2]
 
-    # The first tile never answers: the session ends after the timeout with nothing programmed
+    # Withhold the first tile: the check pass times out and no byte reaches the encoder
     case.out.apb_read(rg.ERR_READ_TIMEOUT, 0)
     case.out.withhold(first_tile, True)
     case.start_program()
@@ -241,13 +260,16 @@ def signature_timeout_case(build):
     case.out.apb_read(rg.PROG_ENCODE_BYTES, 0)
     case.out.apb_read(rg.PROG_NEXT_FREE, case.next_free)
     case.out.fuse_compare(0, case.image)
-
-    # Its late answer is dropped, and the next session commits the same repairs
     case.out.withhold(first_tile, False)
     case.out.wait_drain(4000)
+
+    # Withhold a tile in the middle of the mask, after the check pass has encoded earlier tiles
+    withheld_in_check_pass(case, middle_tile, 2)
+
+    # Drop the late answers, and commit the same repairs in the next session
     case.program_session()
 
-    # New repairs, then the last tile with repairs is withheld after token words went out
+    # Add new repairs, then withhold the last repaired tile for the whole session
     for index in case.chip.members(rect):
         case.write_geometry(index)
         for memory, geometry in case.memories[index].geometries.items():
@@ -255,19 +277,33 @@ def signature_timeout_case(build):
     case.write_program(rect, program, case.control_enable)
     case.out.wait_drain(8000)
     case.run_mbist(47, rect, program)
-    case.out.withhold(last_tile, True)
-    case.start_program()
-    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, 4 * READ_TIMEOUT_CYCLES)
-    expect_timeout_status(case, 2)
+    last_tile = max(case.signature_fields())
+    withheld_in_check_pass(case, last_tile, 3)
 
-    # The session keeps its length behind the committed one, and its mask words stay blank
+    # Withhold the last repaired tile from the first pulse on, which must be the start marker
+    # of the programming pass, so the tile has answered the check pass and times out in the
+    # programming pass
+    fields = case.signature_fields()
+    words = fuse.session_words(fields, build.tiles)
+    mask_count = fuse.mask_words(build.tiles)
+    marker_bit = 32 * case.next_free + min(bit for bit in range(32) if fuse.MARKER << 24 >> bit & 1)
+    case.start_program()
+    case.out.wait_pulse(marker_bit, 4 * READ_TIMEOUT_CYCLES)
+    case.out.withhold(last_tile, True)
+    case.out.apb_poll(rg.PROG_STATUS, rg.PROG_DONE, rg.PROG_DONE, 4 * READ_TIMEOUT_CYCLES)
+    expect_timeout_status(case, 4)
+
+    # Keep the length behind the committed session, leave the mask words blank, and program
+    # the first token words as the model encodes them
     case.out.apb_read_diff(rg.PROG_NEXT_FREE, rg.PROG_SESSION_WORDS, case.next_free)
-    case.out.fuse_compare(case.next_free + 1, [0] * fuse.mask_words(build.tiles))
+    case.out.fuse_compare(case.next_free + 1, [0] * mask_count + words[1 + mask_count:3 + mask_count])
     case.out.withhold(last_tile, False)
     case.out.wait_drain(4000)
 
-    # The boot skips the cut session by its length and loads the committed one
+    # Boot past the cut session by its length and load the committed one. The model's image
+    # leaves the cut session out, because its length depends on the programmer's progress.
     merged, flags, walk = case.boot_image()
+    assert len(walk["sessions"]) == 1
     case.finish_boot(check_table=False)
     case.out.apb_read(rg.BOOT_STATUS,
                       rg.BOOT_WALK_CHECKED | rg.BOOT_FUSE_RELEASED | rg.BOOT_LOADED,

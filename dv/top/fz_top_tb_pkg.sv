@@ -64,6 +64,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_FUSE_TIMING = 'h3A;
   localparam int unsigned OP_FUSE_CUT_VALUE = 'h3B;
   localparam int unsigned OP_RESET_IN_PULSE = 'h3C;
+  localparam int unsigned OP_WAIT_PULSE = 'h3D;
   localparam int unsigned OP_WATCH_BUDGET = 'h40;
   localparam int unsigned OP_MEASURE_IRQ = 'h41;
   localparam int unsigned OP_CLOCK_MODE = 'h42;
@@ -102,6 +103,7 @@ package fz_top_tb_pkg;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
   localparam int unsigned ALL_TILES = 'hFFFF;
   localparam int unsigned ANY_STREAM = 'hFFFF;
+  localparam int unsigned ANY_ADDRESS = 'hFFFFFFFF;
   localparam int unsigned TILE_CHECKED = 0;
   localparam int unsigned TILE_IDLE = 1;
   localparam int unsigned TILE_UNCHECKED = 2;
@@ -1273,6 +1275,27 @@ package fz_top_tb_pkg;
                               state.last_readback_shift));
     endfunction
 
+    // Wait for the next fuse program pulse and check its bit address
+    task wait_pulse(int unsigned bit_addr, int unsigned timeout);
+      int unsigned waited;
+      bit          high_q;
+      waited = 0;
+      high_q = (ctl.fuse_prog_pulse === 1'b1);
+      while (waited < timeout) begin
+        @(negedge ctl.clk);
+        waited++;
+        if (ctl.fuse_prog_pulse === 1'b1 && !high_q) break;
+        high_q = (ctl.fuse_prog_pulse === 1'b1);
+      end
+      fz_log::check(ctl.fuse_prog_pulse === 1'b1 && !high_q,
+                    $sformatf("no fuse program pulse within %0d cycles", timeout));
+      fz_log::note($sformatf("fuse pulse on bit %0d after %0d cycles", ctl.fuse_prog_addr,
+                             waited));
+      fz_log::check(bit_addr == ANY_ADDRESS || ctl.fuse_prog_addr === bit_addr,
+                    $sformatf("first pulse on fuse bit %0d, expected %0d", ctl.fuse_prog_addr,
+                              bit_addr));
+    endtask
+
     // Reset the core a set number of cycles into the n-th pulse on one fuse bit. The pulse is
     // sampled and the reset pulled at falling edges, after the fuse model has seen the pulse
     // high, because the model never sees a pulse that is cut before its first rising edge.
@@ -2041,6 +2064,7 @@ package fz_top_tb_pkg;
               OP_FUSE_CUT_VALUE:
           fuse_setup(op, count);
           OP_RESET_IN_PULSE: reset_in_pulse(arg(0), arg(1), arg(2), arg(3), arg(4));
+          OP_WAIT_PULSE: wait_pulse(arg(0), arg(1));
           OP_FUSE_COMPARE: fuse_compare(count);
           OP_FUSE_REPORT: fuse_report(arg(0));
           OP_EXP_TAP_CAPTURE: begin
