@@ -396,6 +396,24 @@ requests, repair chains and register values against it.
        the state word and the budget registers are checked, and the same
        stream number then runs a whole stream without compare. The tiles
        only count strobes in the cut stream.
+   * - ``top_abort_order_small``
+     - A load-only scan stream at divisor 16 on tiles (0,0) to (1,1) times
+       out after its end marker while three streams in turn run on tiles
+       (2,0) to (3,1) and a stream with three full data packets waits for
+       tile (0,0). One done response of the timed-out stream is withheld, so
+       its release comes from the case, by that last done response or by a
+       write of 0 to its state word, 0, 5 and 11 cycles after the error
+       event. The waiting stream must end with a done event and no error
+       event, and its window must count every record with no lost strobe.
+       The other streams are checked against the model. The waiting stream
+       then reuses the timed-out number, and an OPEN of that number before
+       the release gets a rejected event. Reuse after a state word write is
+       not tested, because nodes of the old stream may still answer its
+       abort marker with done responses that count for the reopened stream.
+   * - ``top_abort_order_split_small``
+     - The same rounds with the second and third of the three streams on one
+       column each, so both are admitted together when the first is done
+       and their admission order does not change what a tile sees.
    * - ``top_core_reset_mbist_small``
      - A core reset while the engines test their memories, with a register
        read in the first cycle after it, idle SRAM ports, signatures and

@@ -9,6 +9,7 @@ import packets as pk
 import registers as rg
 from repair_cases import PULSE_WIDTH, RepairScenario, prepare_mbist
 from scenario import Scenario
+from reset_cases import STATE_ERROR, STATE_HELD, STATE_MASK
 from tile import CHAIN_LENGTH
 
 CAPTURE_WINDOW = 24
@@ -312,6 +313,148 @@ def signature_timeout_case(build):
     return case
 
 
+# Abort marker order
+
+ABORT_TIMEOUT = 200
+ABORT_NUMBER = 40
+RELEASE_DELAYS = (0, 5, 11)
+
+
+def check_short_stream(case, spec, data_waiting):
+    word = lambda index: rg.stream_word(spec.number, index)
+    packets = spec.data_packets()
+    case.out.apb_read(word(rg.STREAM_STATE), rg.STATE_DONE | rg.STATE_CLOSED | rg.STATE_END_SENT,
+                      0x01FF01FF)
+    case.out.apb_read(word(rg.STREAM_PACKETS), len(packets))
+    case.out.apb_read(word(rg.STREAM_FLITS), sum(len(packet.words) for packet in packets))
+
+    # Allow lost strobes only where the data was sent after admission, because a late
+    # record costs a lost strobe
+    if data_waiting:
+        case.out.apb_read(word(rg.STREAM_SHIFT_SLOTS), len(spec.records))
+        case.out.apb_read(word(rg.STREAM_LOST), 0)
+    else:
+        case.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
+                               len(spec.records))
+    case.out.apb_read(word(rg.STREAM_FAILS), 0)
+    case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
+
+
+def abort_order_round(case, release, delay, reuse, split):
+    """One timed-out stream, a newer stream queued on one of its tiles, and three streams
+    on other tiles; release is "done" or "write"."""
+    aborted = pk.Rect(0, 0, 1, 1, pk.TYPE_ANY)
+    others = pk.Rect(2, 0, 3, 1, pk.TYPE_ANY)
+
+    # Split the last two link streams into columns, so they start together after the first
+    # and their admission order does not decide what a tile sees
+    link_rects = [others] * 3
+    if split:
+        link_rects = [others, pk.Rect(2, 0, 2, 1, pk.TYPE_ANY), pk.Rect(3, 0, 3, 1, pk.TYPE_ANY)]
+    single = pk.Rect(0, 0, 0, 0, pk.TYPE_ANY)
+    held_tile = max(case.chip.members(aborted))
+    state_word = rg.stream_word(ABORT_NUMBER, rg.STREAM_STATE)
+
+    # Load-only records at divisor 16 keep the aborted stream's nodes busy past its timeout
+    first = case.make_stream(ABORT_NUMBER, aborted, patterns=2, shift_count=112, divisor=16,
+                             window=64, fmt=pk.FORMAT_LOAD_ONLY, fails=0)
+    for index in case.chip.members(aborted):
+        case.out.tile_mode(index, cf.TILE_UNCHECKED)
+    case.out.expect_egress(pk.stream_event(ABORT_NUMBER, pk.EVENT_ADMITTED))
+    case.out.expect_egress(pk.stream_event(ABORT_NUMBER, pk.EVENT_ERROR))
+    case.out.expect_credits(ABORT_NUMBER, len(first.data_packets()))
+
+    # Three streams in turn on the other tiles keep the link busy
+    link = [case.make_stream(number, rect, patterns=12 if split else 8, divisor=4, window=16,
+                             fails=2)
+            for number, rect in zip((41, 42, 43), link_rects)]
+    link_results = []
+    for spec in link:
+        _, results = case.expect_stream(spec)
+        case.expect_fails(spec, results)
+        link_results.append(results)
+
+    # The newer stream waits for tile (0,0) with three full data packets
+    newer = case.make_stream(ABORT_NUMBER if reuse else 2, single, patterns=1, shift_count=28,
+                             divisor=2, window=16, compare=0, fails=0)
+    assert len(newer.data_packets()) == 3
+    case.out.expect_egress(pk.stream_event(newer.number, pk.EVENT_ADMITTED))
+    case.out.expect_egress(pk.stream_event(newer.number, pk.EVENT_DONE))
+    case.out.expect_credits(newer.number, 3)
+
+    # Hold back one done response of the aborted stream, so its release waits for the case
+    case.out.withhold(held_tile, True)
+    queued = [first] + link + ([] if reuse else [newer])
+    for spec in queued:
+        case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
+    if not reuse:
+        for packet in newer.data_packets():
+            case.out.packet(packet, cf.PKT_QUEUE)
+        case.out.packet(newer.close_packet(), cf.PKT_QUEUE)
+    lists = [spec.data_packets() for spec in [first] + link]
+    for position in range(max(len(packets) for packets in lists)):
+        for packets in lists:
+            if position < len(packets):
+                case.out.packet(packets[position], cf.PKT_QUEUE)
+    for spec in [first] + link:
+        case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
+    case.out.wait_event(ABORT_NUMBER, pk.EVENT_ERROR, case.stream_cycles(first) + 2000)
+
+    # A reused number is refused while the stream in error holds it
+    if reuse:
+        case.out.expect_egress(pk.stream_event(ABORT_NUMBER, pk.EVENT_REJECTED))
+        case.out.packet(newer.open_packet(), cf.PKT_QUEUE)
+        case.out.wait_event(ABORT_NUMBER, pk.EVENT_REJECTED, 4000)
+
+    # Release by the last done response or by a write of 0 to the state word
+    case.out.idle(delay)
+    if release == "done":
+        case.out.withhold(held_tile, False)
+        case.out.apb_poll(state_word, STATE_HELD | STATE_MASK, STATE_ERROR, 8000)
+    else:
+        case.out.apb_write(state_word, 0)
+
+    # Reopen the number as soon as the release allows it
+    if reuse:
+        case.out.packet(newer.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
+        for packet in newer.data_packets():
+            case.out.packet(packet, cf.PKT_QUEUE)
+        case.out.packet(newer.close_packet(), cf.PKT_QUEUE)
+    case.out.wait_event(newer.number, pk.EVENT_DONE, 20000)
+    if release == "write":
+        case.out.withhold(held_tile, False)
+    case.out.wait_drain(sum(case.stream_cycles(spec) for spec in link))
+
+    # Compare every stream's window with the model
+    check_short_stream(case, newer, data_waiting=not reuse)
+    for spec, results in zip(link, link_results):
+        case.check_stream_stats(spec, results)
+    case.out.apb_read(rg.ADMITTED_WEIGHT, 0, 0xFFFF)
+
+
+def abort_order_case(build, split=False):
+    name = "abort_order_split" if split else "abort_order"
+    case = RepairScenario(f"{name}_{build.name}", build, [0] * build.tiles,
+                          "an aborted stream's marker ahead of a newer stream's setup on a shared tile",
+                          2606 if split else 2505, 2000000)
+    case.boot_fields({})
+    case.finish_boot(check_table=False)
+    case.budget(0xFFFF)
+    case.configure_nodes(case.everything(), fail_limit=16, offset=0, multicast=True)
+    case.out.wait_drain(4000)
+    case.out.apb_write(rg.STREAM_TIMEOUT, ABORT_TIMEOUT)
+    for release in ("done", "write"):
+        for delay in RELEASE_DELAYS:
+            abort_order_round(case, release, delay, reuse=False, split=split)
+    for delay in RELEASE_DELAYS[:2]:
+        abort_order_round(case, "done", delay, reuse=True, split=split)
+    return case
+
+
+def abort_order_split_case(build):
+    return abort_order_case(build, split=True)
+
+
 # Core reset under traffic
 
 def mid_traffic_reset_case(build):
@@ -382,6 +525,8 @@ CASES = {
     "repair_during_mbist": repair_during_mbist_case,
     "signature_timeout": signature_timeout_case,
     "mid_traffic_reset": mid_traffic_reset_case,
+    "abort_order": abort_order_case,
+    "abort_order_split": abort_order_split_case,
 }
 
 BUILD_LIST = {
@@ -389,4 +534,6 @@ BUILD_LIST = {
     "repair_during_mbist": ["small"],
     "signature_timeout": ["small"],
     "mid_traffic_reset": ["small"],
+    "abort_order": ["small"],
+    "abort_order_split": ["small"],
 }
