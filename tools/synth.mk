@@ -41,13 +41,61 @@ synth: synth-tools
 	python3 syn/report.py $(foreach block,$(SYNTH_BLOCKS),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)) \
 	  $(foreach build,$(SYNTH_BUILDS),--build $(SYNTH_ROOT)/$(call orfs_var,$(build),DESIGN_NICKNAME))
 
-.PHONY: synth-block model-block synth-build
+# Reuse a step whose inputs have not changed since it last ran, so that a
+# second layout does not synthesize again. Each step keeps a fingerprint of its
+# inputs beside its results: the file list and every source it names, the SDC,
+# the scripts, the tool's version and the settings it was given. The
+# fingerprint is written only once the step has passed. SYNTH_REUSE=0 runs
+# every step again.
+SYNTH_REUSE ?= 1
+
+# List a file list and the files it names, following nested lists, in sources
+synth_sources = todo="$(1)"; sources=""; \
+	while [ -n "$$todo" ]; do \
+	  set -- $$todo; list=$$1; shift; todo="$$*"; sources="$$sources $$list"; nested=""; \
+	  for word in $$(sed 's|//.*||' $$list 2> /dev/null); do \
+	    if [ -n "$$nested" ]; then todo="$$todo $$word"; nested=""; \
+	    elif [ "$$word" = -f ]; then nested=1; \
+	    else case $$word in [-+]*) ;; *) sources="$$sources $$word";; esac; fi; \
+	  done; \
+	done
+
+# Fingerprint files $(1) and settings $(2) with the version query $(3). A file
+# that is missing leaves the fingerprint empty, so that the step runs.
+synth_fingerprint = fingerprint=$$(sha256sum $(1) 2> /dev/null) \
+	&& fingerprint=$$(printf '%s\n%s\n%s\n' "$$fingerprint" "$(2)" "$$($(3) 2>&1)" | sha256sum | cut -d' ' -f1) \
+	|| fingerprint=""
+
+# Run step $(2) unless the fingerprint matches stamp $(1) and results $(3)
+# exist. $(4) names the step in the message. The step removes its stamp when it
+# starts and writes the new one as its last line, so that neither a failed run
+# nor make -n leaves a stamp that does not match the results.
+synth_reuse = if [ "$(SYNTH_REUSE)" = 1 ] && [ -n "$$fingerprint" ] \
+	  && [ "$$(cat $(1) 2> /dev/null)" = "$$fingerprint" ] $(foreach file,$(3),&& [ -e $(file) ]); then \
+	  echo "synth: $(FZ_BLOCK) $(4) kept from $$(cut -c1-7 $(dir $(1))commit.txt 2> /dev/null), inputs unchanged"; \
+	else \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(2) FZ_BLOCK=$(FZ_BLOCK) \
+	    SYNTH_FINGERPRINT=$$fingerprint; \
+	fi
+synth_stamp = $(if $(SYNTH_FINGERPRINT),echo $(SYNTH_FINGERPRINT) > $(1),true)
+
+.PHONY: synth-block model-block synth-build synth-block-run model-block-run synth-build-run
 synth-block:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	@$(call synth_sources,$(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST)); \
+	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl,$(top) \
+	    $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS) / $(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS) \
+	    / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION)); \
+	  $(call synth_reuse,$(out)/synth.sha256,synth-block-run,$(out)/$(top).v $(out)/time.log $(out)/stages,netlist)
+
+synth-block-run:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval out := $(SYNTH_ROOT)/$(nick))
 	@echo "synth: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD)"
 	@mkdir -p $(out)
+	@rm -f $(out)/synth.sha256
 	@git rev-parse HEAD > $(out)/commit.txt
 	DESIGN_NAME=$(top) SYNTH_THREADS=$(SYNTH_THREADS) \
 	  SYNTH_KEEP_MODULES="$(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS)" $(SYNTH) tools/synth.tcl $(top) \
@@ -62,12 +110,21 @@ synth-block:
 	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
 	  || { tail -20 $(out)/time.log; exit 1; }
 	@grep "^time:" $(out)/time.log
+	@$(call synth_stamp,$(out)/synth.sha256)
 
 # Write the timing models of a synthesized block, one corner a run
 model-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	@$(call synth_fingerprint,$(out)/$(top).v syn/fz.sdc syn/model.tcl,$(top) \
+	    / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),sta -version); \
+	  $(call synth_reuse,$(out)/model.sha256,model-block-run,$(out)/$(top)_WC.lib $(out)/$(top)_BC.lib,models)
+
+model-block-run:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	@test -f $(out)/$(top).v || { echo "model: no netlist $(out)/$(top).v, run make synth-block first"; exit 1; }
+	@rm -f $(out)/model.sha256
 	@for corner in WC BC; do \
 	  echo "model: $(FZ_BLOCK) ($(top)) at $$corner"; \
 	  rm -f $(out)/$(top)_$$corner.lib; \
@@ -78,12 +135,28 @@ model-block:
 	    sta -no_splash -exit syn/model.tcl > $(out)/model_$$corner.log 2>&1 \
 	    && test -s $(out)/$(top)_$$corner.lib || { tail -20 $(out)/model_$$corner.log; exit 1; }; \
 	done
+	@$(call synth_stamp,$(out)/model.sha256)
 
 # Synthesize the top of a whole build with its blocks as macros, and time it at
 # both corners with the blocks' models
 block_models = $(addsuffix _$(1).lib,$(join $(addsuffix /,$(block_dirs)),$(block_tops)))
 
+# The blocks' models are among the inputs, so a block synthesized again also
+# times its whole build again.
 synth-build:
+	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
+	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
+	$(eval blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
+	$(eval block_tops := $(foreach block,$(blocks),$(call orfs_var,$(block),DESIGN_NAME)))
+	$(eval block_dirs := $(foreach block,$(blocks),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)))
+	@$(call synth_sources,$(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST)); \
+	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl \
+	    $(call block_models,WC) $(call block_models,BC),$(top) $(block_tops) \
+	    / $(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS) / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) \
+	    / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION)); \
+	  $(call synth_reuse,$(out)/synth.sha256,synth-build-run,$(out)/$(top).v $(out)/time.log,netlist)
+
+synth-build-run:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval blocks := $(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS))
@@ -92,6 +165,7 @@ synth-build:
 	@test -n "$(blocks)" || { echo "synth: $(FZ_BLOCK) names no blocks in FZ_MODEL_BLOCKS"; exit 1; }
 	@echo "synth: $(FZ_BLOCK) ($(top)) at $$(git rev-parse --short HEAD), blocks $(blocks)"
 	@mkdir -p $(out)
+	@rm -f $(out)/synth.sha256
 	@git rev-parse HEAD > $(out)/commit.txt
 	@for model in $(call block_models,WC) $(call block_models,BC); do \
 	  test -s $$model || { echo "synth: no model $$model, run make model-block first"; exit 1; }; \
@@ -110,6 +184,7 @@ synth-build:
 	  sta -no_splash -exit syn/time.tcl > $(out)/time.log 2>&1 \
 	  || { tail -20 $(out)/time.log; exit 1; }
 	@grep "^time:" $(out)/time.log
+	@$(call synth_stamp,$(out)/synth.sha256)
 
 # Layout settings of make pnr
 PNR_CORES ?= 4
