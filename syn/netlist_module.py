@@ -64,7 +64,8 @@ def main():
         lines = text.splitlines(keepends=True)
         end = next(number for number, line in enumerate(lines) if line.rstrip().endswith(";"))
         declarations = [line for line in lines[end + 1:] if re.match(r"^\s*(input|output|inout)\b", line)]
-        args.ports.write_text("".join(lines[:end + 1]) + "".join(declarations) + "endmodule\n")
+        # Mark the stub, because the checker refuses an empty module that is not marked as a box
+        args.ports.write_text("(* blackbox *)\n" + "".join(lines[:end + 1]) + "".join(declarations) + "endmodule\n")
         print(f"netlist: ports of {args.module} written to {args.ports.name}, {len(declarations)} declarations")
     if args.controls:
         inputs = {match.group(1) for match in map(INPUT.match, text.splitlines()) if match}
