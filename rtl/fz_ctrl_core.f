@@ -10,12 +10,14 @@ rtl/fz_stream_stats.sv
 rtl/fz_stream_ctrl.sv
 rtl/fz_governor_tiles.sv
 rtl/fz_governor_queue.sv
+rtl/fz_governor_tally.sv
 rtl/fz_governor_weight.sv
 rtl/fz_governor_admit.sv
 rtl/fz_governor_age.sv
 rtl/fz_governor_decrease.sv
 rtl/fz_governor_release.sv
 rtl/fz_governor_timeout.sv
+rtl/fz_governor_fit.sv
 rtl/fz_governor_totals.sv
 rtl/fz_governor.sv
 rtl/fz_resp_sink.sv

@@ -30,6 +30,10 @@ module fz_fuse_prog
     input  logic [         15:0] comp_prog_token_bits,
     input  logic [         31:0] comp_prog_bytes,
     input  logic [         31:0] comp_prog_cycles,
+    input  logic                 comp_prog_timeout,
+
+    // One pulse for each signature read timeout
+    output logic prog_regs_timeout,
 
     // Fuse macro
     output logic                       prog_fuse_read_en,
@@ -69,7 +73,8 @@ module fz_fuse_prog
     CAUSE_RETRIES  = 4'd2,
     CAUSE_FULL     = 4'd3,
     CAUSE_BLOCKED  = 4'd4,
-    CAUSE_NO_WALK  = 4'd5
+    CAUSE_NO_WALK  = 4'd5,
+    CAUSE_TIMEOUT  = 4'd6
   } prog_cause_e;
 
   typedef enum logic [3:0] {
@@ -85,12 +90,14 @@ module fz_fuse_prog
     PROG_COMMIT       = 4'd9,
     PROG_DRAIN        = 4'd10,
     PROG_ABORT_LENGTH = 4'd11,
-    PROG_FINISH       = 4'd12
+    PROG_FINISH       = 4'd12,
+    PROG_DISCARD      = 4'd13
   } prog_state_e;
 
   prog_state_e                          state_q;
   logic                                 writing_q;
   logic                                 dry_run_q;
+  logic                                 check_q;
   logic                                 own_free_q;
   logic        [       WORD_ADDR_W-1:0] next_free_q;
   logic                                 blocked_q;
@@ -107,6 +114,7 @@ module fz_fuse_prog
   logic                                 crc_arrive_q;
   logic        [                  31:0] crc_data_q;
   logic                                 ended_q;
+  logic                                 timeout_seen_q;
 
   logic                                 status_done_q;
   logic                                 status_committed_q;
@@ -152,10 +160,18 @@ module fz_fuse_prog
   logic                                 crc_arrive;
   logic        [                  31:0] read_data;
   logic                                 read_error;
+  logic        [       WORD_ADDR_W-1:0] timeout_length;
+  logic                                 dry_pass;
+  logic                                 check_done;
 
   // Where the next session goes
   assign free_word = own_free_q ? next_free_q : reader_prog_next_free;
   assign free_blocked = own_free_q ? blocked_q : reader_prog_blocked;
+
+  // Passes that program nothing: a dry run, and the check pass of a session
+  assign dry_pass = dry_run_q || check_q;
+  assign check_done = check_q && (state_q == PROG_CRC_MASK) &&
+                      (mask_index_q == MASK_INDEX_W'(FUSE_MASK_WORDS - 1));
 
   // Register requests
   assign control_write = regs_prog_req.valid && !answered_q && regs_prog_req.write &&
@@ -282,19 +298,20 @@ module fz_fuse_prog
   always_comb begin
     case (state_q)
       PROG_TOKENS:
-      prog_comp_word_ready = dry_run_q ||
-                                          (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1)));
-      PROG_DRAIN: prog_comp_word_ready = 1'b1;
+      prog_comp_word_ready = !comp_prog_timeout &&
+          (dry_pass || (!writing_q && (token_addr_q < ARRAY_END - WORD_ADDR_W'(1))));
+      PROG_DRAIN, PROG_DISCARD: prog_comp_word_ready = 1'b1;
       default: prog_comp_word_ready = 1'b0;
     endcase
   end
   assign prog_comp_end_ready = ((state_q == PROG_TOKENS) || (state_q == PROG_WAIT_FIRST) ||
-                                (state_q == PROG_DRAIN)) && !writing_q && !comp_prog_word_valid;
+                                (state_q == PROG_DRAIN) || (state_q == PROG_DISCARD)) &&
+                               !writing_q && !comp_prog_word_valid;
   always_comb begin
     case (state_q)
       PROG_MARKER, PROG_MASK, PROG_CRC, PROG_LENGTH, PROG_COMMIT, PROG_ABORT_LENGTH:
       word_start = !writing_q;
-      PROG_TOKENS: word_start = !dry_run_q && comp_prog_word_valid && prog_comp_word_ready;
+      PROG_TOKENS: word_start = !dry_pass && comp_prog_word_valid && prog_comp_word_ready;
       default: word_start = 1'b0;
     endcase
   end
@@ -348,6 +365,7 @@ module fz_fuse_prog
       state_q <= PROG_IDLE;
       writing_q <= 1'b0;
       dry_run_q <= 1'b0;
+      check_q <= 1'b0;
       own_free_q <= 1'b0;
       next_free_q <= '0;
       blocked_q <= 1'b0;
@@ -401,6 +419,7 @@ module fz_fuse_prog
             status_length_lost_q <= 1'b0;
             cause_q <= CAUSE_NONE;
             dry_run_q <= start_dry;
+            check_q <= !start_dry;
             retries_q <= '0;
             session_tiles_q <= '0;
             ended_q <= 1'b0;
@@ -430,8 +449,11 @@ module fz_fuse_prog
         end
 
         PROG_WAIT_FIRST: begin
-          if (comp_prog_word_valid) begin
-            state_q <= dry_run_q ? PROG_TOKENS : PROG_MARKER;
+          if (comp_prog_timeout) begin
+            cause_q <= CAUSE_TIMEOUT;
+            state_q <= PROG_DISCARD;
+          end else if (comp_prog_word_valid) begin
+            state_q <= dry_pass ? PROG_TOKENS : PROG_MARKER;
           end else if (comp_prog_end_valid && prog_comp_end_ready) begin
             status_empty_q <= 1'b1;
             status_done_q <= 1'b1;
@@ -451,12 +473,16 @@ module fz_fuse_prog
         end
 
         PROG_TOKENS: begin
-          if (!writing_q && !dry_run_q && comp_prog_word_valid &&
+          if (comp_prog_timeout && !writing_q) begin
+            cause_q <= CAUSE_TIMEOUT;
+            abort_length_q <= timeout_length;
+            state_q <= dry_pass ? PROG_DISCARD : PROG_DRAIN;
+          end else if (!writing_q && !dry_pass && comp_prog_word_valid &&
               (token_addr_q >= ARRAY_END - WORD_ADDR_W'(1))) begin
             cause_q <= CAUSE_FULL;
             abort_length_q <= ARRAY_END - start_q;
             state_q <= PROG_DRAIN;
-          end else if (dry_run_q && comp_prog_word_valid) begin
+          end else if (dry_pass && comp_prog_word_valid) begin
             token_addr_q <= token_addr_q + 1'b1;
           end else if (word_failed) begin
             cause_q <= word_high_bit ? CAUSE_HIGH_BIT : CAUSE_RETRIES;
@@ -468,7 +494,7 @@ module fz_fuse_prog
             length_q <= token_addr_q + WORD_ADDR_W'(1) - start_q;
             mask_index_q <= '0;
             crc_q <= '1;
-            state_q <= dry_run_q ? PROG_CRC_MASK : PROG_MASK;
+            state_q <= dry_pass ? PROG_CRC_MASK : PROG_MASK;
           end
         end
 
@@ -494,7 +520,13 @@ module fz_fuse_prog
             read_addr_q   <= FUSE_ADDR_W'(start_q + MASK_WORDS + WORD_ADDR_W'(1));
             read_left_q   <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
             arrive_left_q <= token_addr_q - start_q - MASK_WORDS - WORD_ADDR_W'(1);
-            if (dry_run_q) begin
+            if (check_q) begin
+              check_q <= 1'b0;
+              session_tiles_q <= '0;
+              token_addr_q <= start_q + MASK_WORDS + WORD_ADDR_W'(1);
+              ended_q <= 1'b0;
+              state_q <= PROG_WAIT_FIRST;
+            end else if (dry_run_q) begin
               session_words_q <= length_q;
               status_done_q <= 1'b1;
               state_q <= PROG_IDLE;
@@ -564,6 +596,14 @@ module fz_fuse_prog
           end
         end
 
+        PROG_DISCARD: begin
+          if (ended_q || (comp_prog_end_valid && prog_comp_end_ready)) begin
+            status_aborted_q <= 1'b1;
+            session_words_q <= '0;
+            state_q <= PROG_FINISH;
+          end
+        end
+
         PROG_ABORT_LENGTH: begin
           if (word_done) begin
             if (word_failed) begin
@@ -585,7 +625,22 @@ module fz_fuse_prog
     end
   end
 
-  assign prog_comp_start = start_request && start_allowed;
+  // Cover the words programmed so far, and at least the mask and one word
+  assign timeout_length = (token_addr_q - start_q < MIN_LENGTH) ? MIN_LENGTH : token_addr_q - start_q;
+
+  // Count each timeout once, whatever the session state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_seen_q <= 1'b0;
+    end else begin
+      timeout_seen_q <= comp_prog_timeout;
+    end
+  end
+
+  assign prog_regs_timeout = comp_prog_timeout && !timeout_seen_q;
+
+  // Start the programming pass once the check pass has read every tile
+  assign prog_comp_start = (start_request && start_allowed) || check_done;
   assign prog_busy = (state_q != PROG_IDLE);
 
 endmodule

@@ -12,11 +12,11 @@ FZ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # Units of the controller, kept as modules of their own through synthesis and
 # layout, so that each routed unit is proved against its own RTL. The
-# governor's admission arithmetic is a unit of its own wherever the RTL has
-# it as a module (fz_governor_fit).
+# governor's admission arithmetic (fz_governor_fit) and its four-row sums
+# (fz_governor_tally) are units of their own.
 FZ_CTRL_UNITS = fz_tap fz_compressor fz_fuse_prog fz_fuse_reader fz_port_bridge fz_regs \
-                fz_stream_ctrl fz_governor fz_resp_sink fz_repair_dist \
-                $(if $(wildcard $(FZ_ROOT)/rtl/fz_governor_fit.sv),fz_governor_fit)
+                fz_stream_ctrl fz_governor fz_governor_fit fz_governor_tally fz_resp_sink \
+                fz_repair_dist
 
 # Add up a sum of lengths in um, once when the file is read
 fz_sum = $(if $(1),$(shell python3 -c 'print(round($(1), 3))'))
