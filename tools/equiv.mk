@@ -73,10 +73,13 @@ equiv_join = for word in fail error refused undecided; do \
 # laid out inside the flow of a whole build names that flow's folder and its
 # own results there (FZ_LAYOUT_WORK, FZ_LAYOUT_NICK). The blocks of a whole
 # build are black boxes in its top, compared at their pins.
+#
+# A block with proof units is still proved whole from routed to synthesized,
+# because the layout moves cells across unit borders and adds ports to the
+# units, which the checker refuses unit by unit. Its synthesized netlist keeps
+# the units, and equiv-rtl proves each of them against its RTL.
 equiv-block:
-	$(eval units := $(strip $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS)))
-	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
-	  $(if $(units),equiv-block-units FZ_PROOF_UNITS="$(units)",equiv-block-whole) FZ_BLOCK=$(FZ_BLOCK)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-block-whole FZ_BLOCK=$(FZ_BLOCK)
 
 equiv-block-whole:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
