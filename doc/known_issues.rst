@@ -62,20 +62,26 @@ Missed and unmeasured targets
    * - Target
      - State
    * - Small build layout
-     - Laid out whole with ``make pnr`` (commit 1968bf9, second attempt): the
-       cluster tile and the controller as blocks, sixteen tiles and the
-       controller placed as macros in a top level, 0 unrouted nets and 0
-       router DRC violations, both blocks met. The top misses setup by
-       1,354.4 ps at WC and 100.1 ps at BC (total -163.5 ns). The worst
-       paths start at the core reset synchronizer in the top, whose clock
-       arrives through a top-level tree of over 20 buffer levels, about 1 ns
-       late, because the tree is balanced against the blocks' own clock
-       trees. The first attempt stopped at the top's power grid, which could
-       not reach the blocks' pins through their wires on M6 and M7. The
-       blocks now route on M2 to M5. The top's link pins are not placed at
-       the tile edges, and the die is larger than the macro array needs.
+     - Laid out whole with the reset retiming stage (commit 4c87a43, the
+       first attempt after it): 0 unrouted nets and 0 router DRC violations
+       in the top and both blocks, both blocks met, and every reset path
+       meets (worst setup +436.8 ps at WC, worst hold +340.9 ps at BC), so
+       the -1,354.4 ps of the reset nets is gone. The top misses setup by
+       448.3 ps at WC and hold by 186.6 ps at WC and 135.8 ps at BC, on the
+       chip ports alone (``tile_ctl``, the fuse outputs, ``s_axis_tready``
+       and the APB and fuse inputs into the controller). The top's clock tree
+       reaches the blocks 537 ps to 625 ps late through 14 buffer levels,
+       because it is balanced against the blocks' own trees, while the port
+       delays refer to an ideal clock, and hold repair stopped at its buffer
+       limit (12,712 buffers). A shallow top tree that is not balanced
+       against the blocks' trees, or port delays that carry the chip tree's
+       latency, were not tried. The tile link pins face their neighbours and
+       the die is the macro array with 20 um channels (1,101.4 x 752 um).
+       This layout is of the RTL before the router, node and controller
+       changes of the same release, which were not laid out again.
 
-       Being fixed.
+       Open for the release: this is a timing miss of the chip ports, which
+       no sequence reaches as a logic fault, but ``make pnr`` must pass.
    * - Hold buffers on the core ports
      - The core ports (APB, AXI4-Stream, fuse read data) count the clock
        tree on one side only, and their 40 ps minimum input delay against a
@@ -97,56 +103,53 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: the check is pessimistic, so it adds
        hold buffers but passes no path that would fail.
    * - Equivalence of the routed netlists
-     - Both cluster tiles pass. The controllers are proved unit by unit on a
-       synthesis that keeps their units (``make equiv-rtl``, on the
-       controllers of commit 19e07f5, before the length copy and the late
-       read count): every unit of the small controller and of the large one
-       passes except the large governor, undecided after 2,391 s on one
-       thread of a loaded machine (10 points open), and both controllers'
-       tops with their units as black boxes pass. The step from a
-       controller's flat routed netlist to the netlist with units is
-       undecided: for the small controller after 1,796 s, with 1,261
-       registers that have no partner, and the large one was stopped
-       unfinished. Laying the controller out with its units kept would
-       remove that step. It was not tried. The top of each whole build with
-       its blocks as black boxes passes. The proofs of the small build's
-       layout (top and blocks) and of the large controller's layout of
-       commit 5672cba were stopped unfinished when the disk filled, and
-       were not run again.
+     - Small build of commit 4c87a43: the top passes both steps. The small
+       controller, synthesized and laid out with its units kept, passes from
+       routed to synthesized whole (112 s, 964 MB) and from synthesized to
+       RTL unit by unit (all eleven units, 1,755 s), after unit proofs of the
+       routed netlist were refused because the layout moves cells across
+       unit borders (``equiv-block`` now proves a block with units whole).
+       The small tile passes from routed to synthesized (7 s), and is
+       undecided from synthesized to RTL at its 2,400 s budget (3.3 GB),
+       where the checker finds no partner for the reset retiming flop. The
+       large governor, split into its fit and four-row sum units, passes
+       with them as black boxes (1,052 s, 1.24 GB, on a synthesis of the
+       governor alone), and each unit passes alone. The large cluster tile
+       and the large controller were not laid out or proved again with the
+       retiming stage, and ``make equiv-rtl`` of a whole controller was not
+       run again.
 
-       Being fixed.
+       Open for the release: an undecided proof is not a pass.
    * - Gate-level checks
-     - ``make gate-reset`` and ``make gate-top`` pass on the routed
-       netlists of the whole small build (``GATE_FROM=routed``, layout of
-       commit 1968bf9), whose top misses setup (see the small build layout
-       above), so the runs show function only. During ``make gate-reset`` no
-       fuse program pulse occurs, so its check of ``fuse_prog_addr`` while
-       the pulse is high never acts.
+     - On the routed small build of commit 4c87a43 ``make gate-reset`` and
+       ``make gate-program`` pass (the program case acts on
+       ``fuse_prog_addr`` in 885 pulse cycles, 41,485 checks). ``make
+       gate-top GATE_FROM=routed`` fails ``backpressure_small`` with 48
+       capture-phase errors, as the RTL of that commit does before the
+       testbench counts the reset release through the retiming stage. The
+       RTL of later commits passes the case, and its layout was not run.
 
-       Being fixed.
-   * - CI time
-     - ``.ci/run`` took 36.0 minutes on an unloaded 8-core machine and 246.3
-       minutes of processor time (commit d377301), against 30 minutes and
-       200 minutes. Held to two cores it was not run, and its processor time
-       alone needs at least 123 minutes there, past the 100-minute target
-       and the 120-minute limit of one CI run, so a submission from a
-       2-core machine would not land. Two attempts: each test once under
-       Verilator with coverage, the four-state tests apart, coverage from
-       those runs, proof engines by measurement and mutants on their own
-       seed and files (252.5 minutes, commit 694b632), then the longest
-       unit testbenches compiled with optimization (246.3 minutes). The
-       time goes to model builds (97 minutes: the large top-level model 24,
-       the large mesh coverage model 19, the node testbench 13, of which 5
-       in Verilation), Verilator runs (85 minutes, 58 of them the large
-       top-level runs), four-state runs (10), proofs (22), mutants (16) and
-       lint (12). A profile of a large top-level run puts about a fifth of
-       its time in the redundancy analysis cover stage of every node, whose
-       candidate counts are evaluated in every cycle in simulation. The
-       router's generated model code is about 2.4 million lines for some
-       2,000 lines of RTL. Neither was changed.
+       Open for the release: the gate-level runs must pass on the layout of
+       the released RTL.
+   * - CI time held to two cores
+     - ``taskset -c 0,1 bash .ci/run`` on a fresh clone with an empty HOME
+       (commit 67717c7, the job server, the router model and the cover stage
+       changes) passed with 463 passed and 0 failed in 111.7 minutes, against
+       the 100-minute target and under the 120-minute limit of one CI run.
+       It was measured once, while layouts and tests of the same release ran
+       on the other six cores, and its processor time was 218 minutes, where
+       the same work took 134.7 minutes on an 8-core run. The test lane's
+       runs and builds took about 1.6 times their processor time of an
+       unloaded run (the large top-level model 1,355 s against 796 s), so the
+       figure is high by the load. A run on a quiet machine was not made.
+       The router's generated model code fell by 18% (the router with its
+       checkers), not more, because Verilator writes each router instance's
+       code separately, and the cluster tile is compiled flat in the mesh and
+       top-level models, because the mesh checker reads each tile's retimed
+       reset by a hierarchical name, which Verilator refuses inside a library
+       or hierarchical block.
 
-       Being fixed.
-
+       Neither corrupts data nor hangs: it is a CI time.
 Proofs short of their aim
 -------------------------
 
