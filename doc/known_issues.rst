@@ -78,7 +78,11 @@ Missed and unmeasured targets
        latency, were not tried. The tile link pins face their neighbours and
        the die is the macro array with 20 um channels (1,101.4 x 752 um).
        This layout is of the RTL before the router, node and controller
-       changes of the same release, which were not laid out again.
+       changes of the same release, which were not laid out again. Their
+       blocks were synthesized (commit 174c688): the small tile meets by
+       +76.2 ps at WC, and the small controller misses by 73.4 ps at WC
+       before layout on a port bridge ingress path that the change does not
+       touch, as the controller of commit 4c87a43 did before its layout met.
 
        Open for the release: this is a timing miss of the chip ports, which
        no sequence reaches as a logic fault, but ``make pnr`` must pass.
