@@ -46,6 +46,7 @@ module fz_comp_fetch
   localparam logic [SILENCE_W-1:0] SILENCE_LAST = SILENCE_W'(COMP_READ_TIMEOUT - 1);
   localparam int unsigned PASS_SHIFT = SLOT_W;
   localparam int unsigned PASS_TAG_W = 3;
+  localparam int unsigned TAG_WIDE_W = STREAM_W + PASS_SHIFT + PASS_TAG_W;
 
   logic                              active_q;
   logic           [      TILE_W-1:0] request_tile_q;
@@ -67,6 +68,10 @@ module fz_comp_fetch
   logic                              hold_valid_q;
   logic           [             7:0] hold_byte_q;
   logic           [  PASS_TAG_W-1:0] pass_q;
+  // Only the pass count is read from the widened tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [  TAG_WIDE_W-1:0] response_tag_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic           [   PENDING_W-1:0] pending_q;
   logic           [   SILENCE_W-1:0] silence_q;
   logic                              timeout_q;
@@ -144,9 +149,13 @@ module fz_comp_fetch
   assign response_source = fz_ucast_addr_t'(response_header.addressing);
   assign response_field = fz_resp_field_t'(response_source.field);
   assign response_slot = SLOT_W'(response_header.stream);
+
+  // Widen the tag before taking the pass count. The stream field of a proof build
+  // has no room for it, and there the count compares against zeros.
+  assign response_tag_wide = TAG_WIDE_W'(response_header.stream);
   assign response_offset = response_field.aux - NODE_REG_SIGNATURE_BASE;
   assign response_match = active_q && !timeout_q && (response_slot != SLOT_W'(SLOTS)) &&
-                          (response_header.stream[PASS_SHIFT+:PASS_TAG_W] == pass_q) &&
+                          (response_tag_wide[PASS_SHIFT+:PASS_TAG_W] == pass_q) &&
                           (response_offset < 8'(REPAIR_FIELD_WORDS)) &&
                           (tile_index(
       response_source.tx, response_source.ty
