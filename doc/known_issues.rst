@@ -153,6 +153,14 @@ Missed and unmeasured targets
        reset by a hierarchical name, which Verilator refuses inside a library
        or hierarchical block.
 
+       On 8 cores ``.ci/run`` took 34.1 minutes and 257 minutes of processor
+       time (commit 396899c, with the release fixes and their tests), against
+       30 and 200 minutes, and gave 482 passed and 1 failed: mutant M07's
+       proof, whose four-stream controller build no longer elaborated after
+       the read tag's pass count. Commit 984e3ac fixes the build. Its M07
+       proof and the affected tests were run again, a whole ``.ci/run`` on it
+       was not.
+
        Neither corrupts data nor hangs: it is a CI time.
 Proofs short of their aim
 -------------------------
