@@ -135,33 +135,7 @@ Missed and unmeasured targets
 
        Open for the release: the gate-level runs must pass on the layout of
        the released RTL.
-   * - CI time held to two cores
-     - ``taskset -c 0,1 bash .ci/run`` on a fresh clone with an empty HOME
-       (commit 67717c7, the job server, the router model and the cover stage
-       changes) passed with 463 passed and 0 failed in 111.7 minutes, against
-       the 100-minute target and under the 120-minute limit of one CI run.
-       It was measured once, while layouts and tests of the same release ran
-       on the other six cores, and its processor time was 218 minutes, where
-       the same work took 134.7 minutes on an 8-core run. The test lane's
-       runs and builds took about 1.6 times their processor time of an
-       unloaded run (the large top-level model 1,355 s against 796 s), so the
-       figure is high by the load. A run on a quiet machine was not made.
-       The router's generated model code fell by 18% (the router with its
-       checkers), not more, because Verilator writes each router instance's
-       code separately, and the cluster tile is compiled flat in the mesh and
-       top-level models, because the mesh checker reads each tile's retimed
-       reset by a hierarchical name, which Verilator refuses inside a library
-       or hierarchical block.
 
-       On 8 cores ``.ci/run`` took 34.1 minutes and 257 minutes of processor
-       time (commit 396899c, with the release fixes and their tests), against
-       30 and 200 minutes, and gave 482 passed and 1 failed: mutant M07's
-       proof, whose four-stream controller build no longer elaborated after
-       the read tag's pass count. Commit 984e3ac fixes the build. Its M07
-       proof and the affected tests were run again, a whole ``.ci/run`` on it
-       was not.
-
-       Neither corrupts data nor hangs: it is a CI time.
 Proofs short of their aim
 -------------------------
 
