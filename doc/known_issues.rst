@@ -36,22 +36,6 @@ Failing tests
        because the response sink takes every response flit in the cycle it
        arrives. This rests on reasoning, not on a check of this case's records.
 
-   * - ``top_abort_order_small``
-     - After a release, a younger queued stream that fits can be admitted
-       ahead of an older one on the same tiles. Streams 42 and 43 are opened
-       in that order on the tiles of stream 41, and in some rounds 43 is
-       admitted 7 cycles after 41's done event and 42 only after 43 has
-       finished, although the stream control chapter admits the oldest
-       stream that fits (seeds 1 and 2). ``top_abort_order_split_small``
-       runs the same abort order cases with 42 and 43 on tiles of their own
-       and passes. The cause in the governor's admission scan has not been
-       found.
-
-       Neither corrupts data nor hangs: each stream's data still reaches its
-       own tiles in order, and both streams end with their done events. Only
-       the order in which the two streams use the tiles differs from the
-       chapter's.
-
 Missed and unmeasured targets
 -----------------------------
 

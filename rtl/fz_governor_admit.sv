@@ -191,7 +191,7 @@ module fz_governor_admit
     end else begin
       pick_valid_q <= pick_found && !remove && !block && !gov_release_valid;
       pick_onehot_q <= age_admit_pick;
-      check_valid_q <= pick_valid_q && !remove && !block && pick_listed;
+      check_valid_q <= pick_valid_q && !remove && !block && !gov_release_valid && pick_listed;
       check_stream_q <= pick_stream;
       check_weight_q <= pick_weight;
       check_aged_q <= pick_aged;
