@@ -105,11 +105,75 @@ foreach port [all_outputs] {
   }
 }
 
+# Find the block that serves each chip port of a whole build. The top's clock
+# tree is balanced against the blocks' own trees, so it reaches the block clock
+# pins 540 ps to 630 ps late at the slow corner. The logic beyond a chip port
+# hangs on the same tree, so the core budgets of fz_top count from the clock
+# at the clock pin of the port's block, at each corner, and not from the clock
+# port. Ports of the tiles go to their cluster tile and the others to the
+# controller.
+proc fz_clock_pin {cell} {
+  foreach pin [get_pins -of_objects $cell] {
+    if {[regexp {/clk$} [get_full_name $pin]]} {
+      return $pin
+    }
+  }
+  error "fz.sdc: no clock pin on [get_full_name $cell]"
+}
+
+set input_references {}
+set output_references {}
+if {$design eq "fz_top"} {
+  set controllers [get_cells -quiet -filter "ref_name == fz_ctrl" *]
+  set clusters [get_cells -quiet -filter "ref_name == fz_cluster_tile" *]
+  if {[llength $controllers] == 1 && [llength $clusters] > 0} {
+    set controller_clock [fz_clock_pin $controllers]
+    set mesh_dim [expr {round(sqrt([llength $clusters]))}]
+    set cluster_clocks {}
+    foreach cluster $clusters {
+      set name [get_full_name $cluster]
+      if {![regexp {g_x\\?\[(\d+)\\?\]\.g_y\\?\[(\d+)\\?\]} $name -> x y]} {
+        error "fz.sdc: no mesh position in $name"
+      }
+      dict set cluster_clocks "$x $y" [fz_clock_pin $cluster]
+    }
+    set tiles [expr {[llength [get_ports -quiet tile_sts*]] / $tile_sts_width}]
+    set tile_ctl_width [expr {[llength [get_ports -quiet tile_ctl*]] / $tiles}]
+    set tile_grid [expr {round(sqrt($tiles))}]
+    set span [expr {$tile_grid / $mesh_dim}]
+    foreach direction {input output} {
+      foreach port [set core_${direction}s] {
+        set reference $controller_clock
+        if {[regexp {^tile_(ctl|sts)\[(\d+)\]$} [get_full_name $port] -> kind bit]} {
+          set tile [expr {$bit / ($kind eq "ctl" ? $tile_ctl_width : $tile_sts_width)}]
+          set x [expr {($tile % $tile_grid) / $span}]
+          set y [expr {($tile / $tile_grid) / $span}]
+          set reference [dict get $cluster_clocks "$x $y"]
+        }
+        dict lappend ${direction}_references $reference $port
+      }
+    }
+  } else {
+    puts "fz.sdc: fz_top without its blocks, core ports timed from the clock port"
+  }
+}
+
 # Apply core port delays
-set_input_delay -clock clk -max $core_input_max $core_inputs
-set_input_delay -clock clk -min $core_input_min $core_inputs
-set_output_delay -clock clk -max $core_output_max $core_outputs
-set_output_delay -clock clk -min $core_output_min $core_outputs
+if {[dict size $input_references] + [dict size $output_references] > 0} {
+  dict for {reference ports} $input_references {
+    set_input_delay -clock clk -reference_pin $reference -max $core_input_max $ports
+    set_input_delay -clock clk -reference_pin $reference -min $core_input_min $ports
+  }
+  dict for {reference ports} $output_references {
+    set_output_delay -clock clk -reference_pin $reference -max $core_output_max $ports
+    set_output_delay -clock clk -reference_pin $reference -min $core_output_min $ports
+  }
+} else {
+  set_input_delay -clock clk -max $core_input_max $core_inputs
+  set_input_delay -clock clk -min $core_input_min $core_inputs
+  set_output_delay -clock clk -max $core_output_max $core_outputs
+  set_output_delay -clock clk -min $core_output_min $core_outputs
+}
 
 # Apply link port delays
 if {[llength $link_inputs] > 0} {
