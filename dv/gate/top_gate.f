@@ -1,4 +1,5 @@
 +define+FZ_SMALL
++define+FZ_GATE_LEVEL
 rtl/fz_pkg.sv
 rtl/fz_reset_sync.sv
 rtl/macros/fakeram7_2048x39.sv

@@ -1,5 +1,14 @@
 // Top-level testbench
 
+// Forces into the design need the RTL in the four-state simulator: Verilator builds
+// the node as a library of its own, and a netlist has no such nets
+`ifdef VERILATOR
+`define FZ_TB_NO_FORCE
+`endif
+`ifdef FZ_GATE_LEVEL
+`define FZ_TB_NO_FORCE
+`endif
+
 // Testbench code mixes int and packed fields on purpose, so widths are not linted here.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
@@ -203,12 +212,12 @@ module fz_top_tb;
     localparam int unsigned TILE_X = tile % TILE_GRID_DIM;
     localparam int unsigned TILE_Y = tile / TILE_GRID_DIM;
 
-`ifdef VERILATOR
+`ifdef FZ_TB_NO_FORCE
     // The Verilator model builds the node as a library of its own, so the force cannot
     // reach it there, and a case that asks for it fails.
     always @(negedge clk) begin
       if (withhold_request && !withheld) begin
-        fz_log::check(0, $sformatf("tile %0d: withholding a node needs the default simulator",
+        fz_log::check(0, $sformatf("tile %0d: withholding a node needs the RTL in the default simulator",
                                    tile));
         withheld = 1'b1;
       end else if (!withhold_request) begin
@@ -301,12 +310,12 @@ module fz_top_tb;
   logic        repair_inject_head;
   logic        repair_inject_tail;
 
-`ifdef VERILATOR
+`ifdef FZ_TB_NO_FORCE
   initial begin
     forever begin
       @(negedge clk);
       if (fz_model_bus::repair_packets != 0) begin
-        fz_log::check(0, "injecting a repair packet needs the default simulator");
+        fz_log::check(0, "injecting a repair packet needs the RTL in the default simulator");
         fz_model_bus::repair_words.delete();
         fz_model_bus::repair_packets = 0;
       end
