@@ -46,30 +46,52 @@ Missed and unmeasured targets
    * - Target
      - State
    * - Small build layout
-     - Laid out whole with the reset retiming stage (commit 4c87a43, the
-       first attempt after it): 0 unrouted nets and 0 router DRC violations
-       in the top and both blocks, both blocks met, and every reset path
-       meets (worst setup +436.8 ps at WC, worst hold +340.9 ps at BC), so
-       the -1,354.4 ps of the reset nets is gone. The top misses setup by
-       448.3 ps at WC and hold by 186.6 ps at WC and 135.8 ps at BC, on the
-       chip ports alone (``tile_ctl``, the fuse outputs, ``s_axis_tready``
-       and the APB and fuse inputs into the controller). The top's clock tree
-       reaches the blocks 537 ps to 625 ps late through 14 buffer levels,
-       because it is balanced against the blocks' own trees, while the port
-       delays refer to an ideal clock, and hold repair stopped at its buffer
-       limit (12,712 buffers). A shallow top tree that is not balanced
-       against the blocks' trees, or port delays that carry the chip tree's
-       latency, were not tried. The tile link pins face their neighbours and
-       the die is the macro array with 20 um channels (1,101.4 x 752 um).
-       This layout is of the RTL before the router, node and controller
-       changes of the same release, which were not laid out again. Their
-       blocks were synthesized (commit 174c688): the small tile meets by
-       +76.2 ps at WC, and the small controller misses by 73.4 ps at WC
-       before layout on a port bridge ingress path that the change does not
-       touch, as the controller of commit 4c87a43 did before its layout met.
+     - Laid out whole twice with the reset retiming stage, and missed setup
+       at WC both times, so the miss stays listed. The second attempt
+       (commit 34a74b6) times the chip ports of ``fz_top`` from the clock at
+       the clock pin of the block that serves each port, because the top's
+       clock tree, balanced against the blocks' own trees, reaches those pins
+       814 ps to 881 ps late at WC. Its top, tile block and controller block
+       have 0 unrouted nets and 0 router DRC violations, both blocks meet,
+       and the top meets hold (+70.0 ps at WC, +25.0 ps at BC) and setup at
+       BC (+571.8 ps). The top misses setup at WC by 44.7 ps (total
+       -532.7 ps) on 18 endpoints, all chip inputs into the controller:
+       ``fuse_read_data`` (15 bits), ``paddr`` (2 bits) and ``psel``. Each
+       of these paths is one input buffer of the top and the controller's
+       own path from its pin to its first flop. The top's analysis takes the
+       launch at the late arrival of the controller's clock pin (880.5 ps)
+       and the capture at its early arrival (814.0 ps), through the same 24
+       buffers, with no reconvergence credit for a reference pin, which
+       makes 66.5 ps of the miss. The first attempt (commit 4c87a43), with
+       the port budgets counted from the clock port, missed setup by
+       448.3 ps and hold by 186.6 ps. Not tried: a flop on these controller
+       inputs at the block's edge, or a controller input budget that keeps
+       room for the top's clock spread.
 
-       Open for the release: this is a timing miss of the chip ports, which
-       no sequence reaches as a logic fault, but ``make pnr`` must pass.
+       Can corrupt data at the slow corner: a fuse read word or an APB
+       address that settles in the last 44.7 ps of its 469 ps budget could be
+       taken wrongly by a chip built from this layout. It is a timing miss
+       of the chip inputs, not a logic fault, and no sequence of the
+       specification reaches it in simulation. ``make pnr`` fails on it.
+   * - ``make synth``
+     - Fails its own rule that every block and whole build meets setup and
+       hold before layout (commit 34a74b6). The blocks' hold is -141.3 ps to
+       -168.9 ps on the link inputs at both corners, as in every synthesis
+       since the link budgets were set, because the link minimum delays count
+       from the fast corner's tree while the ideal clock keeps the slow
+       corner's latency until a tree is built. The large controller misses
+       setup at WC by 268.9 ps without wires, and the small one by 73.4 ps,
+       on the AXI4-Stream ingress ready net, which fans out unbuffered into
+       the ingress store enables (1,011 ps on that net alone). The whole
+       builds meet setup (+535.5 ps and +449.9 ps at WC) and show hold
+       -251.3 ps on the chip inputs into the controller, because with an
+       ideal clock the analysis launches a port timed from a block's clock
+       pin without the clock's ideal latency. The layouts of all four blocks
+       meet setup and hold, and the small build's top meets hold.
+
+       Neither corrupts data nor hangs: these are figures of the netlists
+       before layout, and every laid-out block meets them. The ingress ready
+       path is a real long path, which was not shortened in the RTL.
    * - Hold buffers on the core ports
      - The core ports (APB, AXI4-Stream, fuse read data) count the clock
        tree on one side only, and their 40 ps minimum input delay against a
@@ -108,17 +130,6 @@ Missed and unmeasured targets
        run again.
 
        Open for the release: an undecided proof is not a pass.
-   * - Gate-level checks
-     - On the routed small build of commit 4c87a43 ``make gate-reset`` and
-       ``make gate-program`` pass (the program case acts on
-       ``fuse_prog_addr`` in 885 pulse cycles, 41,485 checks). ``make
-       gate-top GATE_FROM=routed`` fails ``backpressure_small`` with 48
-       capture-phase errors, as the RTL of that commit does before the
-       testbench counts the reset release through the retiming stage. The
-       RTL of later commits passes the case, and its layout was not run.
-
-       Open for the release: the gate-level runs must pass on the layout of
-       the released RTL.
 
 Proofs short of their aim
 -------------------------
