@@ -60,6 +60,7 @@ OP_MEASURE_IRQ = 0x41
 OP_CLOCK_MODE = 0x42
 OP_WITHHOLD = 0x43
 OP_INJECT_REPAIR = 0x44
+OP_MEASURE_POLL = 0x45
 OP_TAP_RESET = 0x48
 OP_TAP_IR = 0x49
 OP_TAP_SCAN = 0x4A
@@ -230,6 +231,11 @@ class CaseWriter:
 
     def measure_irq(self, addr, data, bound, timeout, cause, flits_per_entry=0, drop_addr=0):
         self.step(OP_MEASURE_IRQ, [addr, data, bound, timeout, cause, flits_per_entry, drop_addr])
+
+    def measure_poll(self, addr, data, poll_addr, mask, value, bound, timeout, stream=ANY_STREAM,
+                     event=0, floor=0):
+        self.step(OP_MEASURE_POLL, [addr, data, poll_addr, mask, value, bound, timeout, stream, event,
+                                    floor])
 
     def check_rate(self, count_addr, cycles_addr, expected, slack):
         self.step(OP_CHECK_RATE, [count_addr, cycles_addr, expected, slack])

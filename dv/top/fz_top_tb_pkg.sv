@@ -70,6 +70,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_CLOCK_MODE = 'h42;
   localparam int unsigned OP_WITHHOLD = 'h43;
   localparam int unsigned OP_INJECT_REPAIR = 'h44;
+  localparam int unsigned OP_MEASURE_POLL = 'h45;
   localparam int unsigned OP_TAP_RESET = 'h48;
   localparam int unsigned OP_TAP_IR = 'h49;
   localparam int unsigned OP_TAP_SCAN = 'h4A;
@@ -1487,6 +1488,55 @@ package fz_top_tb_pkg;
       apb.write(REG_CONTROL, 32'h0, slverr);
     endtask
 
+    // Write a register and count the cycles until a polled register reaches a value, from the
+    // setup edge of the write to the end of the read that sees it. The count runs up to one
+    // read later than the change. With a stream named, the event must have left egress since
+    // the write, no earlier than the floor.
+    task measure_poll(logic [15:0] addr, logic [31:0] data, logic [15:0] poll_addr,
+                      logic [31:0] mask, logic [31:0] value, int unsigned bound,
+                      int unsigned timeout, int unsigned stream, int unsigned code,
+                      int unsigned floor);
+      longint unsigned start;
+      longint unsigned cycles;
+      logic [31:0]     rdata;
+      bit              slverr;
+      bit              reached;
+      int              key;
+
+      // Write and poll
+      apb.write(addr, data, slverr);
+      fz_log::check(!slverr, $sformatf("apb write %04h answered with pslverr", addr));
+      start = fz_log::cycle - 1;
+      do begin
+        apb.read(poll_addr, rdata, slverr);
+        reached = !slverr && ((rdata & mask) === value);
+      end while (!reached && fz_log::cycle - start < timeout);
+      cycles = fz_log::cycle - start;
+      fz_log::check(reached, $sformatf("apb %04h never reached %08h under mask %08h within %0d cycles of the write of %04h (last %08h)",
+                                       poll_addr, value, mask, timeout, addr, rdata));
+      if (reached) begin
+        $display("poll after write: %0d cycles from the write of %08h to %04h to %04h reading %08h (bound %0d)",
+                 cycles, data, addr, poll_addr, rdata, bound);
+        fz_log::check(cycles <= bound, $sformatf("apb %04h reached %08h %0d cycles after the write, bound %0d",
+                                                 poll_addr, value, cycles, bound));
+      end
+
+      // Time of the named event
+      if (stream != ANY_STREAM) begin
+        key = stream * 256 + code;
+        fz_log::check(egress.seen_event.exists(key) && egress.seen_event[key] >= longint'(start),
+                      $sformatf("stream %0d event %0d not seen between the write and the poll", stream,
+                                code));
+        if (egress.seen_event.exists(key) && egress.seen_event[key] >= longint'(start)) begin
+          $display("event after write: stream %0d event %0d left egress %0d cycles after the write (floor %0d)",
+                   stream, code, egress.seen_event[key] - longint'(start), floor);
+          fz_log::check(egress.seen_event[key] - longint'(start) >= longint'(floor),
+                        $sformatf("stream %0d event %0d %0d cycles after the write, floor %0d", stream,
+                                  code, egress.seen_event[key] - longint'(start), floor));
+        end
+      end
+    endtask
+
     // Read a count and the cycles it took, and check one count per cycle plus a fixed slack
     task check_rate(logic [15:0] count_addr, logic [15:0] cycles_addr, int unsigned expected,
                     int unsigned slack);
@@ -1954,6 +2004,8 @@ package fz_top_tb_pkg;
           OP_CHECK_UTILIZATION: check_utilization(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5));
           OP_WATCH_BUDGET: watch_budget(arg(0), arg(1), arg(2), arg(3));
           OP_MEASURE_IRQ: measure_irq(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5), arg(6));
+          OP_MEASURE_POLL: measure_poll(arg(0), arg(1), arg(2), arg(3), arg(4), arg(5), arg(6), arg(7),
+                                        arg(8), arg(9));
           OP_CHECK_RATE: check_rate(arg(0), arg(1), arg(2), arg(3));
           OP_PACKET: run_packet(count);
           OP_IDLE: wait_cycles(arg(0));
