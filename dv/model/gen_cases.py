@@ -8,6 +8,7 @@ import sys
 import budget_cases
 import casefile as cf
 import hazard_cases
+import hold_cases
 import length_cut_cases
 import network as nw
 import packets as pk
@@ -538,6 +539,8 @@ CASES.update(length_cut_cases.CASES)
 BUILD_LIST.update(length_cut_cases.BUILD_LIST)
 CASES.update(hazard_cases.CASES)
 BUILD_LIST.update(hazard_cases.BUILD_LIST)
+CASES.update(hold_cases.CASES)
+BUILD_LIST.update(hold_cases.BUILD_LIST)
 
 
 def generate_all():
