@@ -444,6 +444,70 @@ requests, repair chains and register values against it.
        packets of three words, of seven and then two words, of two words, of
        one word, and of two and three words with compare records. Scan data,
        fail entries, events and each stream's window against the model.
+   * - ``top_egress_hold_small``
+     - Three streams on rows 0 to 2 are paused by a budget of 0 while egress
+       ``TREADY`` is held low. The budget is then raised and a fourth stream
+       is opened on row 3, and the hold goes on for 30,000 cycles, during
+       which the three streams read ``PAUSED``, the fourth ``QUEUED`` and
+       the budget registers their expected values every 5,000 cycles. After
+       the drain the youngest stream must resume within 3,000 cycles, the
+       streams resume oldest first, the fourth is admitted after every
+       paused event, and every stream ends with scan data, fail entries
+       (which egress may drop, counted in ``ERR_EGRESS_DROP``) and its window
+       against the model.
+   * - ``top_budget_one_pause_small``
+     - Four streams, one per row, and four decreases at spread times to a
+       target that only the youngest stream's pause reaches (its weight
+       below the total, and one less than the total). Once the live budget
+       has the target, the admitted weight must come back to the total less
+       the youngest stream's weight, so any other stream paused with it is
+       resumed, and the youngest stays paused until the budget is raised.
+       The second youngest stream's paused and resumed events are allowed,
+       and its paused cycles are printed. Every stream ends against the
+       model.
+   * - ``top_budget_release_pause_small``
+     - Three long streams on rows 0 to 2 and, in each of 61 rounds, a short
+       stream on row 3 whose end marker is out, so it cannot pause. The
+       target is the long streams' weight and is written 50 to 110 cycles
+       after the end marker was seen, one cycle later each round, so that
+       the short stream's release falls before, during and after the
+       choice of the streams to pause. The two youngest long streams may
+       pause in any round. Once the short stream is done every long stream
+       must read ``ADMITTED`` with the admitted weight equal to the target,
+       and every stream ends against the model.
+   * - ``top_error_hold_small``
+     - An MBIST stream over row 0 with a per-tile weight of 2 is paused in
+       its read-back by a target below its weight, and its completion
+       timeout of 300 cycles expires before the pause can take effect. Its
+       weight returns to the admitted total, so the older scan stream on
+       row 2 is paused too. The cycles from the write to the live budget
+       taking the target are checked against the bound below, the error
+       event must leave no earlier than 300 cycles after the write, the
+       stream is released with zero done sums, ``MBIST_STATUS`` reads ended
+       and aborted with no operation issued, the SRAM ports stay idle, and
+       the same stream number then runs the whole program against the
+       model. The scan stream resumes and ends against the model.
+   * - ``top_heavy_fail_small``
+     - Four tile types stream at once at divisor 4 with no fail limit, and
+       type 0 fails on 30 of the 38 slots of every pattern, first with egress
+       ready one cycle in four and then with egress open. At every tile each
+       record must arrive whole and in order, every fail entry must leave
+       egress in order or be counted in ``ERR_EGRESS_DROP`` (and in the
+       stream's drops in the first round), and every stream must end with
+       its window against the model. Lost strobes are printed, not bounded.
+
+Decrease behind a timed-out stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The stream control chapter bounds a decrease only when no stream in error
+holds weight. ``top_error_hold_small`` uses that bound's terms with two
+streams to pause and the abort in place of the drain: the choice (4 + 2),
+the completion timeout (300), the error delay (70), the link wait (40 + 4),
+3H both ways with H = 5, the MBIST engine's start interval (647) and drain
+(14), one cycle for each of the 8 paused responses, six for each of the 4
+done responses and the governor's 4 cycles, 1,147 cycles in all. The count
+runs from the setup phase of the ``BUDGET`` write to the read of
+``LIVE_BUDGET`` that shows the target.
 
 Budget decrease measurement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
