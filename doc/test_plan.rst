@@ -456,15 +456,15 @@ requests, repair chains and register values against it.
        (which egress may drop, counted in ``ERR_EGRESS_DROP``) and its window
        against the model.
    * - ``top_budget_one_pause_small``
-     - Four streams, one per row, and four decreases at spread times to a
-       target that only the youngest stream's pause reaches (its weight
-       below the total, and one less than the total). Once the live budget
-       has the target, the admitted weight must come back to the total less
-       the youngest stream's weight, so any other stream paused with it is
-       resumed, and the youngest stays paused until the budget is raised.
-       The second youngest stream's paused and resumed events are allowed,
-       and its paused cycles are printed. Every stream ends against the
-       model.
+     - Four streams, one per row, and four decreases at spread times, to the
+       total weight less the youngest stream's weight and to the total less
+       one, so that the youngest stream's pause alone reaches the target.
+       Once the live budget has the target, the admitted weight must come
+       back to the total less the youngest stream's weight, so any other
+       stream paused with it is resumed, and the youngest stays paused until
+       the budget is raised. The second youngest stream's paused and resumed
+       events are allowed, and its paused cycles are printed. Every stream
+       ends against the model.
    * - ``top_budget_release_pause_small``
      - Three long streams on rows 0 to 2 and, in each of 61 rounds, a short
        stream on row 3 whose end marker is out, so it cannot pause. The
