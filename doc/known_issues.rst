@@ -34,7 +34,13 @@ Failing tests
        fail entries wait in the mesh up to the log limit or are counted in
        ``ERR_EGRESS_DROP``. The node moves on once its fail queue drains,
        because the response sink takes every response flit in the cycle it
-       arrives. This rests on reasoning, not on a check of this case's records.
+       arrives. ``top_heavy_fail_small`` runs a case of the same shape in the
+       small build (four types at divisor 4, one failing on 30 of 38 slots,
+       no fail limit, egress ready one cycle in four and then always ready)
+       and checks that every record reaches every tile whole and in order,
+       that every fail entry is logged or counted in ``ERR_EGRESS_DROP``, and
+       that every stream ends. The held type lost 29% to 30% of its strobes
+       there and the other three types 49% to 55%.
 
 Missed and unmeasured targets
 -----------------------------
@@ -272,14 +278,17 @@ Features with open parts
        ``ERR_TAP_ABANDON``, as the TAP chapter states and the ``tap`` test
        checks.
    * - MBIST abort of a paused engine
-     - Not reachable at the top level, because the completion timeout does
-       not run for a paused stream. The node test runs it against forced
-       engine outputs only.
+     - The node test runs it against forced engine outputs only. At the top
+       level ``top_error_hold_small`` aborts an MBIST stream that was paused
+       during its read-back. By the node chapter the abort marker waits
+       behind the pause marker, so the engine is paused when it arrives, but
+       the test infers this from the stream's timing and does not observe
+       the engine.
 
        Neither corrupts data nor hangs: the engine goes from its paused state
        to its finish state on an abort, which the ``node`` case "MBIST: abort
-       of a paused engine" checks, and no abort reaches a paused engine at the
-       top level.
+       of a paused engine" checks, and the stream of ``top_error_hold_small``
+       ends with its error and then runs whole again.
 
 Weaknesses found by reasoning
 -----------------------------
@@ -349,16 +358,23 @@ Weaknesses found by reasoning
 
        Neither corrupts data nor hangs: the streams resume as soon as the
        tester drains egress, and a tester that holds egress also gets no tester
-       credits, so it cannot send stream data in any case. This rests on
-       reasoning.
+       credits, so it cannot send stream data in any case.
+       ``top_egress_hold_small`` holds three paused streams and a queued one
+       for about 30,000 cycles with ``TREADY`` low, then drains egress, and
+       sees them resume oldest first and every stream end as the model
+       gives.
    * - Governor
      - The choice of the next stream to pause uses the totals of the previous
        cycle, so one stream more than needed can be paused. It is resumed
        once the decrease is over.
 
        Neither corrupts data nor hangs: the extra stream is paused and resumed
-       once the decrease is over, which costs it time only. This rests on
-       reasoning.
+       once the decrease is over, which costs it time only.
+       ``top_budget_one_pause_small`` and ``top_budget_release_pause_small``
+       (61 decreases written one cycle apart around a stream's release)
+       check that after every decrease each stream that fits is admitted
+       again and every stream ends. An extra pause cannot be told from a
+       needed one at the ports, and none was seen.
    * - Governor
      - A stream in error holds its weight until its tiles answer the abort,
        so a decrease that needs that weight is bounded only by the completion
@@ -366,8 +382,14 @@ Weaknesses found by reasoning
 
        Neither corrupts data nor hangs: every node answers an abort in bounded
        time, because the MBIST engine reaches its finish state from every state
-       within a bounded number of cycles and a scan stream ends at once
-       (reasoning from the engine's state machine).
+       within a bounded number of cycles and a scan stream ends at once.
+       ``top_error_hold_small`` lowers the budget under a paused MBIST stream
+       whose completion timeout then expires: its tiles answer the abort and
+       the live budget takes the target 695 cycles after the write, within
+       the 1,147-cycle bound that the test plan builds for this case from
+       the stream control chapter's terms. Its error also returns its weight
+       to the admitted total, so the pending decrease pauses other streams,
+       which resume once it is over.
    * - Governor
      - A flagged stream whose aging count falls under ``AGE_LIMIT`` because
        the register was raised stays flagged until it fits the budget left or
