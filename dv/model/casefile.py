@@ -41,6 +41,7 @@ OP_CHECK_DROPS = 0x2B
 OP_APB_READ_DIFF = 0x2C
 OP_REPORT_LOST = 0x2D
 OP_CHECK_RATE = 0x2E
+OP_APB_READ_SUM = 0x2F
 OP_SRAM_CONFIG = 0x30
 OP_SRAM_FAULT = 0x31
 OP_EXP_READBACK = 0x32
@@ -112,6 +113,7 @@ TAP_REG_RACE_LAST = 1 << 4
 TAP_INJECT_ROOM = 1 << 7
 TAP_CORE_FALL = 0
 TAP_CORE_RISE = 1
+TAP_CORE_PULSE = 2
 
 
 class CaseWriter:
@@ -252,6 +254,9 @@ class CaseWriter:
     def apb_read_diff(self, first, second, expected):
         self.step(OP_APB_READ_DIFF, [first, second, expected])
 
+    def apb_read_sum(self, addrs, expected):
+        self.step(OP_APB_READ_SUM, [expected] + list(addrs))
+
     def report_lost(self, slots_addr, lost_addr, limit_ppm):
         self.step(OP_REPORT_LOST, [slots_addr, lost_addr, limit_ppm])
 
@@ -328,8 +333,11 @@ class CaseWriter:
     def tap_inject_status(self, dropped, open_bit, discarding, free, free_mask=0xFF):
         self.step(OP_TAP_INJECT_STATUS, [dropped, open_bit, discarding, free, free_mask])
 
-    def tap_core_reset(self, mode, edge):
-        self.step(OP_TAP_CORE_RESET, [mode, edge])
+    def tap_core_reset(self, mode, edge, cycles=0):
+        if mode == TAP_CORE_PULSE:
+            self.step(OP_TAP_CORE_RESET, [mode, edge, cycles])
+        else:
+            self.step(OP_TAP_CORE_RESET, [mode, edge])
 
     def text(self):
         self.step(OP_END)

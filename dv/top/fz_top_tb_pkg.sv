@@ -51,6 +51,7 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_APB_READ_DIFF = 'h2C;
   localparam int unsigned OP_REPORT_LOST = 'h2D;
   localparam int unsigned OP_CHECK_RATE = 'h2E;
+  localparam int unsigned OP_APB_READ_SUM = 'h2F;
   localparam int unsigned OP_SRAM_CONFIG = 'h30;
   localparam int unsigned OP_SRAM_FAULT = 'h31;
   localparam int unsigned OP_EXP_READBACK = 'h32;
@@ -119,6 +120,7 @@ package fz_top_tb_pkg;
   localparam int unsigned TAP_INJECT_ROOM = 128;
   localparam int unsigned TAP_CORE_FALL = 0;
   localparam int unsigned TAP_CORE_RISE = 1;
+  localparam int unsigned TAP_CORE_PULSE = 2;
   localparam int unsigned TAP_POLL_LIMIT = 64;
 
   // Check counting and messages
@@ -1119,6 +1121,7 @@ package fz_top_tb_pkg;
     logic [63:0]         tap_mask[$];
     int                  core_fall_edges;
     int                  core_rise_edge;
+    int unsigned         core_pulse_cycles;
     bit                  race_tap_seen;
     bit                  race_apb_seen;
     bit                  race_settled;
@@ -1135,6 +1138,7 @@ package fz_top_tb_pkg;
       instruction = 1;
       core_fall_edges = -1;
       core_rise_edge = -1;
+      core_pulse_cycles = 0;
     endfunction
 
     function logic [31:0] arg(int unsigned index);
@@ -1643,15 +1647,25 @@ package fz_top_tb_pkg;
     task tap_scan(int unsigned length, logic [63:0] value, output logic [63:0] captured,
                   input bit pause = 0);
       if (core_fall_edges >= 0) begin
-        int edges;
+        int          edges;
+        int unsigned pulse;
         edges = core_fall_edges;
+        pulse = core_pulse_cycles;
         core_fall_edges = -1;
+        core_pulse_cycles = 0;
         fork
           begin
             repeat (edges) @(posedge tap.tap.tck);
             @(negedge tap.tap.tck);
             ctl.rst_n <= 1'b0;
             fz_log::note($sformatf("core reset falls %0d tck edges into a TAP scan", edges));
+
+            // Release a pulse after its clk cycles, while the scan goes on
+            if (pulse > 0) begin
+              repeat (pulse) @(posedge ctl.clk);
+              ctl.rst_n <= 1'b1;
+              fz_log::note($sformatf("core reset rises after %0d cycles", pulse));
+            end
           end
         join_none
       end
@@ -2020,6 +2034,20 @@ package fz_top_tb_pkg;
                                     rdata - base, egress.dropped));
             fz_log::note($sformatf("egress drops: %0d", egress.dropped));
           end
+          OP_APB_READ_SUM: begin
+            longint unsigned total;
+            bit              any_error;
+            total = 0;
+            any_error = 0;
+            for (int i = 1; i < count; i++) begin
+              apb_read_checked(arg(i), rdata, slverr);
+              total += rdata;
+              any_error |= slverr;
+            end
+            fz_log::check(!any_error && total == arg(0),
+                          $sformatf("sum of %0d registers from %04h is %0d, expected %0d", count - 1,
+                                    arg(1), total, arg(0)));
+          end
           OP_APB_READ_DIFF: begin
             logic [31:0] first;
             bit          first_error;
@@ -2100,8 +2128,14 @@ package fz_top_tb_pkg;
           OP_TAP_INJECT: tap_inject(count);
           OP_TAP_INJECT_STATUS: tap_inject_status(arg(0), arg(1), arg(2), arg(3), arg(4));
           OP_TAP_CORE_RESET: begin
-            if (arg(0) == TAP_CORE_FALL) core_fall_edges = arg(1);
-            else core_rise_edge = arg(1);
+            if (arg(0) == TAP_CORE_FALL) begin
+              core_fall_edges = arg(1);
+            end else if (arg(0) == TAP_CORE_PULSE) begin
+              core_fall_edges = arg(1);
+              core_pulse_cycles = arg(2);
+            end else begin
+              core_rise_edge = arg(1);
+            end
           end
           default: begin
             fz_log::check(0, $sformatf("unknown case step %02h", op));
