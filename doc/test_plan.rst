@@ -58,7 +58,12 @@ Unit tests
        admitted (R9),
        aging with a pass counted for every older queued stream, a stream aged
        behind an older one blocking younger streams, and the budget
-       properties of ``make formal`` as assertions. ``governor_props_small``
+       properties of ``make formal`` as assertions. At every admission that
+       follows a release or an admission, the checker asserts that no older
+       queued stream fits. Phase 14 releases four streams queued on one tile
+       set in turn, at twelve offsets of the admission walk, and expects the
+       next oldest 3 cycles after each release. Phase 15 runs 1,500 random
+       steps of OPEN, release and budget change over overlapping tile sets. ``governor_props_small``
        checks them at the builds' widths (16-bit budget, 8-bit tile weights),
        which the proofs narrow to 5 and 2 bits.
    * - ``resp_sink``

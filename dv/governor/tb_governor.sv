@@ -153,6 +153,12 @@ module tb_governor;
   int unsigned          admit_order_after[$];
   int unsigned          prev_total;
   bit                   prev_run;
+  bit                   round_clean;
+  int unsigned          order_checks;
+  int unsigned          order_exempt;
+  int unsigned          order_after_release;
+  int unsigned          last_release;
+  bit                   release_cycle_valid;
 
   initial begin
     clk = 1'b0;
@@ -199,6 +205,15 @@ module tb_governor;
     return 1'b1;
   endfunction
 
+  // Check that every tile of the set is free and the weight fits in what the live budget leaves
+  function automatic bit fits_now(input int stream, input int live);
+    if (model_charged + model_pausing + model_weight[stream] > live) return 1'b0;
+    for (int tile = 0; tile < NUM_TILES; tile++) begin
+      if (in_set(model_addr[stream], tile) && model_busy[tile]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic bit pausable(input int stream);
     return model_admitted[stream] && (model_state[stream] == STREAM_ADMITTED)
         && (model_mbist[stream] || !model_end[stream]);
@@ -216,6 +231,25 @@ module tb_governor;
             $sformatf("stream %0d weight %0d fits (charged %0d, pausing %0d, live %0d)", stream,
                       model_weight[stream], model_charged, model_pausing, status.live_budget));
       check(!prev_pending, "no admission while a decrease is pending");
+
+      // Check that no older queued stream fits. Only rounds that began at a release or an
+      // admission are checked, because a raise, a resume or the end of a decrease changes the
+      // room without starting a round.
+      if (round_clean) begin
+        order_checks++;
+        if (release_cycle_valid && (cycle - last_release <= 3)) order_after_release++;
+        foreach (model_state[other]) begin
+          if ((other != stream) && model_live[other] && !model_admitted[other]
+              && (model_state[other] == STREAM_QUEUED) && (open_seq[other] < open_seq[stream])
+              && fits_now(other, (prev_live < int'(status.live_budget)) ? prev_live
+                                                                        : int'(status.live_budget))) begin
+            check(1'b0, $sformatf("stream %0d admitted %0d cycles after the last release, ahead of the older stream %0d that fits",
+                                  stream, cycle - last_release, other));
+          end
+        end
+      end else begin
+        order_exempt++;
+      end
 
       // Check the older aged streams, then count their passes
       foreach (model_state[other]) begin
@@ -285,8 +319,11 @@ module tb_governor;
       check(!prev_pending, "no resume while a decrease is pending");
       check(model_charged + model_pausing + model_weight[stream] <= prev_live,
             $sformatf("resumed stream %0d fits", stream));
+      // Skip a stream whose paused event is seen at this edge, because it was still pausing
+      // when the resume was chosen
       foreach (model_state[other]) begin
         if ((other != stream) && model_admitted[other] && (model_state[other] == STREAM_PAUSED)
+            && !(paused_event_valid && (int'(paused_event_stream) == other))
             && (model_weight[other] <= prev_live) && (open_seq[other] < open_seq[stream])) begin
           check(1'b0, $sformatf("stream %0d resumed before the older paused stream %0d", stream, other));
         end
@@ -316,6 +353,8 @@ module tb_governor;
       model_state[stream] = STREAM_DONE;
       release_count[stream]++;
       release_cycle[stream] = cycle;
+      last_release = cycle;
+      release_cycle_valid = 1'b1;
     end
     if (rst_n && done_event_valid) done_events[done_event_stream]++;
     if (rst_n && error_event_valid) begin
@@ -348,6 +387,14 @@ module tb_governor;
         check(status.live_budget == 16'(prev_live), "live budget kept while the totals do not fit");
       end
     end
+
+    // Track whether the current admission round saw only releases and admissions
+    if (rst_n && (admit_valid || release_valid)) round_clean = 1'b1;
+    if (!rst_n || !repair_done || paused_event_valid || resume_valid
+        || (int'(status.live_budget) > prev_live) || (prev_pending && !status.budget_pending)) begin
+      round_clean = 1'b0;
+    end
+
     prev_live = int'(status.live_budget);
     prev_pending = status.budget_pending;
     // The governor takes the target a cycle after the register file
@@ -1193,6 +1240,142 @@ module tb_governor;
     complete(52);
   endtask
 
+
+  // Phase 14: streams queued on the tiles of an admitted one are admitted oldest first after
+  // each release, with the release landing at every point of the admission walk
+  task automatic phase_release_order();
+    fz_mcast_addr_t shared;
+    int             order[4];
+    $display("phase 14: A, B, C and D on the same tiles, admitted in OPEN order after each release");
+    cfg.age_limit = '0;
+    set_budget(100);
+    wait_cycles(4);
+    shared = rect(0, 0, 1, 0, 15);
+    order = '{60, 61, 62, 63};
+    for (int delay = 0; delay < 12; delay++) begin
+      // Open A, then B, C and D behind it
+      open(order[0], shared, 1 + (delay % 3));
+      wait_admitted(order[0], 100);
+      check(model_admitted[order[0]], $sformatf("A admitted (round %0d)", delay));
+      for (int index = 1; index < 4; index++) open(order[index], shared, 1 + ((delay + index) % 3));
+      wait_cycles(20 + delay);
+      check(!model_admitted[order[1]] && !model_admitted[order[2]] && !model_admitted[order[3]],
+            "B, C and D wait for the tiles of A");
+
+      // Release each in turn and expect the oldest waiting stream 3 cycles later
+      for (int index = 0; index < 3; index++) begin
+        end_stream_now(order[index]);
+        wait_cycles(delay);
+        send_dones(order[index], model_tiles[order[index]]);
+        wait_admitted(order[index + 1], 100);
+        check(model_admitted[order[index + 1]],
+              $sformatf("stream %0d admitted after the release of %0d", order[index + 1], order[index]));
+        for (int later = index + 2; later < 4; later++) begin
+          check(!model_admitted[order[later]],
+                $sformatf("stream %0d not admitted ahead of the older stream %0d", order[later],
+                          order[index + 1]));
+        end
+        check(admit_cycle[order[index + 1]] == release_cycle[order[index]] + 3,
+              $sformatf("stream %0d admitted %0d cycles after the release, expected 3", order[index + 1],
+                        admit_cycle[order[index + 1]] - release_cycle[order[index]]));
+        wait_cycles(delay % 5);
+      end
+      complete(order[3]);
+    end
+    check(status.admitted_weight == 0, "nothing charged at the end of phase 14");
+  endtask
+
+  // Answer every pause marker that is out, as the nodes would
+  task automatic answer_pauses();
+    foreach (model_state[stream]) begin
+      if (model_admitted[stream] && (model_state[stream] == STREAM_PAUSING) && (model_answers[stream] > 0))
+        send_paused(stream, model_answers[stream]);
+    end
+  endtask
+
+  // Pick a rectangle from a short list whose members share tiles
+  function automatic fz_mcast_addr_t crowded_rect();
+    int last;
+    last = TILE_GRID_DIM - 1;
+    case ($urandom_range(5))
+      0: return rect(0, 0, 1, 0, 15);
+      1: return rect(1, 0, 2, 0, 15);
+      2: return rect(0, 0, 0, 1, 15);
+      3: return rect(0, 0, last, 0, 15);
+      4: return rect(2, 0, 2, 0, 15);
+      default: return rect(0, 1, last, 1, $urandom_range(3));
+    endcase
+  endfunction
+
+  // Phase 15: random OPEN, release and budget sequences over crowded tiles, with the order
+  // checked at every admission
+  task automatic phase_release_random();
+    int stream;
+    int live_count;
+    int unsigned clean_before;
+    $display("phase 15: random open, release and budget sequences, oldest stream that fits first");
+    cfg.age_limit = '0;
+    set_budget(10 * TILE_GRID_DIM);
+    wait_cycles(4);
+    clean_before = order_checks;
+    for (int step = 0; step < 1500; step++) begin
+      live_count = 0;
+      foreach (model_live[other]) live_count += model_live[other];
+      case ($urandom_range(9))
+        0, 1, 2, 3: begin
+          // Open on a random free number, so that age and number differ
+          if (live_count < 10) begin
+            stream = -1;
+            for (int tries = 0; (tries < 8) && (stream < 0); tries++) begin
+              int candidate;
+              candidate = $urandom_range(STREAMS - 1);
+              if (!model_live[candidate] && !model_admitted[candidate]) stream = candidate;
+            end
+            if (stream >= 0) open(stream, crowded_rect(), $urandom_range(1, 6));
+          end
+        end
+        4, 5, 6: begin
+          // Release an admitted stream at a random point of the walk
+          stream = -1;
+          foreach (model_admitted[other]) begin
+            if (model_admitted[other] && (model_state[other] == STREAM_ADMITTED)
+                && ((stream < 0) || ($urandom_range(2) == 0))) stream = other;
+          end
+          if (stream >= 0) begin
+            end_stream_now(stream);
+            wait_cycles($urandom_range(0, 5));
+            send_dones(stream, model_tiles[stream]);
+          end
+        end
+        7: begin
+          set_budget($urandom_range(2, 15) * TILE_GRID_DIM);
+          wait_cycles($urandom_range(4, 12));
+          answer_pauses();
+        end
+        default: wait_cycles($urandom_range(0, 9));
+      endcase
+    end
+
+    // Drain with room for everything
+    set_budget(32'hffff);
+    for (int pass = 0; pass < 200; pass++) begin
+      bit any;
+      wait_cycles(20);
+      answer_pauses();
+      finish_all();
+      any = 1'b0;
+      foreach (model_live[other]) any |= model_live[other];
+      if (!any) break;
+    end
+    live_count = 0;
+    foreach (model_live[other]) live_count += model_live[other];
+    check(live_count == 0, $sformatf("%0d streams left after the drain", live_count));
+    check(status.admitted_weight == 0 && status.pausing_weight == 0, "nothing charged at the end of phase 15");
+    $display("  %0d admissions checked for order in this phase, %0d in all, %0d left out after a raise, a resume or a decrease, %0d within 3 cycles of a release",
+             order_checks - clean_before, order_checks, order_exempt, order_after_release);
+    check(order_checks - clean_before > 100, "enough admissions checked for order");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1222,6 +1405,11 @@ module tb_governor;
     paused_valid = 1'b0;
     paused_stream = '0;
     paused_busy = '0;
+    round_clean = 1'b0;
+    release_cycle_valid = 1'b0;
+    order_checks = 0;
+    order_exempt = 0;
+    order_after_release = 0;
     for (int tile = 0; tile < NUM_TILES; tile++) begin
       tile_type[tile] = 4'($urandom_range(3));
       tile_harvested[tile] = 1'b0;
@@ -1242,6 +1430,8 @@ module tb_governor;
     phase_reset_pausing();
     phase_aged_behind_older();
     phase_open_first_cycle();
+    phase_release_order();
+    phase_release_random();
 
     wait_cycles(20);
     if (errors == 0) begin
