@@ -226,6 +226,14 @@ requests, repair chains and register values against it.
        ``rst_n`` while the TAP shifts, words pushed and accesses made while the
        core is in reset, and accesses in the first usable cycle after each
        reset.
+   * - ``top_rect_edges_small``, ``top_rect_edges_large``
+     - Multicast writes, OPEN, CLOSE and scan data with rectangles outside
+       the build (small build only, since the large build's coordinate fields
+       cannot leave it), unordered, and both at once. Each is dropped and
+       counted in ``ERR_BAD_COORD`` or ``ERR_BAD_RECT``, and the stream that
+       the bad commands name stays free and then runs. Multicast writes and
+       streams to every corner tile, every edge row and column, the whole
+       build and a typed band reach exactly their tiles.
    * - ``top_lost_strobe_large``
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``

@@ -12,6 +12,7 @@ import length_cut_cases
 import network as nw
 import packets as pk
 import random_cases
+import rect_edge_cases
 import registers as rg
 import repair_cases
 import reset_cases
@@ -538,6 +539,8 @@ CASES.update(length_cut_cases.CASES)
 BUILD_LIST.update(length_cut_cases.BUILD_LIST)
 CASES.update(hazard_cases.CASES)
 BUILD_LIST.update(hazard_cases.BUILD_LIST)
+CASES.update(rect_edge_cases.CASES)
+BUILD_LIST.update(rect_edge_cases.BUILD_LIST)
 
 
 def generate_all():
