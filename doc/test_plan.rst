@@ -226,6 +226,25 @@ requests, repair chains and register values against it.
        ``rst_n`` while the TAP shifts, words pushed and accesses made while the
        core is in reset, and accesses in the first usable cycle after each
        reset.
+   * - ``top_tap_core_reset_small``
+     - Core resets while a packet is injected through the TAP. Long resets
+       fall in the scan of word 0, 1, 2, 3 or 6 of a seven-word packet, and
+       short pulses of 2 to 60 cycles end before that word's update. The
+       packet is an acknowledged write whose payload words are whole read
+       packets, so a tail that reached the bridge would show as read data or
+       as a length error. The dropped-word count, the open and discarding
+       bits, the error counters and the acknowledge of a packet sent whole
+       after a pulse are checked against the model. Core resets also fall
+       around the start of a TAP write and just after the start of a TAP
+       read. After every reset a TAP access and an injected write and read
+       are checked.
+   * - ``top_tap_trst_inject_small``
+     - ``trst_n`` after 1 to 6 words of an injected packet, in the shift of
+       the next word or right after the last push, while an AXI4-Stream
+       stream runs on the other half of the tiles. Every round counts one
+       abandon, clears the injection status and is followed by an injected
+       write and a TAP read. The stream's results, the written registers and
+       the error counters are checked against the model at the end.
    * - ``top_rect_edges_small``, ``top_rect_edges_large``
      - Multicast writes, OPEN, CLOSE and scan data with rectangles outside
        the build (small build only, since the large build's coordinate fields

@@ -20,6 +20,7 @@ import reset_state_cases
 import reset_value_cases
 import sram_case
 import tap_cases
+import tap_core_reset_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
 
 BRIDGE_BUFFER_WORDS = 16
@@ -541,6 +542,8 @@ CASES.update(hazard_cases.CASES)
 BUILD_LIST.update(hazard_cases.BUILD_LIST)
 CASES.update(rect_edge_cases.CASES)
 BUILD_LIST.update(rect_edge_cases.BUILD_LIST)
+CASES.update(tap_core_reset_cases.CASES)
+BUILD_LIST.update(tap_core_reset_cases.BUILD_LIST)
 
 
 def generate_all():
