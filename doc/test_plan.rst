@@ -58,7 +58,12 @@ Unit tests
        admitted (R9),
        aging with a pass counted for every older queued stream, a stream aged
        behind an older one blocking younger streams, and the budget
-       properties of ``make formal`` as assertions. ``governor_props_small``
+       properties of ``make formal`` as assertions. At every admission that
+       follows a release or an admission, the checker asserts that no older
+       queued stream fits. Phase 14 releases four streams queued on one tile
+       set in turn, at twelve offsets of the admission walk, and expects the
+       next oldest 3 cycles after each release. Phase 15 runs 1,500 random
+       steps of OPEN, release and budget change over overlapping tile sets. ``governor_props_small``
        checks them at the builds' widths (16-bit budget, 8-bit tile weights),
        which the proofs narrow to 5 and 2 bits.
    * - ``resp_sink``
@@ -221,6 +226,33 @@ requests, repair chains and register values against it.
        ``rst_n`` while the TAP shifts, words pushed and accesses made while the
        core is in reset, and accesses in the first usable cycle after each
        reset.
+   * - ``top_tap_core_reset_small``
+     - Core resets while a packet is injected through the TAP. Long resets
+       fall in the scan of word 0, 1, 2, 3 or 6 of a seven-word packet, and
+       short pulses of 2 to 60 cycles end before that word's update. The
+       packet is an acknowledged write whose payload words are whole read
+       packets, so a tail that reached the bridge would show as read data or
+       as a length error. The dropped-word count, the open and discarding
+       bits, the error counters and the acknowledge of a packet sent whole
+       after a pulse are checked against the model. Core resets also fall
+       around the start of a TAP write and just after the start of a TAP
+       read. After every reset a TAP access and an injected write and read
+       are checked.
+   * - ``top_tap_trst_inject_small``
+     - ``trst_n`` after 1 to 6 words of an injected packet, in the shift of
+       the next word or right after the last push, while an AXI4-Stream
+       stream runs on the other half of the tiles. Every round counts one
+       abandon, clears the injection status and is followed by an injected
+       write and a TAP read. The stream's results, the written registers and
+       the error counters are checked against the model at the end.
+   * - ``top_rect_edges_small``, ``top_rect_edges_large``
+     - Multicast writes, OPEN, CLOSE and scan data with rectangles outside
+       the build (small build only, since the large build's coordinate fields
+       cannot leave it), unordered, and both at once. Each is dropped and
+       counted in ``ERR_BAD_COORD`` or ``ERR_BAD_RECT``, and the stream that
+       the bad commands name stays free and then runs. Multicast writes and
+       streams to every corner tile, every edge row and column, the whole
+       build and a typed band reach exactly their tiles.
    * - ``top_lost_strobe_large``
      - Lost strobes of one stream over all 256 tiles at divisor 4.
    * - ``top_shared_hub_large``, ``top_shared_hub_variant_large``
