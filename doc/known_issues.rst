@@ -465,13 +465,20 @@ Weaknesses found by reasoning
        the error bit set.
    * - TAP
      - The unit test cannot reach a request that crosses into the core while
-       a ``trst_n`` is still being synchronized there. The top-level tests do
-       not reset the core while an injected packet is open.
+       a ``trst_n`` is still being synchronized there. Whether a TAP write
+       that a core reset meets is done cannot be seen at the ports, because
+       the reset returns its register to the reset value. In
+       ``top_tap_core_reset_small`` every access that a core reset met after
+       its start ended with the error bit, so the other outcome that the TAP
+       chapter allows, an access that completes, was not seen.
 
-       Neither corrupts data nor hangs, which rests on reasoning: a reset of
-       either side empties both sides of the request FIFO at once, so a request
-       either reaches the register file whole and completes there, with its
-       answer discarded, or never reaches it.
+       Neither corrupts data nor hangs: a reset of either side empties both
+       sides of the request FIFO at once. ``top_tap_core_reset_small`` resets
+       the core at five words of an injected packet and around the start of
+       TAP accesses, and ``top_tap_trst_inject_small`` resets the TAP after
+       one to six words while a stream runs. No word of a cut packet reaches
+       the bridge, each cut is counted as the TAP chapter states, and the TAP,
+       the injection path and the stream work on afterwards.
    * - TAP
      - The TAP's flops other than ``tdo`` and ``tdo_en`` keep their start
        values in simulation until their first ``tck`` edge when the reset is
@@ -493,7 +500,20 @@ Weaknesses found by reasoning
 
        Neither corrupts data nor hangs in the two builds: ingress rejects
        rectangles outside the build and unordered ones, so every router that
-       the XY tree reaches has a branch. This rests on reasoning.
+       the XY tree reaches has a branch. ``top_rect_edges_small`` and
+       ``top_rect_edges_large`` send writes, commands and scan data with
+       rectangles outside the build (small build only, because the large
+       build's coordinates cannot leave it) and unordered ones, each dropped
+       and counted, and rectangles at every corner and edge, each reaching
+       exactly its tiles.
+   * - Port bridge
+     - The specification does not say which counter counts a rectangle that
+       is both outside the build and unordered. The design counts it in
+       ``ERR_BAD_COORD``, and ``top_rect_edges_small`` accepts either counter
+       as long as the two grow by exactly one.
+
+       Neither corrupts data nor hangs: the packet is dropped and counted
+       once.
    * - Router
      - ``router_mcast_rate`` cannot tell a 12-flit multicast VC from the
        13-flit one at the 5-cycle credit loop, because 12 already carries
