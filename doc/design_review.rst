@@ -567,9 +567,12 @@ against the requirements. The faults below came from that reading.
      - medium
      - The controller is proved unit by unit on a synthesis that keeps its
        units, and its top with the units as black boxes.
-     - ``make equiv-rtl`` (every unit but the large governor passes, and the
-       step from the flat routed netlist to the netlist with units is still
-       undecided, see the known issues).
+     - ``make pnr-block`` for blocks ``ctrl`` and ``small`` (commit
+       34a74b6): each controller, laid out with its units kept, passes
+       routed against synthesized whole, and all thirteen units and the top
+       with the units as black boxes pass against their RTL, the large
+       governor among them with its fit and sum units as units of their
+       own.
    * - C1
      - The small build laid out whole missed setup by 1,354.4 ps at WC and
        100.1 ps at BC on paths from the core reset synchronizer in the top
@@ -586,7 +589,9 @@ against the requirements. The faults below came from that reading.
        cycle, one edge after the mesh's reset), every reset and first-cycle
        test of both builds (``top_reset_*``, ``top_random_state_small``,
        ``top_tap_*``, ``top_boot_*``), ``top_mid_traffic_reset_small``, and
-       ``make pnr`` of the small build whole.
+       ``make pnr-block`` of the small build whole, where every reset path
+       meets (the top still misses setup by 44.7 ps on chip inputs into the
+       controller, see the known issues).
    * - C2
      - A setup marker closed an open capture handshake, so an acknowledge
        that came after the next stream's setup marker, while its first
