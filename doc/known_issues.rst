@@ -299,6 +299,13 @@ Weaknesses found by reasoning
 
    * - Unit
      - Weakness
+   * - CI job server
+     - ``.ci/run`` at commit a728231 passed, but make warned at its end that
+       it exited with 7 of its 8 job tokens, so one runner kept a token it
+       had taken. The runner was not found.
+
+       Neither corrupts data nor hangs: it concerns the test harness, and a
+       lost token only leaves one core idle for the rest of that run.
    * - Stream control
      - Pacing is open loop. A node held by a full fail queue or by capture
        errors falls behind the controller's estimate, and its next packet
