@@ -30,7 +30,10 @@ equiv_job = case "$$clocks" in "") unclocked="-e /^clock:/d -e /^reset:/d -e /^r
 
 # Run the checker in one folder and keep its verdict there. A verdict other than
 # pass does not stop the recipe here, so that every step runs and is reported.
-equiv_run = cd $(1) && { $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > status.txt; }; \
+# EQCHECK_VERBOSE puts the ladder's rungs, links and parts in run.log, with the
+# reason when the ladder is dropped, which the report gives only in one line.
+equiv_run = cd $(1) && { EQCHECK_VERBOSE=1 $(EQUIV) --config job.yaml > run.log 2>&1; echo $$? > status.txt; }; \
+	grep "^ladder:" $(1)/run.log | sed 's/^/equiv: /'; \
 	python3 $(CURDIR)/tools/equiv_result.py $(1)/report.json $$(cat $(1)/status.txt) $(1)/verdict.txt \
 	  --netlist $(1)/in/$(2) --summary $(3) --name $(4) || true
 
