@@ -119,23 +119,30 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: the check is pessimistic, so it adds
        hold buffers but passes no path that would fail.
    * - Equivalence of the routed netlists
-     - Small build of commit 4c87a43: the top passes both steps. The small
-       controller, synthesized and laid out with its units kept, passes from
-       routed to synthesized whole (112 s, 964 MB) and from synthesized to
-       RTL unit by unit (all eleven units, 1,755 s), after unit proofs of the
-       routed netlist were refused because the layout moves cells across
-       unit borders (``equiv-block`` now proves a block with units whole).
-       The small tile passes from routed to synthesized (7 s), and is
-       undecided from synthesized to RTL at its 2,400 s budget (3.3 GB),
-       where the checker finds no partner for the reset retiming flop. The
-       large governor, split into its fit and four-row sum units, passes
-       with them as black boxes (1,052 s, 1.24 GB, on a synthesis of the
-       governor alone), and each unit passes alone. The large cluster tile
-       and the large controller were not laid out or proved again with the
-       retiming stage, and ``make equiv-rtl`` of a whole controller was not
-       run again.
+     - Layouts of commit 34a74b6. Passed: the small build's top in both
+       steps; each controller from routed to synthesized whole and from
+       synthesized to RTL unit by unit, all thirteen units and the top with
+       the units as black boxes, the large governor with its fit and sum
+       units among them; each cluster tile from routed to synthesized.
+       Undecided: each cluster tile from synthesized to RTL, the small one
+       after 2,250 s at 6.0 GB and the large one after 2,320 s at 7.6 GB,
+       where its memory budget ran out. The checker proves every stage of
+       its hint ladder in about 45 s, and then drops the ladder under its
+       rule against pulses on clocks and clears, because the reset retiming
+       flop, which drives every clear and the clock gate enables of the
+       tile, has no partner of its own in the reference. Without the ladder
+       it finds no relation between the registers. No setting of the reset
+       cycles, proof mode or control handling tried removed this. With that
+       rule off, as the controllers' proofs with two clocks run, the small
+       tile passes in about 30 s. That run is not counted as a pass,
+       because it leaves pulses on clocks and clears unchecked. A synthesis
+       that keeps the router, hub and node as units left the router alone
+       undecided at 900 s without hints.
 
-       Open for the release: an undecided proof is not a pass.
+       Not a fault found: every compared part of the tile logic matches,
+       and the routed tile equals its synthesized netlist. The open step is
+       the check that no clock or clear pulses where the RTL has none.
+       ``make pnr`` fails on it.
 
 Proofs short of their aim
 -------------------------
