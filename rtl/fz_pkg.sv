@@ -235,6 +235,15 @@ package fz_pkg;
   localparam int unsigned FAIL_PAYLOAD = 2;
   localparam int unsigned DONE_PAYLOAD = 5;
 
+  // Done response payload of an MBIST stream, word 0 lowest
+  typedef struct packed {
+    logic [31:0] reserved;
+    logic [31:0] unrepairable;
+    logic [31:0] failing;
+    logic [31:0] soft_repaired;
+    logic [31:0] tested;
+  } fz_mbist_done_t;
+
   // Stream events on egress
   typedef enum logic [7:0] {
     EVENT_ADMITTED = 8'd1,
@@ -283,7 +292,9 @@ package fz_pkg;
     fz_mode_e            mode;
     fz_format_e          format;
     logic                compare_en;
-    logic [2:0]          reserved_hi;
+    logic                boot;
+    logic                soft_repair;
+    logic                reserved_hi;
     logic [4:0]          divisor;
     logic [7:0]          reserved_lo;
     logic [WEIGHT_W-1:0] weight;
@@ -407,6 +418,138 @@ package fz_pkg;
     logic [6:0]  width;
   } fz_mem_geometry_t;
 
+  // Power-up memory test
+  localparam int unsigned TILE_TYPES = 16;
+  localparam int unsigned BOOT_BAND_ROWS = IS_SMALL ? 1 : 2;
+  localparam int unsigned BOOT_BANDS = TILE_GRID_DIM / BOOT_BAND_ROWS;
+  localparam int unsigned BOOT_BAND_TILES = BOOT_BAND_ROWS * TILE_GRID_DIM;
+`ifdef FZ_PROOF_NARROW
+  localparam int unsigned BOOT_WEIGHT = 1;
+`else
+  localparam int unsigned BOOT_WEIGHT = 8;
+`endif
+  localparam logic [BUDGET_W-1:0] BOOT_BUDGET = BUDGET_W'(2 * BOOT_BAND_TILES * BOOT_WEIGHT);
+
+  // Program of one tile type, in the formats of the node's program registers
+  typedef struct packed {
+    logic [MEMS_PER_TILE-1:0]                mem_enable;
+    fz_background_e                          background;
+    logic [4:0]                              element_count;
+    fz_march_element_t [MARCH_ELEMENTS-1:0]  elements;
+    fz_mem_geometry_t [MEMS_PER_TILE-1:0]    geometry;
+  } fz_boot_program_t;
+
+  // Boot table: per-tile weight of a band and a program for each tile type
+  typedef struct packed {
+    logic [WEIGHT_W-1:0]                     weight;
+    fz_boot_program_t [TILE_TYPES-1:0]       programs;
+  } fz_boot_table_t;
+
+  // Fill one march element register
+  function automatic fz_march_element_t march_element(input logic descending,
+                                                      input int unsigned count,
+                                                      input fz_march_op_e op0,
+                                                      input fz_march_op_e op1,
+                                                      input fz_march_op_e op2,
+                                                      input fz_march_op_e op3,
+                                                      input fz_march_op_e op4,
+                                                      input fz_march_op_e op5);
+    fz_march_element_t element;
+    element = '0;
+    element.descending = descending;
+    element.op_count = 3'(count);
+    element.ops[0] = op0;
+    element.ops[1] = op1;
+    element.ops[2] = op2;
+    element.ops[3] = op3;
+    element.ops[4] = op4;
+    element.ops[5] = op5;
+    return element;
+  endfunction
+
+  // Run March B over sixteen memories of 1,024 rows of four 72-bit words
+  function automatic fz_boot_program_t march_b_program();
+    fz_boot_program_t tile_program;
+    tile_program = '0;
+    tile_program.mem_enable = '1;
+    tile_program.background = BACKGROUND_SOLID;
+    tile_program.element_count = 5'd5;
+
+    // Leave the unused elements at their register reset value
+    for (int element = 0; element < MARCH_ELEMENTS; element++) begin
+      tile_program.elements[element] = march_element(1'b0, 1, MARCH_R0, MARCH_R0, MARCH_R0,
+                                                     MARCH_R0, MARCH_R0, MARCH_R0);
+    end
+
+    // Write the five elements of March B
+    tile_program.elements[0] = march_element(1'b0, 1, MARCH_W0, MARCH_R0, MARCH_R0,
+                                             MARCH_R0, MARCH_R0, MARCH_R0);
+    tile_program.elements[1] = march_element(1'b0, 6, MARCH_R0, MARCH_W1, MARCH_R1,
+                                             MARCH_W0, MARCH_R0, MARCH_W1);
+    tile_program.elements[2] = march_element(1'b0, 3, MARCH_R1, MARCH_W0, MARCH_W1,
+                                             MARCH_R0, MARCH_R0, MARCH_R0);
+    tile_program.elements[3] = march_element(1'b1, 4, MARCH_R1, MARCH_W0, MARCH_W1,
+                                             MARCH_W0, MARCH_R0, MARCH_R0);
+    tile_program.elements[4] = march_element(1'b1, 3, MARCH_R0, MARCH_W1, MARCH_W0,
+                                             MARCH_R0, MARCH_R0, MARCH_R0);
+
+    // Give every memory the same geometry
+    for (int memory = 0; memory < MEMS_PER_TILE; memory++) begin
+      tile_program.geometry[memory].width = 7'(MEM_DATA_W);
+      tile_program.geometry[memory].column_bits = 2'd2;
+      tile_program.geometry[memory].rows = 13'd1024;
+    end
+    return tile_program;
+  endfunction
+
+  // Give every tile type of the build the same program
+  function automatic fz_boot_table_t build_boot_table();
+    fz_boot_table_t boot_table;
+    boot_table.weight = WEIGHT_W'(BOOT_WEIGHT);
+    for (int tile_type = 0; tile_type < TILE_TYPES; tile_type++) begin
+      boot_table.programs[tile_type] = march_b_program();
+    end
+    return boot_table;
+  endfunction
+
+  localparam fz_boot_table_t BUILD_BOOT_TABLE = build_boot_table();
+
+  // Check every field against the range of its program register, and one
+  // band's weight against the boot budget
+  function automatic bit boot_table_valid(input fz_boot_table_t boot_table);
+    bit valid;
+    fz_boot_program_t tile_program;
+    valid = (boot_table.weight != '0) &&
+            ((BOOT_BAND_TILES * int'(boot_table.weight)) <= int'(BOOT_BUDGET));
+    for (int tile_type = 0; tile_type < TILE_TYPES; tile_type++) begin
+      tile_program = boot_table.programs[tile_type];
+      if ((tile_program.element_count == 5'd0) ||
+          (tile_program.element_count > 5'(MARCH_ELEMENTS))) begin
+        valid = 1'b0;
+      end
+      for (int element = 0; element < MARCH_ELEMENTS; element++) begin
+        if ((tile_program.elements[element].op_count == 3'd0) ||
+            (tile_program.elements[element].op_count > 3'(MARCH_OPS)) ||
+            (tile_program.elements[element].reserved != '0)) begin
+          valid = 1'b0;
+        end
+      end
+      for (int memory = 0; memory < MEMS_PER_TILE; memory++) begin
+        if ((tile_program.geometry[memory].width == 7'd0) ||
+            (tile_program.geometry[memory].width > 7'(MEM_DATA_W)) ||
+            (tile_program.geometry[memory].rows == 13'd0) ||
+            (tile_program.geometry[memory].rows >
+             (13'(MEM_ROWS_MAX) >> tile_program.geometry[memory].column_bits)) ||
+            (tile_program.geometry[memory].reserved_hi != '0) ||
+            (tile_program.geometry[memory].reserved_mid != '0) ||
+            (tile_program.geometry[memory].reserved_lo != '0)) begin
+          valid = 1'b0;
+        end
+      end
+    end
+    return valid;
+  endfunction
+
   // Stream states in the stream table
   typedef enum logic [2:0] {
     STREAM_FREE     = 3'd0,
@@ -436,6 +579,11 @@ package fz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_FUSE_READ_LATENCY = 16'h0040;
   localparam logic [APB_ADDR_W-1:0] REG_FUSE_PULSE_WIDTH = 16'h0044;
   localparam logic [APB_ADDR_W-1:0] REG_FUSE_RETRY_LIMIT = 16'h0048;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_TEST_STATUS = 16'h0050;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_TEST_TILES = 16'h0054;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_TEST_REPAIRS = 16'h0058;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_TEST_FIRST_TILE = 16'h005c;
+  localparam logic [APB_ADDR_W-1:0] REG_BOOT_TEST_CONTROL = 16'h0060;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_LENGTH = 16'h0080;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_CLASS = 16'h0084;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_BAD_COORD = 16'h0088;
@@ -450,6 +598,42 @@ package fz_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_TILE_WINDOW = 16'h0800;
   localparam logic [APB_ADDR_W-1:0] REG_STREAM_WINDOW = 16'h1000;
   localparam int unsigned STREAM_WINDOW_STRIDE = 64;
+
+  // Power-up memory test register fields
+  localparam int unsigned BOOT_TEST_STATUS_ENABLED_BIT = 0;
+  localparam int unsigned BOOT_TEST_STATUS_RUNNING_BIT = 1;
+  localparam int unsigned BOOT_TEST_STATUS_DONE_BIT = 2;
+  localparam int unsigned BOOT_TEST_STATUS_ABORTED_BIT = 3;
+  localparam int unsigned BOOT_TEST_STATUS_EXPIRED_BIT = 4;
+  localparam int unsigned BOOT_TEST_STATUS_CLOSED_BIT = 5;
+  localparam int unsigned BOOT_TEST_STATUS_UNREPAIRABLE_BIT = 6;
+  localparam int unsigned BOOT_TEST_CONTROL_ABORT_BIT = 0;
+  localparam int unsigned BOOT_TEST_FIRST_TILE_VALID_BIT = 31;
+  localparam int unsigned BOOT_TEST_TILES_TESTED_SHIFT = 0;
+  localparam int unsigned BOOT_TEST_TILES_UNTESTED_SHIFT = 16;
+  localparam int unsigned BOOT_TEST_REPAIRS_REPAIRED_SHIFT = 0;
+  localparam int unsigned BOOT_TEST_REPAIRS_UNREPAIRABLE_SHIFT = 16;
+  localparam int unsigned BOOT_TEST_FIRST_TILE_INDEX_SHIFT = 0;
+  localparam int unsigned BOOT_TEST_COUNT_WIDTH = 16;
+  localparam int unsigned BOOT_TEST_INDEX_WIDTH = 8;
+  localparam int unsigned IRQ_BOOT_TEST_DONE_BIT = 6;
+
+  // Power-up memory test registers as the register file shows them
+  typedef struct packed {
+    logic                    enabled;
+    logic                    running;
+    logic                    done;
+    logic                    aborted;
+    logic                    expired;
+    logic                    closed;
+    logic                    unrepairable;
+    logic [15:0]             tiles_tested;
+    logic [15:0]             tiles_untested;
+    logic [15:0]             tiles_repaired;
+    logic [15:0]             tiles_unrepairable;
+    logic                    first_tile_valid;
+    logic [TILE_INDEX_W-1:0] first_tile;
+  } fz_boot_test_status_t;
 
   // Fuse sessions
   localparam logic [7:0] FUSE_MARKER = 8'ha5;

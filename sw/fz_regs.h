@@ -24,6 +24,11 @@
 #define FZ_REG_FUSE_READ_LATENCY        0x0040u
 #define FZ_REG_FUSE_PULSE_WIDTH         0x0044u
 #define FZ_REG_FUSE_RETRY_LIMIT         0x0048u
+#define FZ_REG_BOOT_TEST_STATUS         0x0050u
+#define FZ_REG_BOOT_TEST_TILES          0x0054u
+#define FZ_REG_BOOT_TEST_REPAIRS        0x0058u
+#define FZ_REG_BOOT_TEST_FIRST_TILE     0x005cu
+#define FZ_REG_BOOT_TEST_CONTROL        0x0060u
 #define FZ_REG_ERR_BAD_LENGTH           0x0080u
 #define FZ_REG_ERR_BAD_CLASS            0x0084u
 #define FZ_REG_ERR_BAD_COORD            0x0088u
@@ -64,6 +69,15 @@
 #define FZ_ID_SMALL_BUILD               0x1u
 
 /* Register fields */
+#define FZ_BOOT_TEST_STATUS_ENABLED     (1u << 0)
+#define FZ_BOOT_TEST_CONTROL_ABORT      (1u << 0)
+#define FZ_BOOT_TEST_STATUS_RUNNING     (1u << 1)
+#define FZ_BOOT_TEST_STATUS_DONE        (1u << 2)
+#define FZ_BOOT_TEST_STATUS_ABORTED     (1u << 3)
+#define FZ_BOOT_TEST_STATUS_EXPIRED     (1u << 4)
+#define FZ_BOOT_TEST_STATUS_CLOSED      (1u << 5)
+#define FZ_BOOT_TEST_STATUS_UNREPAIRABLE (1u << 6)
+#define FZ_BOOT_TEST_FIRST_TILE_VALID   (1u << 31)
 #define FZ_CONTROL_IRQ_ENABLE           (1u << 0)
 #define FZ_IRQ_STREAM_ERROR             (1u << 0)
 #define FZ_IRQ_STREAM_FLAGGED           (1u << 1)
@@ -71,6 +85,7 @@
 #define FZ_IRQ_EGRESS_DROP              (1u << 3)
 #define FZ_IRQ_REPAIR_DONE              (1u << 4)
 #define FZ_IRQ_BUDGET_REACHED           (1u << 5)
+#define FZ_IRQ_BOOT_TEST_DONE           (1u << 6)
 #define FZ_PROG_CONTROL_START           (1u << 0)
 #define FZ_PROG_STATUS_BUSY             (1u << 0)
 #define FZ_PROG_CONTROL_DRY_RUN         (1u << 1)
@@ -94,6 +109,15 @@
 
 /* Multi-bit fields: shift, 4-bit width */
 #define FZ_PROG_STATUS_CAUSE_SHIFT      8u
+
+/* Power-up memory test fields: shift and width */
+#define FZ_BOOT_TEST_TILES_TESTED_SHIFT 0u
+#define FZ_BOOT_TEST_TILES_UNTESTED_SHIFT 16u
+#define FZ_BOOT_TEST_REPAIRS_REPAIRED_SHIFT 0u
+#define FZ_BOOT_TEST_REPAIRS_UNREPAIRABLE_SHIFT 16u
+#define FZ_BOOT_TEST_FIRST_TILE_INDEX_SHIFT 0u
+#define FZ_BOOT_TEST_COUNT_WIDTH        16u
+#define FZ_BOOT_TEST_INDEX_WIDTH        8u
 
 /* Reset values */
 #define FZ_BUDGET_RESET                 0xffffu

@@ -1,9 +1,10 @@
 #!/usr/bin/env python3
 """Generate the controller register header from the RTL.
 
-Register addresses come from the REG_* localparams of rtl/fz_pkg.sv, field
-positions, identification and reset values from rtl/fz_regs.sv, and the fuse
-programmer's field positions from rtl/fz_fuse_prog.sv.
+Register addresses and the power-up memory test's field positions come from
+the localparams of rtl/fz_pkg.sv, the other field positions, identification and
+reset values from rtl/fz_regs.sv, and the fuse programmer's field positions
+from rtl/fz_fuse_prog.sv.
 """
 
 import argparse
@@ -59,12 +60,17 @@ def build_header():
     addresses = sorted(((value, name) for name, (value, _) in package.items()
                         if name.startswith("REG_")))
     fields = [(name, value) for name, (value, _) in regs.items() if name.endswith("_BIT")]
+    fields += [(name, value) for name, (value, _) in package.items() if name.endswith("_BIT")]
     fields += [(name, value) for name, (value, _) in programmer.items()
                if name.startswith("PROG_") and name.endswith("_BIT")]
     shifts = [(name, value) for name, (value, _) in programmer.items()
               if name.startswith("PROG_") and name.endswith("_SHIFT")]
     if not any(name.startswith("PROG_") for name, _ in fields) or not shifts:
         raise SystemExit(f"error: no programmer fields found in {PROGRAMMER.name}")
+    boot_test_fields = [(name, value) for name, (value, _) in package.items()
+                        if name.startswith("BOOT_TEST_") and name.endswith(("_SHIFT", "_WIDTH"))]
+    if not any(name.startswith("BOOT_TEST_") for name, _ in fields) or not boot_test_fields:
+        raise SystemExit(f"error: no power-up memory test fields found in {PACKAGE.name}")
     resets = [(name, value) for name, (value, _) in regs.items() if name.endswith("_RESET")]
     for required in ("STREAM_WINDOW_STRIDE", "STREAMS"):
         if required not in package:
@@ -113,6 +119,10 @@ def build_header():
 
     lines += ["", "/* Multi-bit fields: shift, 4-bit width */"]
     for name, value in shifts:
+        lines.append(define(name, f"{value}u"))
+
+    lines += ["", "/* Power-up memory test fields: shift and width */"]
+    for name, value in boot_test_fields:
         lines.append(define(name, f"{value}u"))
 
     lines += ["", "/* Reset values */"]
