@@ -2,7 +2,9 @@
 
 module fz_cluster_tile
   import fz_pkg::*;
-(
+#(
+  parameter fz_boot_table_t BOOT_TABLE = BUILD_BOOT_TABLE
+) (
   input  logic                                   clk,
   input  logic                                   rst_n,
 
@@ -102,6 +104,7 @@ module fz_cluster_tile
         .rst_n         (tile_rst_n),
         .tile_x        ((COORD_W'(mesh_tile_router_x) << SPAN_SHIFT) | COORD_W'(node_x)),
         .tile_y        ((COORD_W'(mesh_tile_router_y) << SPAN_SHIFT) | COORD_W'(node_y)),
+        .boot_program  (BOOT_TABLE.programs[tile_sts[NODE].tile_type]),
         .hub_node_flit (hub_node_flit[NODE]),
         .node_hub_ready(node_hub_ready[NODE]),
         .node_hub_flit (node_hub_flit[NODE]),

@@ -2,11 +2,16 @@
 
 module fz_ctrl
   import fz_pkg::*;
-(
+#(
+  parameter fz_boot_table_t BOOT_TABLE = BUILD_BOOT_TABLE
+) (
   input  logic                       clk,
   input  logic                       rst_n,
   input  logic                       tck,
   input  logic                       trst_n,
+
+  // Power-up memory test strap
+  input  logic                       boot_test,
 
   // Test port ingress
   input  logic                       s_axis_tvalid,
@@ -219,6 +224,11 @@ module fz_ctrl
     .async_rst_n(trst_n),
     .sync_rst_n (ctrl_trst_n)
   );
+
+  // Refuse a boot table that a band or a node could not run
+  if (!boot_table_valid(BOOT_TABLE)) begin : g_bad_boot_table
+    $error("fz_ctrl: a boot table field is out of range or one band outweighs BOOT_BUDGET");
+  end
 
   // Split the repair window between the programmer and the fuse reader
   assign reader_window = (regs_repair_req.addr >= REG_BOOT_STATUS);

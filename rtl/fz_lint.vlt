@@ -34,3 +34,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_fuse_prog.sv" -match "*regs_ctrl_cfg*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*sink_fetch_flit*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*response_header*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_comp_fetch.sv" -match "*response_field*"
+
+// The boot-test strap and the boot table reach the controller and the nodes ahead
+// of the logic that reads them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_ctrl.sv" -match "*boot_test*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/fz_node.sv" -match "*boot_program*"

@@ -2,7 +2,9 @@
 
 module fz_mesh
   import fz_pkg::*;
-(
+#(
+  parameter fz_boot_table_t BOOT_TABLE = BUILD_BOOT_TABLE
+) (
   input  logic                              clk,
   input  logic                              rst_n,
 
@@ -83,7 +85,13 @@ module fz_mesh
   // Cluster tiles
   for (genvar x = 0; x < MESH_DIM; x++) begin : g_x
     for (genvar y = 0; y < MESH_DIM; y++) begin : g_y
-      fz_cluster_tile u_cluster (
+      // Keep the build's boot table in synthesis, whose block netlists take no
+      // parameters
+      fz_cluster_tile #(
+`ifndef SYNTHESIS
+        .BOOT_TABLE(BOOT_TABLE)
+`endif
+      ) u_cluster (
         .clk               (clk),
         .rst_n             (rst_n),
         .mesh_tile_router_x(ROUTER_COORD_W'(x)),

@@ -10,6 +10,9 @@ module fz_node
     input logic [COORD_W-1:0] tile_x,
     input logic [COORD_W-1:0] tile_y,
 
+    // Boot table's program for the tile's type, tied to constants by the cluster tile
+    input fz_boot_program_t boot_program,
+
     // Hub side
     input  fz_flit_t hub_node_flit,
     output logic     node_hub_ready,

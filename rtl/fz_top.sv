@@ -2,9 +2,14 @@
 
 module fz_top
   import fz_pkg::*;
-(
+#(
+  parameter fz_boot_table_t BOOT_TABLE = BUILD_BOOT_TABLE
+) (
   input  logic                                clk,
   input  logic                                rst_n,
+
+  // Power-up memory test strap
+  input  logic                                boot_test,
 
   // Test port ingress
   input  logic                                s_axis_tvalid,
@@ -59,6 +64,13 @@ module fz_top
   fz_flit_t   mesh_ctrl_flit;
   fz_credit_t ctrl_mesh_credit;
 
+`ifdef SYNTHESIS
+  // Refuse a boot table that synthesis would not build
+  if (BOOT_TABLE != BUILD_BOOT_TABLE) begin : g_table_override
+    $error("fz_top: synthesis builds only the build's boot table");
+  end
+`endif
+
   // Reset synchronizers
   fz_reset_sync u_core_reset_sync (
     .clk        (clk),
@@ -72,10 +84,16 @@ module fz_top
     .sync_rst_n (tap_rst_n)
   );
 
-  // Controller
-  fz_ctrl u_ctrl (
+  // Controller. A block's netlist takes no parameters, so synthesis leaves the
+  // controller and the cluster tiles at the build's boot table.
+  fz_ctrl #(
+`ifndef SYNTHESIS
+    .BOOT_TABLE(BOOT_TABLE)
+`endif
+  ) u_ctrl (
     .clk             (clk),
     .rst_n           (core_rst_n),
+    .boot_test       (boot_test),
     .tck             (tck),
     .trst_n          (tap_rst_n),
     .s_axis_tvalid   (s_axis_tvalid),
@@ -113,7 +131,9 @@ module fz_top
   );
 
   // Mesh of cluster tiles
-  fz_mesh u_mesh (
+  fz_mesh #(
+    .BOOT_TABLE(BOOT_TABLE)
+  ) u_mesh (
     .clk             (clk),
     .rst_n           (core_rst_n),
     .ctrl_mesh_flit  (ctrl_mesh_flit),

@@ -55,6 +55,7 @@ module fz_gate_reset_tb;
   fz_top_gates dut (
     .clk            (clk),
     .rst_n          (rst_n),
+    .boot_test      (1'b0),
     .s_axis_tvalid  (1'b0),
     .s_axis_tready  (s_axis_tready),
     .s_axis_tdata   ('0),

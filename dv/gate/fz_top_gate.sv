@@ -9,6 +9,9 @@ module fz_top
   input  logic                                clk,
   input  logic                                rst_n,
 
+  // Power-up memory test strap
+  input  logic                                boot_test,
+
   // Test port ingress
   input  logic                                s_axis_tvalid,
   output logic                                s_axis_tready,
@@ -79,6 +82,7 @@ module fz_top
   fz_top_gates u_gates (
     .clk             (clk),
     .rst_n           (rst_n),
+    .boot_test       (boot_test),
     .s_axis_tvalid   (s_axis_tvalid),
     .s_axis_tready   (s_axis_tready),
     .s_axis_tdata    (s_axis_tdata),

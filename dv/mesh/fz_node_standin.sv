@@ -8,6 +8,7 @@ module fz_node
   input  logic               rst_n,
   input  logic [COORD_W-1:0] tile_x,
   input  logic [COORD_W-1:0] tile_y,
+  input  fz_boot_program_t   boot_program,
   input  fz_flit_t           hub_node_flit,
   output logic               node_hub_ready,
   output fz_flit_t           node_hub_flit,

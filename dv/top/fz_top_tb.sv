@@ -49,6 +49,9 @@ module fz_top_tb;
     forever #1 clk = ~clk;
   end
 
+  // Keep the power-up memory test strap low
+  initial ctl.boot_test = 1'b0;
+
   initial begin
     ctl.rst_n = 1'b1;
     tap_bus.trst_n = 1'b1;
@@ -66,6 +69,7 @@ module fz_top_tb;
   fz_top dut (
     .clk            (clk),
     .rst_n          (ctl.rst_n),
+    .boot_test      (ctl.boot_test),
     .s_axis_tvalid  (ingress.tvalid),
     .s_axis_tready  (ingress.tready),
     .s_axis_tdata   (ingress.tdata),

@@ -30,6 +30,7 @@ interface fz_tb_ctl_if
   input logic clk
 );
   logic                       rst_n;
+  logic                       boot_test;
   logic                       irq;
   logic [3:0]                 tile_type[NUM_TILES];
   logic                       fuse_prog_pulse;
