@@ -15,7 +15,9 @@ Builds
 ------
 
 Both builds come from the top module ``fz_top``. The small build is selected
-by the define ``FZ_SMALL``.
+by the define ``FZ_SMALL``. The parameter ``BOOT_TABLE`` of ``fz_top`` replaces
+the build's table of the power-up memory test in simulation and must keep its
+default in synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +61,7 @@ Clocks and resets
    * - core
      - ``clk``, 533 MHz
      - ``rst_n``
-     - AXI4-Stream, APB4, fuse macro, every tile port
+     - AXI4-Stream, APB4, fuse macro, ``boot_test``, every tile port
    * - test access
      - ``tck``, up to 50 MHz
      - ``trst_n``
@@ -108,7 +110,10 @@ cycle that begins at edge 3.
 
 The capture count of every node is 0 in the first cycle after the core
 reset. Stream admission is held after every core reset until repair-done, so
-a stream opened in that first cycle is queued, not refused.
+a stream opened in that first cycle is queued, not refused. With
+``boot_test`` high, stream packets taken in that cycle wait in the port bridge
+until the power-up memory test ends, as described below, and
+``s_axis_tready`` stays high until the bridge's 16-word buffer is full.
 
 ``trst_n`` takes the same path in the ``tck`` domain, a two-stage
 synchronizer and one retiming flop at the controller's boundary. With edge 1
@@ -137,6 +142,10 @@ Ports
      - in
      - 1
      - core clock and reset
+   * - ``boot_test``
+     - in
+     - 1
+     - power-up memory test strap, high to run the test after the repair boot
    * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``, ``s_axis_tlast``
      - in, out, in, in
      - 1, 1, 32, 1
@@ -419,7 +428,10 @@ by the controller) and this class field:
      - done
      - stream
      - 0
-     - w0 shift slots, w1 lost strobes, w2 failing slots, w3 overflows, w4 capture errors
+     - for a scan stream w0 shift slots, w1 lost strobes, w2 failing slots,
+       w3 overflows and w4 capture errors, for an MBIST stream w0 memories
+       tested, w1 memories soft-repaired, w2 failing memories, w3
+       unrepairable memories and w4 0
    * - 4
      - repair loaded
      - 0
@@ -501,6 +513,16 @@ rectangle and tile type and whose stream field is the stream number (0 to 63).
      - 24
      - compare enable
      - 0 disables the compare of every record
+   * - 0
+     - 23
+     - boot
+     - set only in the setup markers of the power-up memory test. An OPEN
+       with this bit set is accepted and stored with the bit clear.
+   * - 0
+     - 22
+     - soft repair
+     - in an MBIST stream, write the new repairs into the repair chain after
+       the last memory (see the MBIST chapter). A scan stream ignores it.
    * - 0
      - 20:16
      - divisor
@@ -790,6 +812,71 @@ the merge RAM is never cleared word by word at boot.
 
 The session format, the boot walk, the merge and the fuse reader's registers
 are given in the repair path chapter below.
+
+Power-up memory test
+--------------------
+
+With the ``boot_test`` strap high, every core reset is followed by a test of
+the memories of every tile and a repair of what it finds, without software and
+without a tester. The fuse boot runs first, as after every core reset. At
+repair-done the controller opens one internal MBIST stream, called a band, for
+each group of tile rows. Each node runs the boot table's program for its own
+tile type, and then writes the new repairs into the spares that the fuse
+repair left free in its repair chain. The fuse array is never programmed. The
+repairs stay in the chains until the next core reset, and every core reset
+runs the whole sequence again. The sequence ends when every band has been
+released, and ``BOOT_TEST_STATUS.done`` and the boot-test-done interrupt cause
+are then set.
+
+The controller takes ``boot_test`` at every rising edge of ``clk`` while the
+core is in reset, and keeps the value taken at edge 3 until the next core
+reset. Hold the strap steady from edge 1 to edge 3. A change at any other
+time has no effect until the next core reset. With the strap low at edge 3,
+nothing of this section happens, every boot-test register reads 0 and the
+design behaves as without the feature.
+
+Bands are internal streams. They send no tester credits and no stream events
+to egress, and nothing in the sequence waits on egress, APB, the TAP or
+ingress, so the sequence completes with ``m_axis_tready`` low from reset and no
+tester attached. From the first cycle after a core reset with the strap high
+until the sequence ends, every stream packet (class 0 and class 1) waits in the
+port bridge, from the AXI4-Stream port and from the TAP alike, together with
+every packet behind it on the same port. ``s_axis_tready`` falls once the
+bridge's buffer is full, and the TAP injection FIFO fills and then drops
+pushed words as the TAP chapter describes. Register packets ahead of a waiting
+stream packet are sent, and APB and TAP register accesses are served
+throughout. Tester streams therefore never share the stream table, the aging
+count or the stream numbers with the bands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event during the sequence
+     - Effect
+   * - core reset (``rst_n`` low) during the fuse boot, a band's MBIST run or
+       the chain shift
+     - Everything starts again: the stream table, the bands and every
+       boot-test register return to their reset values, the strap is taken
+       again at the release and the fuse boot reloads every repair chain. A
+       node cut off in its MBIST run sends no done response. A node cut off in
+       the middle of its chain shift never pulses ``repair_update``, and the
+       fuse boot reloads the chain and pulses it, so the half-shifted
+       contents are never applied. The waiting stream packets are lost with the bridge's
+       contents.
+   * - TAP reset (``trst_n`` low or five ``tms``-high cycles)
+     - No effect on the sequence. The TAP is reset as the TAP chapter
+       describes, and a stream packet that already waits whole in the bridge
+       is still delivered after the sequence ends.
+   * - write of 1 to ``BOOT_TEST_CONTROL.abort``
+     - Bands not yet admitted are removed, the running bands are aborted,
+       and the sequence ends with ``BOOT_TEST_STATUS.aborted`` set once every
+       band is released. Chains of tiles that finished keep their new repairs.
+   * - budget decrease
+     - Bands pause and resume like tester streams.
+
+The sequence, its timing and the budget rules are given in the stream control
+chapter, the node's part in the MBIST chapter and the registers in the
+register chapter.
 
 .. include:: stream_control.rst
 

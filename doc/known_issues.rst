@@ -260,6 +260,23 @@ Features with open parts
        dropped and counted, and a packet cut by it is abandoned and counted in
        ``ERR_TAP_ABANDON``, as the TAP chapter states and the ``tap`` test
        checks.
+   * - Power-up memory test
+     - Specified in the interface, stream control, MBIST and register
+       chapters. The RTL has its strap input ``boot_test``, the boot table
+       parameter of ``fz_top`` down to every node, the package types and
+       constants and the register addresses, and the register header lists
+       them. Nothing reads them yet: ``fz_boot_bist``, the band rules of the
+       governor, the hold of stream packets in the port bridge, the boot-flag
+       clear at OPEN, the node's boot and soft-repair runs and the boot-test
+       registers are not built. A read or write of 0x0050 to 0x0060 therefore
+       answers with an error, ``IRQ_STATUS`` bit 6 never sets and MBIST done
+       word 1 is always 0. Every testbench ties the strap low, and no test
+       drives it high. The lint waivers of ``rtl/fz_lint.vlt`` for the unread
+       strap and table go with the logic that reads them.
+
+       Neither corrupts data nor hangs: the design ignores the strap, so it
+       behaves as with the strap low, which is the behaviour every existing
+       test checks.
    * - MBIST abort of a paused engine
      - Not reachable at the top level, because the completion timeout does
        not run for a paused stream. The node test runs it against forced

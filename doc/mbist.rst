@@ -59,7 +59,8 @@ width of 0 as 1 and above 72 as 72, and R of 0 as 1 and above ``4096 / 2^C`` as
 order, the control register selects one element, the solid background and no
 memory, and every geometry is one row of one bit. Writes to 0x20 to 0x5f are
 ignored while a run is active (``MBIST_STATUS`` bit 0), so a run always uses
-the program it started with. A signature read never clears the signature. It
+the program it started with. A boot run (see below) neither reads nor locks
+these registers, so writes during a boot run take effect. A signature read never clears the signature. It
 is cleared by the next start and by reset.
 
 Addresses
@@ -158,7 +159,8 @@ unrepairable memory is 0, and so is the record of a memory without fails.
 Run sequence
 ------------
 
-A run starts at the setup marker of an MBIST stream. The engine first reads
+A run starts at the setup marker of an MBIST stream. The program is that of
+the registers, or that of the boot table for a boot run. The engine first reads
 the repair chain back: the node raises ``repair_shift`` for 640 cycles with
 ``repair_si`` driven straight from ``repair_so`` and never raises
 ``repair_update``. The read-back waits while a repair load is shifting. The
@@ -187,7 +189,7 @@ repair chain section of the test node chapter gives the load itself.
    * - first operation of a memory to the first operation of the next
      - N + 14
    * - last operation of a run to the done pulse
-     - 14
+     - 14, or 656 with the soft-repair flag
    * - pause marker pulse during operations to the paused pulse
      - 10
 
@@ -196,6 +198,65 @@ operation counts of the program's elements. The 14 cycles of overhead are a
 fixed drain of 8 cycles that covers the read latency and the compare and fail
 CAM pipeline, 4 cycles of cover evaluation and 2 cycles to select and load the
 next memory. Neither depends on where the memory's last read falls.
+
+Boot and soft-repair runs
+-------------------------
+
+Two flags of the setup marker's word 0 change a run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Flag
+     - Effect
+   * - 23
+     - boot
+     - The run uses the boot table's program for the tile's static type
+       (``tile_sts.tile_type``): its memory enable, background, element count,
+       elements and geometries. The program registers are neither read nor
+       written, and writes to them are taken during the run, so a program
+       that you write at any time stays intact for your own streams.
+   * - 22
+     - soft repair
+     - After the last memory, the new repairs are written into the repair
+       chain, as below. A tester's MBIST stream may set this flag, and the
+       run then uses the program registers.
+
+The boot flag is set only by the power-up memory test of the stream control
+chapter. Everything else about a run is the same with either flag: the chain
+read-back, the free spares, the memory tests, redundancy analysis, the
+signature, ``MBIST_STATUS`` and ``MBIST_OPERATIONS``.
+
+With the soft-repair flag, the engine shifts the repair chain once around
+after the cover of the last memory. It raises ``repair_shift`` for 640
+cycles, and ``repair_si`` carries ``repair_so`` except in the bits where a new
+repair is written. In the next cycle it pulses ``repair_update`` once, and the
+done pulse follows in the cycle after that. The shift and the update take
+place even when no memory has a new repair.
+
+Each new repair of memory m goes into record m of the chain by this slot rule:
+
+* The rows of the memory's signature record, row 0 then row 1, each when its
+  valid bit is set, go into the lowest row slot of the chain record whose
+  valid bit is clear, row 0 before row 1. The slot's row is written and its
+  valid bit set.
+* The columns of the signature record, column 0 then column 1, each when
+  nonzero, go into the lowest column slot of the chain record that is zero,
+  column 0 before column 1.
+
+Redundancy analysis uses only the spares that the read-back showed free, so
+every new repair finds a slot. A memory that is unrepairable, has no fails, is
+disabled or was not tested keeps its record bit for bit. A chain loaded by the
+fuse boot holds each memory's rows and columns packed to the front, so the
+slot rule appends the new repairs as the fuse merge appends a later session's.
+The signature keeps only the new repairs. A compressor session taken before the
+next MBIST run programs them, and the following fuse boot loads the same chain
+contents.
+
+A memory is soft-repaired when at least one new repair was written into its
+record. A harvested node tests nothing, does not shift the chain and answers
+with zero counts.
 
 Pause, resume and abort
 -----------------------
@@ -212,7 +273,11 @@ next operation. When no memory is left to test the pause is dropped and the
 done response follows instead.
 
 An abort marker stops the engine at the same boundary, or at once while it is
-paused, and the done response follows. The memory whose operations were cut
+paused, and the done response follows. With the soft-repair flag, an abort
+taken before the chain shift has started skips the shift and the update, so
+the chain keeps the contents it read back and no memory is soft-repaired. An
+abort marker that arrives during the shift waits until the update pulse, so
+the chain is never left half-written by an abort. The memory whose operations were cut
 short is discarded: it is not marked tested and its record stays 0. A memory
 whose last operation was issued before the abort completes with its record. An
 abort during the read-back lets the read-back finish, so the chain keeps its
@@ -229,8 +294,9 @@ Done response
 -------------
 
 The done response of an MBIST stream carries the memories tested in word 0,
-0 in word 1, the failing memories in word 2, the unrepairable memories in word
-3 and 0 in word 4. A memory is failing when at least one of its reads had a
+the memories soft-repaired in word 1 (0 without the soft-repair flag), the
+failing memories in word 2, the unrepairable memories in word 3 and 0 in word
+4. A memory is failing when at least one of its reads had a
 compared bit that differed, whether or not redundancy analysis used the fail.
 A harvested node tests nothing and answers with zero counts.
 
@@ -240,8 +306,11 @@ Reset
 A core reset ends a run without a done response, clears the program to its
 reset values and clears the signature. It also drops a repair load that was
 held for the run, without a repair-loaded response. A reset during the read-back leaves the
-chain rotated by the bits shifted so far. The repair boot that follows every
-core reset reloads every chain, so this has no lasting effect.
+chain rotated by the bits shifted so far, and a reset during the soft-repair
+shift leaves it rotated and partly rewritten without an update pulse. The repair
+boot that follows every core reset reloads every chain and pulses
+``repair_update``, so neither has a lasting effect and a half-shifted chain is
+never applied.
 
 Verification
 ------------

@@ -43,6 +43,12 @@ also where a coordinate bit is a constant zero. The inputs stay ports, because
 the top-level testbench builds the node once as a Verilator library for all
 its instances.
 
+For the same reason the boot table reaches the node as an input port. The
+cluster tile drives ``boot_program`` with the table's program for the tile's
+static type (``tile_sts.tile_type``), taken from the ``BOOT_TABLE`` parameter
+that ``fz_top`` passes down, and the node runs it in a boot run (see the MBIST
+chapter).
+
 Packet slots
 ------------
 
@@ -404,7 +410,7 @@ pause or an abort) are still taken while the engine runs. The words are:
    * - w0
      - memories tested
    * - w1
-     - 0
+     - memories soft-repaired, 0 without the soft-repair flag
    * - w2
      - failing memories
    * - w3

@@ -14,8 +14,8 @@ Register map
 ------------
 
 Access types are RO (read only), RW (read and write), W1C (read, write one to
-clear) and RC (read, any write clears). Bits that a field does not use read as
-zero and ignore writes.
+clear), W1S (read, write one to set) and RC (read, any write clears). Bits that
+a field does not use read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +46,8 @@ zero and ignore writes.
      - ``IRQ_STATUS``
      - W1C
      - 0x0
-     - 0 stream error, 1 stream flagged, 2 ingress error, 3 egress drop, 4 repair done, 5 budget reached
+     - 0 stream error, 1 stream flagged, 2 ingress error, 3 egress drop, 4 repair done, 5 budget reached,
+       6 boot test done
    * - 0x0010
      - ``BUDGET``
      - RW
@@ -112,6 +113,32 @@ zero and ignore writes.
      - RW
      - 0x3
      - 3:0 program retries per word
+   * - 0x0050
+     - ``BOOT_TEST_STATUS``
+     - RO
+     - 0x0 (0x3 with ``boot_test`` high)
+     - 0 ``enabled``, 1 ``running``, 2 ``done``, 3 ``aborted``, 4 ``expired``,
+       5 ``closed``, 6 ``unrepairable``
+   * - 0x0054
+     - ``BOOT_TEST_TILES``
+     - RO
+     - 0x0
+     - 15:0 tiles tested, 31:16 tiles untested
+   * - 0x0058
+     - ``BOOT_TEST_REPAIRS``
+     - RO
+     - 0x0
+     - 15:0 tiles soft-repaired, 31:16 tiles with an unrepairable memory
+   * - 0x005c
+     - ``BOOT_TEST_FIRST_TILE``
+     - RO
+     - 0x0
+     - 7:0 index of the first unrepairable tile (``ty * G + tx``), 31 valid
+   * - 0x0060
+     - ``BOOT_TEST_CONTROL``
+     - W1S
+     - 0x0
+     - 0 ``abort``
    * - 0x0080
      - ``ERR_BAD_LENGTH``
      - RC
@@ -238,6 +265,49 @@ other bit is clear until its event. ``admission_held`` clears when
 a session. The budget
 target resets to 0xffff, so every stream fits and you can run streams from
 reset without software. Write the budget before you rely on the power limit.
+
+Power-up memory test registers
+------------------------------
+
+The registers at 0x0050 to 0x0060 report the power-up memory test of the
+stream control chapter. A core reset returns them to the values in the map,
+where ``BOOT_TEST_STATUS`` reads 0x3 from the first cycle after the reset when
+``boot_test`` was high at edge 3, and 0x0 otherwise. With the strap low they
+keep reading 0, and a write to ``BOOT_TEST_CONTROL`` has no effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Field
+     - Meaning
+   * - ``enabled``
+     - ``boot_test`` was high at the last reset release
+   * - ``running``
+     - the sequence has not ended, set from the reset release with the strap
+       high and cleared when the sequence ends
+   * - ``done``
+     - the sequence has ended and every band has been released
+   * - ``aborted``
+     - the sequence was ended by ``BOOT_TEST_CONTROL.abort``
+   * - ``expired``
+     - the sequence was ended by its cycle limit
+   * - ``closed``
+     - at least one band was closed untested because its weight was over the
+       live budget
+   * - ``unrepairable``
+     - at least one tile reported an unrepairable memory, and
+       ``BOOT_TEST_FIRST_TILE`` is valid
+   * - ``abort``
+     - write 1 while ``running`` is set to end the sequence. The bit then reads
+       1 until the next core reset. A write while ``running`` is clear, and a
+       write of 0, has no effect.
+
+The counts are final when ``done`` is set. Before that they hold the tiles
+counted so far. The first unrepairable tile is the one with
+the lowest index among the tiles that have reported an unrepairable memory.
+``aborted`` and ``expired`` are never both set. The boot-test-done interrupt
+cause (bit 6) is set when ``done`` rises.
 
 Fuse reader registers
 ---------------------
@@ -419,6 +489,9 @@ bit is set. It follows a change of either one cycle later.
    * - 5
      - budget reached
      - ``STATUS.budget_pending`` falls
+   * - 6
+     - boot test done
+     - ``BOOT_TEST_STATUS.done`` rises
 
 Write a one to a bit to clear it. A cause that arrives in the setup or access
 cycle of the clearing write sets the bit again. A level that stays high does

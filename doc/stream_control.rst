@@ -3,7 +3,7 @@ Stream control and power governor
 
 The controller turns your stream commands and data packets into stream traffic
 in the mesh, charges every stream to the power budget before its first packet
-leaves, and collects the responses that come back. Four units do this work.
+leaves, and collects the responses that come back. Five units do this work.
 
 .. list-table::
    :header-rows: 1
@@ -19,6 +19,8 @@ leaves, and collects the responses that come back. Four units do this work.
      - takes every response flit from the mesh and dispatches it
    * - ``fz_repair_dist``
      - sends every tile its repair field at boot and raises repair-done
+   * - ``fz_boot_bist``
+     - opens, bounds and counts the bands of the power-up memory test
 
 The governor keeps the stream table itself and places each of its other
 functions in a module of its own, each with a bound checker. The wide adders
@@ -110,8 +112,10 @@ following hold:
   to enter the injection queue.
 
 An accepted OPEN stores the rectangle, tile type, per-tile weight, mode,
-format, compare enable, divisor, shift count and capture window, gives the
-stream four packet credits and clears its statistics. A CLOSE is accepted when
+format, compare enable, soft-repair flag, divisor, shift count and capture
+window, gives the stream four packet credits and clears its statistics. The
+boot flag of word 0 is stored clear, so only the bands of the power-up memory
+test carry it. A CLOSE is accepted when
 word 0 kind is 2 and the stream is open and not yet closed. Any other command
 is dropped and counted in ``ERR_BAD_COMMAND``. A dropped OPEN is also answered
 with a rejected event of its own, while a dropped CLOSE or unknown command is
@@ -678,6 +682,177 @@ is also what a blank fuse array gives. Repair-done is raised when
 as many repair-loaded responses as there are tiles have arrived. A packet is
 offered to the link only when all of it has been built, so the link is never
 held by a half-built repair packet.
+
+Power-up memory test
+--------------------
+
+With the ``boot_test`` strap high at reset release, ``fz_boot_bist`` tests the
+memories of every tile after the repair boot. It divides the tile grid into
+bands of whole rows and runs one internal MBIST stream per band. The bands
+are queued together and admitted by the governor like tester streams, under a
+budget of their own, so that the power-up test never draws more than the
+build allows.
+
+Build constants
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Large
+     - Small
+     - Meaning
+   * - ``BOOT_BAND_ROWS``
+     - 2
+     - 1
+     - tile rows per band
+   * - ``BOOT_BANDS`` (B)
+     - 8
+     - 4
+     - bands, stream numbers 0 to B - 1
+   * - ``BOOT_BAND_TILES`` (n)
+     - 32
+     - 4
+     - tiles per band
+   * - ``BOOT_WEIGHT``
+     - 8
+     - 8
+     - per-tile weight of a band in the build's table
+   * - ``BOOT_BUDGET``
+     - 512
+     - 64
+     - limit on the admitted and pausing weight of the bands
+
+The boot table gives a per-tile weight and, for each of the 16 tile types, a
+memory enable, a background, an element count, 16 march elements and 16
+geometries, each field in the format of the node register that holds it
+(``MBIST_CONTROL``, ``MARCH_ELEMENT`` and ``GEOMETRY``). The build's table
+(``BUILD_BOOT_TABLE`` in ``fz_pkg``) gives every tile type March B with a
+solid background over 16 memories of 1,024 rows of four 72-bit words. Its
+five elements are w0 ascending, then r0 w1 r1 w0 r0 w1 ascending, r1 w0 w1
+ascending, r1 w0 w1 w0 descending and r0 w1 w0 descending, all in fast-column
+order. The parameter ``BOOT_TABLE`` of ``fz_top`` replaces the table
+in simulation, so that a test can shrink the memories, and synthesis builds
+the build's table only. Elaboration refuses a table with a field outside the
+range of its register, a weight of 0, or a band whose weight (n times the
+per-tile weight) is over ``BOOT_BUDGET``.
+
+Sequence
+~~~~~~~~
+
+At repair-done ``fz_boot_bist`` opens the bands in B consecutive cycles, band
+b first in age order before band b + 1. Band b is stream b. It covers tile rows
+``b * BOOT_BAND_ROWS`` to ``b * BOOT_BAND_ROWS + BOOT_BAND_ROWS - 1`` across
+the whole grid with tile type 15, and runs in mode 1 (MBIST) with the table's
+per-tile weight. Its word 0 carries the boot flag (bit 23) and the soft-repair
+flag (bit 22), divisor 2 and kind 1, and its word 1 is 0. Each band is closed
+as soon as it is opened, so its end marker follows its setup marker. A band
+sends no data, and no register packet is sent for the test.
+
+The governor admits bands as it admits tester streams, oldest first and under
+the same tile, pause and resume rules, except that every weight compare uses
+the smaller of ``LIVE_BUDGET`` and ``BOOT_BUDGET`` in place of the live
+budget. Every cycle of the sequence, ``ADMITTED_WEIGHT`` plus
+``PAUSING_WEIGHT`` is at or under that smaller value. A budget decrease pauses
+bands like any MBIST stream, and each node halts at an operation boundary.
+
+A band can be closed untested, so that the sequence always ends:
+
+* a queued band whose weight is over ``LIVE_BUDGET`` when the admission walk
+  examines it is released without a setup marker, whatever its age,
+* a paused band whose weight is over ``LIVE_BUDGET`` is aborted. Its abort
+  marker is sent and it is released when every tile has sent its done
+  response.
+
+Either case sets ``BOOT_TEST_STATUS.closed``, and the state word of the band
+reads ``DONE`` with its flagged bit (9) set.
+
+Bands have no completion timeout, whatever ``STREAM_TIMEOUT`` holds. The
+whole sequence is bounded instead by a cycle limit L, computed at elaboration
+as twice the bound T below with k = 1 and with P the program time of the
+slowest tile type in the table. When L cycles have passed since repair-done,
+the sequence is ended as by an abort and ``BOOT_TEST_STATUS.expired`` is set.
+
+A write of 1 to ``BOOT_TEST_CONTROL.abort`` while the sequence has not ended
+removes every band that has not been admitted (it is released without a setup
+marker) and sends the abort marker of every admitted, pausing or paused band.
+Nodes that have finished ignore the marker and keep their new repairs. The
+sequence ends with ``BOOT_TEST_STATUS.aborted`` set when every band is
+released, so no band marker reaches a node after that. A write before
+repair-done ends the sequence at once with ``aborted`` set and no band is
+opened, so stream packets no longer wait for a repair boot that does not
+complete (a tile that never answers its repair packets).
+
+Stream control gives bands no credits and sends no stream event for them, and
+their done responses are consumed in the controller. The stream window shows
+each band as a stream, with the sums of its done words in words 5 to 8.
+
+Counts
+~~~~~~
+
+``fz_boot_bist`` counts every tile once, from the done response of its band:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - A tile is counted when
+   * - tested
+     - its done response reports as many memories tested (w0) as its type's
+       program enables
+   * - untested
+     - it is not tested, including every tile of a band released without a
+       setup marker and every harvested tile
+   * - soft-repaired
+     - its done response reports at least one memory soft-repaired (w1)
+   * - unrepairable
+     - its done response reports at least one unrepairable memory (w3)
+
+The lowest tile index among the unrepairable tiles is kept as the first
+unrepairable tile. When the sequence ends, tested plus untested equals the
+number of tiles. The sequence ends in the cycle after the last band is
+released. ``BOOT_TEST_STATUS.running`` then clears, ``done`` sets, the
+boot-test-done interrupt cause is set, and the stream packets that wait in the
+port bridge go on.
+
+Sequence time
+~~~~~~~~~~~~~
+
+The program time of tile type t, from the node's setup marker pulse to its
+done pulse, is
+
+``P = 647 + sum over the enabled memories m of (N_m + 14) + 641``
+
+cycles, where ``N_m = R_m * 2^C_m`` times the sum of the operation counts of
+the program's elements (see the MBIST chapter). The terms are the chain
+read-back and the first memory's selection, each memory with its drain, cover
+and the next selection, and the soft-repair shift of 640 cycles with the
+update pulse.
+
+With a live budget that does not change during the sequence and no harvested
+tile, ``k = floor(min(LIVE_BUDGET, BOOT_BUDGET) / (n * weight))`` bands run at
+once. For k of at least 1, the time from the rise of ``STATUS.repair_done`` to
+the rise of ``BOOT_TEST_STATUS.done`` is at most
+
+``T = (B + 8) + ceil(B / k) * (P + 6H + 6kn + 40) + 2``
+
+cycles, and at least ``ceil(B / k)`` times the program time of the fastest
+tile type in the grid. P is the program time of the slowest tile type in the
+grid and H the largest hop count from router (0,0) to a tile (14 in the large
+build and 6 in the small one). The terms are the opening and weighing of the
+bands, and for each wave of k bands its program, the setup markers' way out
+and the done responses' way back at 3 cycles per hop, the six flits of each
+done response at the response sink, and 40 cycles for the admission after a
+release, the markers on the link into router (0,0), the node's marker and
+response handling and the release. The last term is the end of the sequence.
+For k of 0 every band is closed untested, and the sequence ends at most
+8B + 16 cycles after repair-done.
+
+For the build's table, P is 1,115,624 cycles. Computed from the formula with
+``LIVE_BUDGET`` at its reset value, T is 4,464,546 cycles (8.4 ms at 533 MHz)
+in the large build (k = 2) and 2,231,510 cycles in the small one (k = 2), and
+L is 17,855,076 and 8,925,820 cycles. These figures have not been measured.
 
 Verification
 ------------
