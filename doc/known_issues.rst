@@ -326,7 +326,8 @@ Weaknesses found by reasoning
    * - CI job server
      - ``.ci/run`` at commit a728231 passed, but make warned at its end that
        it exited with 7 of its 8 job tokens, so one runner kept a token it
-       had taken. The runner was not found.
+       had taken. The run of commit 34d60bd gave no such warning, and the
+       runner was not found.
 
        Neither corrupts data nor hangs: it concerns the test harness, and a
        lost token only leaves one core idle for the rest of that run.
