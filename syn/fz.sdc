@@ -107,7 +107,8 @@ foreach port [all_outputs] {
 
 # Find the block that serves each chip port of a whole build. The top's clock
 # tree is balanced against the blocks' own trees, so it reaches the block clock
-# pins 540 ps to 630 ps late at the slow corner. The logic beyond a chip port
+# pins 540 ps to 880 ps late at the slow corner in the small build's layouts
+# (commits 4c87a43 and 34a74b6). The logic beyond a chip port
 # hangs on the same tree, so the core budgets of fz_top count from the clock
 # at the clock pin of the port's block, at each corner, and not from the clock
 # port. Ports of the tiles go to their cluster tile and the others to the
