@@ -46,10 +46,10 @@ Program registers
        to ``32w``
    * - 0x74
      - ``SIGNATURE`` word 20
-     - 15:0 tested memories, 31:16 failing memories
+     - 15:0 tested memories, 31:16 failing memories, bit m for memory m
    * - 0x75
      - ``SIGNATURE`` word 21
-     - 15:0 unrepairable memories, 31:16 zero
+     - 15:0 unrepairable memories, bit m for memory m, 31:16 zero
 
 A written field outside its range is stored as the nearest limit: an operation
 count of 0 as 1 and of 7 as 6, an element count of 0 as 1 and above 16 as 16, a

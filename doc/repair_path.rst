@@ -153,8 +153,8 @@ per word. The session is aborted without commit in these cases:
 * a signature read timed out (cause 6, described below).
 
 An aborted session still gets its length, so later walks skip it. The length
-covers the header, the mask words and every token word up to the one that
-failed, and at least the header, mask and one more word. A session cut off by
+covers the header, the mask words and every token word up to and including
+the one that failed, and at least the header, mask and one more word. A session cut off by
 the array end gets the rest of the array. A failure while the length itself is
 written leaves a session that the walk cannot skip, and the programmer then
 refuses further sessions until the next core reset.
@@ -222,8 +222,8 @@ a testbench whose tiles answer each read 2 to 60 cycles after it is taken
 affected.
 
 A start is refused, and nothing is written, when the boot walk has not
-finished (cause 5), when it found a session with a marker and no length
-(cause 4), or when fewer words are free than a header, the mask and one token
+finished (cause 5), when it ended at a header it could not pass (cause 4, see
+Booting), or when fewer words are free than a header, the mask and one token
 word need (cause 3). A dry run encodes the session and counts its words
 without touching the fuse, in every one of these cases.
 
@@ -329,7 +329,8 @@ but ``PROG_CONTROL``. All of them reset to 0.
 ``done`` is set when a start has been answered, by a commit, an abort, a
 refusal, an empty session or the end of a dry run, and cleared by the next
 start. ``busy`` stays set through both passes of a session. ``blocked`` shows
-that appending is refused now. ``cause`` is 0 for a committed or empty session
+that appending is refused now, because the walk ended at a header it could not
+pass (see Booting) or a session of this boot lost its length. ``cause`` is 0 for a committed or empty session
 and for a dry run that ends without a timeout, and otherwise holds the cause
 numbers given above. ``length_lost`` is set when the length of a session could
 not be written. ``PROG_TOKEN_BITS``, ``PROG_ENCODE_BYTES`` and ``PROG_ENCODE_CYCLES``
@@ -484,8 +485,8 @@ set, and ``MERGE_FLAGS`` is final once ``loaded`` is set.
    * - 0x0508
      - ``BOOT_NEXT_FREE``
      - 10:0 (8:0 in the small build) the word after the last session walked,
-       where the next session is appended, 31 appends blocked by a session
-       without a good length (none, or two copies that differ)
+       where the next session is appended, 31 appends blocked, because the
+       walk ended at a header it could not pass (see Booting)
    * - 0x050c
      - ``BOOT_READ_WORDS``
      - 15:0 words read to check CRCs (every committed session, header and

@@ -158,7 +158,7 @@ same ingress error counters.
      - discarding: the rest of the current packet is being dropped
    * - 32
      - last: the word ends its packet
-     - open: a packet has been started and not ended
+     - open: a packet has been started and not ended (0 while discarding)
    * - 31:16
      - word bits 31:16
      - dropped words since ``trst_n``, saturating at 65,535
@@ -240,8 +240,12 @@ of simulation has none. Started from random values, as under Verilator, the
 stages could hold 1, and the TAP and both dual-clock FIFOs then ran unreset
 until the first ``tck`` edge, where their checkers saw Gray pointers out of
 step. The flops behind a synchronizer whose output is low from the start still
-keep their start values until their first clock edge, but the TAP's and the
-FIFOs' checkers are held off by the low reset until then.
+keep their start values until their first clock edge. The TAP's checker and
+the test-clock side of the FIFOs' checkers are held off by the low reset until
+then. The core-clock side of the FIFOs' checkers runs once the core leaves
+reset, so with ``trst_n`` low and ``tck`` idle from the start of a two-state
+simulation it can fire against test-clock pointers that kept their start
+values.
 
 The controller gates ``tdo`` and ``tdo_en`` with its reset in the same way, so
 both are low whenever ``trst_n`` is low. Their flops change on the falling
