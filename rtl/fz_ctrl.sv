@@ -87,6 +87,7 @@ module fz_ctrl
   logic                        msg_egress_valid;
   logic                        egress_msg_ready;
   fz_egress_msg_t              msg_egress_msg;
+  logic                        egress_msg_held;
   fz_bridge_errors_t           bridge_regs_errors;
 
   // Register file links
@@ -393,6 +394,7 @@ module fz_ctrl
     .msg_egress_valid    (msg_egress_valid),
     .egress_msg_ready    (egress_msg_ready),
     .msg_egress_msg      (msg_egress_msg),
+    .egress_msg_held     (egress_msg_held),
     .bridge_regs_errors  (bridge_regs_errors),
     .bridge_regs_drop    (bridge_regs_drop)
   );
@@ -455,6 +457,7 @@ module fz_ctrl
     .msg_egress_valid         (msg_egress_valid),
     .egress_msg_ready         (egress_msg_ready),
     .msg_egress_msg           (msg_egress_msg),
+    .egress_msg_held          (egress_msg_held),
     .stream_regs_errors       (stream_regs_errors),
     .regs_stream_req          (regs_stream_req),
     .stream_regs_rsp          (stream_regs_rsp),

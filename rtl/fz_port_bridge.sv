@@ -53,6 +53,7 @@ module fz_port_bridge
     input  logic           msg_egress_valid,
     output logic           egress_msg_ready,
     input  fz_egress_msg_t msg_egress_msg,
+    output logic           egress_msg_held,
 
     output fz_bridge_errors_t bridge_regs_errors,
     output logic              bridge_regs_drop
@@ -166,6 +167,7 @@ module fz_port_bridge
       .msg_egress_valid          (msg_egress_valid),
       .egress_msg_ready          (egress_msg_ready),
       .msg_egress_msg            (msg_egress_msg),
+      .egress_msg_held           (egress_msg_held),
       .merge_egress_reserve      (merge_egress_reserve),
       .merge_egress_reserve_words(merge_egress_reserve_words),
       .egress_merge_room         (egress_merge_room),

@@ -23,6 +23,7 @@ module fz_port_egress
     input  logic           msg_egress_valid,
     output logic           egress_msg_ready,
     input  fz_egress_msg_t msg_egress_msg,
+    output logic           egress_msg_held,
 
     // Room reserved for read responses
     input  logic                              merge_egress_reserve,
@@ -68,6 +69,7 @@ module fz_port_egress
   logic                         out_valid_q;
   logic           [ FLIT_W-1:0] out_data_q;
   logic                         out_last_q;
+  logic                         out_msg_q;
 
   logic                         sink_write;
   logic                         sink_head;
@@ -272,6 +274,7 @@ module fz_port_egress
       out_state_q <= OUT_BOUNDARY;
       read_ptr_q  <= '0;
       out_valid_q <= 1'b0;
+      out_msg_q   <= 1'b0;
     end else begin
       out_state_q <= out_state_next;
       if (buffer_read) begin
@@ -279,6 +282,7 @@ module fz_port_egress
       end
       if (out_load) begin
         out_valid_q <= load_enable;
+        out_msg_q   <= egress_msg_ready;
       end
     end
   end
@@ -290,8 +294,10 @@ module fz_port_egress
     end
   end
 
-  assign m_axis_tvalid = out_valid_q;
-  assign m_axis_tdata  = out_data_q;
-  assign m_axis_tlast  = out_last_q;
+  // Drive the port, flagging the last beat of a controller message until it is taken
+  assign m_axis_tvalid   = out_valid_q;
+  assign m_axis_tdata    = out_data_q;
+  assign m_axis_tlast    = out_last_q;
+  assign egress_msg_held = out_msg_q;
 
 endmodule

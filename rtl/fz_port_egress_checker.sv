@@ -26,7 +26,11 @@ module fz_port_egress_checker
     input logic                              sink_head_drop,
     input logic                              read_expired,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] outstanding_q,
-    input logic                              egress_regs_drop
+    input logic                              egress_regs_drop,
+    input logic                              m_axis_tvalid,
+    input logic                              m_axis_tready,
+    input logic                              m_axis_tlast,
+    input logic                              egress_msg_held
 );
 
   localparam int unsigned COUNT_W = $clog2(EGRESS_WORDS + 1);
@@ -93,6 +97,16 @@ module fz_port_egress_checker
   a_read_stored :
   assert property (@(posedge clk) disable iff (!rst_n) buffer_read |-> (stored_q != '0));
 
+  // A held message is the last beat on the port and stays until taken
+  a_msg_held_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egress_msg_held |-> m_axis_tvalid && m_axis_tlast);
+  a_msg_held_stall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egress_msg_held && !m_axis_tready |=> egress_msg_held);
+  msg_held_stalled :
+  cover property (@(posedge clk) disable iff (!rst_n) egress_msg_held && !m_axis_tready);
+
 endmodule
 
 bind fz_port_egress fz_port_egress_checker u_checker (
@@ -114,7 +128,11 @@ bind fz_port_egress fz_port_egress_checker u_checker (
     .sink_head_drop            (sink_head_drop),
     .read_expired              (read_expired),
     .outstanding_q             (outstanding_q),
-    .egress_regs_drop          (egress_regs_drop)
+    .egress_regs_drop          (egress_regs_drop),
+    .m_axis_tvalid             (m_axis_tvalid),
+    .m_axis_tready             (m_axis_tready),
+    .m_axis_tlast              (m_axis_tlast),
+    .egress_msg_held           (egress_msg_held)
 );
 
 /* verilator lint_on UNUSEDSIGNAL */

@@ -35,6 +35,7 @@ module fz_stream_ctrl
   output logic                           msg_egress_valid,
   input  logic                           egress_msg_ready,
   output fz_egress_msg_t                 msg_egress_msg,
+  input  logic                           egress_msg_held,
 
   // Registers
   output fz_stream_errors_t              stream_regs_errors,
@@ -371,6 +372,7 @@ module fz_stream_ctrl
     .msg_egress_valid        (msg_egress_valid),
     .egress_msg_ready        (egress_msg_ready),
     .msg_egress_msg          (msg_egress_msg),
+    .egress_msg_held         (egress_msg_held),
     .msg_ingress_busy        (msg_ingress_busy),
     .msg_gov_paused_busy     (msg_gov_paused_busy)
   );

@@ -26,11 +26,12 @@ module fz_stream_msg
   output logic                  msg_egress_valid,
   input  logic                  egress_msg_ready,
   output fz_egress_msg_t        msg_egress_msg,
+  input  logic                  egress_msg_held,
 
   // Messages of a stream's last use still waiting
   output logic [STREAMS-1:0]    msg_ingress_busy,
 
-  // Paused event not yet left, which holds the stream's resume
+  // Paused event not yet taken at the port, which holds the stream's resume
   output logic [STREAMS-1:0]    msg_gov_paused_busy
 );
 
@@ -60,6 +61,9 @@ module fz_stream_msg
   logic                    take_error;
   logic                    out_valid_q;
   fz_egress_msg_t          out_msg_q;
+  logic [STREAM_W-1:0]     port_stream_q;
+  logic                    port_in_use_q;
+  logic                    port_paused_q;
 
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_pending
     assign credit_pending[stream] = (credits_q[stream] != '0);
@@ -201,16 +205,36 @@ module fz_stream_msg
   assign msg_egress_valid = out_valid_q;
   assign msg_egress_msg = out_msg_q;
 
-  // A stream number stays in use until its last messages have left
+  // Follow the message whose last beat waits at the test port. The flags drop a cycle after
+  // egress_msg_held, because the flag comes from the bridge and the busy outputs feed long
+  // paths in ingress and the governor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_stream_q <= '0;
+      port_in_use_q <= 1'b0;
+      port_paused_q <= 1'b0;
+    end else if (egress_msg_ready) begin
+      port_stream_q <= out_msg_q.stream;
+      port_in_use_q <= (out_msg_q.aux != EVENT_REJECTED);
+      port_paused_q <= (out_msg_q.subtype == RESP_EVENT) && (out_msg_q.aux == EVENT_PAUSED);
+    end else if (!egress_msg_held) begin
+      port_in_use_q <= 1'b0;
+      port_paused_q <= 1'b0;
+    end
+  end
+
+  // A stream number stays in use until its last messages have been taken at the port
   for (genvar stream = 0; stream < STREAMS; stream++) begin : g_busy
     assign msg_ingress_busy[stream] = admitted_q[stream] || done_q[stream] || error_q[stream]
                                    || credit_pending[stream] || paused_q[stream] || resumed_q[stream]
                                    || (out_valid_q && (out_msg_q.stream == STREAM_W'(stream))
-                                       && (out_msg_q.aux != EVENT_REJECTED));
+                                       && (out_msg_q.aux != EVENT_REJECTED))
+                                   || (port_in_use_q && (port_stream_q == STREAM_W'(stream)));
     assign msg_gov_paused_busy[stream] = paused_q[stream]
                                       || (out_valid_q && (out_msg_q.stream == STREAM_W'(stream))
                                           && (out_msg_q.subtype == RESP_EVENT)
-                                          && (out_msg_q.aux == EVENT_PAUSED));
+                                          && (out_msg_q.aux == EVENT_PAUSED))
+                                      || (port_paused_q && (port_stream_q == STREAM_W'(stream)));
   end
 
 endmodule

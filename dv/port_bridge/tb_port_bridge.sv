@@ -84,6 +84,7 @@ module tb_port_bridge;
   logic                                           msg_egress_valid;
   logic                                           egress_msg_ready;
   fz_egress_msg_t                                 msg_egress_msg;
+  logic                                           egress_msg_held;
   fz_bridge_errors_t                              bridge_regs_errors;
   logic                                           bridge_regs_drop;
 
@@ -121,6 +122,7 @@ module tb_port_bridge;
       .msg_egress_valid    (msg_egress_valid),
       .egress_msg_ready    (egress_msg_ready),
       .msg_egress_msg      (msg_egress_msg),
+      .egress_msg_held     (egress_msg_held),
       .bridge_regs_errors  (bridge_regs_errors),
       .bridge_regs_drop    (bridge_regs_drop)
   );
@@ -185,6 +187,8 @@ module tb_port_bridge;
   int unsigned        both_class_runs;
   bit                 lose_reads;
   logic        [31:0] lost_reads           [     $];
+  bit                 held_on_last;
+  bit                 held_off_last;
 
   // Clock and watchdog
   initial begin
@@ -662,23 +666,29 @@ module tb_port_bridge;
     end
   end
 
-  // Egress monitor
+  // Egress monitor, with the message flag seen on each last beat
   always @(posedge clk) begin
     m_axis_tready <= ($urandom_range(99) < egress_ready_pct);
+    if (m_axis_tvalid && m_axis_tlast) begin
+      if (egress_msg_held) held_on_last = 1'b1;
+      else held_off_last = 1'b1;
+    end
     if (m_axis_tvalid && m_axis_tready) begin
       got_egress.push_back(m_axis_tdata);
       if (m_axis_tlast) begin
         if (packet_matches(exp_egress_sink, got_egress)) begin
           repeat (got_egress.size()) void'(exp_egress_sink.pop_front());
           buffer_words -= got_egress.size();
-          check(1'b1, "egress packet");
+          check(!held_on_last, "egress packet without the message flag");
         end else if (packet_matches(exp_egress_msg, got_egress)) begin
           repeat (got_egress.size()) void'(exp_egress_msg.pop_front());
-          check(1'b1, "egress message");
+          check(!held_off_last, "egress message flagged until its last beat is taken");
         end else begin
           check(1'b0, $sformatf("unexpected egress packet, header %08h", got_egress[0]));
         end
         got_egress = {};
+        held_on_last = 1'b0;
+        held_off_last = 1'b0;
       end
     end
   end
@@ -719,6 +729,8 @@ module tb_port_bridge;
     got_stream = {};
     got_inject = {};
     got_egress = {};
+    held_on_last = 1'b0;
+    held_off_last = 1'b0;
     pending_reads = {};
     pending_read_due = {};
     pending_read_drop = {};
@@ -1160,6 +1172,26 @@ module tb_port_bridge;
     drain_and_check("messages");
   endtask
 
+  task automatic phase_message_held();
+    logic        held_start;
+    int unsigned changes;
+    $display("[%0d] controller message held on the port with TREADY low", cycle);
+    set_traffic(100, 100, 100, 0, 0, 100);
+    repeat (20) @(posedge clk);
+    check(m_axis_tvalid && (egress_msg_held == m_axis_tlast),
+          "message flag on the last beat of a message on the port");
+    held_start = egress_msg_held;
+    changes = 0;
+    repeat (200) begin
+      @(posedge clk);
+      if (egress_msg_held != held_start) changes++;
+    end
+    check(changes == 0, "message flag kept while TREADY is low");
+    set_traffic(100, 100, 100, 100, 0, 0);
+    drain_and_check("message held");
+    check(!egress_msg_held, "no message flag on an empty port");
+  endtask
+
   task automatic phase_reset_mid_packet();
     int unsigned wait_cycles;
     $display("[%0d] reset in mid-packet", cycle);
@@ -1220,6 +1252,7 @@ module tb_port_bridge;
     phase_late_read_dropped();
     phase_read_last_cycle();
     phase_messages();
+    phase_message_held();
     phase_random(600, "mixed");
     phase_reset_mid_packet();
     phase_first_cycle();

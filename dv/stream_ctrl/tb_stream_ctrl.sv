@@ -30,6 +30,11 @@ module tb_stream_ctrl;
   logic                  msg_egress_valid;
   logic                  egress_msg_ready;
   fz_egress_msg_t        msg_egress_msg;
+  logic                  egress_msg_held;
+  logic                  m_axis_tvalid;
+  logic                  m_axis_tready;
+  logic [FLIT_W-1:0]     m_axis_tdata;
+  logic                  m_axis_tlast;
   fz_stream_errors_t     stream_regs_errors;
   fz_reg_req_t           regs_stream_req;
   fz_reg_rsp_t           stream_regs_rsp;
@@ -89,6 +94,7 @@ module tb_stream_ctrl;
     .msg_egress_valid         (msg_egress_valid),
     .egress_msg_ready         (egress_msg_ready),
     .msg_egress_msg           (msg_egress_msg),
+    .egress_msg_held          (egress_msg_held),
     .stream_regs_errors       (stream_regs_errors),
     .regs_stream_req          (regs_stream_req),
     .stream_regs_rsp          (stream_regs_rsp),
@@ -132,6 +138,35 @@ module tb_stream_ctrl;
     .gov_stats_flagged        (1'b0),
     .stats_gov_clear_valid    (stats_gov_clear_valid),
     .stats_gov_clear_stream   (stats_gov_clear_stream)
+  );
+
+  // Egress of the port bridge, with messages only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_sink_free;
+  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room;
+  logic                              egress_regs_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fz_port_egress u_egress (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .m_axis_tvalid             (m_axis_tvalid),
+    .m_axis_tready             (m_axis_tready),
+    .m_axis_tdata              (m_axis_tdata),
+    .m_axis_tlast              (m_axis_tlast),
+    .sink_egress_valid         (1'b0),
+    .sink_egress_data          ('0),
+    .sink_egress_last          (1'b0),
+    .sink_egress_reserved      (1'b0),
+    .egress_sink_free          (egress_sink_free),
+    .msg_egress_valid          (msg_egress_valid),
+    .egress_msg_ready          (egress_msg_ready),
+    .msg_egress_msg            (msg_egress_msg),
+    .egress_msg_held           (egress_msg_held),
+    .merge_egress_reserve      (1'b0),
+    .merge_egress_reserve_words(4'd0),
+    .egress_merge_room         (egress_merge_room),
+    .egress_regs_drop          (egress_regs_drop)
   );
 
   // Test state
@@ -446,47 +481,70 @@ module tb_stream_ctrl;
     bridge_seen++;
   endtask
 
-  // Egress message monitor
+  // Egress port monitor, messages counted as their last beat is taken
+  logic [31:0] egress_words[$];
+
+  task automatic egress_message_done();
+    fz_header_t     header;
+    fz_ucast_addr_t address;
+    fz_resp_e       subtype;
+    logic [7:0]     aux;
+    logic [31:0]    payload;
+    int             stream;
+    header = fz_header_t'(egress_words[0]);
+    address = fz_ucast_addr_t'(header.addressing);
+    subtype = fz_resp_e'(address.field[11:8]);
+    aux = address.field[7:0];
+    stream = int'(header.stream);
+    payload = (egress_words.size() > 1) ? egress_words[1] : '0;
+    check(header.pkt_class == CLASS_RESPONSE, "egress message is a response");
+    check(egress_words.size() == int'(header.length) + 1, "egress message length");
+    if (subtype == RESP_CREDIT) begin
+      check(header.length == 3'd1, "credit payload");
+      tester_credits[stream] += int'(payload);
+      credits_back[stream] += payload;
+      check(tester_credits[stream] <= STREAM_START_CREDITS, "credits never above four");
+      check(credits_back[stream] <= data_sent[stream], "credits only for sent packets");
+    end else if (subtype == RESP_EVENT) begin
+      case (fz_event_e'(aux))
+        EVENT_ADMITTED: begin
+          check(model_state[stream] != STREAM_QUEUED, "admitted event only after admission");
+          check(model_mesh_phase[stream] >= 1,
+                $sformatf("admitted event of stream %0d after its setup marker left on the link", stream));
+          admitted_events[stream]++;
+        end
+        EVENT_PAUSED: begin
+          check(paused_events[stream] == resumed_events[stream], "paused event after a resumed event");
+          paused_events[stream]++;
+        end
+        EVENT_RESUMED: begin
+          check(paused_events[stream] == resumed_events[stream] + 1, "resumed event after its paused event");
+          check(resume_markers[stream] == resumed_events[stream] + 1,
+                $sformatf("resumed event of stream %0d after its resume marker left on the link", stream));
+          resumed_events[stream]++;
+        end
+        EVENT_DONE: done_events[stream]++;
+        EVENT_REJECTED: rejected_events[stream]++;
+        default: check(1'b0, "unexpected event");
+      endcase
+    end else begin
+      check(1'b0, "unexpected message subtype");
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egress_msg_ready <= 1'b0;
+      m_axis_tready <= 1'b0;
+      egress_words.delete();
     end else begin
-      if (msg_egress_valid && egress_msg_ready) begin
-        int stream;
-        stream = int'(msg_egress_msg.stream);
-        if (msg_egress_msg.subtype == RESP_CREDIT) begin
-          check(msg_egress_msg.has_payload, "credit payload");
-          tester_credits[stream] += int'(msg_egress_msg.payload);
-          credits_back[stream] += msg_egress_msg.payload;
-          check(tester_credits[stream] <= STREAM_START_CREDITS, "credits never above four");
-          check(credits_back[stream] <= data_sent[stream], "credits only for sent packets");
-        end else if (msg_egress_msg.subtype == RESP_EVENT) begin
-          case (fz_event_e'(msg_egress_msg.aux))
-            EVENT_ADMITTED: begin
-              check(model_state[stream] != STREAM_QUEUED, "admitted event only after admission");
-              check(model_mesh_phase[stream] >= 1,
-                    $sformatf("admitted event of stream %0d after its setup marker left on the link", stream));
-              admitted_events[stream]++;
-            end
-            EVENT_PAUSED: begin
-              check(paused_events[stream] == resumed_events[stream], "paused event after a resumed event");
-              paused_events[stream]++;
-            end
-            EVENT_RESUMED: begin
-              check(paused_events[stream] == resumed_events[stream] + 1, "resumed event after its paused event");
-              check(resume_markers[stream] == resumed_events[stream] + 1,
-                    $sformatf("resumed event of stream %0d after its resume marker left on the link", stream));
-              resumed_events[stream]++;
-            end
-            EVENT_DONE: done_events[stream]++;
-            EVENT_REJECTED: rejected_events[stream]++;
-            default: check(1'b0, "unexpected event");
-          endcase
-        end else begin
-          check(1'b0, "unexpected message subtype");
+      if (m_axis_tvalid && m_axis_tready) begin
+        egress_words.push_back(m_axis_tdata);
+        if (m_axis_tlast) begin
+          egress_message_done();
+          egress_words.delete();
         end
       end
-      egress_msg_ready <= ($urandom_range(99) < egress_ready_percent);
+      m_axis_tready <= ($urandom_range(99) < egress_ready_percent);
     end
   end
 
@@ -1521,6 +1579,132 @@ module tb_stream_ctrl;
     tile_model_on = 1'b0;
   endtask
 
+  // Phase 13: paused and done events held on the test port with TREADY low
+  int unsigned port_watch_stream;
+  bit          port_watch_on;
+  int unsigned port_watch_cycles;
+  int unsigned port_watch_misses;
+
+  // Count the cycles in which the paused event of the watched stream is on the port
+  // without the resume being held
+  always @(posedge clk) begin
+    fz_header_t header;
+    header = fz_header_t'(m_axis_tdata);
+    if (rst_n && port_watch_on && m_axis_tvalid
+        && (header == make_header(CLASS_RESPONSE, 0, {8'd0, RESP_EVENT, EVENT_PAUSED}, port_watch_stream))) begin
+      port_watch_cycles++;
+      if (!msg_gov_paused_busy[port_watch_stream]) port_watch_misses++;
+    end
+  end
+
+  task automatic wait_egress_idle(input int limit);
+    int unsigned deadline;
+    int unsigned idle;
+    deadline = cycle + limit;
+    idle = 0;
+    while ((idle < 20) && (cycle < deadline)) begin
+      @(posedge clk);
+      idle = (m_axis_tvalid || msg_egress_valid) ? 0 : idle + 1;
+    end
+    check(idle >= 20, "egress empty");
+  endtask
+
+  task automatic phase_port_hold();
+    int          stream;
+    int unsigned limit;
+    int unsigned rejected_before;
+    int unsigned open_before;
+    int unsigned done_before;
+    fz_header_t  header;
+    $display("phase 13: paused and done events held on the test port with TREADY low");
+    egress_ready_percent = 100;
+    mesh_credit_delay = 2;
+
+    // Start a scan stream and pause it once its admitted event is taken
+    stream = 10;
+    send_open(stream, 3, FORMAT_LOAD_ONLY, 100, 0, 1'b1);
+    wait_ingress_empty();
+    admit_q.push_back(stream);
+    for (int packet = 0; packet < 4; packet++) send_data(stream, 7, 1'b1);
+    limit = cycle + 5000;
+    while (((admitted_events[stream] == 0) || (data_seen[stream] == 0)) && (cycle < limit)) @(posedge clk);
+    check(admitted_events[stream] == 1, "admitted event taken at the port");
+    pause_q.push_back(stream);
+    limit = cycle + 2000;
+    while ((pause_markers[stream] == 0) && (cycle < limit)) @(posedge clk);
+    check(pause_markers[stream] == 1, "pause marker sent");
+    wait_cycles(200);
+    wait_egress_idle(2000);
+
+    // Hold TREADY low, then let the governor pause the stream
+    egress_ready_percent = 0;
+    wait_cycles(2);
+    port_watch_stream = stream;
+    port_watch_cycles = 0;
+    port_watch_misses = 0;
+    port_watch_on = 1'b1;
+    paused_event_q.push_back(stream);
+    limit = cycle + 50;
+    while (!m_axis_tvalid && (cycle < limit)) @(posedge clk);
+    header = fz_header_t'(m_axis_tdata);
+    check(m_axis_tvalid && (header.stream == STREAM_W'(stream)),
+          $sformatf("paused event of stream %0d on the port, header %08h", stream, m_axis_tdata));
+    wait_cycles(500);
+    check(m_axis_tvalid && (paused_events[stream] == 0), "paused event still on the port");
+    check((port_watch_cycles >= 500) && (port_watch_misses == 0),
+          $sformatf("resume held while the paused event is on the port: %0d of %0d cycles not held",
+                    port_watch_misses, port_watch_cycles));
+
+    // Take the beat: the resume is free a few cycles later
+    egress_ready_percent = 100;
+    limit = cycle + 50;
+    while ((paused_events[stream] == 0) && (cycle < limit)) @(posedge clk);
+    check(paused_events[stream] == 1, "paused event taken");
+    wait_until_paused_busy(stream, 1'b0, 4);
+    check(!msg_gov_paused_busy[stream], "resume free after the paused event is taken");
+    check(port_watch_misses == 0, "resume held until the paused event is taken");
+    port_watch_on = 1'b0;
+    resume_q.push_back(stream);
+    send_close(stream, 1'b1);
+    limit = cycle + 2000;
+    while ((resumed_events[stream] == 0) && (cycle < limit)) @(posedge clk);
+    check((resume_markers[stream] == 1) && (resumed_events[stream] == 1), "stream resumed");
+    wait_stream_end(stream);
+    check(data_seen[stream] == 4, "every packet injected after the resume");
+    wait_egress_idle(2000);
+
+    // Release with TREADY low: the done event on the port keeps the number taken
+    egress_ready_percent = 0;
+    wait_cycles(2);
+    release_q.push_back(stream);
+    limit = cycle + 50;
+    while (!m_axis_tvalid && (cycle < limit)) @(posedge clk);
+    header = fz_header_t'(m_axis_tdata);
+    check(m_axis_tvalid && (header == make_header(CLASS_RESPONSE, 0, {8'd0, RESP_EVENT, EVENT_DONE}, stream)),
+          $sformatf("done event of stream %0d on the port, header %08h", stream, m_axis_tdata));
+    rejected_before = rejected_events[stream];
+    open_before = open_pulses[stream];
+    done_before = done_events[stream];
+    send_open(stream, 4, FORMAT_COMPARE, 16, 0, 1'b0);
+    wait_ingress_empty();
+    wait_cycles(100);
+    check(m_axis_tvalid && (done_events[stream] == done_before), "done event still on the port");
+    check(open_pulses[stream] == open_before, "OPEN refused while the done event is on the port");
+    egress_ready_percent = 100;
+    wait_cycles(40);
+    check(done_events[stream] == done_before + 1, "done event taken");
+    check(rejected_events[stream] == rejected_before + 1, "refused OPEN answered with a rejected event");
+
+    // Reuse the number once the done event is taken
+    send_open(stream, 4, FORMAT_COMPARE, 16, 0, 1'b1);
+    wait_ingress_empty();
+    check(open_pulses[stream] == open_before + 1, "OPEN accepted after the done event is taken");
+    admit_q.push_back(stream);
+    send_data(stream, 3, 1'b1);
+    send_close(stream, 1'b1);
+    finish_stream(stream);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1538,6 +1722,7 @@ module tb_stream_ctrl;
     mesh_credit_hold = 1'b0;
     tile_model_on = 1'b0;
     egress_ready_percent = 100;
+    port_watch_on = 1'b0;
     for (int stream = 0; stream < STREAMS; stream++) model_state[stream] = STREAM_FREE;
     // A command offered in the first cycle after reset is taken
     send_open(63, 4, FORMAT_COMPARE, 8, 0, 1'b1);
@@ -1564,6 +1749,7 @@ module tb_stream_ctrl;
     phase_pause();
     phase_open_data();
     phase_abort_order();
+    phase_port_hold();
 
     wait_cycles(50);
     if (errors == 0) begin
