@@ -25,6 +25,8 @@ OP_CHECK_LOAD_AFTER = 0x0E
 OP_EXP_TILE_MODE = 0x18
 OP_CHECK_UTILIZATION = 0x19
 OP_EXP_TAP_CAPTURE = 0x1C
+OP_EXP_EVENT_PATTERN = 0x1D
+OP_CHECK_STROBES = 0x1E
 
 OP_PACKET = 0x20
 OP_IDLE = 0x21
@@ -176,6 +178,15 @@ class CaseWriter:
 
     def expect_capture_order(self, tiles):
         self.step(OP_EXP_CAPTURE_ORDER, tiles)
+
+    def expect_event_pattern(self, streams):
+        self.step(OP_EXP_EVENT_PATTERN, streams)
+
+    def save_strobes(self, tile=ALL_TILES):
+        self.step(OP_CHECK_STROBES, [tile, 1])
+
+    def check_no_strobes(self, tile=ALL_TILES):
+        self.step(OP_CHECK_STROBES, [tile, 0])
 
     def tile_mode(self, tile, mode):
         self.step(OP_EXP_TILE_MODE, [tile, mode])

@@ -36,6 +36,8 @@ package fz_top_tb_pkg;
   localparam int unsigned OP_EXP_TILE_MODE = 'h18;
   localparam int unsigned OP_CHECK_UTILIZATION = 'h19;
   localparam int unsigned OP_EXP_TAP_CAPTURE = 'h1C;
+  localparam int unsigned OP_EXP_EVENT_PATTERN = 'h1D;
+  localparam int unsigned OP_CHECK_STROBES = 'h1E;
   localparam int unsigned OP_PACKET = 'h20;
   localparam int unsigned OP_IDLE = 'h21;
   localparam int unsigned OP_APB_WRITE = 'h22;
@@ -103,6 +105,12 @@ package fz_top_tb_pkg;
   localparam int unsigned FUSE_SET_TIMING = 4;
   localparam int unsigned FUSE_SET_CUT_VALUE = 5;
   localparam int unsigned IRQ_REPAIR_DONE = 16;
+  localparam int unsigned EVENT_ADMITTED = 1;
+  localparam int unsigned EVENT_PAUSED = 2;
+  localparam int unsigned EVENT_RESUMED = 3;
+  localparam int unsigned EVENT_DONE = 4;
+  localparam int unsigned EVENT_ERROR = 5;
+  localparam int unsigned EVENT_REJECTED = 6;
   localparam int unsigned ALL_TILES = 'hFFFF;
   localparam int unsigned ANY_STREAM = 'hFFFF;
   localparam int unsigned ANY_ADDRESS = 'hFFFFFFFF;
@@ -408,6 +416,8 @@ package fz_top_tb_pkg;
     bit            event_optional[$];
     longint        seen_event[int];
     int unsigned   order_words[$];
+    int unsigned   event_history[int][$];
+    int unsigned   pattern_streams[$];
     int unsigned   credits_expected[STREAMS];
     int unsigned   credits_returned[STREAMS];
     int unsigned   dropped;
@@ -427,6 +437,8 @@ package fz_top_tb_pkg;
       event_cycle.delete();
       event_optional.delete();
       order_words.delete();
+      event_history.delete();
+      pattern_streams.delete();
       foreach (credits_expected[i]) begin
         credits_expected[i] = 0;
         credits_returned[i] = 0;
@@ -485,6 +497,7 @@ package fz_top_tb_pkg;
         RESP_EVENT: begin
           matched = 0;
           seen_event[packet.stream() * 256 + packet.aux()] = fz_log::cycle;
+          if (packet.aux() != EVENT_REJECTED) event_history[packet.stream()].push_back(packet.aux());
           foreach (event_stream[i]) begin
             if (!matched && event_cycle[i] < 0 && event_stream[i] == packet.stream()
                 && event_code[i] == packet.aux()) begin
@@ -532,6 +545,28 @@ package fz_top_tb_pkg;
       endcase
     endfunction
 
+    function void expect_pattern(int unsigned stream);
+      pattern_streams.push_back(stream);
+    endfunction
+
+    // Events of one stream: admitted, then paused and resumed in pairs, then done or error
+    function void check_pattern(int unsigned stream);
+      int unsigned codes[$];
+      string       text;
+      bit          good;
+      int unsigned last;
+      if (event_history.exists(stream)) codes = event_history[stream];
+      text = "";
+      foreach (codes[i]) text = {text, $sformatf(" %0d", codes[i])};
+      fz_log::note($sformatf("stream %0d events:%s", stream, text));
+      last = codes.size() - 1;
+      good = codes.size() >= 2 && codes[0] == EVENT_ADMITTED
+             && (codes[last] == EVENT_DONE || codes[last] == EVENT_ERROR) && (last % 2 == 1);
+      for (int i = 1; good && i < last; i++)
+        good = (codes[i] == ((i % 2 == 1) ? EVENT_PAUSED : EVENT_RESUMED));
+      fz_log::check(good, $sformatf("stream %0d events out of order:%s", stream, text));
+    endfunction
+
     function bit drained();
       foreach (fail_lists[key]) begin
         foreach (fail_lists[key].items[i]) if (!fail_lists[key].items[i].may_drop) return 0;
@@ -574,7 +609,10 @@ package fz_top_tb_pkg;
                         $sformatf("stream %0d event %0d must leave before stream %0d event %0d",
                                   first / 256, first % 256, second / 256, second % 256));
         end
+        foreach (pattern_streams[i]) check_pattern(pattern_streams[i]);
       end
+      event_history.delete();
+      pattern_streams.delete();
       others.delete();
       event_stream.delete();
       event_code.delete();
@@ -620,6 +658,8 @@ package fz_top_tb_pkg;
     int unsigned  readback_expected;
     int unsigned  readback_shifts;
     int unsigned  strobe_errors;
+    longint unsigned strobes;
+    longint unsigned strobes_saved;
     int unsigned  mode;
     longint unsigned idle_cycles;
     longint unsigned unchecked_strobes;
@@ -680,6 +720,7 @@ package fz_top_tb_pkg;
       longint       gap;
       longint       lost;
       state = tiles[tile];
+      state.strobes++;
       fz_log::check(scan_enable === 1'b1,
                     $sformatf("tile %0d: shift strobe with scan enable low", tile));
       if (state.mode == TILE_UNCHECKED) begin
@@ -1975,6 +2016,21 @@ package fz_top_tb_pkg;
             tiles.tiles[arg(0)].expected_captures += arg(2);
           end
           OP_EXP_ORDER: egress.expect_order(arg(0), arg(1), arg(2), arg(3));
+          OP_EXP_EVENT_PATTERN: for (int i = 0; i < count; i++) egress.expect_pattern(arg(i));
+          OP_CHECK_STROBES: begin
+            for (int t = 0; t < NUM_TILES; t++) begin
+              if (arg(0) == ALL_TILES || arg(0) == t) begin
+                if (arg(1) != 0) begin
+                  tiles.tiles[t].strobes_saved = tiles.tiles[t].strobes;
+                end else begin
+                  fz_log::check(tiles.tiles[t].strobes == tiles.tiles[t].strobes_saved,
+                                $sformatf("tile %0d: %0d shift strobes while it must stand still",
+                                          t, tiles.tiles[t].strobes - tiles.tiles[t].strobes_saved));
+                end
+              end
+            end
+            fz_log::note($sformatf("tile strobes %s", arg(1) != 0 ? "saved" : "checked"));
+          end
           OP_EXP_CAPTURE_ORDER: for (int i = 0; i < count; i++) capture_order_expected.push_back(arg(i));
           OP_CHECK_LOST: begin
             fz_sequence scan;
