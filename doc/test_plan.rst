@@ -527,6 +527,38 @@ requests, repair chains and register values against it.
        egress in order or be counted in ``ERR_EGRESS_DROP`` (and in the
        stream's drops in the first round), and every stream must end with
        its window against the model. Lost strobes are printed, not bounded.
+   * - ``top_short_patterns_small``
+     - Three streams at divisor 2 whose patterns are shorter than a payload
+       word, each in one data packet with no fill bits: twelve load-only
+       records with a shift count of 1 (three words), sixteen load-only
+       records with a shift count of 2 (four words) and four compare records
+       with a shift count of 1 (three words), on rows 0 to 2. Every record
+       must be shifted at every tile, with one capture request per pattern,
+       the pattern count in each node's ``PATTERNS`` register and the
+       stream's shift slots, fails and events against the model.
+   * - ``top_aged_block_small``
+     - Four one-tile streams with weights 2, 5, 1 and 1 are opened during the
+       repair boot with ``BUDGET`` at 6 and ``AGE_LIMIT`` at 1. After
+       repair-done the first and third are admitted, and the second, aged by
+       the third's admission, must hold back the fourth: both read
+       ``QUEUED`` while the first runs, the admitted weight is 3, and the
+       admission order at every release follows the aging model in
+       ``dv/model/stream_rule_cases.py``. Every stream ends against the model.
+   * - ``top_held_resume_small``
+     - A load-only stream over tiles (0,0) to (3,1) at divisor 3 is paused by
+       a budget of 0 with egress ``TREADY`` held low, and the budget is then
+       raised with ``TREADY`` still low. For 2,000 cycles the stream must
+       read ``PAUSED`` with no admitted weight and no tile may shift. After
+       ``TREADY`` rises the paused and resumed events leave in order and the
+       stream ends against the model.
+   * - ``top_empty_set_events_small``
+     - Ten streams whose tile type (14) matches no tile are opened and closed
+       beside two admitted streams, with egress ready half the time, and six
+       or seven writes to ``BUDGET`` alternating 0 and 0xFFFF follow each
+       OPEN 6 to 24 cycles later. The events of every stream must leave as
+       admitted, then paused and resumed in pairs, then done. Whether a
+       stream pauses is left free. Each empty stream must read ``DONE`` with
+       a weight of 0.
 
 Decrease behind a timed-out stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

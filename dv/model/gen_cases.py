@@ -20,6 +20,7 @@ import reset_cases
 import reset_state_cases
 import reset_value_cases
 import sram_case
+import stream_rule_cases
 import tap_cases
 import tap_core_reset_cases
 from scenario import LOST_STROBE_LIMIT_PPM, Scenario
@@ -547,6 +548,8 @@ CASES.update(rect_edge_cases.CASES)
 BUILD_LIST.update(rect_edge_cases.BUILD_LIST)
 CASES.update(tap_core_reset_cases.CASES)
 BUILD_LIST.update(tap_core_reset_cases.BUILD_LIST)
+CASES.update(stream_rule_cases.CASES)
+BUILD_LIST.update(stream_rule_cases.BUILD_LIST)
 
 
 def generate_all():
