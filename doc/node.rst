@@ -124,13 +124,15 @@ The last payload word of a stream is completed with fill bits, and these can
 form whole records (two 8-bit records after 114 load-only records, for
 example). The node carries no record count, so it treats bits as fill by their
 place. With S above 0, the bits left at the start of the second or a later
-pattern are fill when they are fewer than 32 and come from the last word of a
-data packet. The node shifts them only once a whole data packet of the stream
-is at the head of the arrival order, and drops them when the end, abort or
-setup marker comes first. A slot that waits for that packet is a lost strobe.
-A last pattern that is cut short is therefore shifted only when its records
-and the fill after them take at least 32 bits. With S at 0, fill that forms
-whole records is shifted.
+pattern are fill when they come from the last word of a data packet and are
+fewer than 32 and fewer than S x R, where R is the record size in bits. Bits
+that hold a whole pattern are always shifted. The node shifts fill only once a
+whole data packet of the stream is at the head of the arrival order, and
+drops it when the end, abort or setup marker comes first. A slot that waits
+for that packet is a lost strobe. A last pattern that is cut short is
+therefore shifted only when its records and the fill after them take at least
+32 bits or S x R bits, whichever is fewer. With S at 0, fill that forms whole
+records is shifted.
 
 Shift slots
 ~~~~~~~~~~~

@@ -99,6 +99,7 @@ module fz_node_shifter
   logic                                              compare_q;
   logic             [       TIMER_W-1:0]             timer_reload_q;
   logic             [              15:0]             shift_count_q;
+  logic             [BUFFER_COUNT_W-1:0]             fill_limit_q;
   logic             [              15:0]             window_length_q;
   logic             [      STREAM_W-1:0]             stream_q;
   logic                                              scan_q;
@@ -227,6 +228,7 @@ module fz_node_shifter
   logic                                              discard;
   logic                                              marker_consume;
   logic             [               4:0]             divisor_clamped;
+  logic             [BUFFER_COUNT_W-1:0]             setup_fill_limit;
   logic                                              window_active_d;
   logic             [              15:0]             window_index_d;
 
@@ -297,9 +299,10 @@ module fz_node_shifter
   assign record_available = (buffer_count_q >= record_bits);
 
   // Bits left at a pattern boundary from the last word of a packet may be the fill
-  // after the stream's last record. Shift them only once a data packet follows.
-  assign fill_candidate = tail_word_q && (buffer_count_q < WORD_BITS) && (shift_count_q != '0) &&
-                          (group_count_q == '0) && (pattern_q != '0);
+  // after the stream's last record when they are fewer than one pattern. Shift them
+  // only once a data packet follows.
+  assign fill_candidate = tail_word_q && (buffer_count_q < fill_limit_q) && (group_count_q == '0) &&
+                          (pattern_q != '0);
   assign record_ready = record_available && !(fill_candidate && !head_is_data);
 
   // Slot decision points: the first record, every divisor cycles, and the window end
@@ -390,6 +393,17 @@ module fz_node_shifter
                            (order_word0.divisor > 5'(DIVISOR_MAX)) ? 5'(DIVISOR_MAX) :
                                                                      order_word0.divisor;
 
+  // Fill limit: S x R bits, at most one word, and 0 with S at 0
+  always_comb begin
+    if (order_word0.format == FORMAT_LOAD_ONLY) begin
+      setup_fill_limit = (order_word1.shift_count >= 16'(FLIT_W / LOAD_RECORD_BITS)) ? WORD_BITS :
+                         BUFFER_COUNT_W'(order_word1.shift_count) * BUFFER_COUNT_W'(LOAD_RECORD_BITS);
+    end else begin
+      setup_fill_limit = (order_word1.shift_count >= 16'(FLIT_W / RECORD_BITS + 1)) ? WORD_BITS :
+                         BUFFER_COUNT_W'(order_word1.shift_count) * BUFFER_COUNT_W'(RECORD_BITS);
+    end
+  end
+
   // Stream state
   always_comb begin
     state_d = state_q;
@@ -441,6 +455,7 @@ module fz_node_shifter
       compare_q <= 1'b0;
       timer_reload_q <= TIMER_W'(DIVISOR_MIN - 1);
       shift_count_q <= '0;
+      fill_limit_q <= '0;
       window_length_q <= '0;
       stream_q <= '0;
       scan_q <= 1'b0;
@@ -450,6 +465,7 @@ module fz_node_shifter
       compare_q <= order_word0.compare_en && (order_word0.format == FORMAT_COMPARE);
       timer_reload_q <= TIMER_W'(divisor_clamped - 5'd1);
       shift_count_q <= order_word1.shift_count;
+      fill_limit_q <= setup_fill_limit;
       window_length_q <= order_word1.capture_window;
       stream_q <= order_header.stream;
       scan_q <= setup_scan;

@@ -778,13 +778,16 @@ module tb_node;
   endtask
 
   // Records shifted from the first bits_sent bits of a stream. At a pattern boundary the
-  // bits left in the last word (fewer than 32) are fill when no data packet follows.
+  // bits left in the last word are fill when no data packet follows and they are fewer
+  // than the bits of one pattern.
   function automatic int unsigned fill_cut(input stream_cfg_t cfg, input int unsigned bits_sent,
                                            input int unsigned record_bits);
     int unsigned whole = bits_sent / record_bits;
+    int unsigned pattern_bits = cfg.shift_count * record_bits;
     if (cfg.shift_count == 0) return whole;
     for (int unsigned boundary = cfg.shift_count; boundary < whole; boundary += cfg.shift_count) begin
-      if (bits_sent - boundary * record_bits < 32) return boundary;
+      int unsigned bits_left = bits_sent - boundary * record_bits;
+      if ((bits_left < 32) && (bits_left < pattern_bits)) return boundary;
     end
     return whole;
   endfunction
@@ -1971,6 +1974,41 @@ module tb_node;
     model_status = {1'b0, model_status[3], 3'b000};
   endtask
 
+  // Patterns of fewer than 32 bits in the last word of a stream. Every record sent is
+  // shifted, and the padding of the last case forms one record that must be dropped.
+  task automatic test_short_patterns();
+    stream_cfg_t cfg;
+    logic [31:0] counters[$];
+    fz_format_e formats[4] = '{FORMAT_LOAD_ONLY, FORMAT_LOAD_ONLY, FORMAT_COMPARE, FORMAT_LOAD_ONLY};
+    int unsigned shift_counts[4] = '{1, 2, 1, 3};
+    int unsigned words[4] = '{3, 4, 3, 4};
+    int unsigned sent[4] = '{12, 16, 4, 15};
+
+    foreach (formats[index]) begin
+      int unsigned record_bits = (formats[index] == FORMAT_LOAD_ONLY) ? LOAD_RECORD_BITS : RECORD_BITS;
+      string name = $sformatf("short patterns %0d", index);
+      cfg = base_stream(2);
+      cfg.format = formats[index];
+      cfg.compare_en = (formats[index] == FORMAT_COMPARE);
+      cfg.shift_count = shift_counts[index];
+      cfg.records = sent[index];
+      cfg.extra_bits = 0;
+      cfg.window = 2;
+      cfg.packet_words = words[index];
+      check((sent[index] * record_bits + 31) / 32 == words[index], $sformatf("%s: records fill %0d words", name,
+                                                                             words[index]));
+      run_stream(cfg, name);
+
+      // Compare the counters with the records sent, apart from the fill_cut model
+      reg_read(NODE_REG_SHIFT_SLOTS, 6, 6'd9, counters);
+      check(counters[0] - counters[1] == sent[index], $sformatf("%s: %0d strobes, expected %0d", name,
+                                                                counters[0] - counters[1], sent[index]));
+      check(counters[5] == sent[index] / shift_counts[index], $sformatf("%s: %0d patterns, expected %0d", name,
+                                                                        counters[5],
+                                                                        sent[index] / shift_counts[index]));
+    end
+  endtask
+
   // An abort behind the end marker and queued data stops the stream at the next slot
   task automatic test_abort_behind_end();
     stream_cfg_t cfg;
@@ -3011,6 +3049,7 @@ module tb_node;
     test_compare();
     test_lost_strobes();
     test_fill();
+    test_short_patterns();
     test_abort_behind_end();
     test_protocol();
     test_pause();
