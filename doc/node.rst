@@ -235,6 +235,8 @@ unless the handshake completes in that cycle, and counts one capture error in
 ``CAPTURE_ERRORS`` (done response word 4). A handshake in which the
 acknowledge was seen but stays high for T cycles after the request fell is
 released and counted the same way, although its window was acknowledged.
+A handshake that is open when T is written is released in the first cycle in
+which its request has been low for T cycles or more.
 With T at 0 a handshake is never released and stays open until it completes
 or the node is reset, across stream boundaries too. A clock controller that
 never answers then gets one request and no further one, and every later
