@@ -127,7 +127,8 @@ place. With S above 0, the bits left at the start of the second or a later
 pattern are fill when they come from the last word of a data packet and are
 fewer than 32 and fewer than S x R, where R is the record size in bits. Bits
 that hold a whole pattern are always shifted. The node shifts fill only once a
-whole data packet of the stream is at the head of the arrival order, and
+whole data packet of the stream with payload is at the head of the arrival
+order (a packet of length 0 does not count), and
 drops it when the end, abort or setup marker comes first. A slot that waits
 for that packet is a lost strobe. A last pattern that is cut short is
 therefore shifted only when its records and the fill after them take at least

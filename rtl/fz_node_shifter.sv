@@ -171,6 +171,7 @@ module fz_node_shifter
   logic                                              abort_behind;
   logic                                              scan_abort;
   logic                                              head_is_data;
+  logic                                              head_has_payload;
   logic                                              head_is_marker;
   fz_marker_e                                        head_marker;
   logic                                              head_is_setup;
@@ -252,6 +253,7 @@ module fz_node_shifter
   assign head_latched = ingress_order_valid && (ingress_order_slot == SLOT_CONTROL) && end_latched_q;
   assign head_from_slot = order_ready && !head_latched;
   assign head_is_data = head_from_slot && (order_header.pkt_class == CLASS_SCAN);
+  assign head_has_payload = head_is_data && (order_header.length != '0);
   assign head_is_marker = head_from_slot && (order_header.pkt_class == CLASS_STREAM);
   assign head_marker = (order_header.length != '0) ? fz_marker_e'(order_word0.kind) : MARKER_NONE;
   assign head_is_setup = head_is_marker && (head_marker == MARKER_SETUP) &&
@@ -300,10 +302,11 @@ module fz_node_shifter
 
   // Bits left at a pattern boundary from the last word of a packet may be the fill
   // after the stream's last record when they are fewer than one pattern. Shift them
-  // only once a data packet follows.
+  // only once a data packet with payload follows, because an empty one leaves the
+  // queue in the cycle it reaches the head.
   assign fill_candidate = tail_word_q && (buffer_count_q < fill_limit_q) && (group_count_q == '0) &&
                           (pattern_q != '0);
-  assign record_ready = record_available && !(fill_candidate && !head_is_data);
+  assign record_ready = record_available && !(fill_candidate && !head_has_payload);
 
   // Slot decision points: the first record, every divisor cycles, and the window end
   assign window_last = window_active_q && (window_index_q == window_length_q - 16'd1);
