@@ -95,6 +95,8 @@ module fz_governor
   logic [STREAMS-1:0]             error_state;
   logic [STREAMS-1:0]             weight_ok;
   logic [STREAMS-1:0]             aged;
+  logic [STREAMS-1:0]             last_pass;
+  logic                           admit_aging;
   logic [STREAMS-1:0]             flagged;
   logic [STREAMS-1:0]             answered;
   logic [STREAMS-1:0]             finished;
@@ -195,6 +197,8 @@ module fz_governor
     assign weight_ok[stream] = weight_ok_q[stream];
     assign aged[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
                        && (pass_q[stream] >= regs_ctrl_cfg.age_limit);
+    assign last_pass[stream] = queued[stream] && (regs_ctrl_cfg.age_limit != '0)
+                            && (pass_q[stream] == PASS_W'(regs_ctrl_cfg.age_limit - 1'b1));
     assign flagged[stream] = (flag_q[stream] && queued[stream]) || (paused[stream] && !weight_ok[stream]);
   end
 
@@ -209,6 +213,10 @@ module fz_governor
   assign budget_pending = budget_pending_q;
   assign resume_block = ((paused & weight_ok) != '0);
   assign admit_hold = !dist_gov_repair_done || budget_pending || resume_block;
+
+  // The admission of the previous cycle ages a stream in this one. Its pass shows a cycle
+  // later, so the walk drops this cycle's pick and starts its round then.
+  assign admit_aging = ((admit_older & last_pass) != '0);
 
   // Tile table
   fz_governor_tiles u_tiles (
@@ -263,6 +271,7 @@ module fz_governor
     .weight_stream      (weight_stream),
     .gov_admit_hold     (admit_hold),
     .gov_aged           (aged),
+    .gov_aging          (admit_aging),
     .gov_addr           (addr_q),
     .gov_weight         (weight_q),
     .gov_weight_fit     (admit_weight_fit),

@@ -17,6 +17,9 @@ module fz_governor_admit
   // Streams passed over for AGE_LIMIT admissions
   input  logic [STREAMS-1:0]               gov_aged,
 
+  // Admission of the previous cycle ages a stream, whose pass shows next cycle
+  input  logic                             gov_aging,
+
   // Stream parameters
   input  fz_mcast_addr_t [STREAMS-1:0]     gov_addr,
   input  logic [STREAMS-1:0][BUDGET_W-1:0] gov_weight,
@@ -75,6 +78,7 @@ module fz_governor_admit
   logic                  remove_q;
   logic                  block_q;
   logic                  empty_q;
+  logic                  restart_q;
   logic                  round_over;
   logic [STREAMS-1:0]    tried_so_far;
   logic [STREAMS-1:0]    tried;
@@ -146,8 +150,10 @@ module fz_governor_admit
   // Start a new round from the oldest stream after an admission, a block or a release, and
   // when every candidate has been tried. Admissions, blocks and empty rounds clear the tried
   // streams through registered flags in the next cycle, which gives the same candidates as
-  // clearing the register and keeps these decisions off the 64 flops.
-  assign round_over = remove_q || block_q || empty_q;
+  // clearing the register and keeps these decisions off the 64 flops. An admission that ages
+  // a stream starts the round a cycle later, once the pass shows, and its first pick is
+  // dropped, so the walk cannot pass over the newly aged stream.
+  assign round_over = remove_q || block_q || empty_q || restart_q;
   assign tried = round_over ? '0 : tried_so_far;
 
   // Add the pick of the previous cycle from its own register, so the age pick does not reach
@@ -163,8 +169,10 @@ module fz_governor_admit
       remove_q <= 1'b0;
       block_q <= 1'b0;
       empty_q <= 1'b0;
+      restart_q <= 1'b0;
     end else begin
       remove_q <= remove;
+      restart_q <= gov_aging;
       block_q <= block;
       empty_q <= !pick_found;
       for (int stream = 0; stream < STREAMS; stream++) begin
@@ -189,7 +197,7 @@ module fz_governor_admit
       check_weight_q <= '0;
       check_aged_q <= 1'b0;
     end else begin
-      pick_valid_q <= pick_found && !remove && !block && !gov_release_valid;
+      pick_valid_q <= pick_found && !remove && !block && !gov_release_valid && !gov_aging;
       pick_onehot_q <= age_admit_pick;
       check_valid_q <= pick_valid_q && !remove && !block && !gov_release_valid && pick_listed;
       check_stream_q <= pick_stream;

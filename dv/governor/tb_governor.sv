@@ -1376,6 +1376,51 @@ module tb_governor;
     check(order_checks - clean_before > 100, "enough admissions checked for order");
   endtask
 
+  // Phase 16: an admission that ages a stream holds back the younger streams behind it
+  task automatic phase_aged_by_admission();
+    int names[4];
+    $display("phase 16: A, B, C and D opened before repair-done, B aged by the admission of C");
+    names = '{0, 1, 2, 3};
+    cfg.age_limit = 8'd1;
+    set_budget(6);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repair_done = 1'b0;
+    wait_cycles(3);
+    reset_model();
+    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+
+    // Open A, B, C and D on one tile each with weights 2, 5, 1 and 1
+    open(names[0], rect(0, 0, 0, 0, 15), 2);
+    open(names[1], rect(1, 0, 1, 0, 15), 5);
+    open(names[2], rect(2, 0, 2, 0, 15), 1);
+    open(names[3], rect(3, 0, 3, 0, 15), 1);
+    load_types();
+    @(negedge clk);
+    repair_done = 1'b1;
+    wait_admitted(names[2], 100);
+    wait_cycles(60);
+    check(model_admitted[names[0]] && model_admitted[names[2]], "A and C admitted");
+    check(!model_admitted[names[1]] && (model_pass[names[1]] == 1), "B passed over once and aged");
+    check(!model_admitted[names[3]], "D waits behind the aged B");
+
+    // B goes in once A leaves, and D stays out while B and C fill the budget
+    complete(names[0]);
+    wait_admitted(names[1], 100);
+    wait_cycles(20);
+    check(model_admitted[names[1]] && !model_admitted[names[3]], "B admitted after A, D still waits");
+    complete(names[2]);
+    wait_admitted(names[3], 100);
+    check(model_admitted[names[3]] && (admit_cycle[names[1]] < admit_cycle[names[3]]),
+          "D admitted after B");
+    finish_all();
+    cfg.age_limit = '0;
+    check(status.admitted_weight == 0, "nothing charged at the end of phase 16");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1432,6 +1477,7 @@ module tb_governor;
     phase_open_first_cycle();
     phase_release_order();
     phase_release_random();
+    phase_aged_by_admission();
 
     wait_cycles(20);
     if (errors == 0) begin
