@@ -97,6 +97,7 @@ module fz_governor
   logic [STREAMS-1:0]             aged;
   logic [STREAMS-1:0]             last_pass;
   logic                           admit_aging;
+  logic [STREAMS-1:0]             empty_set_q;
   logic [STREAMS-1:0]             flagged;
   logic [STREAMS-1:0]             answered;
   logic [STREAMS-1:0]             finished;
@@ -326,6 +327,7 @@ module fz_governor
     .gov_pausing        (pausing),
     .gov_paused         (paused),
     .gov_mbist          (mbist_q),
+    .gov_empty_set      (empty_set_q),
     .gov_end_injected   (end_injected_q),
     .gov_weight_ok      (weight_ok),
     .gov_answered       (answered),
@@ -477,6 +479,7 @@ module fz_governor
         held_q[stream] <= 1'b0;
         end_injected_q[stream] <= 1'b0;
         mbist_q[stream] <= 1'b0;
+        empty_set_q[stream] <= 1'b0;
         addr_q[stream] <= '0;
         tile_weight_q[stream] <= '0;
         weight_q[stream] <= '0;
@@ -491,6 +494,7 @@ module fz_governor
         held_q[stream] <= 1'b0;
         end_injected_q[stream] <= 1'b0;
         mbist_q[stream] <= stream_gov_open_mbist;
+        empty_set_q[stream] <= 1'b0;
         addr_q[stream] <= stream_gov_open_addr;
         tile_weight_q[stream] <= stream_gov_open_weight;
         weight_q[stream] <= '0;
@@ -504,6 +508,7 @@ module fz_governor
         if (weight_hit[stream]) begin
           weight_q[stream] <= weight_value;
           tiles_q[stream] <= weight_tiles;
+          empty_set_q[stream] <= (weight_tiles == '0);
         end
         if (end_hit[stream]) begin
           end_injected_q[stream] <= 1'b1;

@@ -11,6 +11,7 @@ module fz_governor_decrease
   input  logic [STREAMS-1:0]               gov_pausing,
   input  logic [STREAMS-1:0]               gov_paused,
   input  logic [STREAMS-1:0]               gov_mbist,
+  input  logic [STREAMS-1:0]               gov_empty_set,
   input  logic [STREAMS-1:0]               gov_end_injected,
   input  logic [STREAMS-1:0]               gov_weight_ok,
   input  logic [STREAMS-1:0]               gov_answered,
@@ -67,8 +68,11 @@ module fz_governor_decrease
   logic                 resume_event_busy;
 
   // Pick the youngest stream that may pause while the others stay over the target. The
-  // pick of the previous cycle is applied now, so its weight is taken off here.
-  assign pause_candidate = gov_admitted & (gov_mbist | ~gov_end_injected) & ~pause_pick_q;
+  // pick of the previous cycle is applied now, so its weight is taken off here. A stream with
+  // an empty tile set is never paused, because no tile answers for it and its paused event
+  // could leave ahead of the admitted or resumed event of a marker still waiting for the link.
+  assign pause_candidate = gov_admitted & (gov_mbist | ~gov_end_injected) & ~gov_empty_set
+                        & ~pause_pick_q;
   assign pause_remaining = TOTAL_W'(gov_charged) - (pause_pick_valid_q ? TOTAL_W'(pause_weight_q) : '0);
   assign pause_over = (pause_remaining > TOTAL_W'(gov_target));
 

@@ -214,8 +214,9 @@ module tb_governor;
     return 1'b1;
   endfunction
 
+  // A stream with an empty tile set never pauses
   function automatic bit pausable(input int stream);
-    return model_admitted[stream] && (model_state[stream] == STREAM_ADMITTED)
+    return model_admitted[stream] && (model_state[stream] == STREAM_ADMITTED) && (model_tiles[stream] != 0)
         && (model_mbist[stream] || !model_end[stream]);
   endfunction
 
@@ -1421,6 +1422,117 @@ module tb_governor;
     check(status.admitted_weight == 0, "nothing charged at the end of phase 16");
   endtask
 
+  // Stream control model: a setup or resume marker waits a random time for the link, and its
+  // event is made when it has gone in. Events are logged in the order they are made.
+  int unsigned event_log[STREAMS][$];
+  int unsigned marker_queue[STREAMS][$];
+  int unsigned marker_wait[STREAMS];
+  bit          event_model_on;
+
+  always @(posedge clk) begin
+    if (event_model_on && rst_n) begin
+      foreach (marker_wait[stream]) begin
+        if (marker_wait[stream] == 1) begin
+          event_log[stream].push_back(marker_queue[stream].pop_front());
+          if (marker_queue[stream].size() != 0) marker_wait[stream] = $urandom_range(20, 60) + 1;
+        end
+        if (marker_wait[stream] != 0) marker_wait[stream]--;
+      end
+
+      // Queue a setup or resume marker behind any that still waits
+      if (admit_valid) begin
+        if (marker_queue[admit_stream].size() == 0) marker_wait[admit_stream] = $urandom_range(20, 60);
+        marker_queue[admit_stream].push_back(1);
+      end
+      if (resume_valid) begin
+        if (marker_queue[resume_stream].size() == 0) marker_wait[resume_stream] = $urandom_range(20, 60);
+        marker_queue[resume_stream].push_back(3);
+      end
+      if (paused_event_valid) event_log[paused_event_stream].push_back(2);
+      if (done_event_valid) event_log[done_event_stream].push_back(4);
+    end
+  end
+
+  // Answer pause markers, which leave behind the stream's setup or resume marker
+  task automatic answer_pauses_after_markers();
+    foreach (model_state[stream]) begin
+      if (model_admitted[stream] && (model_state[stream] == STREAM_PAUSING) && (model_answers[stream] > 0)
+          && (marker_wait[stream] == 0))
+        send_paused(stream, model_answers[stream]);
+    end
+  endtask
+
+  // Check admitted, then paused and resumed in pairs, then done
+  function automatic bit events_in_order(input int stream);
+    int unsigned size;
+    size = event_log[stream].size();
+    if ((size < 2) || (event_log[stream][0] != 1) || (event_log[stream][size - 1] != 4)) return 1'b0;
+    if ((size % 2) != 0) return 1'b0;
+    for (int index = 1; index < size - 1; index++) begin
+      if (event_log[stream][index] != (((index % 2) != 0) ? 2 : 3)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic string events_text(input int stream);
+    string text;
+    text = "";
+    foreach (event_log[stream][index]) text = {text, $sformatf(" %0d", event_log[stream][index])};
+    return text;
+  endfunction
+
+  // Phase 17: a stream with an empty tile set under budget writes of 0 and 0xffff
+  task automatic phase_empty_set_events();
+    int empty_stream;
+    $display("phase 17: empty tile set, events in order under budget writes of 0 and 0xffff");
+    empty_stream = 7;
+    set_budget(32'hffff);
+    wait_cycles(4);
+    foreach (event_log[stream]) event_log[stream].delete();
+    foreach (marker_wait[stream]) begin
+      marker_wait[stream] = 0;
+      marker_queue[stream].delete();
+    end
+    event_model_on = 1'b1;
+
+    // Two scan streams hold weight, then the empty stream and its end marker
+    open(1, rect(0, 1, TILE_GRID_DIM - 1, 1, 15), 2);
+    open(2, rect(0, 2, TILE_GRID_DIM - 1, 2, 15), 2);
+    wait_admitted(2, 100);
+    open(empty_stream, rect(0, 0, TILE_GRID_DIM - 1, TILE_GRID_DIM - 1, 14), 1);
+    check(model_tiles[empty_stream] == 0, "no tile of type 14");
+    wait_cycles(10);
+
+    // Toggle the budget in consecutive writes while the markers wait for the link
+    for (int write = 0; write < 7; write++) begin
+      set_budget(((write % 2) != 0) ? 32'hffff : 0);
+      wait_cycles($urandom_range(1, 4));
+      answer_pauses_after_markers();
+    end
+    set_budget(32'hffff);
+    for (int step = 0; step < 10; step++) begin
+      wait_cycles(40);
+      answer_pauses_after_markers();
+    end
+
+    // End the empty stream once its setup marker is out, then the two others
+    wait_admitted(empty_stream, 100);
+    while (marker_wait[empty_stream] != 0) @(posedge clk);
+    end_stream_now(empty_stream);
+    wait_cycles(20);
+    finish_all();
+    wait_cycles(40);
+    foreach (event_log[stream]) begin
+      if (event_log[stream].size() != 0) begin
+        $display("  stream %0d events:%s", stream, events_text(stream));
+        check(events_in_order(stream), $sformatf("stream %0d events in order (%s)", stream, events_text(stream)));
+      end
+    end
+    check(event_log[empty_stream].size() >= 2, "empty stream admitted and done");
+    event_model_on = 1'b0;
+    check(status.admitted_weight == 0 && status.pausing_weight == 0, "nothing charged at the end of phase 17");
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
@@ -1451,6 +1563,7 @@ module tb_governor;
     paused_stream = '0;
     paused_busy = '0;
     round_clean = 1'b0;
+    event_model_on = 1'b0;
     release_cycle_valid = 1'b0;
     order_checks = 0;
     order_exempt = 0;
@@ -1478,6 +1591,7 @@ module tb_governor;
     phase_release_order();
     phase_release_random();
     phase_aged_by_admission();
+    phase_empty_set_events();
 
     wait_cycles(20);
     if (errors == 0) begin
