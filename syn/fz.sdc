@@ -14,6 +14,14 @@ set tap_input_min 500
 set tap_output_max [expr {round(0.20 * $tck_period)}]
 set tap_output_min -200
 
+# A block's core ports get less time than the chip ports they serve. The
+# difference leaves room in the top for the buffer and wire between a chip
+# port and its block's pin, and for the spread of the top's clock at that
+# block's clock pin, which the top's analysis takes late at the launch and
+# early at the capture without crediting the common part (66.5 ps of the small
+# build's layout of commit 34a74b6).
+set core_route_max 100
+
 # Budgets of the mesh links between two blocks. Each link signal leaves its
 # block from a flop (the controller's response credit through one decode
 # gate), so the sender keeps a short launch budget, the wire between the blocks
@@ -32,17 +40,22 @@ set link_output_max [expr {$clk_period - $link_launch_max}]
 # clock port. The link ports are timed on a virtual clock whose source latency
 # stands for the insertion delay of the neighbour's tree at the slow corner,
 # where setup binds (315.6 ps in the routed cluster tile of commit a957055).
+# The logic that drives or takes a core port of a block sits on a balanced
+# tree as well, so the core budgets count from the clock at the flops in the
+# same way and use the same virtual clock.
 set link_latency 300
 
 # Hold binds at the fast corner, where the same tree takes half as long, so
-# the link minimum delays are moved by the difference. The sender holds its
-# data 20 ps past its own clock, and the receiver counts on none of it, which
-# leaves that much for skew.
+# the minimum delays of the link and core ports are moved by the difference.
+# The sender holds its link data 20 ps past its own clock, and the receiver
+# counts on none of it, which leaves that much for skew.
 set link_latency_fast 150
 set link_launch_min 20
 set link_latency_shift [expr {$link_latency - $link_latency_fast}]
 set link_input_min [expr {-$link_latency_shift}]
 set link_output_min [expr {$link_latency_shift - $link_launch_min}]
+set core_port_input_min [expr {$core_input_min - $link_latency_shift}]
+set core_port_output_min [expr {$core_output_min + $link_latency_shift}]
 
 # Bits of one fz_tile_sts_t element and the place of capture_ack in it
 set tile_sts_width 86
@@ -59,17 +72,28 @@ if {$have_tck} {
 }
 
 # Give the core clock the tree's latency until the tree is built, so that
-# synthesis and placement see the link budgets as the routed block does. The
+# synthesis and placement see the port budgets as the routed block does. The
 # layout drops this network latency when it propagates the clock, and the
 # virtual clock keeps its source latency.
 set_clock_latency $link_latency [get_clocks clk]
 set_clock_latency -source $link_latency [get_clocks link_clk]
 
-# The core and test clocks come from unrelated sources. Every crossing goes
-# through the dual-clock FIFO or a synchronizer, so no path between them is
-# timed.
+# Bound every path between the core and test clocks to one core period of
+# data path, without the clock trees. Each crossing goes through a dual-clock
+# FIFO, the TAP's pop count or a synchronizer, which is correct only if every
+# bit of a Gray pointer or count reaches its first synchronizer stage within
+# one period of the clock that wrote it, and if the FIFO storage settles before
+# the reader takes the word that the pointer announces. The core period is the
+# shorter of the two, so it bounds both directions. Hold is cut between the
+# clocks, because a synchronizer samples at an arbitrary phase of the other
+# clock and the reader takes a storage word only after its pointer has passed
+# the synchronizer. syn/crossings.tcl checks that every crossing has the bound.
 if {$have_tck} {
-  set_clock_groups -asynchronous -group [get_clocks {clk link_clk}] -group [get_clocks tck]
+  set core_clocks [get_clocks {clk link_clk}]
+  set_max_delay -ignore_clock_latency $clk_period -from $core_clocks -to [get_clocks tck]
+  set_max_delay -ignore_clock_latency $clk_period -from [get_clocks tck] -to $core_clocks
+  set_false_path -hold -from $core_clocks -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to $core_clocks
 }
 
 # Sort the ports by domain
@@ -108,11 +132,12 @@ foreach port [all_outputs] {
 # Find the block that serves each chip port of a whole build. The top's clock
 # tree is balanced against the blocks' own trees, so it reaches the block clock
 # pins 540 ps to 880 ps late at the slow corner in the small build's layouts
-# (commits 4c87a43 and 34a74b6). The logic beyond a chip port
-# hangs on the same tree, so the core budgets of fz_top count from the clock
-# at the clock pin of the port's block, at each corner, and not from the clock
-# port. Ports of the tiles go to their cluster tile and the others to the
-# controller.
+# (commits 4c87a43 and 34a74b6). The logic beyond a chip port hangs on the
+# tree of the block that serves it, so the core budgets of fz_top count from
+# the clock at the flops of that block, at each corner: from the clock at its
+# clock pin, plus the block's own tree, which the top sees only inside the
+# block's model. Ports of the tiles go to their cluster tile and the others to
+# the controller.
 proc fz_clock_pin {cell} {
   foreach pin [get_pins -of_objects $cell] {
     if {[regexp {/clk$} [get_full_name $pin]]} {
@@ -159,21 +184,29 @@ if {$design eq "fz_top"} {
   }
 }
 
-# Apply core port delays
+# Apply core port delays. From a block's clock pin, the block's tree adds its
+# slow corner latency to the launch of an input and to the capture of an
+# output, and its fast corner latency to the hold checks, which gives the chip
+# ports the budgets that the block ports get on the virtual clock.
 if {[dict size $input_references] + [dict size $output_references] > 0} {
   dict for {reference ports} $input_references {
-    set_input_delay -clock clk -reference_pin $reference -max $core_input_max $ports
-    set_input_delay -clock clk -reference_pin $reference -min $core_input_min $ports
+    set_input_delay -clock clk -reference_pin $reference -max [expr {$core_input_max + $link_latency}] $ports
+    set_input_delay -clock clk -reference_pin $reference -min [expr {$core_input_min + $link_latency_fast}] $ports
   }
   dict for {reference ports} $output_references {
-    set_output_delay -clock clk -reference_pin $reference -max $core_output_max $ports
-    set_output_delay -clock clk -reference_pin $reference -min $core_output_min $ports
+    set_output_delay -clock clk -reference_pin $reference -max [expr {$core_output_max - $link_latency}] $ports
+    set_output_delay -clock clk -reference_pin $reference -min [expr {$core_output_min - $link_latency_fast}] $ports
   }
 } else {
-  set_input_delay -clock clk -max $core_input_max $core_inputs
-  set_input_delay -clock clk -min $core_input_min $core_inputs
-  set_output_delay -clock clk -max $core_output_max $core_outputs
-  set_output_delay -clock clk -min $core_output_min $core_outputs
+  set route [expr {$design eq "fz_top" ? 0 : $core_route_max}]
+  if {[llength $core_inputs] > 0} {
+    set_input_delay -clock link_clk -max [expr {$core_input_max + $route}] $core_inputs
+    set_input_delay -clock link_clk -min $core_port_input_min $core_inputs
+  }
+  if {[llength $core_outputs] > 0} {
+    set_output_delay -clock link_clk -max [expr {$core_output_max + $route}] $core_outputs
+    set_output_delay -clock link_clk -min $core_port_output_min $core_outputs
+  }
 }
 
 # Apply link port delays
