@@ -9,13 +9,18 @@ proc fz_slack_ps {seconds} {
   return [format %.1f [expr {$seconds * 1e12}]]
 }
 
+source [file join [file dirname [file normalize [info script]]] crossings.tcl]
+
 set fz_report [open $::env(REPORTS_DIR)/6_corners.rpt w]
 
-# Write worst slacks by corner
+# Write worst slacks and crossing faults by corner
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
   puts $fz_report "setup_slack $corner [fz_slack_ps [sta::worst_slack_scene $scene max]]"
   puts $fz_report "hold_slack $corner [fz_slack_ps [sta::worst_slack_scene $scene min]]"
+  set faults [fz_check_crossings $corner $::env(REPORTS_DIR)/6_crossings_$corner.rpt \
+    [expr {$::env(DESIGN_NAME) ne "fz_top"}]]
+  puts $fz_report "crossing_faults $corner $faults"
 }
 
 # Count signal nets with two or more pins and no wire

@@ -35,7 +35,7 @@ def read_metrics(path, keys):
 
 
 def read_corners(path):
-    """Read the corner slacks and the unrouted net count of the final report hook."""
+    """Read the corner slacks, crossing faults and unrouted net count of the final report hook."""
     if not path.is_file():
         raise ReportError(f"{path}: missing")
     values = {}
@@ -44,13 +44,15 @@ def read_corners(path):
         try:
             if len(words) == 3 and words[0] in ("setup_slack", "hold_slack") and words[1] in CORNERS:
                 values[f"{words[0]} {words[1]}"] = float(words[2])
+            elif len(words) == 3 and words[0] == "crossing_faults" and words[1] in CORNERS:
+                values[f"crossing_faults {words[1]}"] = int(words[2])
             elif len(words) == 2 and words[0] == "unrouted_nets":
                 values["unrouted_nets"] = int(words[1])
             else:
                 raise ValueError
         except ValueError:
             raise ReportError(f"{path}:{number}: unparsed line: {line}") from None
-    wanted = [f"{kind} {corner}" for corner in CORNERS for kind in ("setup_slack", "hold_slack")]
+    wanted = [f"{kind} {corner}" for corner in CORNERS for kind in ("setup_slack", "hold_slack", "crossing_faults")]
     missing = [key for key in wanted + ["unrouted_nets"] if key not in values]
     if missing:
         raise ReportError(f"{path}: no {', '.join(missing)}")
@@ -86,6 +88,7 @@ def read_block(item):
 
 def misses(row):
     found = [f"{key} {row[key]:.1f} ps" for key in row if key.endswith(CORNERS) and row[key] < 0]
+    found += [f"{row[key]} {key.replace('_', ' ')}" for key in row if key.startswith("crossing_faults") and row[key]]
     if row["unrouted_nets"]:
         found.append(f"{row['unrouted_nets']} unrouted nets")
     if row["drc"]:
@@ -113,12 +116,13 @@ def main():
 
     header = ["block", "commit", "cells", "area um2", "util %"]
     header += [f"{kind} {corner}" for corner in CORNERS for kind in ("setup", "hold")]
-    header += ["unrouted", "DRC", "equivalence"]
+    header += ["crossing faults", "unrouted", "DRC", "equivalence"]
     print(" | ".join(header))
     for row in rows:
         fields = [row["block"], row["commit"], f"{row['cells']:.0f}", f"{row['area']:.1f}",
                   f"{100 * row['utilization']:.1f}"]
         fields += [f"{row[f'{kind}_slack {corner}']:.1f}" for corner in CORNERS for kind in ("setup", "hold")]
+        fields += ["/".join(str(row[f"crossing_faults {corner}"]) for corner in CORNERS)]
         fields += [str(row["unrouted_nets"]), str(row["drc"]), row["equivalence"]]
         print(" | ".join(fields))
     print("Slacks in ps after detailed routing, with extracted wires and propagated clocks.")

@@ -9,6 +9,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SYNTH_KEYS = ("cells", "registers", "area", "setup_slack_layout", "setup_slack_synth")
 TIMING_KEYS = tuple(f"{kind}_slack {corner}" for corner in CORNERS for kind in ("setup", "hold"))
+CROSSING_KEYS = tuple(f"crossing_faults {corner}" for corner in CORNERS)
 PATH_FILES = {"setup": "timing_paths", "hold": "timing_hold"}
 
 
@@ -88,7 +89,7 @@ def read_build(build_dir):
         for key in totals:
             totals[key] += count * block[key]
         blocks.append(f"{count} {module}")
-    timing = read_pairs(build_dir / "timing_summary.txt", TIMING_KEYS, 2)
+    timing = read_pairs(build_dir / "timing_summary.txt", TIMING_KEYS + CROSSING_KEYS, 2)
     commit_file = build_dir / "commit.txt"
     commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
     row = {"block": build_dir.name, "commit": commit, "blocks": ", ".join(blocks), **totals, **timing}
@@ -112,7 +113,7 @@ def main():
         for block_dir in args.blocks:
             print(f"report: reading {block_dir}")
             synth = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
-            timing = read_pairs(block_dir / "timing_summary.txt", TIMING_KEYS, 2)
+            timing = read_pairs(block_dir / "timing_summary.txt", TIMING_KEYS + CROSSING_KEYS, 2)
             commit_file = block_dir / "commit.txt"
             commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
             row = {"block": block_dir.name, "commit": commit, **synth, **timing}
@@ -188,10 +189,15 @@ def main():
     estimates = ("setup_slack_synth", "setup_slack_layout")
     misses = [row["block"] for row in rows if min(row[key] for key in TIMING_KEYS + estimates) < 0]
     misses += [row["block"] for row in builds if min(row[key] for key in TIMING_KEYS) < 0]
+    crossings = [f"{row['block']} ({row[key]:.0f} at {key.split()[1]})" for row in rows + builds
+                 for key in CROSSING_KEYS if row[key] > 0]
+    if crossings:
+        print(f"report: clock crossing faults in {', '.join(crossings)}, see timing_crossings_*.txt")
     if misses:
         print(f"report: negative slack in {', '.join(misses)}")
+    if misses or crossings:
         return 1
-    print("report: every block and build meets setup and hold")
+    print("report: every block and build meets setup and hold, and bounds every clock crossing")
     return 0
 
 

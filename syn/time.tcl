@@ -13,6 +13,7 @@ foreach name {DESIGN_NAME FZ_NETLIST SDC_FILE WC_LIB_FILES BC_LIB_FILES FZ_TIMIN
 set top $::env(DESIGN_NAME)
 set out_dir $::env(FZ_TIMING_DIR)
 set corners {WC BC}
+source [file join [file dirname [file normalize [info script]]] crossings.tcl]
 
 # Time each corner in a process of its own, to keep the memory of a run
 # down. One corner of the whole small build peaks at about 6.7 GB, of which
@@ -32,7 +33,7 @@ if {![info exists ::env(FZ_TIME_CORNER)]} {
     }
   }
 
-  # Join the corner summaries, two slacks from each
+  # Join the corner summaries, two slacks and the crossing faults of each
   set summary [open $out_dir/timing_summary.txt w]
   foreach corner $corners {
     set path $out_dir/timing_summary_$corner.txt
@@ -43,8 +44,8 @@ if {![info exists ::env(FZ_TIME_CORNER)]} {
     set channel [open $path r]
     set lines [split [string trim [read $channel]] "\n"]
     close $channel
-    if {[llength $lines] != 2} {
-      puts "time: $path holds [llength $lines] lines, not 2"
+    if {[llength $lines] != 3} {
+      puts "time: $path holds [llength $lines] lines, not 3"
       exit 1
     }
     foreach line $lines {
@@ -133,9 +134,53 @@ report_checks -scenes $corner -path_delay min -group_path_count 10 -sort_by_slac
 report_check_types -scenes $corner -max_slew -max_capacitance -violators > $out_dir/timing_drv_$suffix.txt
 report_memory "$corner reported"
 
+# Write the worst setup and hold path of each group of ports, as the
+# constraints sorted them
+set port_report $out_dir/timing_ports_$suffix.txt
+file delete $port_report
+foreach group {core_inputs core_outputs link_inputs link_outputs} {
+  if {![info exists ::$group]} {
+    puts "time: the constraints define no $group"
+    exit 1
+  }
+  set ports [set ::$group]
+  if {[llength $ports] == 0} {
+    continue
+  }
+  set side [expr {[string match *inputs $group] ? "-from" : "-to"}]
+  set line "time: $corner [string map {_ { }} $group] ([llength $ports])"
+  foreach kind {max min} {
+    set ends [find_timing_paths $side $ports -path_delay $kind -scenes $corner \
+                -group_path_count 1 -endpoint_path_count 1]
+    set worst {}
+    foreach end $ends {
+      if {![$end is_unconstrained] && ($worst eq {} || [$end slack] < [$worst slack])} {
+        set worst $end
+      }
+    }
+    set name [expr {$kind eq "max" ? "setup" : "hold"}]
+    if {$worst eq {}} {
+      append line ", $name none"
+      continue
+    }
+    set start [get_full_name [[[$worst path] start_path] pin]]
+    append line [format ", %s %.1f ps (%s -> %s)" $name [expr {[$worst slack] * 1e12}] $start \
+                   [get_full_name [$worst pin]]]
+    sta::redirect_file_append_begin $port_report
+    puts "$group $name"
+    sta::report_path_end $worst
+    sta::redirect_file_end
+  }
+  puts $line
+}
+
+# Check the crossings between the core and test clocks
+set crossing_faults [fz_check_crossings $corner $out_dir/timing_crossings_$suffix.txt [expr {[llength $models] == 0}]]
+
 # Write the summary last, so that a run that stops early leaves none
 set summary [open $out_dir/timing_summary_$corner.txt w]
 puts $summary "setup_slack $corner $setup"
 puts $summary "hold_slack $corner $hold"
+puts $summary "crossing_faults $corner $crossing_faults"
 close $summary
 exit 0
