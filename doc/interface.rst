@@ -253,6 +253,49 @@ The fields of the tile structures are listed below, most significant first.
      - 4
      - static tile type
 
+Port timing
+-----------
+
+The core ports are synchronous to ``clk``, and their times count from the
+rising edge of ``clk`` at the flops inside the chip that drive or take the
+port, after the clock tree, not from the edge at the ``clk`` pin. The logic
+on your side of a core port must therefore sit on a clock tree that the chip
+balances with the tree of Fitzroy-PSN, so that both sides see the same edge.
+The budgets below hold at the 1.876 ns period at the slow and the fast corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Dir
+     - Settled by
+     - Changes no earlier than
+   * - AXI4-Stream inputs (``s_axis_tvalid``, ``s_axis_tdata``,
+       ``s_axis_tlast``, ``m_axis_tready``), APB4 request, ``fuse_read_data``,
+       ``boot_test``, ``tile_sts`` except ``capture_ack``
+     - in
+     - 469 ps after the edge
+     - 40 ps after the edge
+   * - AXI4-Stream outputs, APB4 response, ``irq``, fuse read and program
+       outputs, ``tile_ctl``
+     - out
+     - 1,407 ps after the edge (469 ps before the next edge)
+     - 20 ps after the edge
+   * - ``tms``, ``tdi``
+     - in
+     - 4,000 ps after the falling edge of ``tck``
+     - 500 ps after the falling edge of ``tck``
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 4,000 ps before the rising edge of ``tck``
+     - 200 ps after the rising edge of ``tck``
+
+The times of the TAP ports count from the edges of ``tck`` at its pin. ``tck``
+needs no phase relation to ``clk``, because every crossing between the two
+clocks lies inside the controller. ``rst_n`` and ``trst_n`` are asserted
+asynchronously and need no timing against either clock, and neither does
+``tile_sts.capture_ack``, which passes a synchronizer.
+
 Packets
 -------
 
