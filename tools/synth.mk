@@ -84,7 +84,7 @@ synth-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	@$(call synth_sources,$(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST)); \
-	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl,$(top) \
+	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl syn/crossings.tcl,$(top) \
 	    $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS) / $(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS) \
 	    / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION)); \
 	  $(call synth_reuse,$(out)/synth.sha256,synth-block-run,$(out)/$(top).v $(out)/time.log $(out)/stages,netlist)
@@ -150,7 +150,7 @@ synth-build:
 	$(eval block_tops := $(foreach block,$(blocks),$(call orfs_var,$(block),DESIGN_NAME)))
 	$(eval block_dirs := $(foreach block,$(blocks),$(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)))
 	@$(call synth_sources,$(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST)); \
-	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl \
+	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl syn/crossings.tcl \
 	    $(call block_models,WC) $(call block_models,BC),$(top) $(block_tops) \
 	    / $(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS) / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) \
 	    / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION)); \
