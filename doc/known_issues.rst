@@ -98,23 +98,11 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: these are figures of the netlists
        before layout, and every laid-out block meets them. The ingress ready
        path is a real long path, which was not shortened in the RTL.
-   * - Hold buffers on the core ports
-     - The core ports (APB, AXI4-Stream, fuse read data) count the clock
-       tree on one side only, and their 40 ps minimum input delay against a
-       tree of 300 ps to 370 ps made the layout insert about 10,400 hold
-       buffers in the large controller. Their chains made the first
-       controller layout miss setup by 2.8 ps (fuse read data into the walk
-       CRC). The second attempt keeps 60 ps of setup slack in hand at each
-       repair and meets. Giving the core ports the link ports' treatment of
-       the clock tree was not tried.
-
-       Neither corrupts data nor hangs: it costs area and setup margin in the
-       layout, and the second controller layout meets setup and hold.
-   * - Link input hold at WC
-     - The link minimum delays take one clock tree latency for both corners
-       and move it by the fast corner's shorter tree, so hold at the link
-       inputs is checked pessimistically at WC, which costs hold buffers at
-       the receiving block.
+   * - Link and core input hold at WC
+     - The link and core minimum delays take one clock tree latency for both
+       corners and move it by the fast corner's shorter tree, so hold at those
+       inputs is checked pessimistically at WC by about 150 ps, which costs
+       hold buffers at the receiving block.
 
        Neither corrupts data nor hangs: the check is pessimistic, so it adds
        hold buffers but passes no path that would fail.
@@ -370,8 +358,9 @@ Weaknesses found by reasoning
        marker (``stream_ctrl`` phase 12, ``top_abort_order_small``), and only
        a reopened number can take the late done response.
    * - Stream control
-     - At most 15 rejected events of one stream wait for egress. An OPEN
-       rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only.
+     - At most 15 rejected events of one stream wait in the controller, and
+       up to two more can have been passed to egress and not yet taken. An
+       OPEN rejected while 15 wait is counted in ``ERR_BAD_COMMAND`` only.
 
        Neither corrupts data nor hangs: the rejected OPEN takes no effect and
        is counted in ``ERR_BAD_COMMAND``, which the interface chapter names.
@@ -430,6 +419,15 @@ Weaknesses found by reasoning
        Neither corrupts data nor hangs: a flagged stream is still examined and
        is admitted once it fits, so it only stops blocking younger streams
        later than it could.
+   * - Governor
+     - An admission that ages a stream holds the next round one cycle, so the
+       aged stream is seen from the first pick of that round. A lower
+       ``AGE_LIMIT`` written in the middle of a round takes effect from the
+       next round only.
+
+       Neither corrupts data nor hangs: the younger streams admitted in that
+       round still fit the budget, and the aged stream blocks them from the
+       next round on.
    * - Governor
      - The 90% utilization target is met with no margin on its one case
        (``top_budget_utilization_large``, 90.0% rounded down), and the figure
@@ -620,9 +618,10 @@ Weaknesses found by reasoning
        counters are final at the done event.
    * - Test node
      - Fill bits are told from records by their place only. With a shift
-       count above 0 a last pattern cut short in fewer than 32 bits is
-       dropped, and a late packet at the start of a pattern whose bits come
-       from the end of a packet's last word loses slots.
+       count above 0 a last pattern cut short in fewer than 32 bits and fewer
+       than S x R bits is dropped, and a late packet at the start of a
+       pattern whose bits come from the end of a packet's last word loses
+       slots.
 
        Neither corrupts data nor hangs: the node chapter states which fill and
        cut-short bits are shifted or dropped, and a slot that waits is a
