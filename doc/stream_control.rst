@@ -460,11 +460,12 @@ Bound on the decrease
 
 The time from a write of a lower target to the live budget taking it is
 bounded when no stream in error holds weight or waits to send its abort
-marker, and the multicast VC into router (0,0) is not held by the mesh. With
-n streams to pause, H the largest hop count from router (0,0) to a tile of
-those streams, N the number of their tiles, R
-the record bits, D the divisor, S the shift count and W the capture window of
-the slowest of them, and B the response backlog defined below, it is at most
+marker, no stream times out before the target is taken, and the multicast VC
+into router (0,0) is not held by the mesh. With n streams to pause, H the
+largest hop count from router (0,0) to a tile of those streams, N the number
+of their tiles, R the record bits, D the divisor, S the shift count and W the
+capture window of the slowest of them, and B the bound on the other responses
+given below, it is at most
 
 ``T = (4 + n) + (40 + 2n) + 3H + (ceil(448 / R) * D + ceil(ceil(448 / R) / S) * W) + 3H + N + B + 4``
 
@@ -474,38 +475,60 @@ of eight words, one packet of each other link source and the markers of the
 other chosen streams), the mesh latency to the farthest tile at 3 cycles per
 hop, the records a node may still hold (pacing keeps
 at most two packets, 448 bits, ahead of it), their capture windows, the way
-back, one cycle per paused response at the response sink, the backlog, and
-the governor's own latency. An MBIST node stops at its next operation boundary
-instead of shifting. A scan stream whose end marker was out stays charged
-until done, which is bounded by the same drain term.
+back, one cycle per paused response at the response sink, the other
+responses, and the governor's own latency. An MBIST node stops at its next
+operation boundary instead of shifting. A scan stream whose end marker was
+out stays charged until done, which is bounded by the same drain term.
 
-B is the number of response flits other than the paused responses that the
-response sink takes from the write until the last paused response arrives.
-The sink takes one flit per cycle, so each of them puts the last paused
-response back by at most one cycle. They are the fail entries that a paused
-node must send before its paused response, and the responses of every other
-stream that share the response VC into router (0,0). A fail entry is three
-flits and a done response six. Without failing slots, done responses or
-register reads in the interval, B is 0.
+Every response shares one VC into router (0,0), and the sink takes one flit
+per cycle, so each response flit that the sink takes before the last paused
+response puts that response back by at most one cycle. You compute the bound
+B on those flits from your own settings:
 
-You can count B at the ports. Every fail entry that the sink takes either
-enters the egress buffer or is dropped and counted in ``ERR_EGRESS_DROP``.
-When no other response arrives in the interval, B is therefore three times
-the fail entries that leave egress between the write and the budget-reached
-interrupt plus three times the growth of ``ERR_EGRESS_DROP`` in that time.
-This count differs from the sink's by the change in the content of the
-64-word egress buffer over the interval.
+``B = 3F + 6M + Q``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Counts
+   * - F
+     - for every stream that is open at the write (opened and not released,
+       queued and paused streams included) and sends compare records with
+       compare enabled, and for every tile of its set, the smaller of the
+       node's ``FAIL_LIMIT`` and the record slots of the stream's data
+       (32 bits per payload word divided by R, rounded down)
+   * - M
+     - the tiles of those open streams, of any mode, whose CLOSE is sent before
+       the target is taken
+   * - Q
+     - the response flits of the register packets that are not answered at
+       the write or are sent before the target is taken: one per write
+       acknowledge, and one plus the words read per read
+
+A fail entry is three flits and a done response six. A node logs at most
+``FAIL_LIMIT`` fail entries in a stream and at most one per slot, and sends
+its done response only after the end marker, which follows the CLOSE. Queued
+and paused streams are counted because one can still be admitted or resumed
+in the cycles before the governor reads ``BUDGET``. No stream is admitted or
+resumed after that while the decrease is pending, and a released stream has
+no response left in the mesh. With ``FAIL_LIMIT`` at its reset value of
+65,535, F can reach 65,535 for each tile, so set the limit to the fail
+entries you need before you lower the budget. With ``FAIL_LIMIT`` at 0, no
+stream closed and no register packet unanswered, B is 0.
 
 For example, three compare streams (R = 24) at divisor 4 that cover the 256
-tiles of the large build between them, with a shift count of 100, no
-capture window and no failing slot, give T = 7 + 46 + 42 + 76 + 42 + 256 + 0 +
-4 = 473 cycles.
+tiles of the large build between them, with a shift count of 100, no capture
+window, ``FAIL_LIMIT`` at 0 and no stream closed or register packet sent, give
+T = 7 + 46 + 42 + 76 + 42 + 256 + 0 + 4 = 473 cycles. With a ``FAIL_LIMIT`` of
+3 in every node, F is 768 and T is 473 + 2,304 = 2,777 cycles.
 
 The governor's own terms were measured by ``make test`` (``governor_small``
 and ``governor_large``, phase 6): the first stream moved to pausing 3 cycles
 after ``BUDGET`` changed and the second in the next cycle, and the live budget
 took the target 3 cycles after the last paused response reached the governor.
-The whole bound is measured by the top-level budget tests.
+The top-level budget tests check the whole bound, with B computed from the
+settings of each run.
 
 Done and timeout
 ----------------

@@ -26,6 +26,7 @@ MESH_WIDTH = {"large": 8, "small": 4}
 LEAD_BITS = 448
 HOP_CYCLES = 3
 FAIL_ENTRY_FLITS = 3
+DONE_FLITS = 6
 SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
@@ -76,7 +77,7 @@ def check_counts(case, spec, results, active_tiles):
     case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
 
 
-def queue_streams(case, specs):
+def queue_streams(case, specs, close=True):
     # Open every stream, then send their packets interleaved as credits come back
     for spec in specs:
         case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
@@ -85,6 +86,11 @@ def queue_streams(case, specs):
         for packets in lists:
             if position < len(packets):
                 case.out.packet(packets[position], cf.PKT_QUEUE)
+    if close:
+        close_streams(case, specs)
+
+
+def close_streams(case, specs):
     for spec in specs:
         case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
 
@@ -177,7 +183,7 @@ def drain_cycles(spec):
 
 
 def decrease_bound(build, chip, specs):
-    """The stream control chapter's bound without its backlog term, which the testbench counts."""
+    """The stream control chapter's bound without its response term B."""
     streams = len(specs)
     tiles = [index for spec in specs for index in chip.members(spec.rect)]
     hops = max(hop_count(build, index) for index in tiles)
@@ -185,6 +191,22 @@ def decrease_bound(build, chip, specs):
     link_wait = 40 + 2 * streams
     drain = max(drain_cycles(spec) for spec in specs)
     return choice + link_wait + HOP_CYCLES * hops + drain + HOP_CYCLES * hops + len(tiles) + 4
+
+
+def fail_entry_limit(case, spec):
+    """Fail entries that the nodes of a stream can log, at most FAIL_LIMIT and one per record slot."""
+    if spec.fmt != pk.FORMAT_COMPARE or not spec.compare:
+        return 0
+    words = pk.pack_records(spec.records, spec.record_bits, spec.fill)
+    slots = 32 * len(words) // spec.record_bits
+    return sum(min(case.fail_limit[index], slots) for index in case.chip.members(spec.rect))
+
+
+def response_bound(case, open_specs, closed_specs=(), register_flits=0):
+    """The chapter's term B in flits, from the streams open at the write and the closed ones."""
+    entries = sum(fail_entry_limit(case, spec) for spec in open_specs)
+    done = sum(len(case.chip.members(spec.rect)) for spec in closed_specs)
+    return FAIL_ENTRY_FLITS * entries + DONE_FLITS * done + register_flits
 
 
 def decrease_case(build, name="budget_decrease", fails=3):
@@ -195,7 +217,9 @@ def decrease_case(build, name="budget_decrease", fails=3):
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(FULL_BUDGET)
-    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+
+    # Give the fail limit the failing slots of each tile, which keeps the response term small
+    case.configure_nodes(case.everything(), fail_limit=fails, offset=4, multicast=True)
     case.out.wait_drain(4000)
 
     # Four bands of rows, the slowest and youngest farthest from the port
@@ -215,11 +239,13 @@ def decrease_case(build, name="budget_decrease", fails=3):
     first_target = sum(weights[:3])
     second_target = weights[0]
     assert all(weight <= second_target for weight in weights[1:])
-    first_bound = decrease_bound(build, case.chip, [slowest])
-    second_bound = decrease_bound(build, case.chip, [second, third, slowest])
 
-    # Count the response backlog from the fail entries of the window, when there are any
-    backlog = (FAIL_ENTRY_FLITS, rg.ERR_EGRESS_DROP) if fails else (0, 0)
+    # Bound the responses from the settings. Every stream is open at each write and none is
+    # closed until the last one, and no register packet is sent meanwhile.
+    responses = response_bound(case, specs)
+    first_bound = decrease_bound(build, case.chip, [slowest]) + responses
+    second_bound = decrease_bound(build, case.chip, [second, third, slowest]) + responses
+
     # Whole groups fail in one slot, so egress may drop entries even with TREADY high
     results = {}
     for spec in specs:
@@ -235,12 +261,12 @@ def decrease_case(build, name="budget_decrease", fails=3):
 
     # Lower the target under the slowest stream alone, mid-pattern, at spread times. With fail
     # entries the first write falls while the third stream's groups log theirs.
-    queue_streams(case, specs)
+    queue_streams(case, specs, close=False)
     case.out.idle(600)
     for gap in SWEEP_GAPS:
         case.out.idle(gap)
         case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound,
-                             IRQ_BUDGET_REACHED, *backlog)
+                             IRQ_BUDGET_REACHED)
         case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED,
                           STATE_MASK)
         case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED,
@@ -255,10 +281,13 @@ def decrease_case(build, name="budget_decrease", fails=3):
     # Lower it under the three youngest streams
     case.out.idle(600)
     case.out.measure_irq(rg.BUDGET, second_target, second_bound, 4 * second_bound,
-                         IRQ_BUDGET_REACHED, *backlog)
+                         IRQ_BUDGET_REACHED)
     for spec in (second, third, slowest):
         case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
     check_paused(case, slowest.number, second_target, second_target)
+
+    # Close the streams only now, so that no done response falls in a measured window
+    close_streams(case, specs)
 
     # Raise it again; the paused streams resume oldest first and every stream finishes
     case.out.idle(200)

@@ -14,6 +14,12 @@ def test_bound_of_the_chapter_example():
                               shift_count=100, divisor=4, window=0)
              for number, (low, high) in enumerate(rows)]
     assert budget_cases.decrease_bound(nw.LARGE, case.chip, specs) == 473
+    case.configure_nodes(case.everything(), fail_limit=0, multicast=True)
+    assert budget_cases.response_bound(case, specs) == 0
+
+    # A fail limit of 3 in every node adds three flits for each of 768 entries
+    case.configure_nodes(case.everything(), fail_limit=3, multicast=True)
+    assert budget_cases.response_bound(case, specs) == 2304
 
 
 def test_drain_of_a_slow_stream_with_windows():
@@ -23,3 +29,24 @@ def test_drain_of_a_slow_stream_with_windows():
     # 19 records of 24 bits at divisor 16, and one window for them at a shift count of 38
     assert budget_cases.drain_cycles(spec) == 19 * 16 + 64
     assert budget_cases.hop_count(nw.LARGE, nw.LARGE.index(15, 15)) == 14
+
+
+def test_response_term_from_fail_limits_and_closed_streams():
+    case = Scenario("responses", nw.LARGE, [0] * nw.LARGE.tiles, "responses", 1, 1000)
+    case.configure_nodes(case.everything(), fail_limit=3, multicast=True)
+    compare = case.make_stream(1, pk.Rect(0, 0, 15, 1, pk.TYPE_ANY), patterns=2, divisor=4)
+    load_only = case.make_stream(2, pk.Rect(0, 2, 3, 2, pk.TYPE_ANY), patterns=1, divisor=4,
+                                 fmt=pk.FORMAT_LOAD_ONLY)
+    # Three entries on each of 32 tiles, none from load-only records, six flits per done response
+    assert budget_cases.response_bound(case, [compare, load_only]) == 3 * 3 * 32
+    assert budget_cases.response_bound(case, [compare], [load_only], 5) == 3 * 3 * 32 + 6 * 4 + 5
+
+
+def test_fail_term_limited_by_record_slots():
+    case = Scenario("slots", nw.SMALL, [0] * nw.SMALL.tiles, "slots", 1, 1000)
+    case.configure_nodes(case.everything(), fail_limit=0xFFFF, multicast=True)
+    spec = case.make_stream(1, pk.Rect(0, 0, 0, 0, pk.TYPE_ANY), patterns=1, shift_count=10,
+                            divisor=4, window=0)
+    # Ten 24-bit records pack into eight words, which hold ten whole records
+    assert budget_cases.fail_entry_limit(case, spec) == 10
+
