@@ -30,6 +30,12 @@ DONE_FLITS = 6
 SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
+UTILIZATION_BUDGET = 48
+MIX_SEEDS = (1, 2, 3, 4, 5)
+MIX_WORDS = (9, 24)
+MIX_GROUP_WEIGHTS = (4, 24)
+# Rectangles of one to four tiles, as (width, height)
+MIX_SHAPES = {1: [(1, 1)], 2: [(1, 2), (2, 1)], 3: [(1, 3), (3, 1)], 4: [(1, 4), (4, 1), (2, 2)]}
 
 
 def four_types(build):
@@ -574,7 +580,7 @@ def utilization_case(build):
                     1905, 600000)
     case.boot()
     case.finish_boot(check_table=False)
-    budget = 48
+    budget = UTILIZATION_BUDGET
     case.budget(budget)
     case.out.wait_drain(4000)
 
@@ -596,7 +602,11 @@ def utilization_case(build):
                                 divisor=int(case.rng.integers(3, 9)), window=16, weight=per_tile,
                                 fmt=pk.FORMAT_LOAD_ONLY)
         specs.append(spec)
+    measure_utilization(case, specs, budget)
+    return case
 
+
+def measure_utilization(case, specs, budget):
     # Tile order depends on admission, so the tiles count strobes and the stream window is checked
     case.out.tile_mode(cf.ALL_TILES, cf.TILE_UNCHECKED)
     for spec in specs:
@@ -619,6 +629,41 @@ def utilization_case(build):
         case.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
                                len(spec.records) * len(case.chip.members(spec.rect)))
         case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
+
+
+def mix_groups(case, words):
+    # Draw the size, shape, place and weight of every group
+    grid = case.build.grid
+    low, high = MIX_GROUP_WEIGHTS
+    specs = []
+    for number in range(GROUPS):
+        tiles = int(case.rng.integers(1, 5))
+        shapes = MIX_SHAPES[tiles]
+        width, height = shapes[int(case.rng.integers(0, len(shapes)))]
+        tx0 = int(case.rng.integers(0, grid - width + 1))
+        ty0 = int(case.rng.integers(0, grid - height + 1))
+        rect = pk.Rect(tx0, ty0, tx0 + width - 1, ty0 + height - 1, pk.TYPE_ANY)
+        per_tile = int(case.rng.integers(-(-low // tiles), high // tiles + 1))
+        records = 4 * int(case.rng.integers(words[0], words[1] + 1))
+        specs.append(case.make_stream(number, rect, patterns=1, shift_count=records, divisor=4,
+                                      window=0, weight=per_tile, fmt=pk.FORMAT_LOAD_ONLY))
+    return specs
+
+
+def utilization_mix_case(build, seed, words=MIX_WORDS, age_limit=None):
+    """Groups of one to four tiles at divisor 4, each with one pattern of whole load-only words."""
+    case = Scenario(f"budget_utilization_mix_{seed}_{build.name}", build, [0] * build.tiles,
+                    f"64 queued groups of one to four tiles, average admitted weight, seed {seed}",
+                    1960 + seed, 600000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(UTILIZATION_BUDGET)
+    if age_limit is not None:
+        case.out.apb_write(AGE_LIMIT, age_limit)
+    case.out.wait_drain(4000)
+
+    specs = mix_groups(case, words)
+    measure_utilization(case, specs, UTILIZATION_BUDGET)
     return case
 
 
@@ -691,6 +736,8 @@ CASES = {
     "budget_mbist_pause": mbist_pause_case,
     "budget_mbist_unpaused": lambda build: mbist_pause_case(build, paused=False),
     "budget_utilization": utilization_case,
+    **{f"budget_utilization_mix_{seed}": lambda build, seed=seed: utilization_mix_case(build, seed)
+       for seed in MIX_SEEDS},
     "continuity": continuity_case,
     "continuity_heavy": continuity_heavy_case,
     "continuity_capture": continuity_capture_case,
@@ -708,6 +755,7 @@ BUILD_LIST = {
     "budget_mbist_pause": ["small"],
     "budget_mbist_unpaused": ["small"],
     "budget_utilization": ["large"],
+    **{f"budget_utilization_mix_{seed}": ["large"] for seed in MIX_SEEDS},
     "continuity": ["large"],
     "continuity_heavy": ["large"],
     "continuity_capture": ["large"],

@@ -1,4 +1,4 @@
-# Decrease bound of the stream control chapter
+# Decrease bound and utilization mix
 
 import budget_cases
 import network as nw
@@ -50,3 +50,14 @@ def test_fail_term_limited_by_record_slots():
     # Ten 24-bit records pack into eight words, which hold ten whole records
     assert budget_cases.fail_entry_limit(case, spec) == 10
 
+
+def test_utilization_mix_groups():
+    case = Scenario("mix", nw.LARGE, [0] * nw.LARGE.tiles, "mix", 1961, 1000)
+    case.boot()
+    specs = budget_cases.mix_groups(case, budget_cases.MIX_WORDS)
+    assert len(specs) == budget_cases.GROUPS
+    for spec in specs:
+        assert 1 <= len(case.chip.members(spec.rect)) <= 4
+        assert 4 <= case.chip.stream_weight(spec) <= 24
+        assert 36 <= len(spec.records) <= 96 and len(spec.records) % 4 == 0
+        assert spec.divisor == 4 and spec.capture_window == 0 and spec.patterns == 1
