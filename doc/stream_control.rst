@@ -663,7 +663,7 @@ reset reads 0 in words 5 to 10. Words 12 to 15 read 0.
      - words of those packets, headers included
    * - 3
      - admitted cycles
-     - cycles from admission to release, or to now while charged
+     - cycles from admission to release, pauses included, or to now before the release
    * - 4
      - paused cycles
      - cycles in ``PAUSING`` or ``PAUSED`` since OPEN
