@@ -26,9 +26,16 @@ MESH_WIDTH = {"large": 8, "small": 4}
 LEAD_BITS = 448
 HOP_CYCLES = 3
 FAIL_ENTRY_FLITS = 3
+DONE_FLITS = 6
 SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
+UTILIZATION_BUDGET = 48
+MIX_SEEDS = (1, 2, 3, 4, 5)
+MIX_WORDS = (9, 24)
+MIX_GROUP_WEIGHTS = (4, 24)
+# Rectangles of one to four tiles, as (width, height)
+MIX_SHAPES = {1: [(1, 1)], 2: [(1, 2), (2, 1)], 3: [(1, 3), (3, 1)], 4: [(1, 4), (4, 1), (2, 2)]}
 
 
 def four_types(build):
@@ -76,7 +83,7 @@ def check_counts(case, spec, results, active_tiles):
     case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
 
 
-def queue_streams(case, specs):
+def queue_streams(case, specs, close=True):
     # Open every stream, then send their packets interleaved as credits come back
     for spec in specs:
         case.out.packet(spec.open_packet(), cf.PKT_OPEN | cf.PKT_QUEUE)
@@ -85,6 +92,11 @@ def queue_streams(case, specs):
         for packets in lists:
             if position < len(packets):
                 case.out.packet(packets[position], cf.PKT_QUEUE)
+    if close:
+        close_streams(case, specs)
+
+
+def close_streams(case, specs):
     for spec in specs:
         case.out.packet(spec.close_packet(), cf.PKT_QUEUE)
 
@@ -177,7 +189,7 @@ def drain_cycles(spec):
 
 
 def decrease_bound(build, chip, specs):
-    """The stream control chapter's bound without its backlog term, which the testbench counts."""
+    """The stream control chapter's bound without its response term B."""
     streams = len(specs)
     tiles = [index for spec in specs for index in chip.members(spec.rect)]
     hops = max(hop_count(build, index) for index in tiles)
@@ -185,6 +197,22 @@ def decrease_bound(build, chip, specs):
     link_wait = 40 + 2 * streams
     drain = max(drain_cycles(spec) for spec in specs)
     return choice + link_wait + HOP_CYCLES * hops + drain + HOP_CYCLES * hops + len(tiles) + 4
+
+
+def fail_entry_limit(case, spec):
+    """Fail entries that the nodes of a stream can log, at most FAIL_LIMIT and one per record slot."""
+    if spec.fmt != pk.FORMAT_COMPARE or not spec.compare:
+        return 0
+    words = pk.pack_records(spec.records, spec.record_bits, spec.fill)
+    slots = 32 * len(words) // spec.record_bits
+    return sum(min(case.fail_limit[index], slots) for index in case.chip.members(spec.rect))
+
+
+def response_bound(case, open_specs, closed_specs=(), register_flits=0):
+    """The chapter's term B in flits, from the streams open at the write and the closed ones."""
+    entries = sum(fail_entry_limit(case, spec) for spec in open_specs)
+    done = sum(len(case.chip.members(spec.rect)) for spec in closed_specs)
+    return FAIL_ENTRY_FLITS * entries + DONE_FLITS * done + register_flits
 
 
 def decrease_case(build, name="budget_decrease", fails=3):
@@ -195,7 +223,9 @@ def decrease_case(build, name="budget_decrease", fails=3):
     case.boot()
     case.finish_boot(check_table=False)
     case.budget(FULL_BUDGET)
-    case.configure_nodes(case.everything(), fail_limit=16, offset=4, multicast=True)
+
+    # Give the fail limit the failing slots of each tile, which keeps the response term small
+    case.configure_nodes(case.everything(), fail_limit=fails, offset=4, multicast=True)
     case.out.wait_drain(4000)
 
     # Four bands of rows, the slowest and youngest farthest from the port
@@ -215,11 +245,13 @@ def decrease_case(build, name="budget_decrease", fails=3):
     first_target = sum(weights[:3])
     second_target = weights[0]
     assert all(weight <= second_target for weight in weights[1:])
-    first_bound = decrease_bound(build, case.chip, [slowest])
-    second_bound = decrease_bound(build, case.chip, [second, third, slowest])
 
-    # Count the response backlog from the fail entries of the window, when there are any
-    backlog = (FAIL_ENTRY_FLITS, rg.ERR_EGRESS_DROP) if fails else (0, 0)
+    # Bound the responses from the settings. Every stream is open at each write and none is
+    # closed until the last one, and no register packet is sent meanwhile.
+    responses = response_bound(case, specs)
+    first_bound = decrease_bound(build, case.chip, [slowest]) + responses
+    second_bound = decrease_bound(build, case.chip, [second, third, slowest]) + responses
+
     # Whole groups fail in one slot, so egress may drop entries even with TREADY high
     results = {}
     for spec in specs:
@@ -235,12 +267,12 @@ def decrease_case(build, name="budget_decrease", fails=3):
 
     # Lower the target under the slowest stream alone, mid-pattern, at spread times. With fail
     # entries the first write falls while the third stream's groups log theirs.
-    queue_streams(case, specs)
+    queue_streams(case, specs, close=False)
     case.out.idle(600)
     for gap in SWEEP_GAPS:
         case.out.idle(gap)
         case.out.measure_irq(rg.BUDGET, first_target, first_bound, 4 * first_bound,
-                             IRQ_BUDGET_REACHED, *backlog)
+                             IRQ_BUDGET_REACHED)
         case.out.apb_read(rg.stream_word(slowest.number, rg.STREAM_STATE), STATE_PAUSED,
                           STATE_MASK)
         case.out.apb_read(rg.stream_word(third.number, rg.STREAM_STATE), STATE_ADMITTED,
@@ -255,10 +287,13 @@ def decrease_case(build, name="budget_decrease", fails=3):
     # Lower it under the three youngest streams
     case.out.idle(600)
     case.out.measure_irq(rg.BUDGET, second_target, second_bound, 4 * second_bound,
-                         IRQ_BUDGET_REACHED, *backlog)
+                         IRQ_BUDGET_REACHED)
     for spec in (second, third, slowest):
         case.out.apb_read(rg.stream_word(spec.number, rg.STREAM_STATE), STATE_PAUSED, STATE_MASK)
     check_paused(case, slowest.number, second_target, second_target)
+
+    # Close the streams only now, so that no done response falls in a measured window
+    close_streams(case, specs)
 
     # Raise it again; the paused streams resume oldest first and every stream finishes
     case.out.idle(200)
@@ -545,7 +580,7 @@ def utilization_case(build):
                     1905, 600000)
     case.boot()
     case.finish_boot(check_table=False)
-    budget = 48
+    budget = UTILIZATION_BUDGET
     case.budget(budget)
     case.out.wait_drain(4000)
 
@@ -567,7 +602,11 @@ def utilization_case(build):
                                 divisor=int(case.rng.integers(3, 9)), window=16, weight=per_tile,
                                 fmt=pk.FORMAT_LOAD_ONLY)
         specs.append(spec)
+    measure_utilization(case, specs, budget)
+    return case
 
+
+def measure_utilization(case, specs, budget):
     # Tile order depends on admission, so the tiles count strobes and the stream window is checked
     case.out.tile_mode(cf.ALL_TILES, cf.TILE_UNCHECKED)
     for spec in specs:
@@ -590,6 +629,41 @@ def utilization_case(build):
         case.out.apb_read_diff(word(rg.STREAM_SHIFT_SLOTS), word(rg.STREAM_LOST),
                                len(spec.records) * len(case.chip.members(spec.rect)))
         case.out.apb_read(word(rg.STREAM_WEIGHT), case.chip.stream_weight(spec))
+
+
+def mix_groups(case, words):
+    # Draw the size, shape, place and weight of every group
+    grid = case.build.grid
+    low, high = MIX_GROUP_WEIGHTS
+    specs = []
+    for number in range(GROUPS):
+        tiles = int(case.rng.integers(1, 5))
+        shapes = MIX_SHAPES[tiles]
+        width, height = shapes[int(case.rng.integers(0, len(shapes)))]
+        tx0 = int(case.rng.integers(0, grid - width + 1))
+        ty0 = int(case.rng.integers(0, grid - height + 1))
+        rect = pk.Rect(tx0, ty0, tx0 + width - 1, ty0 + height - 1, pk.TYPE_ANY)
+        per_tile = int(case.rng.integers(-(-low // tiles), high // tiles + 1))
+        records = 4 * int(case.rng.integers(words[0], words[1] + 1))
+        specs.append(case.make_stream(number, rect, patterns=1, shift_count=records, divisor=4,
+                                      window=0, weight=per_tile, fmt=pk.FORMAT_LOAD_ONLY))
+    return specs
+
+
+def utilization_mix_case(build, seed, words=MIX_WORDS, age_limit=None):
+    """Groups of one to four tiles at divisor 4, each with one pattern of whole load-only words."""
+    case = Scenario(f"budget_utilization_mix_{seed}_{build.name}", build, [0] * build.tiles,
+                    f"64 queued groups of one to four tiles, average admitted weight, seed {seed}",
+                    1960 + seed, 600000)
+    case.boot()
+    case.finish_boot(check_table=False)
+    case.budget(UTILIZATION_BUDGET)
+    if age_limit is not None:
+        case.out.apb_write(AGE_LIMIT, age_limit)
+    case.out.wait_drain(4000)
+
+    specs = mix_groups(case, words)
+    measure_utilization(case, specs, UTILIZATION_BUDGET)
     return case
 
 
@@ -662,6 +736,8 @@ CASES = {
     "budget_mbist_pause": mbist_pause_case,
     "budget_mbist_unpaused": lambda build: mbist_pause_case(build, paused=False),
     "budget_utilization": utilization_case,
+    **{f"budget_utilization_mix_{seed}": lambda build, seed=seed: utilization_mix_case(build, seed)
+       for seed in MIX_SEEDS},
     "continuity": continuity_case,
     "continuity_heavy": continuity_heavy_case,
     "continuity_capture": continuity_capture_case,
@@ -679,6 +755,7 @@ BUILD_LIST = {
     "budget_mbist_pause": ["small"],
     "budget_mbist_unpaused": ["small"],
     "budget_utilization": ["large"],
+    **{f"budget_utilization_mix_{seed}": ["large"] for seed in MIX_SEEDS},
     "continuity": ["large"],
     "continuity_heavy": ["large"],
     "continuity_capture": ["large"],
