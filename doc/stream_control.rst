@@ -119,7 +119,8 @@ test carry it. A CLOSE is accepted when
 word 0 kind is 2 and the stream is open and not yet closed. Any other command
 is dropped and counted in ``ERR_BAD_COMMAND``. A dropped OPEN is also answered
 with a rejected event of its own, while a dropped CLOSE or unknown command is
-not. Up to 15 rejected events of one stream can wait for egress. An OPEN
+not. Up to 15 rejected events of one stream can wait in the controller,
+besides up to two that have been passed to egress and not yet taken. An OPEN
 rejected while 15 wait gets no event, and only ``ERR_BAD_COMMAND`` counts it.
 
 Data packets
@@ -147,7 +148,7 @@ at OPEN, and a data packet uses one. A slot is freed, and its credit returned,
 when the last word of its packet has been read from the buffer for injection.
 Credits are returned in tester-credit responses (subtype 8) whose word 0 holds
 the number of credits, from 1 to 4. Credits freed while an earlier credit
-response of the stream waits for egress are added to it.
+response of the stream has not yet been passed to egress are added to it.
 
 A data packet sent without a credit is held at ingress until its stream frees
 a slot. Note that the port bridge delivers packets in order, so such a packet
@@ -355,7 +356,10 @@ Each time a stream is admitted, every older stream that is still queued counts
 one pass. A stream whose count has reached ``AGE_LIMIT`` is aged. When the
 admission walk reaches an aged stream that it cannot admit, the walk starts
 again from the oldest stream, so no younger stream is admitted until the aged
-one fits. Two cases are exempt, and the stream is flagged instead of blocking:
+one fits. An admission that ages a stream starts the next round one cycle
+later than usual, so the newly aged stream is seen as aged from the first pick
+of that round. Two cases are exempt, and the stream is flagged instead of
+blocking:
 
 * its weight is over the live budget,
 * a tile of its set is held by a paused stream.
@@ -380,7 +384,10 @@ over the target, the youngest admitted stream that may pause moves to
 ``PAUSING``, one stream per cycle. Its weight moves from ``ADMITTED_WEIGHT`` to
 ``PAUSING_WEIGHT``. A scan stream whose end marker has been sent may not pause
 and stays charged until it is done. An MBIST stream may pause at any time
-before it is done. Streams in error are never paused. The first stream moves
+before it is done. Streams in error are never paused, and neither is a stream
+with an empty tile set, because no tile would answer its pause marker and its
+paused event could leave ahead of its admitted or resumed event. The first
+stream moves
 at most 4 cycles after ``BUDGET`` changes.
 
 The scheduler sends no more data of a pausing stream and sends its pause
@@ -602,7 +609,10 @@ The admitted event of a stream therefore leaves egress at least 2 cycles after
 the setup marker's last word was on the link into router (0,0), and the same
 holds for a resumed event and its resume marker. A stream is resumed only
 after its paused event has left egress, so the events of one stream leave in
-the order admitted, then paused and resumed in pairs, then done or error.
+the order admitted, then paused and resumed in pairs, then done or error. A
+message has left egress once its last beat has been taken on the egress port,
+with ``m_axis_tvalid`` and ``m_axis_tready`` both high. A message in the
+port's output register has not left.
 Within one stream, waiting messages leave in the order admitted, credit,
 resumed, paused, rejected, then done or error. Streams are served round-robin,
 so messages of different streams leave in no fixed order.
@@ -899,7 +909,10 @@ run in every test.
        injection times of a slow and a fast stream against the slot rule
        computed from a node-time schedule, a pause marker after the last
        injected packet and no data until the resume marker, the paused event
-       held on egress holding the resume, no pause marker for a scan stream
+       held on egress holding the resume, messages counted at the egress
+       port, a paused event held on the port with ``TREADY`` low holding the
+       resume until it is taken, a done event on the port refusing an OPEN of
+       its stream, no pause marker for a scan stream
        whose end marker is out, an MBIST stream paused after its end marker,
        a pause chosen before the setup marker could leave and no admitted
        event until it left, three rejected OPENs giving three events, and
@@ -929,7 +942,10 @@ run in every test.
        stream aged while an older one was queued blocking younger streams, the
        older of two streams that fit admitted after a release, an OPEN in the
        first cycle after a core reset weighed and admitted, and at every
-       admission no older aged stream passed over unless it is exempt
+       admission no older aged stream passed over unless it is exempt, an
+       admission that ages a stream holding back the younger streams behind
+       it, and a stream with an empty tile set under budget writes of 0 and
+       0xffff with its events in order
    * - ``resp_sink``
      - egress with room, full egress dropping fail entries and acknowledges,
        reserved read data kept, drop counts per stream, done sums,
