@@ -71,9 +71,9 @@ First review
        them in age order with scan data, fail entries and done counts as in
        an unpaused run and no lost strobe. ``top_budget_decrease_large``
        measures the time from the write to the live budget taking the target
-       against the bound of the stream control chapter, with the response
-       backlog of each window counted from the fail entries at egress, and
-       ``top_budget_decrease_quiet_large`` against the bound without backlog.
+       against the bound of the stream control chapter, with its response
+       term computed from ``FAIL_LIMIT`` and the tile sets of the run, and
+       ``top_budget_decrease_quiet_large`` with ``FAIL_LIMIT`` 0.
    * - R4
      - Stage 1 chained credit compares, two arbiters and a multicast AND before
        a combinational credit output. Adding a stage would make the credit
@@ -403,11 +403,12 @@ faults below came from that reading and from the timing runs.
        behind another stream's fail entries took 890 cycles against a bound
        of 567.
      - medium
-     - The bound gains a term of one cycle per response flit that the sink
-       takes ahead of the last paused response, which a tester can count at
-       egress.
+     - The bound gains a term B for the response flits that can reach the
+       sink ahead of the last paused response, bounded from the settings
+       that the tester controls (``FAIL_LIMIT``, the open streams' tile sets,
+       the streams closed and the register packets sent).
      - ``top_budget_decrease_large`` (checks each decrease against the bound
-       with the counted backlog), ``top_budget_decrease_quiet_large``.
+       with B from the settings of the run), ``top_budget_decrease_quiet_large``.
    * - M4
      - The shared-hub cases used 10-cycle capture windows against a 9-cycle
        acknowledge, so most windows counted capture errors, and the tests did

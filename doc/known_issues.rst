@@ -782,10 +782,11 @@ Weaknesses found by reasoning
    * - Top-level testbench
      - The budget polls sample about every 12 cycles, so the per-cycle
        invariant rests on the governor's checker. The decrease bound is
-       checked at six write times of one stream mix. Its backlog term is
-       counted from the fail entries at egress, so it can differ from the
-       response sink's count by the change in the 64-word egress buffer over
-       a window, up to 21 entries either way.
+       checked at six write times of one stream mix, with B computed by the
+       model from ``FAIL_LIMIT`` (3, and 0 in the quiet case) and no stream
+       closed during the windows. Its terms cover only the streams that must
+       pause, so a decrease in which the governor pauses one stream more than
+       needed could exceed it, which no test has shown.
 
        Neither corrupts data nor hangs: it limits the testbench's view, and the
        governor's checker asserts the invariant every cycle.

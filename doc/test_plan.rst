@@ -385,6 +385,12 @@ requests, repair chains and register values against it.
        tiles, paused and resumed (R6, S1), against the same stream run
        without a pause: events, budget registers while paused, an idle
        harvested tile, done counts and signatures.
+   * - ``top_budget_utilization_mix_large``
+     - Five seeds of 64 groups of one to four tiles, group weights 4 to 24,
+       one pattern of 36 to 96 load-only records at divisor 4 each, opened
+       together after repair-done at the reset ``AGE_LIMIT`` under a budget
+       of 48. The average admitted weight from the first admission to the
+       last is checked against 90% on every seed.
    * - ``top_budget_utilization_large``
      - 64 queued groups of mixed weights and tile sets under a budget of 48.
        The average admitted weight from the first admission to the last is
@@ -405,12 +411,12 @@ requests, repair chains and register values against it.
        five times under the slowest stream alone, at spread times and raised
        after each, and then under the three youngest. The cycles from each
        write to the budget-reached interrupt are checked against the bound
-       of the stream control chapter (R3). The model computes every term but
-       the backlog from the paused streams, and the testbench adds the
-       backlog counted in each window. Scan data, fail entries (which egress
-       may drop), paused and resumed events in age order and the stream
-       windows equal the model's. The quiet case has no failing slot, so it
-       is held to the bound with no backlog.
+       of the stream control chapter (R3). The model computes every term,
+       the response term B from the settings of the run (``FAIL_LIMIT`` 3,
+       no stream closed and no register packet during the windows). Scan
+       data, fail entries (which egress may drop), paused and resumed events
+       in age order and the stream windows equal the model's. The quiet case
+       has no failing slot and ``FAIL_LIMIT`` 0, so its B is 0.
    * - ``top_mbist_abort_small``, ``top_mbist_abort_large``
      - An MBIST stream over four tiles whose completion timeout expires
        inside a 20,480-operation memory, so that the abort marker cuts the
@@ -591,18 +597,10 @@ Every decrease in these cases pauses a stream that holds tile (15, 15), so H
 is 14 under any placement. The drain term is that of the paused stream with
 the largest one.
 
-In ``top_budget_decrease_large`` the testbench counts the backlog B of each
-window as the chapter describes: three cycles for every fail entry that
-leaves egress from the write to the interrupt, and three for every entry
-that ``ERR_EGRESS_DROP`` gains over that time. The case sends no register
-read or acknowledged write while it measures, and every stream is still
-running (in seed 1 of ``make test`` the first done event left about 1,700
-cycles after the last window), so fail entries are the only other responses. The drop counter is read just
-before the write and just after the interrupt, so drops in those few cycles
-are counted too. Entries still in the egress buffer at the interrupt are not
-counted, and entries that were in it at the write are, so the count can
-differ from the sink's by up to 21 entries either way. Each run prints the
-count, the entries and the drops on its ``interrupt after write:`` line.
+In ``top_budget_decrease_large`` the model computes B from the settings of
+the run as the chapter gives it. ``FAIL_LIMIT`` is 3, the failing slots of
+each tile, every stream is still running through the windows, and the case
+sends no register packet while it measures, so only the fail term counts.
 
 Single-domain resets
 ~~~~~~~~~~~~~~~~~~~~
