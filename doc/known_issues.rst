@@ -51,6 +51,22 @@ Missed and unmeasured targets
 
    * - Target
      - State
+   * - Average admitted weight of 64 queued groups (at least 90%)
+     - Missed on three of five seeds of ``top_budget_utilization_mix_large``
+       (large build, budget 48, 64 groups of one to four tiles, group
+       weights 4 to 24, one pattern of 144 to 384 load-only shift cycles at
+       divisor 4 each, opened together after repair-done at the reset
+       ``AGE_LIMIT`` of 16, measured from the first to the last admission):
+       93.0%, 89.2%, 90.3%, 89.4% and 89.9% for seeds 1 to 5, rounded down.
+       ``top_budget_utilization_large``, the older mix of mixed tile sets,
+       gives 92.3%. As a diagnosis outside the suite, seeds 2 and 4 gave
+       91.7% and 92.0% with ``AGE_LIMIT`` at 0, so most of the loss comes
+       from aged streams blocking younger ones, and 91.2% and 92.0% with 160
+       to 448 shift cycles a group. Seeds 2, 4 and 5 are listed in
+       ``dv/known_failures.txt``.
+
+       Neither corrupts data nor hangs: it concerns a performance figure
+       only, and the budget is never exceeded.
    * - Small build layout
      - Laid out whole twice with the reset retiming stage, and missed setup
        at WC both times, so the miss stays listed. The second attempt
@@ -428,12 +444,6 @@ Weaknesses found by reasoning
        Neither corrupts data nor hangs: the younger streams admitted in that
        round still fit the budget, and the aged stream blocks them from the
        next round on.
-   * - Governor
-     - The 90% utilization target is met with no margin on its one case
-       (``top_budget_utilization_large``, 90.0% rounded down), and the figure
-       depends on the mix of group weights.
-
-       Neither corrupts data nor hangs: it concerns a performance figure only.
    * - Register file
      - A read by the other requester in the cycle after a write gets the
        written value by a bypass of each writable register. A new writable
