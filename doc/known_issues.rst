@@ -67,53 +67,25 @@ Missed and unmeasured targets
 
        Neither corrupts data nor hangs: it concerns a performance figure
        only, and the budget is never exceeded.
-   * - Small build layout
-     - Laid out whole twice with the reset retiming stage, and missed setup
-       at WC both times, so the miss stays listed. The second attempt
-       (commit 34a74b6) times the chip ports of ``fz_top`` from the clock at
-       the clock pin of the block that serves each port, because the top's
-       clock tree, balanced against the blocks' own trees, reaches those pins
-       814 ps to 881 ps late at WC. Its top, tile block and controller block
-       have 0 unrouted nets and 0 router DRC violations, both blocks meet,
-       and the top meets hold (+70.0 ps at WC, +25.0 ps at BC) and setup at
-       BC (+571.8 ps). The top misses setup at WC by 44.7 ps (total
-       -532.7 ps) on 18 endpoints, all chip inputs into the controller:
-       ``fuse_read_data`` (15 bits), ``paddr`` (2 bits) and ``psel``. Each
-       of these paths is one input buffer of the top and the controller's
-       own path from its pin to its first flop. The top's analysis takes the
-       launch at the late arrival of the controller's clock pin (880.5 ps)
-       and the capture at its early arrival (814.0 ps), through the same 24
-       buffers, with no reconvergence credit for a reference pin, which
-       makes 66.5 ps of the miss. The first attempt (commit 4c87a43), with
-       the port budgets counted from the clock port, missed setup by
-       448.3 ps and hold by 186.6 ps. Not tried: a flop on these controller
-       inputs at the block's edge, or a controller input budget that keeps
-       room for the top's clock spread.
-
-       Can corrupt data at the slow corner: a fuse read word or an APB
-       address that settles in the last 44.7 ps of its 469 ps budget could be
-       taken wrongly by a chip built from this layout. It is a timing miss
-       of the chip inputs, not a logic fault, and no sequence of the
-       specification reaches it in simulation. ``make pnr`` fails on it.
    * - ``make synth``
      - Fails its own rule that every block and whole build meets setup and
-       hold before layout (commit 34a74b6). The blocks' hold is -141.3 ps to
-       -168.9 ps on the link inputs at both corners, as in every synthesis
-       since the link budgets were set, because the link minimum delays count
-       from the fast corner's tree while the ideal clock keeps the slow
-       corner's latency until a tree is built. The large controller misses
-       setup at WC by 268.9 ps without wires, and the small one by 73.4 ps,
-       on the AXI4-Stream ingress ready net, which fans out unbuffered into
-       the ingress store enables (1,011 ps on that net alone). The whole
-       builds meet setup (+535.5 ps and +449.9 ps at WC) and show hold
-       -251.3 ps on the chip inputs into the controller, because with an
+       hold before layout (commit 1f0252a). The blocks' hold is -141.3 ps to
+       -168.9 ps on the link inputs and -101.0 ps to -106.4 ps on the core
+       inputs at WC, because those minimum delays count from the fast
+       corner's tree while the ideal clock keeps the slow corner's latency
+       until a tree is built. The large controller misses setup at WC by
+       302.0 ps without wires, and the small one by 113.7 ps, on the
+       AXI4-Stream ingress ready net, which fans out unbuffered into the
+       ingress store enables. The small build timed with its blocks' models
+       meets setup (+459.4 ps at WC) and shows hold -236.4 ps on the repair
+       chain through a tile (``tile_sts`` to ``tile_ctl``), because with an
        ideal clock the analysis launches a port timed from a block's clock
        pin without the clock's ideal latency. The layouts of all four blocks
-       meet setup and hold, and the small build's top meets hold.
+       and of the small build's top meet setup and hold.
 
        Neither corrupts data nor hangs: these are figures of the netlists
-       before layout, and every laid-out block meets them. The ingress ready
-       path is a real long path, which was not shortened in the RTL.
+       before layout, and every layout meets them. The ingress ready path is
+       a real long path, which was not shortened in the RTL.
    * - Link and core input hold at WC
      - The link and core minimum delays take one clock tree latency for both
        corners and move it by the fast corner's shorter tree, so hold at those
@@ -123,30 +95,34 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: the check is pessimistic, so it adds
        hold buffers but passes no path that would fail.
    * - Equivalence of the routed netlists
-     - Layouts of commit 34a74b6. Passed: the small build's top in both
+     - Layouts of commit 1f0252a. Passed: the small build's top in both
        steps; each controller from routed to synthesized whole and from
        synthesized to RTL unit by unit, all thirteen units and the top with
-       the units as black boxes, the large governor with its fit and sum
-       units among them; each cluster tile from routed to synthesized.
-       Undecided: each cluster tile from synthesized to RTL, the small one
-       after 2,250 s at 6.0 GB and the large one after 2,320 s at 7.6 GB,
-       where its memory budget ran out. The checker proves every stage of
-       its hint ladder in about 45 s, and then drops the ladder under its
-       rule against pulses on clocks and clears, because the reset retiming
-       flop, which drives every clear and the clock gate enables of the
-       tile, has no partner of its own in the reference. Without the ladder
-       it finds no relation between the registers. No setting of the reset
-       cycles, proof mode or control handling tried removed this. With that
-       rule off, as the controllers' proofs with two clocks run, the small
-       tile passes in about 30 s. That run is not counted as a pass,
-       because it leaves pulses on clocks and clears unchecked. A synthesis
-       that keeps the router, hub and node as units left the router alone
-       undecided at 900 s without hints.
+       the units as black boxes; each cluster tile from routed to
+       synthesized. Undecided: each cluster tile from synthesized to RTL,
+       the large one after its 2,400 s budget at 5.3 GB (@SMALL_TILE@). The
+       checker proves its hint ladder and then drops it under its rule
+       against pulses on clocks and clears, because the reset retiming flop,
+       which drives every clear and the clock gate enables of the tile, has
+       no partner of its own in the reference. Without the ladder it finds no
+       relation between the registers. No setting of the reset cycles, proof
+       mode or control handling tried removed this.
 
-       Not a fault found: every compared part of the tile logic matches,
-       and the routed tile equals its synthesized netlist. The open step is
-       the check that no clock or clear pulses where the RTL has none.
-       ``make pnr`` fails on it.
+       The proofs of the modules with both clocks, the small build's
+       ``fz_top`` and each controller's ``fz_tap`` and top level, pass with
+       that rule off, so they too leave pulses on clocks and clears
+       unchecked. Run by hand with one job per clock, in which the flops of
+       the other clock are cut to black boxes compared at their pins (see
+       ``tools/README.rst``), the small build's top and the small
+       controller's top level pass with the rule on (netlists of commit
+       bffcfca), and ``fz_tap`` is undecided in both jobs, with the second
+       stage of a FIFO reset synchronizer as the register without a partner.
+       These jobs are not part of ``make pnr``.
+
+       Not a fault found: every compared part of the logic matches, and every
+       routed netlist equals its synthesized one. The open step is the check
+       that no clock or clear pulses where the RTL has none. ``make pnr``
+       fails on the cluster tiles' RTL step.
 
 Proofs short of their aim
 -------------------------
@@ -863,6 +839,18 @@ Weaknesses found by reasoning
 
        Neither corrupts data nor hangs: the ports are constants, and the reset
        paths are timed once the layout has buffered the reset.
+   * - Timing constraints
+     - A block's core ports keep 100 ps of their budget for the top's buffer
+       and wire from the chip port and for the spread of the top's clock at
+       the block's clock pin. In a trial layout of the small build these took
+       165 ps on the worst chip input into the controller, so the small top
+       meets setup (+25.0 ps at WC on ``psel``) through the controller's own
+       slack on those inputs, not by the budget alone. A larger allowance has
+       not been laid out.
+
+       Neither corrupts data nor hangs: the small top is timed whole and
+       meets, so the chip ports hold their budgets in this layout. A new
+       layout must be timed whole again.
    * - Bound checkers
      - Assertions about outputs during reset start at the second clock edge
        of a reset, because a simulation that starts with the reset low gives

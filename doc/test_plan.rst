@@ -30,8 +30,10 @@ Unit tests
        data after the timeout dropped and counted when egress is full and
        delivered without a count when it has room, data in the last cycle
        before the timeout, one error
-       cause from both sources in consecutive cycles, message packing, reset
-       in mid-packet and an access in the first cycle after reset.
+       cause from both sources in consecutive cycles, message packing, the
+       message flag on every last beat and a message held with ``TREADY``
+       low, reset in mid-packet and an access in the first cycle after
+       reset.
    * - ``tap``
      - Every controller state transition against a model of the standard,
        IDCODE after both TAP resets, BYPASS and every unused code, register
@@ -49,15 +51,20 @@ Unit tests
      - Credits, pacing against the slot rule, one word per cycle into and out
        of the stream buffer, holds without credit, data for a closed stream,
        the abort marker after a timeout (S2), a slow and a fast stream on
-       one hub (S3), and data packets of one to seven words right behind
-       their OPEN.
+       one hub (S3), data packets of one to seven words right behind their
+       OPEN, messages counted at the egress port, a paused event held on the
+       port holding the resume until it is taken, and a done event on the
+       port refusing an OPEN of its stream.
    * - ``governor_small``, ``governor_large``, ``governor_props_small``
      - Admission order, weight fit, disjoint tile sets, release on done, the
        completion timeout and the hold after it (S2), admission held until
        repair-done, an OPEN in the first cycle after a core reset weighed and
        admitted (R9),
        aging with a pass counted for every older queued stream, a stream aged
-       behind an older one blocking younger streams, and the budget
+       behind an older one blocking younger streams, an admission that ages a
+       stream holding back the younger streams behind it, a stream with an
+       empty tile set under budget writes of 0 and 0xffff with its events in
+       order, and the budget
        properties of ``make formal`` as assertions. At every admission that
        follows a release or an admission, the checker asserts that no older
        queued stream fits. Phase 14 releases four streams queued on one tile
@@ -101,7 +108,10 @@ Unit tests
        both record formats at divisor 2 without a lost strobe, slot and
        window timing, staggered capture at the global phase (S5), timeouts,
        masks, the fail log limit and queue holds, done counts, registers,
-       repair loads in every arrival order, reset in mid-stream.
+       repair loads in every arrival order, reset in mid-stream, and whole
+       patterns in the last word of a packet shifted when S x R is under 32
+       (8-bit records at S = 1 and 2, 24-bit records at S = 1) while fill of
+       less than one pattern is dropped.
    * - ``tile_model``
      - The testbench tile model's arithmetic against plain operators, its
        clock controller and its repair chain.
