@@ -100,8 +100,8 @@ Missed and unmeasured targets
        synthesized to RTL unit by unit, all thirteen units and the top with
        the units as black boxes; each cluster tile from routed to
        synthesized. Undecided: each cluster tile from synthesized to RTL,
-       the large one after its 2,400 s budget at 5.3 GB (@SMALL_TILE@). The
-       checker proves its hint ladder and then drops it under its rule
+       each after the 2,400 s budget (the large one at 5.3 GB, the small one
+       at 3.2 GB). The checker proves its hint ladder and then drops it under its rule
        against pulses on clocks and clears, because the reset retiming flop,
        which drives every clear and the clock gate enables of the tile, has
        no partner of its own in the reference. Without the ladder it finds no
