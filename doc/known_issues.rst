@@ -51,6 +51,22 @@ Missed and unmeasured targets
 
    * - Target
      - State
+   * - ``.ci/run`` times (30 minutes on 8 cores, 200 minutes of processor
+       time, 100 minutes held to two cores)
+     - The run of commit 5020954 on 8 cores took 38.9 minutes and 272
+       minutes of processor time, with a timing run of the large build on
+       one core for its first 20 minutes, against 19.7 and 148 minutes at
+       commit 34d60bd. Lint and elaboration, whose work did not change, took
+       662 s of processor time against 502 s, so part of the growth is the
+       machine's, and the rest was not traced. The builds took 6,191 s of
+       processor time and the runs 6,728 s (large top-level runs 3,324 s,
+       four-state runs 2,216 s). The run was not repeated on a quiet machine
+       or held to two cores. At 272 processor-minutes a run held to two
+       cores would take at least 136 minutes, past the 120-minute limit of
+       one CI run.
+
+       Neither corrupts data nor hangs: it concerns the time of the checks,
+       and every check passed.
    * - Average admitted weight of 64 queued groups (at least 90%)
      - Missed on three of five seeds of ``top_budget_utilization_mix_large``
        (large build, budget 48, 64 groups of one to four tiles, group
