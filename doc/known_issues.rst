@@ -58,9 +58,9 @@ Missed and unmeasured targets
        one core for its first 20 minutes, against 19.7 and 148 minutes at
        commit 34d60bd. Lint and elaboration, whose work did not change, took
        662 s of processor time against 502 s, so part of the growth is the
-       machine's, and the rest was not traced. The builds took 6,191 s of
-       processor time and the runs 6,728 s (large top-level runs 3,324 s,
-       four-state runs 2,216 s). The run was not repeated on a quiet machine
+       machine's, and the rest was not traced. The test lane's builds took
+       6,191 s of processor time, its Verilator runs 4,749 s (the large
+       top-level runs 3,324 s of it) and its four-state runs 2,216 s. The run was not repeated on a quiet machine
        or held to two cores. At 272 processor-minutes a run held to two
        cores would take at least 136 minutes, past the 120-minute limit of
        one CI run.
