@@ -572,6 +572,16 @@ module tb_governor;
     resume_order.delete();
   endtask
 
+  // Pull the core reset low and clear the model, the repair-done and the harvested tiles
+  task automatic start_core_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repair_done = 1'b0;
+    wait_cycles(3);
+    reset_model();
+    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+  endtask
+
   // Phase 1: a stream opened in the first cycle after reset waits for repair-done
   task automatic phase_reset_hold();
     logic [31:0] value;
@@ -1075,13 +1085,7 @@ module tb_governor;
     set_budget(10);
     wait_cycles(10);
     check(status.pausing_weight == 40, "stream pausing before the reset");
-    @(negedge clk);
-    rst_n = 1'b0;
-    repair_done = 1'b0;
-    wait_cycles(3);
-    reset_model();
-    foreach (model_live[stream]) model_live[stream] = 1'b0;
-    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+    start_core_reset();
     @(negedge clk);
     rst_n = 1'b1;
     // Stream control needs several cycles to decode an OPEN, so the earliest OPEN reaches the
@@ -1191,12 +1195,7 @@ module tb_governor;
     fz_mcast_addr_t addr;
     $display("phase 13: OPEN in the first cycle after a core reset, weighed and admitted");
     set_budget(100);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repair_done = 1'b0;
-    wait_cycles(3);
-    reset_model();
-    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+    start_core_reset();
 
     // Record the stream in the model
     addr = rect(2, 0, 3, 1, 15);
@@ -1384,12 +1383,7 @@ module tb_governor;
     names = '{0, 1, 2, 3};
     cfg.age_limit = 8'd1;
     set_budget(6);
-    @(negedge clk);
-    rst_n = 1'b0;
-    repair_done = 1'b0;
-    wait_cycles(3);
-    reset_model();
-    foreach (tile_harvested[tile]) tile_harvested[tile] = 1'b0;
+    start_core_reset();
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(2);
