@@ -222,9 +222,9 @@ a testbench whose tiles answer each read 2 to 60 cycles after it is taken
 affected.
 
 A start is refused, and nothing is written, when the boot walk has not
-finished (cause 5), when it ended at a header it could not pass (cause 4, see
-Booting), or when fewer words are free than a header, the mask and one token
-word need (cause 3). A dry run encodes the session and counts its words
+finished (cause 5), when the walk ended at a header it could not pass (see
+Booting) or a session of this boot lost its length (cause 4), or when fewer
+words are free than a header, the mask and one token word need (cause 3). A dry run encodes the session and counts its words
 without touching the fuse, in every one of these cases.
 
 A core reset during programming stops the session where it is. The session
