@@ -870,7 +870,11 @@ Weaknesses found by reasoning
    * - Bound checkers
      - Assertions about outputs during reset start at the second clock edge
        of a reset, because a simulation that starts with the reset low gives
-       the flops no reset event before the first edge.
+       the flops no reset event before the first edge. Under Verilator the
+       top-level testbench checks no assertion at the first clock edge of a
+       run: a block's reset retiming flop whose input starts low keeps its
+       random start value until that edge, so its block's checkers would
+       check a random state there.
 
        Neither corrupts data nor hangs: it concerns when the checkers start,
        not the design.

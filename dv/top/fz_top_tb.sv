@@ -58,6 +58,18 @@ module fz_top_tb;
     forever #1 clk = ~clk;
   end
 
+  // Under Verilator a net that starts low gives the flops it clears no falling edge. A
+  // block's reset retiming flop whose input starts low keeps its random start value until
+  // the first clock edge clears it, so the block's checkers would see a random state at that
+  // edge. Assertions start at the second edge; every flop is cleared by then.
+`ifdef VERILATOR
+  initial begin
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+  end
+`endif
+
   // Keep the power-up memory test strap low
   initial ctl.boot_test = 1'b0;
 
