@@ -68,18 +68,28 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: it concerns the time of the checks,
        and every check passed.
    * - Average admitted weight of 64 queued groups (at least 90%)
-     - Missed on three of five seeds of ``top_budget_utilization_mix_large``
-       (large build, budget 48, 64 groups of one to four tiles, group
-       weights 4 to 24, one pattern of 144 to 384 load-only shift cycles at
-       divisor 4 each, opened together after repair-done at the reset
-       ``AGE_LIMIT`` of 16, measured from the first to the last admission):
-       93.0%, 89.2%, 90.3%, 89.4% and 89.9% for seeds 1 to 5, rounded down.
-       ``top_budget_utilization_large``, the older mix of mixed tile sets,
-       gives 92.3%. As a diagnosis outside the suite, seeds 2 and 4 gave
-       91.7% and 92.0% with ``AGE_LIMIT`` at 0, so most of the loss comes
-       from aged streams blocking younger ones, and 91.2% and 92.0% with 160
-       to 448 shift cycles a group. Seeds 2, 4 and 5 are listed in
-       ``dv/known_failures.txt``.
+     - Missed on 5 of the 32 seeds of ``top_budget_utilization_mix_large``
+       (``make test``): lowest 89.2% (seeds 2 and 28), then 89.3%, 89.4% and
+       89.9% (seeds 10, 4 and 5); the other 27 seeds give 90.1% to 93.7%.
+       Figures are rounded down. Each seed draws 64 groups on the large
+       build: one to four tiles, each count equally likely; a shape of that
+       count (1 x 1; 1 x 2 or 2 x 1; 1 x 3 or 3 x 1; 1 x 4, 4 x 1 or 2 x 2),
+       equally likely; a place anywhere on the 16 x 16 tile grid where the
+       shape fits, so groups may overlap; tile type 15; a per-tile weight
+       drawn evenly from those that give a group weight of 4 to 24; one
+       pattern of 9 to 24 payload words of 8-bit load-only records (36 to 96
+       shift cycles) at divisor 4 with no capture window. All 64 are opened
+       after repair-done, with ``BUDGET`` at 48 and ``AGE_LIMIT`` at its
+       reset value of 16, and the average is the growth of ``WEIGHT_ACC``
+       over the growth of ``CYCLE`` between the reads after the first and
+       the last admitted event. ``top_budget_utilization_large``, a mix of
+       mixed tile sets, gives 92.3%. As a diagnosis outside the suite, the
+       same 32 mixes with ``AGE_LIMIT`` written to 8, 24, 32 and 48 missed
+       on 18, 3, 1 and 1 seeds, and with aging off (``AGE_LIMIT`` 0, which
+       acts as any limit of 64 or more, since a stream among 64 counts at
+       most 63 passes) on 1 seed: seed 17 gives 89.6% at 32, at 48 and with
+       aging off. No ``AGE_LIMIT`` tried meets the target on every seed. The
+       five seeds are listed in ``dv/known_failures.txt``.
 
        Neither corrupts data nor hangs: it concerns a performance figure
        only, and the budget is never exceeded.

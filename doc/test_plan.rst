@@ -396,11 +396,12 @@ requests, repair chains and register values against it.
        without a pause: events, budget registers while paused, an idle
        harvested tile, done counts and signatures.
    * - ``top_budget_utilization_mix_large``
-     - Five seeds of 64 groups of one to four tiles, group weights 4 to 24,
+     - 32 seeds of 64 groups of one to four tiles, group weights 4 to 24,
        one pattern of 36 to 96 load-only records at divisor 4 each, opened
        together after repair-done at the reset ``AGE_LIMIT`` under a budget
-       of 48. The average admitted weight from the first admission to the
-       last is checked against 90% on every seed.
+       of 48, drawn as the known issues give it. The average admitted weight
+       from the first admission to the last is checked against 90% on every
+       seed.
    * - ``top_budget_utilization_large``
      - 64 queued groups of mixed weights and tile sets under a budget of 48.
        The average admitted weight from the first admission to the last is

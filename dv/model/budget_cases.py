@@ -31,7 +31,7 @@ SWEEP_GAPS = (632, 633, 383, 476, 354)
 CONTINUITY_LIMIT_PPM = 30000
 UTILIZATION_FLOOR_PERMILLE = 900
 UTILIZATION_BUDGET = 48
-MIX_SEEDS = (1, 2, 3, 4, 5)
+MIX_SEEDS = tuple(range(1, 33))
 MIX_WORDS = (9, 24)
 MIX_GROUP_WEIGHTS = (4, 24)
 # Rectangles of one to four tiles, as (width, height)
