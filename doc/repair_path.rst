@@ -224,8 +224,9 @@ affected.
 A start is refused, and nothing is written, when the boot walk has not
 finished (cause 5), when the walk ended at a header it could not pass (see
 Booting) or a session of this boot lost its length (cause 4), or when fewer
-words are free than a header, the mask and one token word need (cause 3). A dry run encodes the session and counts its words
-without touching the fuse, in every one of these cases.
+words are free than a header, the mask and one token word need (cause 3). A
+dry run encodes the session and counts its words without touching the fuse,
+in every one of these cases.
 
 A core reset during programming stops the session where it is. The session
 keeps its marker and whatever else was written, and has no commit bit. If its
