@@ -51,19 +51,17 @@ Missed and unmeasured targets
 
    * - Target
      - State
-   * - ``.ci/run`` times (30 minutes on 8 cores, 200 minutes of processor
-       time, 100 minutes held to two cores)
-     - The run of commit 5020954 on 8 cores took 38.9 minutes and 272
-       minutes of processor time, with a timing run of the large build on
-       one core for its first 20 minutes, against 19.7 and 148 minutes at
-       commit 34d60bd. Lint and elaboration, whose work did not change, took
-       662 s of processor time against 502 s, so part of the growth is the
-       machine's, and the rest was not traced. The test lane's builds took
-       6,191 s of processor time, its Verilator runs 4,749 s (the large
-       top-level runs 3,324 s of it) and its four-state runs 2,216 s. The run was not repeated on a quiet machine
-       or held to two cores. At 272 processor-minutes a run held to two
-       cores would take at least 136 minutes, past the 120-minute limit of
-       one CI run.
+   * - ``.ci/run`` processor time (200 minutes)
+     - Missed on 8 cores and met held to two cores. On a quiet machine with
+       8 cores (commit ab0aaac) the run took 28.1 minutes and 212 minutes
+       of processor time; held to two cores (``taskset -c 0,1``, commit
+       c422a98, which changes only documents) it took 84.3 minutes and 167
+       minutes. Both passed 545 checks. The test lane's builds took 4,652 s
+       of processor time on 8 cores against 3,714 s on two, and its
+       Verilator runs 4,211 s against 3,424 s, so the same work costs more
+       processor time when eight jobs run at once. Why was not traced. The
+       30-minute target on 8 cores and the 100-minute target held to two
+       cores are met.
 
        Neither corrupts data nor hangs: it concerns the time of the checks,
        and every check passed.
