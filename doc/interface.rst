@@ -608,13 +608,15 @@ Credits
 
 Every stream starts with four packet credits at OPEN. A data packet uses one
 credit. The controller returns credits in tester-credit responses as packets
-leave its stream buffer, and may return several in one response. With
-credits, ingress never waits on a stream that waits for admission or is
-paused. A data packet sent without a credit is held in the port bridge until
-a credit of its stream is returned. The bridge buffers 16 ingress words, so
-``s_axis_tready`` falls once those are taken, and every later ingress packet
-waits behind the held one. A data packet for a stream that is not open is
-dropped and counted in ``ERR_NO_STREAM``.
+leave its stream buffer, and may return several in one response. With credits,
+ingress never waits on a stream that waits for admission or is paused. A data
+packet sent without a credit is held until a credit of its stream is returned.
+A held packet of one or two payload words is taken whole into stream control,
+so the register packets behind it go on up to the next stream packet, which
+waits with every packet behind it. A longer held packet stays in the port
+bridge, and every later ingress packet waits behind it. The bridge buffers 16
+ingress words, and ``s_axis_tready`` falls once those are taken. A data packet
+for a stream that is not open is dropped and counted in ``ERR_NO_STREAM``.
 
 Admission and power
 ~~~~~~~~~~~~~~~~~~~

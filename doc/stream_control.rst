@@ -150,12 +150,14 @@ Credits are returned in tester-credit responses (subtype 8) whose word 0 holds
 the number of credits, from 1 to 4. Credits freed while an earlier credit
 response of the stream has not yet been passed to egress are added to it.
 
-A data packet sent without a credit is held at ingress until its stream frees
-a slot. Note that the port bridge delivers packets in order, so such a packet
-stops every later ingress packet as well, and ``s_axis_tready`` falls once the
-bridge's own buffer is full. If the stream has not been admitted yet, ingress
-stays held until it is admitted and its first packet leaves. A tester that
-keeps to its credits never sees this hold.
+A data packet sent without a credit is held at ingress until its stream frees a
+slot. Note that the port bridge delivers stream packets in order. A held packet
+of one or two payload words is taken whole into stream control, so the register
+packets behind it go on up to the next stream packet, which waits with every
+packet behind it. A longer held packet stops every later ingress packet.
+``s_axis_tready`` falls once the bridge's own buffer is full. If the stream has
+not been admitted yet, ingress stays held until it is admitted and its first
+packet leaves. A tester that keeps to its credits never sees this hold.
 
 Stream buffer
 -------------
