@@ -52,19 +52,16 @@ Missed and unmeasured targets
    * - Target
      - State
    * - ``.ci/run`` processor time (200 minutes)
-     - Missed on 8 cores and met held to two cores. On a quiet machine with
-       8 cores (commit ab0aaac) the run took 28.1 minutes and 212 minutes
-       of processor time; held to two cores (``taskset -c 0,1``, commit
-       c422a98, which changes only documents) it took 84.3 minutes and 167
-       minutes. Both passed 545 checks. The test lane's builds took 4,652 s
-       of processor time on 8 cores against 3,714 s on two, and its
-       Verilator runs 4,211 s against 3,424 s, so the same work costs more
-       processor time when eight jobs run at once. Why was not traced. The
-       30-minute target on 8 cores and the 100-minute target held to two
-       cores are met.
+     - Missed on 8 cores. On a quiet machine with 8 cores (commit ab0aaac)
+       the run took 212 minutes of processor time. Its test lane's builds
+       took 4,652 s of processor time against 3,714 s in the run held to two
+       cores, and its Verilator runs 4,211 s against 3,424 s, so the same
+       work costs more processor time when eight jobs run at once. Why was
+       not traced. The other two time targets are met, as the README's
+       measured results give.
 
-       Neither corrupts data nor hangs: it concerns the time of the checks,
-       and every check passed.
+       It neither corrupts data nor hangs. It concerns the time of the
+       checks, and every check passed.
    * - Average admitted weight of 64 queued groups (at least 90%)
      - Missed on 5 of the 32 seeds of ``top_budget_utilization_mix_large``
        (``make test``): lowest 89.2% (seeds 2 and 28), then 89.3%, 89.4% and
