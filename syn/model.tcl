@@ -25,11 +25,13 @@ read_verilog $::env(FZ_NETLIST)
 link_design $top
 read_sdc $::env(SDC_FILE)
 
-# Take the clock latencies out of the model, which would otherwise hold them.
-# The block's clock is ideal until its tree is built, and the top gives every
-# clock pin, the models' included, the same latency.
-set_clock_latency 0 [all_clocks]
+# Put the block's own core clock tree into the model, at the latency of this
+# corner, as a routed block's model holds it. The top's constraints count the
+# core ports of a whole build from a block's clock pin plus that tree. Source
+# latencies and the test clock's tree stay out.
 set_clock_latency -source 0 [all_clocks]
+set_clock_latency 0 [all_clocks]
+set_clock_latency [expr {$corner eq "WC" ? $::link_latency : $::link_latency_fast}] [get_clocks clk]
 
 # Keep the recovery and removal check of the reset ports at the block's
 # retiming flop, so that the top times its reset nets into the block

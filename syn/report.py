@@ -65,6 +65,15 @@ def read_paths(path, count):
     return sorted(paths)[:count]
 
 
+def read_block(block_dir):
+    """Read a block's synthesis summary, with the cells of its hold repair added."""
+    synth = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+    hold = read_pairs(block_dir / "hold_summary.txt", ("hold_cells",), 1)
+    synth["hold_cells"] = hold["hold_cells"]
+    synth["cells"] += hold["hold_cells"]
+    return synth
+
+
 def read_build(build_dir):
     """Sum a whole build from its top and the blocks that stand in it as macros."""
     listing = build_dir / "blocks.txt"
@@ -85,7 +94,7 @@ def read_build(build_dir):
         count = len(re.findall(rf"^\s*{re.escape(module)}\s+(?:#\(.*?\)\s*)?(?:\\\S+|\w+)\s*\(", text, re.M))
         if count == 0:
             raise ReportError(f"{netlists[0]}: no instance of {module}")
-        block = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+        block = read_block(block_dir)
         for key in totals:
             totals[key] += count * block[key]
         blocks.append(f"{count} {module}")
@@ -112,7 +121,7 @@ def main():
     try:
         for block_dir in args.blocks:
             print(f"report: reading {block_dir}")
-            synth = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
+            synth = read_block(block_dir)
             timing = read_pairs(block_dir / "timing_summary.txt", TIMING_KEYS + CROSSING_KEYS, 2)
             commit_file = block_dir / "commit.txt"
             commit = commit_file.read_text().strip()[:7] if commit_file.is_file() else "unknown"
@@ -133,14 +142,15 @@ def main():
         print(f"report: {error}", file=sys.stderr)
         return 1
 
-    header = ("block", "commit", "cells", "area (um2)", "setup layout", "setup synth", "setup WC", "setup BC",
-              "hold WC", "hold BC")
+    header = ("block", "commit", "cells", "hold cells", "area (um2)", "setup layout", "setup synth", "setup WC",
+              "setup BC", "hold WC", "hold BC")
     print(" | ".join(header))
     for row in rows:
         print(" | ".join([
             row["block"],
             row["commit"],
             f"{row['cells']:.0f}",
+            f"{row['hold_cells']:.0f}",
             f"{row['area']:.1f}",
             f"{row['setup_slack_layout']:.1f}",
             f"{row['setup_slack_synth']:.1f}",
@@ -149,8 +159,10 @@ def main():
             f"{row['hold_slack WC']:.1f}",
             f"{row['hold_slack BC']:.1f}",
         ]))
-    print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate, setup synth has")
-    print("wires by fan-out at the slow corner, and the corner columns have no wires.")
+    print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate and setup synth")
+    print("has wires by fan-out at the slow corner, both before the hold repair. The corner columns time the")
+    print("netlist after the hold repair, without wires. Cells include the hold cells, while the area is that of")
+    print("synthesis alone.")
 
     if builds:
         header = ("build", "commit", "cells", "registers", "area (um2)", "setup WC", "setup BC", "hold WC", "hold BC",

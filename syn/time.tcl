@@ -87,6 +87,27 @@ link_design $top
 report_memory "$corner netlist linked"
 read_sdc $::env(SDC_FILE)
 
+# Give the core clock the latency of its tree at this corner. The constraints
+# give the slow corner's tree, which the layout replaces by the real tree, and
+# the fast corner's tree takes half as long (link_latency_fast), so a netlist
+# before layout is timed at each corner as its layout will be. In a top with
+# blocks as models, each model holds its block's tree at the model's corner, so
+# the blocks' clock pins take no latency, and the top's own flops take the
+# tree's latency, as the top's tree is balanced against the blocks' trees.
+set tree_latency [expr {$corner eq "WC" ? $::link_latency : $::link_latency_fast}]
+set_clock_latency $tree_latency [get_clocks clk]
+set block_clock_pins {}
+foreach model $models {
+  set block [regsub {_(WC|BC)\.lib$} [file tail $model] {}]
+  foreach cell [get_cells -quiet -filter "ref_name == $block" *] {
+    lappend block_clock_pins [fz_clock_pin $cell]
+  }
+}
+if {[llength $block_clock_pins] > 0} {
+  set_clock_latency 0 $block_clock_pins
+}
+puts "time: $corner core clock tree latency $tree_latency ps, [llength $block_clock_pins] block clock pins at 0 ps"
+
 # Time data pins only until placement inside a block. Its reset nets have no
 # buffers before then (a small cluster tile alone puts 5,176 pins on its
 # retimed reset), so their delays say nothing about the layout. A top with
