@@ -10,6 +10,7 @@ PNR_BLOCKS ?= cluster ctrl small
 SYNTH := gatesyn
 SYNTH_VERSION := gatesyn --version
 LAYOUT := laypnr
+LAYOUT_VERSION := laypnr --version
 EQUIV := eqcheck
 
 SYNTH_THREADS ?= $(shell nproc)
@@ -27,6 +28,7 @@ orfs_var = $(shell $(call ORFS,$(1)) print-$(2) | sed -n 's/^$(2): //p')
 synth-tools:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@$(SYNTH_VERSION) || { echo "synth: synthesis tool missing"; exit 1; }
+	@$(LAYOUT_VERSION) > /dev/null || { echo "synth: layout tool missing, needed for the hold repair"; exit 1; }
 	@command -v sta > /dev/null || { echo "synth: sta missing"; exit 1; }
 
 # Synthesize each block, time it at both corners and write its timing models,
@@ -84,9 +86,9 @@ synth-block:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval out := $(SYNTH_ROOT)/$(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	@$(call synth_sources,$(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST)); \
-	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/time.tcl syn/crossings.tcl,$(top) \
+	  $(call synth_fingerprint,$$sources syn/fz.sdc tools/synth.tcl syn/hold.tcl syn/time.tcl syn/crossings.tcl,$(top) \
 	    $(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS) / $(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS) \
-	    / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION)); \
+	    / $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) / $(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS),$(SYNTH_VERSION); $(LAYOUT_VERSION)); \
 	  $(call synth_reuse,$(out)/synth.sha256,synth-block-run,$(out)/$(top).v $(out)/time.log $(out)/stages,netlist)
 
 synth-block-run:
@@ -104,6 +106,14 @@ synth-block-run:
 	  $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS) > $(out)/synth.log 2>&1 \
 	  || { tail -20 $(out)/synth.log; exit 1; }
 	@grep -h "FLOW-04[0-6]\|FLOW-06[0-9]\|FLOW-08[5-6]" $(out)/synth.log || true
+	mv $(out)/$(top).v $(out)/$(top).gates.v
+	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).gates.v FZ_HOLD_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc \
+	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" FZ_DONT_USE="$(call orfs_var,$(FZ_BLOCK),DONT_USE_CELLS)" \
+	  FZ_LEF_FILES="$(call orfs_var,$(FZ_BLOCK),TECH_LEF) $(call orfs_var,$(FZ_BLOCK),SC_LEF) $(call orfs_var,$(FZ_BLOCK),ADDITIONAL_LEFS)" \
+	  FZ_KEEP_MODULES="$(call orfs_var,$(FZ_BLOCK),FZ_PROOF_UNITS)" FZ_HOLD_SUMMARY=$(out)/hold_summary.txt \
+	  $(LAYOUT) -exit syn/hold.tcl > $(out)/hold.log 2>&1 \
+	  || { tail -20 $(out)/hold.log; exit 1; }
+	@grep "^hold:" $(out)/hold.log
 	DESIGN_NAME=$(top) FZ_NETLIST=$(out)/$(top).v SDC_FILE=syn/fz.sdc FZ_TIMING_DIR=$(out) \
 	  WC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS)" \
 	  BC_LIB_FILES="$(call orfs_var,$(FZ_BLOCK),FZ_BC_CELL_LIBS)" \

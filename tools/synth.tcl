@@ -84,6 +84,10 @@ if {[info exists ::env(SYNTH_KEEP_MODULES)] && $::env(SYNTH_KEEP_MODULES) ne ""}
 
 read_sdc $sdc_file
 
+# Buffer every net of more than 16 readers here, so that the timing before
+# layout sees the trees that the layout builds in any case
+set_max_fanout 16 [current_design]
+
 # Synthesize and write
 file mkdir $out_dir
 synthesize -effort high -stages $out_dir/stages
