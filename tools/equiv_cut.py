@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cut the flops of other clocks out of one module, for a proof of one clock domain."""
+"""Cut flops out of one module into boxes: those of other clocks, or registers named one by one."""
 
 import argparse
 import gzip
@@ -100,55 +100,58 @@ class Module:
     def bits(self, text):
         """The bits of a connection, least significant first."""
         words = tokens(text)
-        bits, rest = self._expression(words)
-        if rest:
+        bits, position = self._expression(words, 0)
+        if position != len(words):
             raise CutError(f"cannot read connection '{text}'")
         return bits
 
-    def _expression(self, words):
-        if not words:
-            return [], words
-        head = words[0]
+    # Walk the words by position, because the concatenations of a stage run to
+    # thousands of parts
+    def _expression(self, words, position):
+        if position == len(words):
+            return [], position
+        head = words[position]
         if head == "{":
             parts = []
-            words = words[1:]
+            position += 1
             while True:
-                part, words = self._expression(words)
+                part, position = self._expression(words, position)
                 parts.append(part)
-                if not words:
+                if position == len(words):
                     raise CutError("open concatenation")
-                if words[0] == ",":
-                    words = words[1:]
+                if words[position] == ",":
+                    position += 1
                     continue
-                if words[0] == "}":
-                    words = words[1:]
+                if words[position] == "}":
+                    position += 1
                     break
-                raise CutError(f"cannot read '{words[0]}' in a concatenation")
-            return [bit for part in reversed(parts) for bit in part], words
+                raise CutError(f"cannot read '{words[position]}' in a concatenation")
+            return [bit for part in reversed(parts) for bit in part], position
         if "'" in head:
-            return constant_bits(head), words[1:]
+            return constant_bits(head), position + 1
         if re.fullmatch(r"\d+", head):
             raise CutError(f"unsized constant {head}")
         name = plain(head)
-        words = words[1:]
-        bits = self.net_bits(name)
-        if words and words[0] == "[":
-            if len(words) >= 3 and words[2] == "]":
-                index = int(words[1])
-                bits = [bit for bit in bits if bit[1] == index]
-                words = words[3:]
-            elif len(words) >= 5 and words[2] == ":" and words[4] == "]":
-                high, low = int(words[1]), int(words[3])
-                wanted = range(min(high, low), max(high, low) + 1)
-                bits = [bit for bit in bits if bit[1] in wanted]
-                if high < low:
-                    bits.reverse()
-                words = words[5:]
-            else:
-                raise CutError(f"cannot read the select of {name}")
-            if not bits:
-                raise CutError(f"select out of the range of {name}")
-        return bits, words
+        position += 1
+        if not (position < len(words) and words[position] == "["):
+            return self.net_bits(name), position
+        if name not in self.ranges:
+            raise CutError(f"net {name} is not declared")
+        bounds = self.ranges[name]
+        # Take the selected bits alone, because a wide net of a stage holds tens of thousands
+        select = words[position:position + 5]
+        if len(select) >= 3 and select[2] == "]":
+            high = low = int(select[1])
+            position += 3
+        elif len(select) == 5 and select[2] == ":" and select[4] == "]":
+            high, low = int(select[1]), int(select[3])
+            position += 5
+        else:
+            raise CutError(f"cannot read the select of {name}")
+        if bounds is None or not all(min(bounds) <= index <= max(bounds) for index in (high, low)):
+            raise CutError(f"select out of the range of {name}")
+        step = 1 if high >= low else -1
+        return [(name, index) for index in range(low, high + step, step)], position
 
 
 def instance(statement):
@@ -519,6 +522,229 @@ class Cutter:
         return self.declared + statements + self.extra, names, kept, joined
 
 
+# Flops of the word cells of a reference or a synthesis stage, with their
+# clear and preset pins
+REGISTER_FLOPS = {"$dff", "$dffe", "$adff", "$adffe", "$dffsr", "$dffsre"}
+# Word cells that hold state but cannot stand in a box
+OTHER_STATE = {"$sdff", "$sdffe", "$sdffce", "$aldff", "$aldffe", "$dlatch", "$adlatch", "$dlatchsr", "$mem", "$mem_v2"}
+STATEMENT = re.compile(r'\\\S+|/\*.*?\*/|//[^\n]*|\(\*.*?\*\)|"(?:\\.|[^"\\])*"|;', re.S)
+
+
+def clean(text):
+    text = re.sub(r"/\*.*?\*/", " ", text, flags=re.S)
+    text = re.sub(r"\(\*.*?\*\)", " ", text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text).strip()
+
+
+def statement_spans(text):
+    """Start and end of each statement of the one module in a text, in the order of Module.statements."""
+    header = None
+    spans = []
+    start = None
+    for match in STATEMENT.finditer(text):
+        if match.group() != ";":
+            continue
+        if header is None:
+            header = match.end()
+        elif clean(text[start:match.start()]):
+            spans.append((start, match.start()))
+        start = match.end()
+    end = text.rindex("endmodule")
+    if start is not None and text[start:end].strip():
+        raise CutError("text after the last statement")
+    return spans
+
+
+def register_bits(name):
+    """The net and index of a register name, such as u_sync.stage_q or u_sync.stage_q[1]."""
+    match = re.fullmatch(r"(.+?)\[(\d+)\]", name)
+    return (match.group(1), int(match.group(2))) if match else (name, None)
+
+
+class RegisterCutter(Cutter):
+    """Puts named registers into boxes, in a reference, a synthesis stage or a gate netlist.
+
+    Everything else of the text stays as it was. A register of a reference or
+    a stage is found by its output net, or by a net that an assign ties to it,
+    and one of a gate netlist by the name of its flop cell.
+    """
+
+    def __init__(self, text, cells, golden):
+        if len(re.findall(r"^\s*module\b", text, re.M)) != 1:
+            raise CutError("the text holds other than one module")
+        super().__init__(Module(text), cells, {}, golden)
+        self.text_in = text
+        self.spans = statement_spans(text)
+        if len(self.spans) != len(self.module.statements):
+            raise CutError(f"{len(self.spans)} statements found where the parser read {len(self.module.statements)}")
+
+    def aliases(self):
+        """Pairs of bits that an assign joins, each way."""
+        pairs = {}
+        for statement in self.module.statements:
+            if not statement.startswith("assign"):
+                continue
+            left, _, right = statement[len("assign"):].partition("=")
+            try:
+                targets, sources = self.module.bits(left), self.module.bits(right)
+            except CutError:
+                continue
+            if len(targets) != len(sources):
+                continue
+            for target, source in zip(targets, sources):
+                if isinstance(target, tuple) and isinstance(source, tuple):
+                    pairs.setdefault(target, set()).add(source)
+                    pairs.setdefault(source, set()).add(target)
+        return pairs
+
+    def targets(self, registers, known):
+        """Each bit of the module that carries a named register, with the name of that register bit."""
+        found = {}
+        for register in registers:
+            net, index = register_bits(register)
+            if net not in self.module.ranges:
+                continue
+            for bit in self.module.net_bits(net):
+                if index is None or bit[1] == index:
+                    found[bit] = net if bit[1] is None else f"{net}[{bit[1]}]"
+        for bit, name in known.items():
+            bounds = self.module.ranges.get(bit[0], False)
+            if bounds is None and bit[1] is None or bounds and bit[1] is not None and min(bounds) <= bit[1] <= max(bounds):
+                found.setdefault(bit, name)
+        pairs = self.aliases()
+        todo = list(found)
+        while todo:
+            bit = todo.pop()
+            for other in pairs.get(bit, ()):
+                if other not in found:
+                    found[other] = found[bit]
+                    todo.append(other)
+        return found
+
+    def cut_register(self, kind, values, connections, targets):
+        """Boxes for the named bits of a word flop, and one flop cell for each other bit."""
+        width = int(values.get("WIDTH", "1").split("'")[-1].lstrip("d"), 10)
+        state = self.module.bits(connections["Q"])
+        data = self.module.bits(connections["D"])
+        if len(state) != width or len(data) != width:
+            raise CutError(f"a {kind} of width {width} has other widths at its pins")
+        clock = self.text(self.module.bits(connections["CLK"])[0])
+        if not values.get("CLK_POLARITY", "1'h1").endswith("1"):
+            clock = self.wire(f"~{clock}")
+        enable = None
+        if "EN" in connections:
+            enable = self.text(self.module.bits(connections["EN"])[0])
+            if not values.get("EN_POLARITY", "1'h1").endswith("1"):
+                enable = f"~{enable}"
+        reset = None
+        if "ARST" in connections:
+            reset = self.text(self.module.bits(connections["ARST"])[0])
+            if not values.get("ARST_POLARITY", "1'h1").endswith("1"):
+                reset = f"~{reset}"
+            reset = self.wire(reset)
+            reset_bits = constant_bits(values["ARST_VALUE"])
+        clears = presets = None
+        if "CLR" in connections:
+            clears = self.module.bits(connections["CLR"])
+            presets = self.module.bits(connections["SET"])
+
+        def pin(bits, index, polarity):
+            bit = self.text(bits[index])
+            return bit if values.get(polarity, "1'h1").endswith("1") else self.wire(f"~{bit}")
+
+        lines = []
+        names = []
+        for index in range(width):
+            bit = state[index]
+            if bit not in targets:
+                continue
+            name = targets[bit]
+            names.append(name)
+            next_state = self.text(data[index])
+            if enable:
+                next_state = self.wire(f"{enable} ? {next_state} : {self.text(bit)}")
+            clear = preset = "1'b0"
+            if reset:
+                if reset_bits[index] not in ("1'b0", "1'b1"):
+                    raise CutError(f"{name} resets to {reset_bits[index]}")
+                clear, preset = (reset, "1'b0") if reset_bits[index] == "1'b0" else ("1'b0", reset)
+            if clears:
+                clear = pin(clears, index, "CLR_POLARITY")
+                preset = pin(presets, index, "SET_POLARITY")
+            state_net = self.wire()
+            lines.append(self.box(name, clock, next_state, clear, preset, state_net))
+            self.extra.append(f"assign {self.text(bit)} = {state_net}")
+        # Keep the other bits as flops of one bit, each with the bits of its own pins
+        for index in range(width):
+            if state[index] in targets:
+                continue
+            parameters = dict(values, WIDTH="32'd1")
+            if "ARST_VALUE" in values:
+                parameters["ARST_VALUE"] = constant_bits(values["ARST_VALUE"])[index].replace("'b", "'h")
+            ports = []
+            for pin_name, text in sorted(connections.items()):
+                bits = self.module.bits(text) if text else []
+                wide = pin_name in ("D", "Q", "CLR", "SET") and len(bits) == width
+                ports.append(f".{pin_name}({self.text(bits[index] if wide else bits[0])})" if bits else f".{pin_name}()")
+            text = ", ".join(f".{key}({value})" for key, value in sorted(parameters.items()))
+            self.count += 1
+            lines.append(f"\\{kind} #({text}) _cut_{self.count}_ ({', '.join(ports)})")
+        return lines, names
+
+    def cut(self, registers, known=None):
+        """Cut the named registers. Give the new text, the names of the cut bits and the output bit of each."""
+        targets = {} if not self.golden else self.targets(registers, known or {})
+        wanted = {register_bits(register) for register in registers}
+        replaced = {}
+        names = []
+        carried = {}
+        for number, statement in enumerate(self.module.statements):
+            found = instance(statement)
+            if found is None:
+                continue
+            kind, values, name, connections = found
+            if self.golden:
+                state = self.module.bits(connections["Q"]) if "Q" in connections and connections["Q"] else []
+                if not any(bit in targets for bit in state):
+                    continue
+                if kind not in REGISTER_FLOPS:
+                    raise CutError(f"{targets[next(bit for bit in state if bit in targets)]} is held by a {kind}")
+                self.extra = []
+                lines, cut = self.cut_register(kind, values, connections, targets)
+                carried.update((bit, targets[bit]) for bit in state if bit in targets)
+            else:
+                register = SUFFIX.sub("", name)
+                net, index = register_bits(register)
+                if (net, index) not in wanted and (net, None) not in wanted:
+                    continue
+                if kind not in self.cells or not self.cells[kind]["flop"]:
+                    raise CutError(f"{register} is held by a {kind}, not a flop")
+                self.extra = []
+                lines, cut = self.cut_cell(kind, name, connections)
+            replaced[number] = lines + self.extra
+            names.extend(cut)
+        for register in registers:
+            net, index = register_bits(register)
+            if not any(register_bits(name) == (net, index) or (index is None and register_bits(name)[0] == net)
+                       for name in names):
+                raise CutError(f"no flop holds {register}")
+        if len(set(names)) != len(names):
+            raise CutError("two flops cut under one name")
+        for name in re.findall(r"\b_cut_\d+_", self.text_in):
+            raise CutError(f"the net {name} is there already")
+
+        parts = []
+        position = 0
+        for number, (start, end) in enumerate(self.spans):
+            if number in replaced:
+                parts.append(self.text_in[position:start])
+                parts.append("\n" + "".join(f"  {line};\n" for line in self.declared + replaced[number]))
+                self.declared = []
+                position = end + 1
+        parts.append(self.text_in[position:])
+        return "".join(parts) + "\n" + BOX_TEXT, sorted(names), carried
+
+
 def join_equal(text, cells, golden):
     """Join flops whose clock, data, clear and preset are the same nets, until none is left.
 
@@ -592,20 +818,11 @@ def write_module(header, statements):
     return f"{header}\n{body}endmodule\n"
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("netlist", type=Path, help="file that holds the module alone")
-    parser.add_argument("--keep", required=True, help="clock whose flops stay")
-    parser.add_argument("--clocks", nargs="+", required=True, help="every clock input of the module")
-    parser.add_argument("--golden", action="store_true", help="the netlist is a reference of word cells")
-    parser.add_argument("--liberty", nargs="*", type=Path, default=[], help="cell libraries")
-    parser.add_argument("--boxes", nargs="*", type=Path, default=[], help="box files of the module's black boxes")
-    parser.add_argument("--output", type=Path, required=True)
-    parser.add_argument("--names", type=Path, required=True, help="file that gets the name of each cut flop")
-    parser.add_argument("--merges", type=Path, help="register record of the synthesis stages (ladder.txt)")
-    parser.add_argument("--prefix", default="", help="path of the module in that record, such as u_tap/")
-    args = parser.parse_args()
-
+def cut_domain(args):
+    for option in ("netlist", "keep", "clocks", "output", "names"):
+        if not getattr(args, option):
+            print(f"cut: a cut of one clock domain needs --{option}", file=sys.stderr)
+            return 1
     try:
         module = Module(args.netlist.read_text())
         cutter = Cutter(module, liberty_cells(args.liberty), box_ports(args.boxes), args.golden)
@@ -626,6 +843,83 @@ def main():
     for line in joined:
         print(f"cut: joined as synthesis merged them: {line}")
     return 0
+
+
+def stage_files(folder):
+    """The stage files that a ladder names, in its order."""
+    files = []
+    for line in (folder / "ladder.txt").read_text().splitlines():
+        fields = line.split("\t")
+        if fields[0] == "stage":
+            if len(fields) < 3:
+                raise CutError(f"cannot read the ladder line '{line}'")
+            files.append(folder / fields[2])
+    if not files:
+        raise CutError(f"{folder / 'ladder.txt'} names no stage")
+    return files
+
+
+def cut_registers(args):
+    for option in ("reference", "candidate"):
+        if not getattr(args, option):
+            print(f"cut: a cut of named registers needs --{option}", file=sys.stderr)
+            return 1
+    cells = liberty_cells(args.liberty)
+    jobs = [(args.reference, True, False), (args.candidate, False, False)]
+    try:
+        if args.stages:
+            jobs.extend((path, True, True) for path in stage_files(args.stages))
+    except (OSError, CutError) as error:
+        print(f"cut: {error}", file=sys.stderr)
+        return 1
+
+    # Follow a register through the stages by its output net, because a later
+    # stage may name that net alone. Numbered nets (_12_) are left behind, since
+    # their numbers start again in each stage.
+    known = {}
+    reference_names = None
+    for path, golden, stage in jobs:
+        try:
+            cutter = RegisterCutter(path.read_text(), cells, golden)
+            text, names, outputs = cutter.cut(args.registers, known if stage else {})
+        except (OSError, CutError, KeyError, ValueError, IndexError) as error:
+            print(f"cut: {path.name}: {error}", file=sys.stderr)
+            return 1
+        if stage:
+            known.update((bit, name) for bit, name in outputs.items() if not re.fullmatch(r"_\d+_", bit[0]))
+        if reference_names is None:
+            reference_names = names
+        elif names != reference_names:
+            print(f"cut: {path.name} cuts {' '.join(names)}, the reference {' '.join(reference_names)}",
+                  file=sys.stderr)
+            return 1
+        path.write_text(text)
+        print(f"cut: {path.name}: {' '.join(names)} in a box")
+    if args.names:
+        args.names.write_text("".join(f"{name}\n" for name in reference_names))
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist", type=Path, nargs="?", help="file that holds the module alone")
+    parser.add_argument("--keep", help="clock whose flops stay")
+    parser.add_argument("--clocks", nargs="+", help="every clock input of the module")
+    parser.add_argument("--golden", action="store_true", help="the netlist is a reference of word cells")
+    parser.add_argument("--liberty", nargs="*", type=Path, default=[], help="cell libraries")
+    parser.add_argument("--boxes", nargs="*", type=Path, default=[], help="box files of the module's black boxes")
+    parser.add_argument("--output", type=Path)
+    parser.add_argument("--names", type=Path, help="file that gets the name of each cut flop")
+    parser.add_argument("--merges", type=Path, help="register record of the synthesis stages (ladder.txt)")
+    parser.add_argument("--prefix", default="", help="path of the module in that record, such as u_tap/")
+    parser.add_argument("--registers", nargs="+",
+                        help="registers to cut by hierarchical name, in --reference, --candidate and --stages, "
+                             "which are rewritten in place")
+    parser.add_argument("--reference", type=Path, help="reference of word cells")
+    parser.add_argument("--candidate", type=Path, help="gate netlist")
+    parser.add_argument("--stages", type=Path, help="folder of synthesis stages with their ladder.txt")
+    args = parser.parse_args()
+    return cut_registers(args) if args.registers else cut_domain(args)
 
 
 if __name__ == "__main__":
