@@ -9,6 +9,14 @@ EQUIV_STAGES ?= read words mapped sized
 EQUIV_MACROS := fakeram7_2048x39 fakeram7_256x32
 EQUIV_BOXES := $(foreach macro,$(EQUIV_MACROS),--blackbox $(macro))
 
+# Registers that the RTL proof of a module puts into boxes, by hierarchical
+# name. The reset retiming flop of the cluster tile drives every clear and clock
+# gate enable of the tile, and the pulse rule finds no partner of its own for it
+# in the RTL, because the flop cell of the netlist stores the complement. The
+# rule then drops the whole ladder of stages, and the search without it finds no
+# relation between the registers.
+EQUIV_CUT_fz_cluster_tile ?= u_reset_retime.stage_q
+
 # Take the clocks and resets of one module from its netlist. Every clock is
 # named, and with two clocks the pulse rule is off. The resets are named for the
 # RTL proof.
@@ -128,10 +136,13 @@ equiv-rtl:
 # The RAM macros are read from their Liberty files, not from the box file that
 # the reference comes with, because the stages name the macros and are read
 # with the libraries alone. With the box file the ladder was left out.
+# EQUIV_CUT_<top> names the registers that go into boxes in the reference, the
+# netlist and every stage alike.
 equiv-rtl-whole:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
+	$(eval cut := $(strip $(EQUIV_CUT_$(top))))
 	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
 	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
 	$(eval boxes := $(foreach block,$(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS),$(call orfs_var,$(block),DESIGN_NAME)))
@@ -148,6 +159,9 @@ equiv-rtl-whole:
 	@$(call equiv_stages,$(dir)/in/stages) || { echo "equiv: the ladder keeps fewer than two stages"; \
 	  echo error > $(dir)/verdict.txt; exit 1; }
 	@echo "equiv: ladder of $$(grep "^stage" $(dir)/in/stages/ladder.txt | cut -f2 | tr '\n' ' ')"
+	$(if $(cut),@python3 tools/equiv_cut.py --registers $(cut) --liberty $(libs) --reference $(dir)/in/ref.v \
+	  --candidate $(dir)/in/net.v --stages $(dir)/in/stages --names $(dir)/cut.txt \
+	  || { echo "equiv: the registers $(cut) cannot be cut"; echo error > $(dir)/verdict.txt; exit 1; })
 	@$(call equiv_controls,$(netlist),$(top)); $(call equiv_inputs,$(dir)/in); \
 	  $(call equiv_job,$(top),$$golden,$$candidate,equiv_rtl.job,$(dir)/job.yaml)
 	@$(call equiv_run,$(dir),net.v,$(dir)/summary.txt,$(top))
