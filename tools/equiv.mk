@@ -17,6 +17,11 @@ EQUIV_BOXES := $(foreach macro,$(EQUIV_MACROS),--blackbox $(macro))
 # relation between the registers.
 EQUIV_CUT_fz_cluster_tile ?= u_reset_retime.stage_q
 
+# The netlist that gatesyn wrote, which its stages describe: $(1) top, $(2)
+# nickname, $(3) block. The hold repair of a block writes <top>.v from it, and
+# the top of a whole build is not repaired.
+equiv_synth_netlist = $(SYNTH_ROOT)/$(2)/$(1)$(if $(call orfs_var,$(3),FZ_MODEL_BLOCKS),,.gates).v
+
 # Take the clocks and resets of one module from its netlist. Every clock is
 # named, and with two clocks the pulse rule is off. The resets are named for the
 # RTL proof.
@@ -75,15 +80,18 @@ equiv_join = for word in fail error refused undecided; do \
 .PHONY: equiv-block equiv-block-whole equiv-block-units equiv-rtl equiv-rtl-whole equiv-rtl-units
 
 # The proof goes in two steps, because the stages of synthesis that guide the
-# RTL proof name the synthesized netlist, and the layout resizes its cells and
-# adds clock tree, hold and tie cells. The synthesized netlist is proved against
-# the RTL with the stages as hints (equiv-rtl), and the routed netlist against
-# the synthesized one register by register. The split also tells a synthesis
-# fault from a layout one. The checker refuses inputs in its working folder and
-# paths through links, so each folder holds its inputs one level below. A block
-# laid out inside the flow of a whole build names that flow's folder and its
-# own results there (FZ_LAYOUT_WORK, FZ_LAYOUT_NICK). The blocks of a whole
-# build are black boxes in its top, compared at their pins.
+# RTL proof describe gatesyn's own netlist, and the hold repair and the layout
+# add buffers and resize cells. gatesyn's netlist is proved against the RTL with
+# the stages as hints (equiv-rtl), and the routed netlist against gatesyn's
+# register by register. The routed netlist holds the hold buffers of the repair
+# as well as those of the layout, so the chain from RTL to layout has no gap
+# without a step of its own for the repaired netlist that was laid out. The
+# split also tells a synthesis fault from a layout one. The checker refuses
+# inputs in its working folder and paths through links, so each folder holds
+# its inputs one level below. A block laid out inside the flow of a whole build
+# names that flow's folder and its own results there (FZ_LAYOUT_WORK,
+# FZ_LAYOUT_NICK). The blocks of a whole build are black boxes in its top,
+# compared at their pins.
 #
 # A block with proof units is still proved whole from routed to synthesized,
 # because the layout moves cells across unit borders and adds ports to the
@@ -99,6 +107,7 @@ equiv-block-whole:
 	$(eval design := $(or $(FZ_LAYOUT_NICK),$(nick)))
 	$(eval results := $(work)/results/asap7/$(design)/base)
 	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
+	$(eval gates := $(call equiv_synth_netlist,$(top),$(nick),$(FZ_BLOCK)))
 	$(eval dir := $(work)/equiv/$(design))
 	$(eval verdict := $(work)/equivalence_$(design).txt)
 	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
@@ -109,7 +118,8 @@ equiv-block-whole:
 	@test -f $(results)/6_final.v || { echo "equiv: no routed netlist"; echo error > $(verdict); exit 1; }
 	@cmp -s $(netlist) $(results)/1_2_yosys.v || { echo "equiv: $(netlist) is not the netlist that was laid out"; \
 	  echo error > $(verdict); exit 1; }
-	cp $(netlist) $(dir)/in/synth.v
+	@test -f $(gates) || { echo "equiv: no netlist $(gates)"; echo error > $(verdict); exit 1; }
+	cp $(gates) $(dir)/in/synth.v
 	cp $(results)/6_final.v $(dir)/in/routed.v
 	@$(foreach block,$(model_blocks),python3 syn/netlist_module.py \
 	  $(SYNTH_ROOT)/$(call orfs_var,$(block),DESIGN_NICKNAME)/$(call orfs_var,$(block),DESIGN_NAME).v \
@@ -117,7 +127,7 @@ equiv-block-whole:
 	  && cat $(dir)/in/box.v >> $(dir)/in/blocks.v || { echo error > $(verdict); exit 1; };) rm -f $(dir)/in/box.v
 	@$(call equiv_controls,$(netlist),$(top)); \
 	  $(call equiv_job,$(top),$(if $(model_blocks),['in/synth.v'$(comma) 'in/blocks.v'],'in/synth.v'),$(if $(model_blocks),['in/routed.v'$(comma) 'in/blocks.v'],'in/routed.v'),equiv_layout.job,$(dir)/job.yaml)
-	@echo "equiv: routed netlist against the synthesized one"
+	@echo "equiv: routed netlist against $(notdir $(gates))"
 	@$(call equiv_run,$(dir),routed.v,$(dir)/summary.txt,layout)
 	-@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-rtl FZ_BLOCK=$(FZ_BLOCK)
 	@rtl=$$(cat $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl/verdict.txt 2> /dev/null || echo error); \
@@ -141,12 +151,12 @@ equiv-rtl:
 equiv-rtl-whole:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
-	$(eval netlist := $(SYNTH_ROOT)/$(nick)/$(top).v)
+	$(eval netlist := $(call equiv_synth_netlist,$(top),$(nick),$(FZ_BLOCK)))
 	$(eval cut := $(strip $(EQUIV_CUT_$(top))))
 	$(eval dir := $(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl)
 	$(eval libs := $(call orfs_var,$(FZ_BLOCK),FZ_WC_CELL_LIBS))
 	$(eval boxes := $(foreach block,$(call orfs_var,$(FZ_BLOCK),FZ_MODEL_BLOCKS),$(call orfs_var,$(block),DESIGN_NAME)))
-	@echo "equiv: $(FZ_BLOCK) ($(top)), synthesized netlist against the RTL"
+	@echo "equiv: $(FZ_BLOCK) ($(top)), $(notdir $(netlist)) against the RTL"
 	@rm -rf $(dir) && mkdir -p $(dir)/in
 	@test -f $(netlist) || { echo "equiv: no netlist $(netlist)"; echo error > $(dir)/verdict.txt; exit 1; }
 	$(SYNTH) ref --top $(top) -f $(call orfs_var,$(FZ_BLOCK),FZ_FILE_LIST) $(EQUIV_BOXES) \
@@ -170,8 +180,8 @@ equiv-rtl-whole:
 # of their own through synthesis and layout, each with the ports of its RTL.
 # Each unit of the netlist is proved against its RTL with the other units as
 # black boxes, and so is the block's top, where the boxes are compared at
-# their pins. No step compares the whole block. equiv-rtl-units takes the
-# synthesized netlist, and equiv-block-units the routed one of a layout.
+# their pins. No step compares the whole block. equiv-rtl-units takes
+# gatesyn's netlist, and equiv-block-units the routed one of a layout.
 equiv-block-units:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
@@ -193,7 +203,8 @@ equiv-rtl-units:
 	$(eval top := $(call orfs_var,$(FZ_BLOCK),DESIGN_NAME))
 	$(eval nick := $(call orfs_var,$(FZ_BLOCK),DESIGN_NICKNAME))
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-units FZ_BLOCK=$(FZ_BLOCK) \
-	  FZ_UNITS_NETLIST=$(SYNTH_ROOT)/$(nick)/$(top).v FZ_UNITS_DIR=$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl
+	  FZ_UNITS_NETLIST=$(call equiv_synth_netlist,$(top),$(nick),$(FZ_BLOCK)) \
+	  FZ_UNITS_DIR=$(SYNTH_ROOT)/orfs_$(FZ_BLOCK)/equiv/rtl
 
 # Prove FZ_UNITS_NETLIST unit by unit in FZ_UNITS_DIR. The stages of the
 # synthesis describe the whole block, which is over the checker's size limit,
