@@ -5,6 +5,7 @@ import argparse
 import gzip
 import re
 import sys
+import zlib
 from pathlib import Path
 
 BOX = "fz_equiv_cut"
@@ -597,7 +598,7 @@ class RegisterCutter(Cutter):
                     pairs.setdefault(source, set()).add(target)
         return pairs
 
-    def targets(self, registers, known):
+    def targets(self, registers):
         """Each bit of the module that carries a named register, with the name of that register bit."""
         found = {}
         for register in registers:
@@ -607,10 +608,6 @@ class RegisterCutter(Cutter):
             for bit in self.module.net_bits(net):
                 if index is None or bit[1] == index:
                     found[bit] = net if bit[1] is None else f"{net}[{bit[1]}]"
-        for bit, name in known.items():
-            bounds = self.module.ranges.get(bit[0], False)
-            if bounds is None and bit[1] is None or bounds and bit[1] is not None and min(bounds) <= bit[1] <= max(bounds):
-                found.setdefault(bit, name)
         pairs = self.aliases()
         todo = list(found)
         while todo:
@@ -691,13 +688,12 @@ class RegisterCutter(Cutter):
             lines.append(f"\\{kind} #({text}) _cut_{self.count}_ ({', '.join(ports)})")
         return lines, names
 
-    def cut(self, registers, known=None):
-        """Cut the named registers. Give the new text, the names of the cut bits and the output bit of each."""
-        targets = {} if not self.golden else self.targets(registers, known or {})
+    def cut(self, registers):
+        """Cut the named registers, and give the new text and the names of the cut bits."""
+        targets = {} if not self.golden else self.targets(registers)
         wanted = {register_bits(register) for register in registers}
         replaced = {}
         names = []
-        carried = {}
         for number, statement in enumerate(self.module.statements):
             found = instance(statement)
             if found is None:
@@ -711,7 +707,6 @@ class RegisterCutter(Cutter):
                     raise CutError(f"{targets[next(bit for bit in state if bit in targets)]} is held by a {kind}")
                 self.extra = []
                 lines, cut = self.cut_register(kind, values, connections, targets)
-                carried.update((bit, targets[bit]) for bit in state if bit in targets)
             else:
                 register = SUFFIX.sub("", name)
                 net, index = register_bits(register)
@@ -742,8 +737,135 @@ class RegisterCutter(Cutter):
                 self.declared = []
                 position = end + 1
         parts.append(self.text_in[position:])
-        return "".join(parts) + "\n" + BOX_TEXT, sorted(names), carried
+        return "".join(parts) + "\n" + BOX_TEXT, sorted(names)
 
+
+
+# One net or one bit of a net, as a stage writes it
+NET = re.compile(r"(\\\S+|[A-Za-z_$][\w$.]*)\s*(?:\[(\d+)\])?")
+ASSIGN = re.compile(r"^\s*assign\s+(\\\S+\s|[\w$.]+(?:\s*\[\d+\])?)\s*=\s*(\\\S+\s|[\w$.]+(?:\s*\[\d+\])?)\s*;\s*$")
+WORD_CELL = re.compile(r"^\s*\\(\$\w+)\s")
+
+
+def net_bit(text):
+    match = NET.fullmatch(text.strip())
+    if not match:
+        return None
+    return plain(match.group(1)), None if match.group(2) is None else int(match.group(2))
+
+
+def cut_stage(text, registers, known):
+    """Cut the named registers out of one synthesis stage, line by line.
+
+    A large stage is written in a short form, where a line that starts with ^
+    or = repeats the line before it with other numbers, so no other line is
+    touched: the flop's own line is removed and the boxes go at the end of the
+    module. A register is found by the output net of its flop: its own name, a
+    net that an assign ties to that name, or a net that held it in an earlier
+    stage (known). Give the new text, the names of the cut bits and the output
+    net of each.
+    """
+    targets = {}
+    for register in registers:
+        net, index = register_bits(register)
+        targets[(net, index)] = register
+    targets.update(known)
+    pairs = {}
+    lines = text.split("\n")
+    for line in lines:
+        match = ASSIGN.match(line)
+        if match:
+            left, right = net_bit(match.group(1)), net_bit(match.group(2))
+            if left and right:
+                pairs.setdefault(left, set()).add(right)
+                pairs.setdefault(right, set()).add(left)
+    todo = list(targets)
+    while todo:
+        bit = todo.pop()
+        for other in pairs.get(bit, ()):
+            if other not in targets:
+                targets[other] = targets[bit]
+                todo.append(other)
+
+    def register_of(bit):
+        if bit in targets:
+            return targets[bit]
+        if bit[1] is not None and (bit[0], None) in targets:
+            return f"{targets[(bit[0], None)]}[{bit[1]}]"
+        return None
+
+    added = []
+    removed = set()
+    names = []
+    outputs = {}
+    count = 0
+
+    def wire(expression):
+        nonlocal count
+        count += 1
+        name = f"_cut_{count}_"
+        added.append(f"  wire {name};")
+        added.append(f"  assign {name} = {expression};")
+        return name
+
+    for number, line in enumerate(lines):
+        kind = WORD_CELL.match(line)
+        if not kind or ".Q(" not in line:
+            continue
+        found = instance(line.strip().rstrip(";"))
+        if found is None:
+            continue
+        kind, values, _name, connections = found
+        # An escaped name ends at white space, which the parser took off
+        connections = {pin: f"{net} " if re.search(r"\\\S+$", net) else net for pin, net in connections.items()}
+        state = net_bit(connections.get("Q", ""))
+        name = register_of(state) if state else None
+        if name is None:
+            continue
+        if kind not in REGISTER_FLOPS:
+            raise CutError(f"{name} is held by a {kind}")
+        if values.get("WIDTH", "32'd1") != "32'd1":
+            raise CutError(f"{name} shares a flop of {values.get('WIDTH')} bits")
+        if number + 1 < len(lines) and lines[number + 1][:1] in ("^", "="):
+            raise CutError(f"the line after the flop of {name} repeats it in short form")
+
+        def pin(key, polarity):
+            net = connections[key]
+            return net if values.get(polarity, "1'h1").endswith("1") else wire(f"~{net}")
+
+        clock = pin("CLK", "CLK_POLARITY")
+        next_state = connections["D"]
+        if "EN" in connections:
+            enable = pin("EN", "EN_POLARITY")
+            next_state = wire(f"{enable} ? {next_state} : {connections['Q']}")
+        clear = preset = "1'b0"
+        if "ARST" in connections:
+            reset = pin("ARST", "ARST_POLARITY")
+            value = values["ARST_VALUE"].split("'")[-1].lstrip("hbd")
+            if value not in ("0", "1"):
+                raise CutError(f"{name} resets to {values['ARST_VALUE']}")
+            clear, preset = (reset, "1'b0") if value == "0" else ("1'b0", reset)
+        if "CLR" in connections:
+            clear = pin("CLR", "CLR_POLARITY")
+            preset = pin("SET", "SET_POLARITY")
+        added.append(f"  {BOX} {escape(name)} (.clock({clock}), .next({next_state}), .clear({clear}), "
+                     f".preset({preset}), .state({connections['Q']}));")
+        removed.add(number)
+        names.append(name)
+        outputs[state] = name
+
+    for register in registers:
+        net, index = register_bits(register)
+        if not any(register_bits(name) == (net, index) or (index is None and register_bits(name)[0] == net)
+                   for name in names):
+            raise CutError(f"no flop holds {register}")
+    if len(set(names)) != len(names):
+        raise CutError("two flops cut under one name")
+    if re.search(r"\b_cut_\d+_", text):
+        raise CutError("a net named _cut_<n>_ is there already")
+    end = max(number for number, line in enumerate(lines) if line.strip() == "endmodule")
+    kept = [line for number, line in enumerate(lines[:end]) if number not in removed]
+    return "\n".join(kept + added + lines[end:]) + "\n" + BOX_TEXT, sorted(names), outputs
 
 def join_equal(text, cells, golden):
     """Join flops whose clock, data, clear and preset are the same nets, until none is left.
@@ -845,6 +967,49 @@ def cut_domain(args):
     return 0
 
 
+def read_design(path):
+    """The text of a design file, and the gzip header it came with, if any."""
+    data = path.read_bytes()
+    if data[:2] != b"\x1f\x8b":
+        return data.decode(), None
+    flags = data[3]
+    position = 10
+    if flags & 4:
+        position += 2 + int.from_bytes(data[10:12], "little")
+    for flag in (8, 16):
+        if flags & flag:
+            position = data.index(b"\0", position) + 1
+    if flags & 2:
+        position += 2
+    return gzip.decompress(data).decode(), data[:position]
+
+
+def write_design(path, text, header, length):
+    """Write a design file as it came, plain or compressed under the same gzip header.
+
+    A stage in short form keeps its length written out in full in the time
+    field of its gzip header, and eqcheck leaves out a stage whose field does
+    not match, so the field moves by the bytes that the cut added. The lines
+    of the cut are written out in full.
+    """
+    data = text.encode()
+    if header is None:
+        path.write_bytes(data)
+        return
+    if header[3] & 2:
+        header = header[:3] + bytes([header[3] & ~2]) + header[4:-2]
+    full = int.from_bytes(header[4:8], "little")
+    if full:
+        full += len(data) - length
+        if not 0 < full < 1 << 32:
+            raise CutError(f"the length {full} does not fit the gzip header")
+        header = header[:4] + full.to_bytes(4, "little") + header[8:]
+    compressor = zlib.compressobj(6, zlib.DEFLATED, -15)
+    body = compressor.compress(data) + compressor.flush()
+    trailer = zlib.crc32(data).to_bytes(4, "little") + (len(data) & 0xFFFFFFFF).to_bytes(4, "little")
+    path.write_bytes(header + body + trailer)
+
+
 def stage_files(folder):
     """The stage files that a ladder names, in its order."""
     files = []
@@ -880,20 +1045,26 @@ def cut_registers(args):
     reference_names = None
     for path, golden, stage in jobs:
         try:
-            cutter = RegisterCutter(path.read_text(), cells, golden)
-            text, names, outputs = cutter.cut(args.registers, known if stage else {})
+            source, header = read_design(path)
+            if stage:
+                text, names, outputs = cut_stage(source, args.registers, known)
+                known.update((bit, name) for bit, name in outputs.items() if not re.fullmatch(r"_\d+_", bit[0]))
+            else:
+                text, names = RegisterCutter(source, cells, golden).cut(args.registers)
         except (OSError, CutError, KeyError, ValueError, IndexError) as error:
             print(f"cut: {path.name}: {error}", file=sys.stderr)
             return 1
-        if stage:
-            known.update((bit, name) for bit, name in outputs.items() if not re.fullmatch(r"_\d+_", bit[0]))
         if reference_names is None:
             reference_names = names
         elif names != reference_names:
             print(f"cut: {path.name} cuts {' '.join(names)}, the reference {' '.join(reference_names)}",
                   file=sys.stderr)
             return 1
-        path.write_text(text)
+        try:
+            write_design(path, text, header, len(source.encode()))
+        except (OSError, CutError) as error:
+            print(f"cut: {path.name}: {error}", file=sys.stderr)
+            return 1
         print(f"cut: {path.name}: {' '.join(names)} in a box")
     if args.names:
         args.names.write_text("".join(f"{name}\n" for name in reference_names))
