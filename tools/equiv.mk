@@ -175,6 +175,7 @@ equiv-rtl-whole:
 	@$(call equiv_controls,$(netlist),$(top)); $(call equiv_inputs,$(dir)/in); \
 	  $(call equiv_job,$(top),$$golden,$$candidate,equiv_rtl.job,$(dir)/job.yaml)
 	@$(call equiv_run,$(dir),net.v,$(dir)/summary.txt,$(top))
+	@[ "$$(cat $(dir)/verdict.txt)" = pass ]
 
 # A block too large to prove whole keeps the units of FZ_PROOF_UNITS as modules
 # of their own through synthesis and layout, each with the ports of its RTL.
