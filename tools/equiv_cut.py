@@ -563,11 +563,11 @@ def register_bits(name):
 
 
 class RegisterCutter(Cutter):
-    """Puts named registers into boxes, in a reference, a synthesis stage or a gate netlist.
+    """Puts named registers into boxes, in a reference or a gate netlist.
 
-    Everything else of the text stays as it was. A register of a reference or
-    a stage is found by its output net, or by a net that an assign ties to it,
-    and one of a gate netlist by the name of its flop cell.
+    Everything else of the text stays as it was. A register of a reference is
+    found by its output net, or by a net that an assign ties to it, and one of
+    a gate netlist by the name of its flop cell.
     """
 
     def __init__(self, text, cells, golden):
