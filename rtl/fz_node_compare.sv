@@ -43,6 +43,7 @@ module fz_node_compare
   logic [             31:0] sample_pattern_q;
   logic [             15:0] sample_cycle_q;
   logic [             15:0] logged_q;
+  logic [             16:0] logged_plus_q;
   logic [             31:0] fails_q;
   logic [             31:0] overflows_q;
   logic                     fail_sticky_q;
@@ -59,8 +60,7 @@ module fz_node_compare
   logic [ FAIL_COUNT_W-1:0] fifo_count;
   logic [ FAIL_ENTRY_W-1:0] fifo_in_data;
   logic [ FAIL_ENTRY_W-1:0] fifo_out_data;
-  logic [             16:0] logged_after;
-  logic [   FAIL_COUNT_W:0] fifo_after;
+  logic                     log_open_after_push;
 
   // Sample scan-out at the strobe edge
   always_ff @(posedge clk or negedge rst_n) begin
@@ -89,11 +89,13 @@ module fz_node_compare
   assign fail_overflow = fail_now && !log_open;
 
   // Hold the next slot while an entry might not fit. The entry of the slot
-  // compared in this cycle is counted as already queued.
-  assign logged_after = {1'b0, logged_q} + {16'd0, fail_push};
-  assign fifo_after = {1'b0, fifo_count} + {{FAIL_COUNT_W{1'b0}}, fail_push};
-  assign compare_shifter_hold = (logged_after < {1'b0, regs_fail_limit}) &&
-                                (fifo_after >= (FAIL_COUNT_W + 1)'(FAIL_DEPTH));
+  // compared in this cycle is counted as already queued. The logged count plus
+  // one is kept in a register of its own, so both outcomes of the limit compare
+  // come from registers and the fail only picks one.
+  assign log_open_after_push = (logged_plus_q < {1'b0, regs_fail_limit});
+  assign compare_shifter_hold = fail_now ?
+      (log_open_after_push && (fifo_count >= FAIL_COUNT_W'(FAIL_DEPTH - 1))) :
+      (log_open && (fifo_count >= FAIL_COUNT_W'(FAIL_DEPTH)));
   assign compare_shifter_idle = !sample_valid_q && !shifter_tile_shift_strobe && (fifo_count == '0);
 
   // Fail queue
@@ -120,17 +122,20 @@ module fz_node_compare
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       logged_q <= '0;
+      logged_plus_q <= 17'd1;
       fails_q <= '0;
       overflows_q <= '0;
       fail_sticky_q <= 1'b0;
     end else if (shifter_stream_setup) begin
       logged_q <= '0;
+      logged_plus_q <= 17'd1;
       fails_q <= '0;
       overflows_q <= '0;
       fail_sticky_q <= 1'b0;
     end else begin
       if (fail_push) begin
-        logged_q <= logged_q + 16'd1;
+        logged_q <= logged_plus_q[15:0];
+        logged_plus_q <= logged_plus_q + 17'd1;
       end
       if (fail_now) begin
         fails_q <= fails_q + 32'd1;
