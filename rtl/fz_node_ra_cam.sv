@@ -38,11 +38,11 @@ module fz_node_ra_cam
     output logic                                      cam_busy
 );
 
-  // Count set bits up to three with a tree of threshold flags, to keep the
-  // count off an adder chain
+  // Tell whether a count of set bits reaches a bound of up to three, with a
+  // tree of threshold flags, to keep the count off an adder chain
   localparam int unsigned TREE_W = 1 << $clog2(ENTRIES);
 
-  function automatic logic [1:0] count_to_three(input logic [ENTRIES-1:0] bits);
+  function automatic logic at_least(input logic [ENTRIES-1:0] bits, input logic [1:0] bound);
     logic [TREE_W-1:0] one;
     logic [TREE_W-1:0] two;
     logic [TREE_W-1:0] three;
@@ -57,7 +57,12 @@ module fz_node_ra_cam
         one[low] = one[low] | one[low+span];
       end
     end
-    return three[0] ? 2'd3 : two[0] ? 2'd2 : {1'b0, one[0]};
+    case (bound)
+      2'd0: return 1'b1;
+      2'd1: return one[0];
+      2'd2: return two[0];
+      default: return three[0];
+    endcase
   endfunction
 
   // Index of a one-hot vector
@@ -246,8 +251,8 @@ module fz_node_ra_cam
   logic                  kept_one;
   logic                  kept_two;
   logic                  kept_three;
-  logic [1:0]            new_count_raw;
-  logic [1:0]            fail_col_valid;
+  logic                  any_kept;
+  logic                  too_many;
   logic [1:0][COL_W-1:0] fail_col;
   logic [1:0][PICKS-1:0] fail_pick;
 
@@ -266,14 +271,14 @@ module fz_node_ra_cam
 
     fail_col = '0;
     for (int index = 0; index < 2; index++) begin
-      fail_col_valid[index] = |fail_pick[index];
       for (int pick = 0; pick < PICKS; pick++) begin
         if (fail_pick[index][pick]) begin
           fail_col[index] = fail_col[index] | apply_index_q[pick];
         end
       end
     end
-    new_count_raw = (apply_more_q || kept_three) ? 2'd3 : {kept_two, kept_one && !kept_two};
+    any_kept = apply_more_q || kept_one;
+    too_many = apply_more_q || kept_three;
   end
 
   // Look up the row
@@ -306,57 +311,55 @@ module fz_node_ra_cam
   end
 
   // Find the entries that hold each pick
+  // Each pick's flags are worked out on their own and the fail's picks select
+  // them at the end, so the kept-column chain and the entry search run side by
+  // side. The entries other than the target are the valid ones that miss the
+  // row, because a free target is never valid.
   logic [ENTRIES-1:0]              target_one_hot;
+  logic [  PICKS-1:0][ENTRIES-1:0] pick_held;
   logic [  PICKS-1:0]              pick_in_hit;
   logic [  PICKS-1:0][ENTRIES-1:0] pick_other_entry;
-  logic [  PICKS-1:0][        1:0] pick_others;
+  logic [  PICKS-1:0]              pick_must;
 
   always_comb begin
     target_one_hot = hit ? entry_hit : free_one_hot;
     for (int pick = 0; pick < PICKS; pick++) begin
-      pick_in_hit[pick] = 1'b0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
-        pick_other_entry[pick][entry] = entry_valid_q[entry] && !target_one_hot[entry]
-                                     && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry]);
-        if (entry_hit[entry] && |(entry_col_valid_q[entry] & pick_slot_same[pick][entry])) begin
-          pick_in_hit[pick] = 1'b1;
-        end
+        pick_held[pick][entry] = |(entry_col_valid_q[entry] & pick_slot_same[pick][entry]);
+        pick_other_entry[pick][entry] = entry_valid_q[entry] && !entry_hit[entry] &&
+                                        pick_held[pick][entry];
       end
-      pick_others[pick] = count_to_three(pick_other_entry[pick]);
+      pick_in_hit[pick] = |(entry_hit & pick_held[pick]);
+      pick_must[pick]   = !pick_in_hit[pick] && at_least(pick_other_entry[pick], free_rows_q);
     end
   end
 
   // Union of the entry's columns with the new ones
+  // Compare each outcome of the sums beforehand, for the new and must-repair
+  // columns to select
   logic [1:0] col_is_new;
-  logic [2:0] old_count;
-  logic [2:0] union_count;
+  logic [1:0] col_must;
+  logic [1:0] old_count;
+  logic [2:0] union_over_with;
+  logic [2:0] must_fit_with;
   logic       union_over;
+  logic       must_fit;
 
   always_comb begin
-    old_count = 3'(hit_col_valid[0]) + 3'(hit_col_valid[1]);
-    for (int index = 0; index < 2; index++) begin
-      col_is_new[index] = fail_col_valid[index] && !(|(fail_pick[index] & pick_in_hit));
+    old_count = 2'(hit_col_valid[0]) + 2'(hit_col_valid[1]);
+    for (int added = 0; added < 3; added++) begin
+      union_over_with[added] = (3'(old_count) + 3'(added)) > 3'(free_cols_q);
+      must_fit_with[added]   = (3'(must_col_count_q) + 3'(added)) <= 3'(free_cols_q);
     end
-    union_count = old_count + 3'(col_is_new[0]) + 3'(col_is_new[1]);
-    union_over  = (new_count_raw == 2'd3) || (union_count > 3'(free_cols_q));
-  end
-
-  // Count the other entries that hold each new column
-  logic [1:0][1:0] col_others;
-  logic [1:0]      col_must;
-  logic [1:0]      col_must_count;
-
-  always_comb begin
     for (int index = 0; index < 2; index++) begin
-      col_others[index] = '0;
-      for (int pick = 0; pick < PICKS; pick++) begin
-        if (fail_pick[index][pick]) begin
-          col_others[index] = pick_others[pick];
-        end
-      end
-      col_must[index] = col_is_new[index] && (col_others[index] >= free_rows_q);
+      col_is_new[index] = |(fail_pick[index] & ~pick_in_hit);
+      col_must[index]   = |(fail_pick[index] & pick_must);
     end
-    col_must_count = 2'(col_must[0]) + 2'(col_must[1]);
+    union_over = too_many || ((col_is_new[0] && col_is_new[1]) ? union_over_with[2] :
+                              (col_is_new[0] || col_is_new[1]) ? union_over_with[1] :
+                                                                  union_over_with[0]);
+    must_fit = (col_must[0] && col_must[1]) ? must_fit_with[2] :
+               (col_must[0] || col_must[1]) ? must_fit_with[1] : must_fit_with[0];
   end
 
   // Place the new columns in the target's open slots
@@ -401,27 +404,50 @@ module fz_node_ra_cam
   logic                           place_done;
   logic                           must_row_added;
   logic                           set_unrepairable;
+  logic [  PICKS-1:0]             must_pick;
+  logic [ENTRIES-1:0][SPARES-1:0] slot_removed;
+  logic [ENTRIES-1:0][SPARES-1:0] placed_col_valid;
+  logic [ENTRIES-1:0]             placed_valid;
   logic [ENTRIES-1:0]             entry_valid_next;
   logic [ENTRIES-1:0][SPARES-1:0] entry_col_valid_next;
   logic [        1:0]             must_row_count_next;
   logic [        1:0]             must_col_count_next;
   logic [ SPARES-1:0][ COL_W-1:0] must_col_next;
-  logic [        2:0]             must_col_total;
-  logic [  PICKS-1:0]             must_pick;
-  logic                           slot_same;
-  logic [  PICKS-1:0]             slot_picks;
 
   always_comb begin
-    fail_apply = apply_valid_q && !unrepairable_q && !row_is_must && (new_count_raw != 2'd0);
+    fail_apply = apply_valid_q && !unrepairable_q && !row_is_must && any_kept;
     make_must_row = fail_apply && union_over;
     place_entry = fail_apply && !union_over;
-    must_col_total = 3'(must_col_count_q) + 3'(col_must_count);
     must_row_added = make_must_row && (must_row_count_q < free_rows_q);
-    place_done = place_entry && (hit || any_free) && (must_col_total <= 3'(free_cols_q));
+    place_done = place_entry && (hit || any_free) && must_fit;
     set_unrepairable = (make_must_row && !must_row_added) || (place_entry && !place_done);
-    must_pick = '0;
-    slot_same = 1'b0;
-    slot_picks = '0;
+
+    // Take must-repair columns out of every entry. A slot written by this fail
+    // holds its own pick, and the two new columns always differ.
+    must_pick = (col_must[0] ? fail_pick[0] : '0) | (col_must[1] ? fail_pick[1] : '0);
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int slot = 0; slot < SPARES; slot++) begin
+        if (slot_pick[entry][slot] != '0) begin
+          slot_removed[entry][slot] = |(slot_pick[entry][slot] & must_pick);
+        end else begin
+          slot_removed[entry][slot] = 1'b0;
+          for (int pick = 0; pick < PICKS; pick++) begin
+            slot_removed[entry][slot] |= must_pick[pick] && pick_slot_same[pick][entry][slot];
+          end
+        end
+      end
+    end
+
+    // Place the fail, freeing an entry left without columns
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int slot = 0; slot < SPARES; slot++) begin
+        placed_col_valid[entry][slot] =
+            ((entry_col_valid_q[entry][slot] && (hit || !target_one_hot[entry])) ||
+             (slot_pick[entry][slot] != '0)) && !slot_removed[entry][slot];
+      end
+      placed_valid[entry] = (entry_valid_q[entry] || target_one_hot[entry]) &&
+                            (placed_col_valid[entry] != '0);
+    end
 
     entry_valid_next = entry_valid_q;
     entry_col_valid_next = entry_col_valid_q;
@@ -435,52 +461,17 @@ module fz_node_ra_cam
       entry_valid_next = entry_valid_q & ~entry_hit;
     end
 
-    // Write the entry
+    // Write the entry and the must-repair columns
     if (place_done) begin
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (target_one_hot[entry]) begin
-          entry_valid_next[entry] = 1'b1;
-          if (!hit) begin
-            entry_col_valid_next[entry] = '0;
-          end
-          for (int slot = 0; slot < SPARES; slot++) begin
-            if (slot_pick[entry][slot] != '0) begin
-              entry_col_valid_next[entry][slot] = 1'b1;
-            end
-          end
-        end
+      entry_valid_next = placed_valid;
+      entry_col_valid_next = placed_col_valid;
+      if (col_must[0]) begin
+        must_col_next[must_col_count_q[0]] = fail_col[0];
       end
-
-      // Make columns must-repair and take them out of every entry
-      for (int index = 0; index < 2; index++) begin
-        if (col_must[index]) begin
-          must_col_next[must_col_count_next[0]] = fail_col[index];
-          must_col_count_next = must_col_count_next + 1'b1;
-          must_pick = must_pick | fail_pick[index];
-          for (int entry = 0; entry < ENTRIES; entry++) begin
-            for (int slot = 0; slot < SPARES; slot++) begin
-              // A slot written by this fail holds its own pick, and the two
-              // new columns always differ
-              if (slot_pick[entry][slot] != '0) begin
-                slot_same = |(slot_pick[entry][slot] & fail_pick[index]);
-              end else begin
-                for (int pick = 0; pick < PICKS; pick++) begin
-                  slot_picks[pick] = pick_slot_same[pick][entry][slot];
-                end
-                slot_same = |(fail_pick[index] & slot_picks);
-              end
-              if (slot_same) begin
-                entry_col_valid_next[entry][slot] = 1'b0;
-              end
-            end
-          end
-        end
+      if (col_must[1]) begin
+        must_col_next[must_col_count_q[0]^col_must[0]] = fail_col[1];
       end
-      for (int entry = 0; entry < ENTRIES; entry++) begin
-        if (entry_col_valid_next[entry] == '0) begin
-          entry_valid_next[entry] = 1'b0;
-        end
-      end
+      must_col_count_next = must_col_count_q + 2'(col_must[0]) + 2'(col_must[1]);
     end
   end
 
