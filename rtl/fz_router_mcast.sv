@@ -49,6 +49,7 @@ module fz_router_mcast
   logic       [    PTR_W-1:0]                free_ptr_q;
   logic       [  COUNT_W-1:0]                count_q;
   logic       [NUM_PORTS-1:0][  AHEAD_W-1:0] ahead_q;
+  logic       [NUM_PORTS-1:0][    PTR_W-1:0] branch_slot_q;
   logic       [NUM_PORTS-1:0]                branch_active_q;
   logic       [NUM_PORTS-1:0]                branch_done_q;
   logic       [NUM_PORTS-1:0]                request_q;
@@ -102,9 +103,7 @@ module fz_router_mcast
   // Locate the next flit of each branch
   always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      logic [PTR_W:0] sum;
-      sum = (PTR_W + 1)'(free_ptr_q) + (PTR_W + 1)'(ahead_q[o]);
-      branch_slot[o] = (32'(sum) >= DEPTH) ? PTR_W'(32'(sum) - DEPTH) : PTR_W'(sum);
+      branch_slot[o] = branch_slot_q[o];
       branch_tail[o] = slot_tail[branch_slot[o]];
       branch_waiting[o] = count_q - COUNT_W'(ahead_q[o]);
     end
@@ -248,18 +247,26 @@ module fz_router_mcast
   end
 
   // Track each branch through the packet
+  // The branch's slot is the free pointer plus its lead, kept as a register of
+  // its own so that no adder sits ahead of the slot reads. It steps with the
+  // branch's grant, and with a free that the branch takes no part in.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_q <= '0;
+      branch_slot_q <= '0;
       branch_active_q <= '0;
       branch_done_q <= '0;
     end else begin
       for (int o = 0; o < NUM_PORTS; o++) begin
         if (packet_end) begin
           ahead_q[o] <= '0;
+          branch_slot_q[o] <= next_ptr;
           branch_active_q[o] <= 1'b0;
           branch_done_q[o] <= 1'b0;
         end else begin
+          if (input_mcast_grant[o] || (free_front && !slot_ports_q[free_ptr_q][o])) begin
+            branch_slot_q[o] <= (32'(branch_slot_q[o]) == DEPTH - 1) ? '0 : branch_slot_q[o] + 1'b1;
+          end
           if (input_mcast_grant[o] != (free_front && slot_ports_q[free_ptr_q][o])) begin
             ahead_q[o] <= input_mcast_grant[o] ? ahead_q[o] + 1'b1 : ahead_q[o] - 1'b1;
           end

@@ -49,6 +49,7 @@ bind fz_router_mcast fz_router_mcast_checker #(
     .free_ptr_q             (free_ptr_q),
     .count_q                (count_q),
     .ahead_q                (ahead_q),
+    .branch_slot_q          (branch_slot_q),
     .branch_active_q        (branch_active_q),
     .branch_done_q          (branch_done_q),
     .output_mcast_owned_next(output_mcast_owned_next),

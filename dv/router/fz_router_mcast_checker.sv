@@ -17,6 +17,7 @@ module fz_router_mcast_checker
     input logic     [    PTR_W-1:0]                free_ptr_q,
     input logic     [  COUNT_W-1:0]                count_q,
     input logic     [NUM_PORTS-1:0][  AHEAD_W-1:0] ahead_q,
+    input logic     [NUM_PORTS-1:0][    PTR_W-1:0] branch_slot_q,
     input logic     [NUM_PORTS-1:0]                branch_active_q,
     input logic     [NUM_PORTS-1:0]                branch_done_q,
     input logic     [NUM_PORTS-1:0]                output_mcast_owned_next,
@@ -83,6 +84,26 @@ module fz_router_mcast_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (count_q == '0) && (branch_active_q == '0) |-> (branch_done_q == '0) && (ahead_q == '0))
   else $error("router multicast VC: branch state left in an empty buffer");
+
+  // Each branch's slot is the free pointer plus the branch's lead
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_branch
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(branch_slot_q[o]) == (32'(free_ptr_q) + 32'(ahead_q[o])) % DEPTH)
+    else
+      $error(
+          "router multicast VC: branch %0d slot %0d, free pointer %0d plus lead %0d",
+          o,
+          $sampled(
+              branch_slot_q[o]
+          ),
+          $sampled(
+              free_ptr_q
+          ),
+          $sampled(
+              ahead_q[o]
+          )
+      );
+  end
 
   // The VC arbiter's flag agrees with the request
   assert property (@(posedge clk) disable iff (!rst_n)
