@@ -40,6 +40,7 @@ module fz_router
   logic       [NUM_PORTS-1:0][   PORT_W-1:0]             alloc_output_input;
   logic       [NUM_PORTS-1:0][   SLOT_W-1:0]             alloc_output_slot;
   logic       [NUM_PORTS-1:0][     VC_W-1:0]             alloc_output_vc;
+  logic       [NUM_PORTS-1:0][  NUM_VCS-1:0]             alloc_output_vc_select;
   logic       [NUM_PORTS-1:0]                            alloc_output_head;
   logic       [NUM_PORTS-1:0]                            alloc_output_tail;
 
@@ -99,20 +100,21 @@ module fz_router
 
   // Separable allocation, output side
   fz_router_alloc u_alloc (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .input_alloc_request(input_alloc_request),
-      .input_alloc_slot   (input_alloc_slot),
-      .input_alloc_vc     (input_alloc_vc),
-      .input_alloc_head   (input_alloc_head),
-      .input_alloc_tail   (input_alloc_tail),
-      .alloc_input_grant  (alloc_input_grant),
-      .alloc_output_valid (alloc_output_valid),
-      .alloc_output_input (alloc_output_input),
-      .alloc_output_slot  (alloc_output_slot),
-      .alloc_output_vc    (alloc_output_vc),
-      .alloc_output_head  (alloc_output_head),
-      .alloc_output_tail  (alloc_output_tail)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .input_alloc_request   (input_alloc_request),
+      .input_alloc_slot      (input_alloc_slot),
+      .input_alloc_vc        (input_alloc_vc),
+      .input_alloc_head      (input_alloc_head),
+      .input_alloc_tail      (input_alloc_tail),
+      .alloc_input_grant     (alloc_input_grant),
+      .alloc_output_valid    (alloc_output_valid),
+      .alloc_output_input    (alloc_output_input),
+      .alloc_output_slot     (alloc_output_slot),
+      .alloc_output_vc       (alloc_output_vc),
+      .alloc_output_vc_select(alloc_output_vc_select),
+      .alloc_output_head     (alloc_output_head),
+      .alloc_output_tail     (alloc_output_tail)
   );
 
   // Output ports
@@ -124,6 +126,7 @@ module fz_router
         .alloc_output_input     (alloc_output_input[p]),
         .alloc_output_slot      (alloc_output_slot[p]),
         .alloc_output_vc        (alloc_output_vc[p]),
+        .alloc_output_vc_select (alloc_output_vc_select[p]),
         .alloc_output_head      (alloc_output_head[p]),
         .alloc_output_tail      (alloc_output_tail[p]),
         .input_output_slots     (input_output_slots),

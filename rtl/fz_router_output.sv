@@ -12,12 +12,13 @@ module fz_router_output
     input logic rst_n,
 
     // Stage 1 grant
-    input logic              alloc_output_valid,
-    input logic [PORT_W-1:0] alloc_output_input,
-    input logic [SLOT_W-1:0] alloc_output_slot,
-    input logic [  VC_W-1:0] alloc_output_vc,
-    input logic              alloc_output_head,
-    input logic              alloc_output_tail,
+    input logic               alloc_output_valid,
+    input logic [ PORT_W-1:0] alloc_output_input,
+    input logic [ SLOT_W-1:0] alloc_output_slot,
+    input logic [   VC_W-1:0] alloc_output_vc,
+    input logic [NUM_VCS-1:0] alloc_output_vc_select,
+    input logic               alloc_output_head,
+    input logic               alloc_output_tail,
 
     // Crossbar sources
     input fz_flit_t [NUM_PORTS-1:0][SLOTS-1:0] input_output_slots,
@@ -49,7 +50,7 @@ module fz_router_output
   // registered here once, in the same edge that counts the grant.
   always_comb begin
     for (int v = 0; v < NUM_VCS; v++) begin
-      vc_take[v] = alloc_output_valid && (alloc_output_vc == VC_W'(v));
+      vc_take[v] = alloc_output_vc_select[v];
       unique case ({
         link_output_credit[v], vc_take[v]
       })
@@ -77,12 +78,14 @@ module fz_router_output
 
   // Own the VC from head to tail
   always_comb begin
-    output_input_owned_next = owned_q;
-    if (alloc_output_valid) begin
-      if (alloc_output_tail) begin
-        output_input_owned_next[alloc_output_vc] = 1'b0;
-      end else if (alloc_output_head) begin
-        output_input_owned_next[alloc_output_vc] = 1'b1;
+    for (int v = 0; v < NUM_VCS; v++) begin
+      output_input_owned_next[v] = owned_q[v];
+      if (vc_take[v]) begin
+        if (alloc_output_tail) begin
+          output_input_owned_next[v] = 1'b0;
+        end else if (alloc_output_head) begin
+          output_input_owned_next[v] = 1'b1;
+        end
       end
     end
   end

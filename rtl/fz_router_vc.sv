@@ -64,6 +64,7 @@ module fz_router_vc
   logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] credit_next;
   logic     [NUM_PORTS-1:0][       NUM_VCS-1:0] free_next;
   logic     [  NUM_VCS-1:0][     NUM_PORTS-1:0] vc_credit_next;
+  logic     [  NUM_VCS-1:0][     NUM_PORTS-1:0] vc_free_next;
   logic     [   FRONTS-1:0]                     front_valid;
   logic     [   FRONTS-1:0][     NUM_PORTS-1:0] front_ports;
   logic     [   FRONTS-1:0][NUM_MESH_PORTS-1:0] front_productive;
@@ -76,7 +77,10 @@ module fz_router_vc
   logic     [   FRONTS-1:0][     NUM_PORTS-1:0] body_port;
   logic     [   FRONTS-1:0][          VC_W-1:0] body_vc;
   logic     [   FRONTS-1:0][     NUM_PORTS-1:0] body_request;
+  logic     [   FRONTS-1:0]                     head_any;
+  logic     [   FRONTS-1:0]                     body_any;
   logic     [NUM_PORTS-1:0]                     request_next;
+  logic                                         any_request_next;
   logic     [     VC_W-1:0]                     request_vc_next;
   logic                                         granted;
 
@@ -98,6 +102,7 @@ module fz_router_vc
         credit_next[o][v] = output_vc_room_next[o][v][0];
         free_next[o][v] = credit_next[o][v] && !output_vc_owned_next[o][v];
         vc_credit_next[v][o] = credit_next[o][v];
+        vc_free_next[v][o] = free_next[o][v];
       end
     end
   end
@@ -128,17 +133,19 @@ module fz_router_vc
   for (genvar f = 0; f < FRONTS; f++) begin : g_front
     // Choose the adaptive direction with more credits
     // At most one X and one Y direction are productive, so one compare settles it;
-    // a tie goes to the X direction, which is also the XY choice.
+    // a tie goes to the X direction, which is also the XY choice. The rooms are
+    // taken by the productive directions, which are known early, rather than by
+    // the candidates, which wait for this cycle's grants.
     always_comb begin
       for (int d = 0; d < NUM_MESH_PORTS; d++) begin
         adaptive_candidate[f][d] = front_productive[f][d] && free_next[d][VC_UNICAST];
       end
     end
 
-    assign x_room[f] = adaptive_candidate[f][PORT_EAST]
+    assign x_room[f] = front_productive[f][PORT_EAST]
                      ? output_vc_room_next[PORT_EAST][VC_UNICAST]
                      : output_vc_room_next[PORT_WEST][VC_UNICAST];
-    assign y_room[f] = adaptive_candidate[f][PORT_NORTH]
+    assign y_room[f] = front_productive[f][PORT_NORTH]
                      ? output_vc_room_next[PORT_NORTH][VC_UNICAST]
                      : output_vc_room_next[PORT_SOUTH][VC_UNICAST];
 
@@ -187,6 +194,24 @@ module fz_router_vc
     // Bid for the held output VC with a body flit
     assign body_request[f] = {NUM_PORTS{front_valid[f]}} & body_port[f] &
                              vc_credit_next[body_vc[f]];
+
+    // Flag any bid beside the bids themselves, to keep the OR off their path
+    // An adaptive pick is empty exactly when no productive direction is free.
+    always_comb begin
+      if (!front_valid[f]) begin
+        head_any[f] = 1'b0;
+      end else if (VC == VC_RESP) begin
+        head_any[f] = |(front_ports[f] & vc_free_next[VC_RESP]);
+      end else if (front_ports[f][PORT_LOCAL]) begin
+        head_any[f] = free_next[PORT_LOCAL][VC];
+      end else begin
+        head_any[f] = (adaptive_candidate[f] != '0) ||
+                      |(front_ports[f][NUM_MESH_PORTS-1:0] &
+                        vc_free_next[VC_ESCAPE][NUM_MESH_PORTS-1:0]);
+      end
+    end
+
+    assign body_any[f] = |body_request[f];
   end
 
   // Hold the output of the packet in flight, or of the head granted now
@@ -199,15 +224,19 @@ module fz_router_vc
   always_comb begin
     if (granted && !front_tail) begin
       request_next = body_request[ADVANCE];
+      any_request_next = body_any[ADVANCE];
       request_vc_next = body_vc[ADVANCE];
     end else if (granted) begin
       request_next = head_request[ADVANCE];
+      any_request_next = head_any[ADVANCE];
       request_vc_next = head_out_vc[ADVANCE];
     end else if (active_q) begin
       request_next = body_request[STAY];
+      any_request_next = body_any[STAY];
       request_vc_next = body_vc[STAY];
     end else begin
       request_next = head_request[STAY];
+      any_request_next = head_any[STAY];
       request_vc_next = head_out_vc[STAY];
     end
   end
@@ -219,7 +248,7 @@ module fz_router_vc
       request_vc_q <= VC;
     end else begin
       request_q <= request_next;
-      any_request_q <= (request_next != '0);
+      any_request_q <= any_request_next;
       request_vc_q <= request_vc_next;
     end
   end
