@@ -31,6 +31,7 @@ module fz_node_ingress
   localparam int unsigned INDEX_W = $clog2(MAX_PKT_FLITS);
   localparam int unsigned ORDER_DEPTH = 4;
   localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam int unsigned ORDER_PTR_W = $clog2(ORDER_DEPTH);
   localparam logic [SLOT_W-1:0] SLOT_DATA0 = SLOT_W'(0);
   localparam logic [SLOT_W-1:0] SLOT_DATA1 = SLOT_W'(1);
   localparam logic [SLOT_W-1:0] SLOT_CONTROL = SLOT_W'(2);
@@ -57,11 +58,17 @@ module fz_node_ingress
   logic                                                         head_store;
   logic                                                         body_store;
   logic                                                         order_push;
+  logic                                                         order_pop;
+  logic      [  ORDER_DEPTH-1:0][       SLOT_W-1:0]             order_slots_q;
+  logic      [  ORDER_PTR_W-1:0]                                order_write_ptr_q;
+  logic      [  ORDER_PTR_W-1:0]                                order_read_ptr_q;
+  logic      [ORDER_COUNT_W-1:0]                                order_count_q;
+  logic      [       SLOT_W-1:0]                                order_head_q;
+  logic      [       SLOT_W-1:0]                                order_behind;
   // The order queue never overflows because each slot is queued at most once.
-  // Its ready and count are read by the bound checker only.
+  // Its ready flag is read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                                         order_push_ready;
-  logic      [ORDER_COUNT_W-1:0]                                order_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Leave reset one cycle before taking flits
@@ -181,24 +188,48 @@ module fz_node_ingress
     end
   end
 
-  // Keep markers and scan data in arrival order. Four entries keep the queue
-  // pointers a power of two.
+  // Keep markers and scan data in arrival order
+  // Four entries keep the pointers a power of two. The slot at the head is held
+  // in a register of its own, loaded with the entry behind it or with the
+  // pushed slot, so that the shifter's decisions need not wait for a read of
+  // the queue.
   assign order_push = head_store && head_is_stream;
+  assign order_pop = ingress_order_valid && shifter_order_pop;
+  assign order_push_ready = (order_count_q != ORDER_COUNT_W'(ORDER_DEPTH));
+  assign order_behind = order_slots_q[order_read_ptr_q+1'b1];
 
-  fz_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (order_push),
-      .in_ready (order_push_ready),
-      .in_data  (head_slot),
-      .out_valid(ingress_order_valid),
-      .out_ready(shifter_order_pop),
-      .out_data (ingress_order_slot),
-      .count    (order_count)
-  );
+  always_ff @(posedge clk) begin
+    if (order_push) begin
+      order_slots_q[order_write_ptr_q] <= head_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_write_ptr_q <= '0;
+      order_read_ptr_q <= '0;
+      order_count_q <= '0;
+      order_head_q <= '0;
+    end else begin
+      if (order_push) begin
+        order_write_ptr_q <= order_write_ptr_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_read_ptr_q <= order_read_ptr_q + 1'b1;
+      end
+      if (order_push != order_pop) begin
+        order_count_q <= order_push ? order_count_q + 1'b1 : order_count_q - 1'b1;
+      end
+      if (order_pop && (order_count_q > ORDER_COUNT_W'(1))) begin
+        order_head_q <= order_behind;
+      end else if (order_push && (order_pop || (order_count_q == '0))) begin
+        order_head_q <= head_slot;
+      end
+    end
+  end
+
+  assign ingress_order_valid = (order_count_q != '0);
+  assign ingress_order_slot = order_head_q;
 
   assign ingress_slot_full = slot_full_q;
   assign ingress_slot_words = slot_words_q;

@@ -173,7 +173,6 @@ module fz_node_shifter
   logic                                              head_is_data;
   logic                                              head_has_payload;
   logic                                              head_is_marker;
-  fz_marker_e                                        head_marker;
   logic                                              head_is_setup;
   logic                                              head_is_end;
   logic                                              head_is_abort;
@@ -181,6 +180,16 @@ module fz_node_shifter
   logic                                              head_is_resume;
   logic                                              head_is_ignored;
   logic             [ MAX_PKT_FLITS-1:0][FLIT_W-1:0] order_words;
+  logic             [         SLOTS-1:0]             order_select;
+  logic             [         SLOTS-1:0]             slot_is_data;
+  logic             [         SLOTS-1:0]             slot_has_payload;
+  logic             [         SLOTS-1:0]             slot_is_marker;
+  logic             [         SLOTS-1:0]             slot_is_setup;
+  logic             [         SLOTS-1:0]             slot_is_end;
+  logic             [         SLOTS-1:0]             slot_is_abort;
+  logic             [         SLOTS-1:0]             slot_is_pause;
+  logic             [         SLOTS-1:0]             slot_is_resume;
+  logic             [         SLOTS-1:0]             slot_is_ignored;
   logic                                              order_full;
   logic             [        FLIT_W-1:0]             fetch_word;
   logic                                              fetch_last;
@@ -245,25 +254,50 @@ module fz_node_shifter
     end
   end
 
-  // Decode it
+  // Classify the packet of every slot
+  // Each slot is decoded on its own and the order then selects the flags, so
+  // that the decode does not wait for the order queue's read.
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      // Only the class, length and kind are read
+      /* verilator lint_off UNUSEDSIGNAL */
+      fz_header_t header;
+      fz_stream_word0_t word0;
+      /* verilator lint_on UNUSEDSIGNAL */
+      fz_marker_e marker;
+      header = fz_header_t'(ingress_slot_words[slot][0]);
+      word0 = fz_stream_word0_t'(ingress_slot_words[slot][1]);
+      marker = (header.length != '0) ? fz_marker_e'(word0.kind) : MARKER_NONE;
+      order_select[slot] = (ingress_order_slot == SLOT_W'(slot));
+      slot_is_data[slot] = (header.pkt_class == CLASS_SCAN);
+      slot_has_payload[slot] = (header.length != '0);
+      slot_is_marker[slot] = (header.pkt_class == CLASS_STREAM);
+      slot_is_setup[slot] = (marker == MARKER_SETUP) && (header.length >= 3'(SETUP_PAYLOAD));
+      slot_is_end[slot] = (marker == MARKER_END);
+      slot_is_abort[slot] = (marker == MARKER_ABORT);
+      slot_is_pause[slot] = (marker == MARKER_PAUSE);
+      slot_is_resume[slot] = (marker == MARKER_RESUME);
+      slot_is_ignored[slot] = !slot_is_setup[slot] && !slot_is_end[slot] && !slot_is_abort[slot] &&
+                              !slot_is_pause[slot] && !slot_is_resume[slot];
+    end
+  end
+
+  // Decode the head of the order
   assign order_header = fz_header_t'(order_words[0]);
   assign order_word0 = fz_stream_word0_t'(order_words[1]);
   assign order_word1 = fz_stream_word1_t'(order_words[2]);
   assign order_ready = ingress_order_valid && order_full;
   assign head_latched = ingress_order_valid && (ingress_order_slot == SLOT_CONTROL) && end_latched_q;
   assign head_from_slot = order_ready && !head_latched;
-  assign head_is_data = head_from_slot && (order_header.pkt_class == CLASS_SCAN);
-  assign head_has_payload = head_is_data && (order_header.length != '0);
-  assign head_is_marker = head_from_slot && (order_header.pkt_class == CLASS_STREAM);
-  assign head_marker = (order_header.length != '0) ? fz_marker_e'(order_word0.kind) : MARKER_NONE;
-  assign head_is_setup = head_is_marker && (head_marker == MARKER_SETUP) &&
-                         (order_header.length >= 3'(SETUP_PAYLOAD));
-  assign head_is_end = (head_is_marker && (head_marker == MARKER_END)) || head_latched;
-  assign head_is_abort = head_is_marker && (head_marker == MARKER_ABORT);
-  assign head_is_pause = head_is_marker && (head_marker == MARKER_PAUSE);
-  assign head_is_resume = head_is_marker && (head_marker == MARKER_RESUME);
-  assign head_is_ignored = head_is_marker && !head_is_setup && !head_is_end && !head_is_abort &&
-                           !head_is_pause && !head_is_resume;
+  assign head_is_data = head_from_slot && |(order_select & slot_is_data);
+  assign head_has_payload = head_is_data && |(order_select & slot_has_payload);
+  assign head_is_marker = head_from_slot && |(order_select & slot_is_marker);
+  assign head_is_setup = head_is_marker && |(order_select & slot_is_setup);
+  assign head_is_end = (head_is_marker && |(order_select & slot_is_end)) || head_latched;
+  assign head_is_abort = head_is_marker && |(order_select & slot_is_abort);
+  assign head_is_pause = head_is_marker && |(order_select & slot_is_pause);
+  assign head_is_resume = head_is_marker && |(order_select & slot_is_resume);
+  assign head_is_ignored = head_is_marker && |(order_select & slot_is_ignored);
   assign fetch_word = order_words[word_index_q];
   assign fetch_last = (word_index_q >= INDEX_W'(order_header.length));
 
