@@ -98,6 +98,7 @@ module fz_node
   logic [             15:0]                                regs_capture_offset;
   logic [              3:0]                                regs_capture_period;
   logic [             15:0]                                regs_capture_timeout;
+  logic [             15:0]                                regs_capture_timeout_last;
   logic [             15:0]                                regs_fail_limit;
   logic                                                    regs_harvested;
   logic                                                    regs_busy;
@@ -261,6 +262,7 @@ module fz_node
       .shifter_window_active        (shifter_window_active),
       .shifter_window_active_next   (shifter_window_active_next),
       .regs_capture_timeout         (regs_capture_timeout),
+      .regs_capture_timeout_last    (regs_capture_timeout_last),
       .phase_capture_match_next     (phase_capture_match_next),
       .tile_capture_ack_sync        (capture_ack_sync),
       .capture_tile_req             (capture_tile_req),
@@ -313,6 +315,7 @@ module fz_node
       .regs_capture_offset         (regs_capture_offset),
       .regs_capture_period         (regs_capture_period),
       .regs_capture_timeout        (regs_capture_timeout),
+      .regs_capture_timeout_last   (regs_capture_timeout_last),
       .regs_fail_limit             (regs_fail_limit),
       .regs_harvested              (regs_harvested),
       .tile_type                   (tile_node_sts.tile_type),

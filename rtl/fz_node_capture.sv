@@ -10,6 +10,7 @@ module fz_node_capture (
 
     // Settings
     input logic [15:0] regs_capture_timeout,
+    input logic [15:0] regs_capture_timeout_last,
     input logic        phase_capture_match_next,
 
     // Clock controller handshake
@@ -47,7 +48,7 @@ module fz_node_capture (
   assign timeout_set = (regs_capture_timeout != '0);
   assign ack_seen = shifter_window_active && req_q && tile_capture_ack_sync;
   assign timeout_now = shifter_window_active && req_q && !tile_capture_ack_sync && timeout_set &&
-                       (req_cycles_q == regs_capture_timeout - 16'd1);
+                       (req_cycles_q == regs_capture_timeout_last);
 
   // A window that closes without an acknowledge is one error, unless it already timed out
   assign window_end = shifter_window_active && !shifter_window_active_next;
@@ -57,7 +58,7 @@ module fz_node_capture (
   // with the request low. Release it T cycles after the request fell otherwise.
   assign complete_now = open_q && !req_q && ack_high_q && !tile_capture_ack_sync;
   assign release_now = open_q && !req_q && !complete_now && timeout_set &&
-                       (open_cycles_q >= regs_capture_timeout - 16'd1);
+                       (open_cycles_q >= regs_capture_timeout_last);
   assign closed = !open_q || complete_now || release_now;
 
   assign capture_shifter_error = timeout_now || window_end_error;

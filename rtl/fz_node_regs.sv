@@ -25,6 +25,7 @@ module fz_node_regs
     output logic [15:0] regs_capture_offset,
     output logic [ 3:0] regs_capture_period,
     output logic [15:0] regs_capture_timeout,
+    output logic [15:0] regs_capture_timeout_last,
     output logic [15:0] regs_fail_limit,
     output logic        regs_harvested,
 
@@ -68,6 +69,7 @@ module fz_node_regs
   logic           [        15:0] capture_offset_q;
   logic           [         3:0] capture_period_q;
   logic           [        15:0] capture_timeout_q;
+  logic           [        15:0] capture_timeout_last_q;
   logic           [        15:0] fail_limit_q;
   logic           [        31:0] scratch_q;
 
@@ -157,6 +159,7 @@ module fz_node_regs
       capture_offset_q <= '0;
       capture_period_q <= CAPTURE_PERIOD_RESET;
       capture_timeout_q <= '0;
+      capture_timeout_last_q <= '1;
       fail_limit_q <= FAIL_LIMIT_RESET;
       scratch_q <= '0;
     end else if (write_enable) begin
@@ -164,7 +167,10 @@ module fz_node_regs
         NODE_REG_CONTROL: harvested_q <= write_data[0];
         NODE_REG_CAPTURE_OFFSET: capture_offset_q <= write_data[15:0];
         NODE_REG_CAPTURE_PERIOD: capture_period_q <= write_data[3:0];
-        NODE_REG_CAPTURE_TIMEOUT: capture_timeout_q <= write_data[15:0];
+        NODE_REG_CAPTURE_TIMEOUT: begin
+          capture_timeout_q <= write_data[15:0];
+          capture_timeout_last_q <= write_data[15:0] - 16'd1;
+        end
         NODE_REG_FAIL_LIMIT: fail_limit_q <= write_data[15:0];
         NODE_REG_SCRATCH: scratch_q <= write_data;
         default: begin
@@ -223,6 +229,7 @@ module fz_node_regs
   assign regs_capture_offset = capture_offset_q;
   assign regs_capture_period = capture_period_q;
   assign regs_capture_timeout = capture_timeout_q;
+  assign regs_capture_timeout_last = capture_timeout_last_q;
   assign regs_fail_limit = fail_limit_q;
   assign regs_harvested = harvested_q;
   assign regs_busy = writing_q || resp_request_q;

@@ -100,7 +100,7 @@ module fz_node_shifter
   logic             [       TIMER_W-1:0]             timer_reload_q;
   logic             [              15:0]             shift_count_q;
   logic             [BUFFER_COUNT_W-1:0]             fill_limit_q;
-  logic             [              15:0]             window_length_q;
+  logic             [              15:0]             window_last_index_q;
   logic             [      STREAM_W-1:0]             stream_q;
   logic                                              scan_q;
   logic                                              mbist_q;
@@ -140,6 +140,12 @@ module fz_node_shifter
   logic             [              31:0]             shift_slots_q;
   logic             [              31:0]             lost_strobes_q;
   logic             [              31:0]             capture_errors_q;
+  (* keep *)
+  logic             [              31:0]             pattern_next;
+  (* keep *)
+  logic             [              31:0]             shift_slots_next;
+  (* keep *)
+  logic             [              31:0]             lost_strobes_next;
   logic                                              capture_error_sticky_q;
 
   // Tile port and compare stage
@@ -343,7 +349,7 @@ module fz_node_shifter
   assign record_ready = record_available && !(fill_candidate && !head_has_payload);
 
   // Slot decision points: the first record, every divisor cycles, and the window end
-  assign window_last = window_active_q && (window_index_q == window_length_q - 16'd1);
+  assign window_last = window_active_q && (window_index_q == window_last_index_q);
   assign slot_point = running && scan_q &&
                       (!started_q || window_last ||
                        (!window_active_q && !window_pending_q && (slot_timer_q == '0)));
@@ -493,7 +499,7 @@ module fz_node_shifter
       timer_reload_q <= TIMER_W'(DIVISOR_MIN - 1);
       shift_count_q <= '0;
       fill_limit_q <= '0;
-      window_length_q <= '0;
+      window_last_index_q <= '1;
       stream_q <= '0;
       scan_q <= 1'b0;
       mbist_q <= 1'b0;
@@ -503,7 +509,7 @@ module fz_node_shifter
       timer_reload_q <= TIMER_W'(divisor_clamped - 5'd1);
       shift_count_q <= order_word1.shift_count;
       fill_limit_q <= setup_fill_limit;
-      window_length_q <= order_word1.capture_window;
+      window_last_index_q <= order_word1.capture_window - 16'd1;
       stream_q <= order_header.stream;
       scan_q <= setup_scan;
       mbist_q <= setup_mbist;
@@ -608,18 +614,16 @@ module fz_node_shifter
   end
 
   // Window state for the next cycle
+  // A stream finishes inside a window only at a slot point, which there is the
+  // window's last cycle, and no setup or finish comes with a window start. The
+  // flag is therefore written from the window alone, which keeps the stream
+  // decisions off the capture logic that reads it.
+  assign window_active_d = window_active_q ? !window_last : window_start;
+
   always_comb begin
-    window_active_d = window_active_q;
-    window_index_d  = window_index_q;
-    if (setup_apply || stream_finish) begin
-      window_active_d = 1'b0;
-      window_index_d  = '0;
-    end else if (window_start) begin
-      window_active_d = 1'b1;
-      window_index_d  = '0;
-    end else if (window_last) begin
-      window_active_d = 1'b0;
-      window_index_d  = '0;
+    window_index_d = window_index_q;
+    if (setup_apply || stream_finish || window_start || window_last) begin
+      window_index_d = '0;
     end else if (window_active_q) begin
       window_index_d = window_index_q + 16'd1;
     end
@@ -660,8 +664,8 @@ module fz_node_shifter
       end else if (slot_strobe) begin
         if (group_last) begin
           group_count_q <= '0;
-          pattern_q <= pattern_q + 32'd1;
-          window_pending_q <= (window_length_q != '0);
+          pattern_q <= pattern_next;
+          window_pending_q <= (window_last_index_q != '1);
         end else begin
           group_count_q <= group_count_q + 16'd1;
         end
@@ -670,6 +674,14 @@ module fz_node_shifter
   end
 
   // Stream counters
+  // The slot decisions that enable the counters come late in the cycle. Each
+  // count plus one is kept as a net of its own, so that synthesis ends the sum
+  // there and the decision only selects it, instead of entering the carry
+  // chain.
+  assign pattern_next = pattern_q + 32'd1;
+  assign shift_slots_next = shift_slots_q + 32'd1;
+  assign lost_strobes_next = lost_strobes_q + 32'd1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shift_slots_q <= '0;
@@ -683,10 +695,10 @@ module fz_node_shifter
       capture_error_sticky_q <= 1'b0;
     end else begin
       if (slot_strobe || slot_lost) begin
-        shift_slots_q <= shift_slots_q + 32'd1;
+        shift_slots_q <= shift_slots_next;
       end
       if (slot_lost) begin
-        lost_strobes_q <= lost_strobes_q + 32'd1;
+        lost_strobes_q <= lost_strobes_next;
       end
       if (capture_shifter_error || capture_shifter_release_error) begin
         capture_errors_q <= capture_errors_q + 32'(capture_shifter_error) +

@@ -31,6 +31,9 @@ module fz_node_checker
     input logic        abort_behind,
     input logic        stream_setup,
     input logic        window_active,
+    input logic        window_start,
+    input logic        window_last,
+    input logic        stream_finish,
     input logic [31:0] shift_slots,
     input logic [31:0] lost_strobes,
 
@@ -151,6 +154,14 @@ module fz_node_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) node_tile_ctl.capture_req |-> window_active)
   else $error("capture request outside a window");
+
+  // A window ends only at its last cycle, and never opens beside a setup or finish
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   window_active && (stream_setup || stream_finish) |-> window_last)
+  else $error("stream set up or finished inside a capture window before its last cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) window_start |-> !stream_setup && !stream_finish)
+  else $error("capture window opened with a stream setup or finish");
 
   // Capture handshake order
   assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
