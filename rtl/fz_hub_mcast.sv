@@ -137,10 +137,19 @@ module fz_hub_mcast
 
   // Update pointers and count
   // Both count neighbours come straight from the register, so the late release only selects.
+  // They are written bit by bit, each bit flipping when every bit below it is set or clear,
+  // because synthesis feeds the select of a sum and a difference into their carry chain.
   assign write_ptr_next = link_mcast_valid ? ptr_inc(write_ptr_q) : write_ptr_q;
   assign base_ptr_next = release_base ? ptr_inc(base_ptr_q) : base_ptr_q;
-  assign count_up = count_q + 1'b1;
-  assign count_down = count_q - 1'b1;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < COUNT_W; bit_index++) begin
+      logic [COUNT_W-1:0] below;
+      below = (COUNT_W'(1) << bit_index) - COUNT_W'(1);
+      count_up[bit_index] = count_q[bit_index] ^ ((count_q & below) == below);
+      count_down[bit_index] = count_q[bit_index] ^ ((count_q & below) == '0);
+    end
+  end
   assign count_next = (link_mcast_valid && !release_base) ? count_up
                     : (!link_mcast_valid && release_base) ? count_down
                     : count_q;
