@@ -1,4 +1,4 @@
-# Hold repair of a synthesized block before layout
+# Net and hold repair of a synthesized block before layout
 
 # Inputs come from the environment: DESIGN_NAME, FZ_NETLIST, FZ_HOLD_NETLIST,
 # SDC_FILE, WC_LIB_FILES, FZ_LEF_FILES, FZ_DONT_USE and FZ_HOLD_SUMMARY.
@@ -47,16 +47,29 @@ if {$keep_modules} {
   set_opt_config -keep_module_ports 1 -share_modules 1
 }
 
-# Insert the hold buffers
+# Buffer the nets that synthesis leaves to the layout. Synthesis builds no
+# tree on a reset net or on the logic that also reads it, so a gate that takes
+# the retimed reset next to data drives its data path with the slew of a net
+# of thousands of pins, which no layout keeps.
+set_max_fanout 16 [current_design]
 set before [llength [get_cells -hierarchical *]]
+repair_design
+set after [llength [get_cells -hierarchical *]]
+set net_cells [expr {$after - $before}]
+puts "hold: $net_cells cells added on wide nets"
+
+# Insert the hold buffers
+set before $after
 report_worst_slack -min
 repair_timing -hold
 set after [llength [get_cells -hierarchical *]]
-puts "hold: [expr {$after - $before}] cells added"
+set hold_cells [expr {$after - $before}]
+puts "hold: $hold_cells cells added"
 report_worst_slack -min
 
 write_verilog $::env(FZ_HOLD_NETLIST)
 set summary [open $::env(FZ_HOLD_SUMMARY) w]
-puts $summary "hold_cells [expr {$after - $before}]"
+puts $summary "net_cells $net_cells"
+puts $summary "hold_cells $hold_cells"
 close $summary
 exit 0

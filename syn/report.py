@@ -66,11 +66,12 @@ def read_paths(path, count):
 
 
 def read_block(block_dir):
-    """Read a block's synthesis summary, with the cells of its hold repair added."""
+    """Read a block's synthesis summary, with the cells of its net and hold repair added."""
     synth = read_pairs(block_dir / "synth_summary.txt", SYNTH_KEYS, 1)
-    hold = read_pairs(block_dir / "hold_summary.txt", ("hold_cells",), 1)
-    synth["hold_cells"] = hold["hold_cells"]
-    synth["cells"] += hold["hold_cells"]
+    repair = read_pairs(block_dir / "hold_summary.txt", ("net_cells", "hold_cells"), 1)
+    for key in ("net_cells", "hold_cells"):
+        synth[key] = repair[key]
+        synth["cells"] += repair[key]
     return synth
 
 
@@ -142,14 +143,15 @@ def main():
         print(f"report: {error}", file=sys.stderr)
         return 1
 
-    header = ("block", "commit", "cells", "hold cells", "area (um2)", "setup layout", "setup synth", "setup WC",
-              "setup BC", "hold WC", "hold BC")
+    header = ("block", "commit", "cells", "net cells", "hold cells", "area (um2)", "setup layout", "setup synth",
+              "setup WC", "setup BC", "hold WC", "hold BC")
     print(" | ".join(header))
     for row in rows:
         print(" | ".join([
             row["block"],
             row["commit"],
             f"{row['cells']:.0f}",
+            f"{row['net_cells']:.0f}",
             f"{row['hold_cells']:.0f}",
             f"{row['area']:.1f}",
             f"{row['setup_slack_layout']:.1f}",
@@ -160,9 +162,9 @@ def main():
             f"{row['hold_slack BC']:.1f}",
         ]))
     print("Slacks in ps with ideal clocks. Setup layout is the synthesis tool's own layout estimate and setup synth")
-    print("has wires by fan-out at the slow corner, both before the hold repair. The corner columns time the")
-    print("netlist after the hold repair, without wires. Cells include the hold cells, while the area is that of")
-    print("synthesis alone.")
+    print("has wires by fan-out at the slow corner, both before the repair that follows synthesis. The corner")
+    print("columns time the netlist after that repair, without wires. Cells include the buffers that the repair")
+    print("adds on wide nets (net cells) and for hold (hold cells), while the area is that of synthesis alone.")
 
     if builds:
         header = ("build", "commit", "cells", "registers", "area (um2)", "setup WC", "setup BC", "hold WC", "hold BC",
