@@ -60,15 +60,19 @@ module fz_lz_decoder
   logic [2:0] out_count_q;
   logic [31:0] out_data_q;
   logic [7:0] history_q[BANKS][ENTRIES];
+  logic [ENTRY_W-1:0] read_entry_q[BANKS];
+  logic [1:0] lane_bank_q[BANKS];
+  logic [BANKS-1:0] lane_zero_q;
+  logic [ENTRY_W-1:0] write_entry_q[BANKS];
+  logic [1:0] write_lane_q[BANKS];
 
   lz_token_t buffer_token;
   logic [BUFFER_COUNT_W-1:0] token_size;
   logic token_present;
   logic token_take;
-  logic [BUFFER_COUNT_W-1:0] bits_after;
   logic word_take;
+  logic [BUFFER_W-1:0] buffer_filled;
   logic [BUFFER_W-1:0] buffer_shifted;
-  logic [BUFFER_W-1:0] word_placed;
 
   logic stall;
   logic emit;
@@ -77,11 +81,19 @@ module fz_lz_decoder
   logic [LENGTH_W-1:0] emit_length;
   logic [LENGTH_W-1:0] match_length;
   logic [2:0] emit_count;
-  logic [INDEX_W-1:0] source_base;
+  logic emit_literal;
   logic [7:0] bank_byte[BANKS];
-  logic [7:0] source_byte[BANKS];
-  logic [BANKS-1:0] source_before_start;
   logic [7:0] emit_byte[BANKS];
+  logic [7:0] write_byte[BANKS];
+
+  logic copy_active_d;
+  logic [LENGTH_W-1:0] copy_left_d;
+  logic [DISTANCE_W-1:0] copy_distance_d;
+  logic [BYTE_COUNT_W-1:0] position_d;
+  logic [DISTANCE_W-1:0] token_distance_d;
+  logic [DISTANCE_W-1:0] distance_d;
+  logic [INDEX_W-1:0] source_d;
+  logic [BANKS-1:0] before_d;
 
   // Token at the bottom of the buffer
   assign buffer_token.is_match = buffer_q[0];
@@ -91,21 +103,22 @@ module fz_lz_decoder
   assign token_size = buffer_q[0] ? MATCH_SIZE : LITERAL_SIZE;
   assign token_present = (buffer_bits_q >= token_size);
 
-  // Take the next token when the execute stage frees its register
+  // Take the next token when the execute stage frees its register. A word is taken only
+  // while it fits beside every bit held now, so its place comes from the count register
+  // and not from the token take.
   assign token_take = !start && token_present && (!token_valid_q || execute_take);
-  assign bits_after = buffer_bits_q - (token_take ? token_size : '0);
-  assign word_ready = !start && (bits_after <= WORD_ROOM);
+  assign word_ready = !start && (buffer_bits_q <= WORD_ROOM);
   assign word_take = word_valid && word_ready;
 
   always_comb begin
+    buffer_filled = buffer_q | (word_take ? (BUFFER_W'(word_data) << buffer_bits_q) : '0);
     case ({
       token_take, buffer_q[0]
     })
-      2'b10:   buffer_shifted = buffer_q >> LZ_LITERAL_BITS;
-      2'b11:   buffer_shifted = buffer_q >> LZ_MATCH_BITS;
-      default: buffer_shifted = buffer_q;
+      2'b10:   buffer_shifted = buffer_filled >> LZ_LITERAL_BITS;
+      2'b11:   buffer_shifted = buffer_filled >> LZ_MATCH_BITS;
+      default: buffer_shifted = buffer_filled;
     endcase
-    word_placed = word_take ? (BUFFER_W'(word_data) << bits_after) : '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,8 +129,9 @@ module fz_lz_decoder
       buffer_q <= '0;
       buffer_bits_q <= '0;
     end else if (token_take || word_take) begin
-      buffer_q <= buffer_shifted | word_placed;
-      buffer_bits_q <= bits_after + (word_take ? BUFFER_COUNT_W'(32) : '0);
+      buffer_q <= buffer_shifted;
+      buffer_bits_q <= buffer_bits_q + (word_take ? BUFFER_COUNT_W'(32) : '0)
+                     - (token_take ? token_size : '0);
     end
   end
 
@@ -141,13 +155,14 @@ module fz_lz_decoder
   assign stall = out_valid_q && !out_ready;
   assign execute_take = !stall && !copy_active_q && token_valid_q && remain_some_q;
   assign emit = !stall && (copy_active_q || execute_take);
+  assign emit_literal = !copy_active_q && !token_q.is_match;
   assign match_length = (BYTE_COUNT_W'(token_q.length) > remain_q) ? LENGTH_W'(remain_q)
                                                                   : token_q.length;
   assign emit_distance = copy_active_q ? copy_distance_q : token_q.distance;
   assign emit_length = copy_active_q ? copy_left_q : match_length;
 
   always_comb begin
-    if (!copy_active_q && !token_q.is_match) begin
+    if (emit_literal) begin
       emit_count = 3'd1;
     end else if (emit_length >= LENGTH_W'(BANKS)) begin
       emit_count = 3'd4;
@@ -156,38 +171,20 @@ module fz_lz_decoder
     end
   end
 
-  // Read the four source bytes, one from each bank
-  assign source_base = position_q[INDEX_W-1:0] - INDEX_W'(emit_distance);
-
+  // Next copy state
   always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      logic [1:0] offset;
-      logic [INDEX_W-1:0] address;
-      offset = 2'(bank) - source_base[1:0];
-      address = source_base + INDEX_W'(offset);
-      bank_byte[bank] = history_q[bank][ENTRY_W'(address>>2)];
-    end
-    for (int j = 0; j < BANKS; j++) begin
-      source_byte[j] = bank_byte[2'(source_base[1:0]+2'(j))];
-      source_before_start[j] = ({1'b0, position_q} + (BYTE_COUNT_W + 1)'(j))
-          < (BYTE_COUNT_W + 1)'(emit_distance);
-    end
-  end
-
-  // Distances under four repeat their pattern inside the word
-  always_comb begin
-    for (int i = 0; i < BANKS; i++) begin
-      logic [1:0] j;
-      case (emit_distance)
-        DISTANCE_W'(1): j = 2'd0;
-        DISTANCE_W'(2): j = 2'(i % 2);
-        DISTANCE_W'(3): j = 2'(i % 3);
-        default: j = 2'(i);
-      endcase
-      emit_byte[i] = source_before_start[j] ? 8'h00 : source_byte[j];
-    end
-    if (!copy_active_q && !token_q.is_match) begin
-      emit_byte[0] = token_q.literal;
+    copy_active_d = copy_active_q;
+    copy_left_d = copy_left_q;
+    copy_distance_d = copy_distance_q;
+    position_d = position_q;
+    if (start) begin
+      copy_active_d = 1'b0;
+      position_d = '0;
+    end else if (emit) begin
+      copy_active_d = (emit_length > LENGTH_W'(emit_count)) && (copy_active_q || token_q.is_match);
+      copy_left_d = emit_length - LENGTH_W'(emit_count);
+      copy_distance_d = emit_distance;
+      position_d = position_q + BYTE_COUNT_W'(emit_count);
     end
   end
 
@@ -199,29 +196,94 @@ module fz_lz_decoder
       position_q <= '0;
       remain_q <= '0;
       remain_some_q <= 1'b0;
-    end else if (start) begin
-      copy_active_q <= 1'b0;
-      position_q <= '0;
-      remain_q <= start_bytes;
-      remain_some_q <= (start_bytes != '0);
-    end else if (emit) begin
-      copy_active_q <= (emit_length > LENGTH_W'(emit_count)) && (copy_active_q || token_q.is_match);
-      copy_left_q <= emit_length - LENGTH_W'(emit_count);
-      copy_distance_q <= emit_distance;
-      position_q <= position_q + BYTE_COUNT_W'(emit_count);
-      remain_q <= remain_q - BYTE_COUNT_W'(emit_count);
-      remain_some_q <= (remain_q != BYTE_COUNT_W'(emit_count));
+    end else begin
+      copy_active_q <= copy_active_d;
+      copy_left_q <= copy_left_d;
+      copy_distance_q <= copy_distance_d;
+      position_q <= position_d;
+      if (start) begin
+        remain_q <= start_bytes;
+        remain_some_q <= (start_bytes != '0);
+      end else if (emit) begin
+        remain_q <= remain_q - BYTE_COUNT_W'(emit_count);
+        remain_some_q <= (remain_q != BYTE_COUNT_W'(emit_count));
+      end
+    end
+  end
+
+  // Plan the next cycle's history access from the next copy state, so that the history
+  // read starts from flops and not behind the distance subtract.
+  assign token_distance_d = token_take ? buffer_token.distance : token_q.distance;
+  assign distance_d = copy_active_d ? copy_distance_d : token_distance_d;
+  assign source_d = position_d[INDEX_W-1:0] - INDEX_W'(distance_d);
+
+  always_comb begin
+    for (int j = 0; j < BANKS; j++) begin
+      before_d[j] = ({1'b0, position_d} + (BYTE_COUNT_W + 1)'(j)) < (BYTE_COUNT_W + 1)'(distance_d);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_zero_q <= '0;
+      for (int i = 0; i < BANKS; i++) begin
+        read_entry_q[i] <= '0;
+        lane_bank_q[i] <= 2'(i);
+        write_entry_q[i] <= '0;
+        write_lane_q[i] <= 2'(i);
+      end
+    end else begin
+      for (int i = 0; i < BANKS; i++) begin
+        logic [1:0] j;
+        logic [1:0] offset;
+        logic [INDEX_W-1:0] address;
+
+        // Source byte of each emitted byte; distances under four repeat their pattern
+        case (distance_d)
+          DISTANCE_W'(1): j = 2'd0;
+          DISTANCE_W'(2): j = 2'(i % 2);
+          DISTANCE_W'(3): j = 2'(i % 3);
+          default: j = 2'(i);
+        endcase
+        lane_bank_q[i] <= source_d[1:0] + j;
+        lane_zero_q[i] <= before_d[j];
+
+        // Entry each bank reads
+        offset = 2'(i) - source_d[1:0];
+        address = source_d + INDEX_W'(offset);
+        read_entry_q[i] <= ENTRY_W'(address >> 2);
+
+        // Emitted byte and entry each bank writes
+        offset = 2'(i) - position_d[1:0];
+        address = position_d[INDEX_W-1:0] + INDEX_W'(offset);
+        write_lane_q[i] <= offset;
+        write_entry_q[i] <= ENTRY_W'(address >> 2);
+      end
+    end
+  end
+
+  // Read the four source bytes, one from each bank
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_byte[bank] = history_q[bank][read_entry_q[bank]];
+    end
+    for (int i = 0; i < BANKS; i++) begin
+      emit_byte[i] = lane_zero_q[i] ? 8'h00 : bank_byte[lane_bank_q[i]];
+    end
+    if (emit_literal) begin
+      emit_byte[0] = token_q.literal;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      write_byte[bank] = emit_byte[write_lane_q[bank]];
     end
   end
 
   // Write the emitted bytes into the history
   always_ff @(posedge clk) begin
     if (emit) begin
-      for (int i = 0; i < BANKS; i++) begin
-        logic [INDEX_W-1:0] address;
-        address = position_q[INDEX_W-1:0] + INDEX_W'(i);
-        if (3'(i) < emit_count) begin
-          history_q[address[1:0]][ENTRY_W'(address>>2)] <= emit_byte[i];
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (3'(write_lane_q[bank]) < emit_count) begin
+          history_q[bank][write_entry_q[bank]] <= write_byte[bank];
         end
       end
     end
