@@ -320,9 +320,26 @@ module fz_fuse_merge
     end
   end
 
-  assign merge_flags_valid = m_complete && flags_needed;
-  assign merge_flags_tile  = m_tile_q;
-  assign merge_flags_mask  = tile_flags;
+  // Flags leave from flops, so the RAM read and the merge stay inside this stage
+  logic flags_valid_q;
+  logic [TILE_INDEX_W-1:0] flags_tile_q;
+  logic [MEMS_PER_TILE-1:0] flags_mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flags_valid_q <= 1'b0;
+      flags_tile_q  <= '0;
+      flags_mask_q  <= '0;
+    end else begin
+      flags_valid_q <= m_complete && flags_needed;
+      flags_tile_q  <= m_tile_q;
+      flags_mask_q  <= tile_flags;
+    end
+  end
+
+  assign merge_flags_valid = flags_valid_q;
+  assign merge_flags_tile  = flags_tile_q;
+  assign merge_flags_mask  = flags_mask_q;
 
   // Merge RAM, one access a cycle; the write of the merge stage goes first
   logic ram_enable;
