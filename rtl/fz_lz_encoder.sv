@@ -128,11 +128,11 @@ module fz_lz_encoder
   token_word_t                  fifo_out;
   logic         [   DIST_W-1:0] event_distance;
 
-  // Step the whole pipeline together, only with room for a token at its end
+  // Step the whole pipeline with room for a token at its end. The session clear wins over it.
   assign take_byte = (input_state_q == INPUT_RUN) && in_valid && fifo_in_ready;
   assign session_over = (input_state_q == INPUT_FLUSH) && (parse_state_q == PARSE_DONE) &&
                         !event_first_q.valid && !event_second_q.valid;
-  assign step = take_byte || ((input_state_q == INPUT_FLUSH) && fifo_in_ready && !session_over);
+  assign step = take_byte || ((input_state_q == INPUT_FLUSH) && fifo_in_ready);
   assign in_ready = (input_state_q == INPUT_RUN) && fifo_in_ready;
 
   // Compare the incoming byte with every byte of the window
