@@ -316,12 +316,42 @@ module fz_fuse_prog
     endcase
   end
 
+  // Copy the fuse settings into flops here, so each setting bit of the register file
+  // drives one load. A setting written by a register access is used a cycle later.
+  logic [15:0] pulse_width_q;
+  logic [3:0] read_latency_q;
+  logic [3:0] retry_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_width_q <= '0;
+      read_latency_q <= '0;
+      retry_limit_q <= '0;
+    end else begin
+      pulse_width_q <= regs_ctrl_cfg.fuse_pulse_width;
+      read_latency_q <= regs_ctrl_cfg.fuse_read_latency;
+      retry_limit_q <= regs_ctrl_cfg.fuse_retry_limit;
+    end
+  end
+
+  // Count a repeated pulse a cycle after its word asks for it, to keep the word's
+  // bit scan out of the counter's carry
+  logic repulse_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repulse_q <= 1'b0;
+    end else begin
+      repulse_q <= word_repulse;
+    end
+  end
+
   fz_fuse_word u_word (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_pulse_width    (regs_ctrl_cfg.fuse_pulse_width),
-      .cfg_read_latency   (regs_ctrl_cfg.fuse_read_latency),
-      .cfg_retry_limit    (regs_ctrl_cfg.fuse_retry_limit),
+      .cfg_pulse_width    (pulse_width_q),
+      .cfg_read_latency   (read_latency_q),
+      .cfg_retry_limit    (retry_limit_q),
       .prog_word_start    (word_start),
       .prog_word_addr     (word_addr),
       .prog_word_bits     (word_bits),
@@ -339,8 +369,7 @@ module fz_fuse_prog
 
   // Read the token words back for the CRC, one per cycle
   assign crc_read = (state_q == PROG_CRC_READ) && (read_left_q != '0);
-  assign crc_arrive = read_pipe_q[(regs_ctrl_cfg.fuse_read_latency == '0) ? 4'd0 :
-                                  regs_ctrl_cfg.fuse_read_latency - 4'd1];
+  assign crc_arrive = read_pipe_q[(read_latency_q == '0) ? 4'd0 : read_latency_q - 4'd1];
   assign prog_fuse_read_en = word_read_en || crc_read;
   assign prog_fuse_read_addr = crc_read ? read_addr_q : word_read_addr;
 
@@ -398,7 +427,7 @@ module fz_fuse_prog
       end else if (word_done) begin
         writing_q <= 1'b0;
       end
-      if (word_repulse) begin
+      if (repulse_q) begin
         retries_q <= retries_q + 1'b1;
       end
       if (comp_prog_end_valid && prog_comp_end_ready) begin
