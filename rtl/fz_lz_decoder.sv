@@ -62,7 +62,7 @@ module fz_lz_decoder
   logic [7:0] history_q[BANKS][ENTRIES];
   logic [ENTRY_W-1:0] read_entry_q[BANKS];
   logic [1:0] lane_bank_q[BANKS];
-  logic [BANKS-1:0] lane_zero_q;
+  logic [ENTRIES-1:0] written_q[BANKS];
   logic [ENTRY_W-1:0] write_entry_q[BANKS];
   logic [1:0] write_lane_q[BANKS];
 
@@ -73,6 +73,7 @@ module fz_lz_decoder
   logic word_take;
   logic [BUFFER_W-1:0] buffer_filled;
   logic [BUFFER_W-1:0] buffer_shifted;
+  logic [BUFFER_COUNT_W-1:0] bits_next;
 
   logic stall;
   logic emit;
@@ -81,10 +82,15 @@ module fz_lz_decoder
   logic [LENGTH_W-1:0] emit_length;
   logic [LENGTH_W-1:0] match_length;
   logic [2:0] emit_count;
+  logic length_four;
+  logic remain_four;
+  logic copy_more;
+  logic [2:0] step_count;
   logic emit_literal;
   logic [7:0] bank_byte[BANKS];
   logic [7:0] emit_byte[BANKS];
   logic [7:0] write_byte[BANKS];
+  logic [BANKS-1:0] write_bank;
 
   logic copy_active_d;
   logic [LENGTH_W-1:0] copy_left_d;
@@ -92,8 +98,12 @@ module fz_lz_decoder
   logic [BYTE_COUNT_W-1:0] position_d;
   logic [DISTANCE_W-1:0] token_distance_d;
   logic [DISTANCE_W-1:0] distance_d;
+  logic [INDEX_W-1:0] position_step[BANKS+1];
+  logic [INDEX_W-1:0] source_copy[BANKS+1];
+  logic [INDEX_W-1:0] source_token[BANKS+1];
+  logic [INDEX_W-1:0] source_buffer[BANKS+1];
+  logic [INDEX_W-1:0] write_base_d;
   logic [INDEX_W-1:0] source_d;
-  logic [BANKS-1:0] before_d;
 
   // Token at the bottom of the buffer
   assign buffer_token.is_match = buffer_q[0];
@@ -121,6 +131,20 @@ module fz_lz_decoder
     endcase
   end
 
+  // New bit count, every case summed ahead of the take
+  always_comb begin
+    case ({
+      word_take, token_take, buffer_q[0]
+    })
+      3'b010:  bits_next = buffer_bits_q - LITERAL_SIZE;
+      3'b011:  bits_next = buffer_bits_q - MATCH_SIZE;
+      3'b100, 3'b101: bits_next = buffer_bits_q + BUFFER_COUNT_W'(32);
+      3'b110:  bits_next = buffer_bits_q + (BUFFER_COUNT_W'(32) - LITERAL_SIZE);
+      3'b111:  bits_next = buffer_bits_q + (BUFFER_COUNT_W'(32) - MATCH_SIZE);
+      default: bits_next = buffer_bits_q;
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_q <= '0;
@@ -130,8 +154,7 @@ module fz_lz_decoder
       buffer_bits_q <= '0;
     end else if (token_take || word_take) begin
       buffer_q <= buffer_shifted;
-      buffer_bits_q <= buffer_bits_q + (word_take ? BUFFER_COUNT_W'(32) : '0)
-                     - (token_take ? token_size : '0);
+      buffer_bits_q <= bits_next;
     end
   end
 
@@ -161,13 +184,32 @@ module fz_lz_decoder
   assign emit_distance = copy_active_q ? copy_distance_q : token_q.distance;
   assign emit_length = copy_active_q ? copy_left_q : match_length;
 
+  // Bytes of this emit, up to four. A new match is cut at the bytes that remain, from
+  // compares against four, so the count does not wait on the full length compare.
+  assign length_four = (token_q.length >= LENGTH_W'(BANKS));
+  assign remain_four = (remain_q >= BYTE_COUNT_W'(BANKS));
+
   always_comb begin
     if (emit_literal) begin
       emit_count = 3'd1;
-    end else if (emit_length >= LENGTH_W'(BANKS)) begin
+    end else if (copy_active_q) begin
+      emit_count = (copy_left_q >= LENGTH_W'(BANKS)) ? 3'd4 : 3'(copy_left_q);
+    end else if (length_four && remain_four) begin
       emit_count = 3'd4;
+    end else if (!remain_four && (length_four || (3'(remain_q) < 3'(token_q.length)))) begin
+      emit_count = 3'(remain_q);
     end else begin
-      emit_count = 3'(emit_length);
+      emit_count = 3'(token_q.length);
+    end
+  end
+
+  // A copy goes on while more than four of its bytes are left
+  always_comb begin
+    if (copy_active_q) begin
+      copy_more = (copy_left_q > LENGTH_W'(BANKS));
+    end else begin
+      copy_more = token_q.is_match && (token_q.length > LENGTH_W'(BANKS))
+                && (remain_q > BYTE_COUNT_W'(BANKS));
     end
   end
 
@@ -177,14 +219,16 @@ module fz_lz_decoder
     copy_left_d = copy_left_q;
     copy_distance_d = copy_distance_q;
     position_d = position_q;
+    step_count = '0;
     if (start) begin
       copy_active_d = 1'b0;
       position_d = '0;
     end else if (emit) begin
-      copy_active_d = (emit_length > LENGTH_W'(emit_count)) && (copy_active_q || token_q.is_match);
+      copy_active_d = copy_more;
       copy_left_d = emit_length - LENGTH_W'(emit_count);
       copy_distance_d = emit_distance;
       position_d = position_q + BYTE_COUNT_W'(emit_count);
+      step_count = emit_count;
     end
   end
 
@@ -211,21 +255,35 @@ module fz_lz_decoder
     end
   end
 
-  // Plan the next cycle's history access from the next copy state, so that the history
-  // read starts from flops and not behind the distance subtract.
+  // Plan the next cycle's history access, so that the history read starts from flops. The
+  // next source and write address are summed for every byte count ahead of the count.
   assign token_distance_d = token_take ? buffer_token.distance : token_q.distance;
-  assign distance_d = copy_active_d ? copy_distance_d : token_distance_d;
-  assign source_d = position_d[INDEX_W-1:0] - INDEX_W'(distance_d);
+  assign distance_d = copy_active_d ? emit_distance : token_distance_d;
 
   always_comb begin
-    for (int j = 0; j < BANKS; j++) begin
-      before_d[j] = ({1'b0, position_d} + (BYTE_COUNT_W + 1)'(j)) < (BYTE_COUNT_W + 1)'(distance_d);
+    for (int count = 0; count <= BANKS; count++) begin
+      position_step[count] = position_q[INDEX_W-1:0] + INDEX_W'(count);
+      source_copy[count] = position_step[count] - INDEX_W'(emit_distance);
+      source_token[count] = position_step[count] - INDEX_W'(token_q.distance);
+      source_buffer[count] = position_step[count] - INDEX_W'(buffer_token.distance);
+    end
+    if (start) begin
+      write_base_d = '0;
+      source_d = '0 - INDEX_W'(token_q.distance);
+    end else begin
+      write_base_d = position_step[step_count];
+      if (copy_active_d) begin
+        source_d = source_copy[step_count];
+      end else if (token_take) begin
+        source_d = source_buffer[step_count];
+      end else begin
+        source_d = source_token[step_count];
+      end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_zero_q <= '0;
       for (int i = 0; i < BANKS; i++) begin
         read_entry_q[i] <= '0;
         lane_bank_q[i] <= 2'(i);
@@ -246,7 +304,6 @@ module fz_lz_decoder
           default: j = 2'(i);
         endcase
         lane_bank_q[i] <= source_d[1:0] + j;
-        lane_zero_q[i] <= before_d[j];
 
         // Entry each bank reads
         offset = 2'(i) - source_d[1:0];
@@ -254,21 +311,23 @@ module fz_lz_decoder
         read_entry_q[i] <= ENTRY_W'(address >> 2);
 
         // Emitted byte and entry each bank writes
-        offset = 2'(i) - position_d[1:0];
-        address = position_d[INDEX_W-1:0] + INDEX_W'(offset);
+        offset = 2'(i) - write_base_d[1:0];
+        address = write_base_d + INDEX_W'(offset);
         write_lane_q[i] <= offset;
         write_entry_q[i] <= ENTRY_W'(address >> 2);
       end
     end
   end
 
-  // Read the four source bytes, one from each bank
+  // Read the four source bytes, one from each bank. A byte not yet written in this session
+  // lies before its start and reads as zero.
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      bank_byte[bank] = history_q[bank][read_entry_q[bank]];
+      bank_byte[bank] = written_q[bank][read_entry_q[bank]] ? history_q[bank][read_entry_q[bank]]
+                                                            : 8'h00;
     end
     for (int i = 0; i < BANKS; i++) begin
-      emit_byte[i] = lane_zero_q[i] ? 8'h00 : bank_byte[lane_bank_q[i]];
+      emit_byte[i] = bank_byte[lane_bank_q[i]];
     end
     if (emit_literal) begin
       emit_byte[0] = token_q.literal;
@@ -279,11 +338,33 @@ module fz_lz_decoder
   end
 
   // Write the emitted bytes into the history
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      write_bank[bank] = emit && (3'(write_lane_q[bank]) < emit_count);
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (emit) begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      if (write_bank[bank]) begin
+        history_q[bank][write_entry_q[bank]] <= write_byte[bank];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       for (int bank = 0; bank < BANKS; bank++) begin
-        if (3'(write_lane_q[bank]) < emit_count) begin
-          history_q[bank][write_entry_q[bank]] <= write_byte[bank];
+        written_q[bank] <= '0;
+      end
+    end else if (start) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        written_q[bank] <= '0;
+      end
+    end else begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        if (write_bank[bank]) begin
+          written_q[bank][write_entry_q[bank]] <= 1'b1;
         end
       end
     end
