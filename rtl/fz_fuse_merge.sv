@@ -169,8 +169,10 @@ module fz_fuse_merge
       acc_q <= '0;
       acc_count_q <= '0;
     end else if (record_pop || decoder_take) begin
-      acc_q <= acc_shifted
-             | (decoder_take ? ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * acc_after_pop)) : '0);
+      // Place the new bytes both ways ahead of the record pop, which comes late
+      acc_q <= acc_shifted | (!decoder_take ? '0 : record_pop
+             ? ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * (acc_count_q - ACC_COUNT_W'(5))))
+             : ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * acc_count_q)));
       acc_count_q <= acc_after_pop + (decoder_take ? ACC_COUNT_W'(decoder_merge_count) : '0);
     end
   end
