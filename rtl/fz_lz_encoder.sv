@@ -460,19 +460,41 @@ module fz_lz_encoder
   assign fifo_in.distance = 8'(event_distance);
   assign fifo_in.last = event_second_q.last;
 
+  // Keep the queue's room in a flop of its own, because every register of the pipeline
+  // steps on it. It follows the queue's count and its own closed first cycle.
+  localparam int unsigned TOKEN_DEPTH = 4;
+  localparam int unsigned TOKEN_COUNT_W = $clog2(TOKEN_DEPTH + 1);
+
+  logic token_push;
+  logic token_pop;
+  logic [TOKEN_COUNT_W-1:0] token_count;
+  logic [TOKEN_COUNT_W-1:0] token_count_next;
+
+  assign token_push = step && event_second_q.valid;
+  assign token_pop = token_valid && token_ready;
+  assign token_count_next = token_count + TOKEN_COUNT_W'(token_push) - TOKEN_COUNT_W'(token_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_in_ready <= 1'b0;
+    end else begin
+      fifo_in_ready <= (token_count_next != TOKEN_COUNT_W'(TOKEN_DEPTH));
+    end
+  end
+
   fz_fifo #(
       .WIDTH(TOKEN_W),
-      .DEPTH(4)
+      .DEPTH(TOKEN_DEPTH)
   ) u_tokens (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (step && event_second_q.valid),
-      .in_ready (fifo_in_ready),
+      .in_valid (token_push),
+      .in_ready (),
       .in_data  (fifo_in),
       .out_valid(token_valid),
       .out_ready(token_ready),
       .out_data (fifo_out),
-      .count    ()
+      .count    (token_count)
   );
 
   assign token_match = fifo_out.match;
