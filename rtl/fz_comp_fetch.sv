@@ -99,13 +99,24 @@ module fz_comp_fetch
   logic                              hold_take;
   logic           [   PENDING_W-1:0] request_words;
   logic                              silent_cycle;
+  logic                              request_taken_q;
 
-  // Request the three parts of a tile, at most two tiles ahead of the one sent
+  // Request the three parts of a tile, at most two tiles ahead of the one sent. A request
+  // counts in the cycle after it is taken, and none is offered in that cycle, so the
+  // scheduler's late ready reaches one flop only.
   assign request_tile = request_tile_q[TILE_INDEX_W-1:0];
   assign request_room = active_q && !timeout_q && (request_tile_q != TILE_END) &&
                         (request_tile_q <= head_tile_q + TILE_W'(2));
-  assign fetch_inject_valid = request_room;
-  assign request_sent = request_room && inject_fetch_ready;
+  assign fetch_inject_valid = request_room && !request_taken_q;
+  assign request_sent = request_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_taken_q <= 1'b0;
+    end else begin
+      request_taken_q <= fetch_inject_valid && inject_fetch_ready && !comp_fetch_start;
+    end
+  end
 
   always_comb begin
     request_field.ack = 1'b0;
@@ -245,11 +256,35 @@ module fz_comp_fetch
   end
 
   // Hold one byte back, so the final byte of the session can be marked last
+  logic offer_valid;
+  logic out_valid_q;
+  logic [7:0] out_byte_q;
+  logic out_last_q;
+
   assign fetch_finished = active_q && ((head_tile_q == TILE_END) || timeout_q);
-  assign fetch_enc_valid = hold_valid_q && (source_valid || fetch_finished);
-  assign fetch_enc_byte = hold_byte_q;
-  assign fetch_enc_last = fetch_finished;
-  assign hold_take = fetch_enc_valid && enc_fetch_ready;
+  assign offer_valid = hold_valid_q && (source_valid || fetch_finished);
+  assign hold_take = offer_valid && (!out_valid_q || enc_fetch_ready);
+
+  // Hand the bytes to the encoder from flops, because its valid steps every window register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_byte_q  <= '0;
+      out_last_q  <= 1'b0;
+    end else if (comp_fetch_start) begin
+      out_valid_q <= 1'b0;
+    end else if (hold_take) begin
+      out_valid_q <= 1'b1;
+      out_byte_q  <= hold_byte_q;
+      out_last_q  <= fetch_finished;
+    end else if (enc_fetch_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  assign fetch_enc_valid = out_valid_q;
+  assign fetch_enc_byte = out_byte_q;
+  assign fetch_enc_last = out_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,12 +306,12 @@ module fz_comp_fetch
       active_q <= 1'b0;
     end else if (comp_fetch_start) begin
       active_q <= 1'b1;
-    end else if (fetch_finished && !hold_valid_q) begin
+    end else if (fetch_finished && !hold_valid_q && !out_valid_q) begin
       active_q <= 1'b0;
     end
   end
 
-  assign fetch_comp_done = fetch_finished && !hold_valid_q;
+  assign fetch_comp_done = fetch_finished && !hold_valid_q && !out_valid_q;
   assign fetch_comp_mask = mask_q;
 
   // Count the data words still owed by sent reads
