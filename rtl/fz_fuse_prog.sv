@@ -248,7 +248,19 @@ module fz_fuse_prog
 
   // Word to program in each state
   assign header_word = MARKER_WORD | length_bits;
-  assign mask_padded = (32 * FUSE_MASK_WORDS)'(comp_prog_mask);
+  // Copy the tile mask into flops here, so each mask bit of the compressor drives one load.
+  // The mask is complete some cycles before the compressor ends, and it is read only after.
+  logic [NUM_TILES-1:0] mask_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mask_q <= '0;
+    end else begin
+      mask_q <= comp_prog_mask;
+    end
+  end
+
+  assign mask_padded = (32 * FUSE_MASK_WORDS)'(mask_q);
   assign mask_word = mask_padded[32*mask_index_q+:32];
 
   always_comb begin
