@@ -314,10 +314,11 @@ module fz_comp_fetch
   assign fetch_comp_done = fetch_finished && !hold_valid_q && !out_valid_q;
   assign fetch_comp_mask = mask_q;
 
-  // Count the data words still owed by sent reads
+  // Count the data words still owed by sent reads, a read taken in the last cycle included
   assign request_words = (request_part_q == 2'd2) ? PENDING_W'(REPAIR_FIELD_WORDS - 2 * PART_WORDS) :
                                                     PENDING_W'(PART_WORDS);
-  assign silent_cycle = active_q && !timeout_q && (pending_q != '0) && !word_write;
+  assign silent_cycle = active_q && !timeout_q && ((pending_q != '0) || request_taken_q) &&
+                        !word_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
