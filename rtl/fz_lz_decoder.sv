@@ -67,8 +67,8 @@ module fz_lz_decoder
   logic [1:0] write_lane_q[BANKS];
 
   lz_token_t buffer_token;
-  logic [BUFFER_COUNT_W-1:0] token_size;
-  logic token_present;
+  logic token_present_q;
+  logic token_present_d;
   logic token_take;
   logic word_take;
   logic [BUFFER_W-1:0] buffer_filled;
@@ -110,13 +110,11 @@ module fz_lz_decoder
   assign buffer_token.literal = buffer_q[8:1];
   assign buffer_token.length = LENGTH_W'(buffer_q[5:1]) + LENGTH_W'(LZ_MATCH_MIN);
   assign buffer_token.distance = DISTANCE_W'(buffer_q[13:6]) + 1'b1;
-  assign token_size = buffer_q[0] ? MATCH_SIZE : LITERAL_SIZE;
-  assign token_present = (buffer_bits_q >= token_size);
 
   // Take the next token when the execute stage frees its register. A word is taken only
   // while it fits beside every bit held now, so its place comes from the count register
   // and not from the token take.
-  assign token_take = !start && token_present && (!token_valid_q || execute_take);
+  assign token_take = !start && token_present_q && (!token_valid_q || execute_take);
   assign word_ready = !start && (buffer_bits_q <= WORD_ROOM);
   assign word_take = word_valid && word_ready;
 
@@ -131,30 +129,51 @@ module fz_lz_decoder
     endcase
   end
 
-  // New bit count, every case summed ahead of the take
+  // New bit count, and whether a whole token is held then, every case summed and compared
+  // ahead of the take. The token take starts from that flop.
   always_comb begin
+    logic [BUFFER_COUNT_W-1:0] sum[6];
+    logic [5:0] literal_whole;
+    logic [5:0] match_whole;
+    logic [2:0] choice;
+
+    sum[0] = buffer_bits_q;
+    sum[1] = buffer_bits_q + BUFFER_COUNT_W'(32);
+    sum[2] = buffer_bits_q - LITERAL_SIZE;
+    sum[3] = buffer_bits_q - MATCH_SIZE;
+    sum[4] = buffer_bits_q + (BUFFER_COUNT_W'(32) - LITERAL_SIZE);
+    sum[5] = buffer_bits_q + (BUFFER_COUNT_W'(32) - MATCH_SIZE);
+    for (int i = 0; i < 6; i++) begin
+      literal_whole[i] = (sum[i] >= LITERAL_SIZE);
+      match_whole[i] = (sum[i] >= MATCH_SIZE);
+    end
     case ({
       word_take, token_take, buffer_q[0]
     })
-      3'b010:  bits_next = buffer_bits_q - LITERAL_SIZE;
-      3'b011:  bits_next = buffer_bits_q - MATCH_SIZE;
-      3'b100, 3'b101: bits_next = buffer_bits_q + BUFFER_COUNT_W'(32);
-      3'b110:  bits_next = buffer_bits_q + (BUFFER_COUNT_W'(32) - LITERAL_SIZE);
-      3'b111:  bits_next = buffer_bits_q + (BUFFER_COUNT_W'(32) - MATCH_SIZE);
-      default: bits_next = buffer_bits_q;
+      3'b010:  choice = 3'd2;
+      3'b011:  choice = 3'd3;
+      3'b100, 3'b101: choice = 3'd1;
+      3'b110:  choice = 3'd4;
+      3'b111:  choice = 3'd5;
+      default: choice = 3'd0;
     endcase
+    bits_next = sum[choice];
+    token_present_d = buffer_shifted[0] ? match_whole[choice] : literal_whole[choice];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buffer_q <= '0;
       buffer_bits_q <= '0;
+      token_present_q <= 1'b0;
     end else if (start) begin
       buffer_q <= '0;
       buffer_bits_q <= '0;
+      token_present_q <= 1'b0;
     end else if (token_take || word_take) begin
       buffer_q <= buffer_shifted;
       buffer_bits_q <= bits_next;
+      token_present_q <= token_present_d;
     end
   end
 

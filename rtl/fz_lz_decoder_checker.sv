@@ -13,7 +13,9 @@ module fz_lz_decoder_checker (
   input logic [31:0] out_data,
   input logic        busy,
   input logic        remain_some_q,
-  input logic        remain_any
+  input logic        remain_any,
+  input logic        token_present_q,
+  input logic        token_whole
 );
 
   // Decoded bytes hold until taken, one to four at a time
@@ -32,6 +34,10 @@ module fz_lz_decoder_checker (
   a_remain_some: assert property (@(posedge clk) disable iff (!rst_n)
     remain_some_q == remain_any);
 
+  // The flop for a whole token follows the buffer
+  a_token_present: assert property (@(posedge clk) disable iff (!rst_n)
+    token_present_q == token_whole);
+
 endmodule
 
 bind fz_lz_decoder fz_lz_decoder_checker u_checker (
@@ -45,7 +51,10 @@ bind fz_lz_decoder fz_lz_decoder_checker u_checker (
   .out_data  (out_data),
   .busy         (busy),
   .remain_some_q(remain_some_q),
-  .remain_any   (remain_q != '0)
+  .remain_any   (remain_q != '0),
+  .token_present_q(token_present_q),
+  .token_whole    (buffer_bits_q >= (buffer_q[0] ? 7'(fz_pkg::LZ_MATCH_BITS)
+                                                 : 7'(fz_pkg::LZ_LITERAL_BITS)))
 );
 
 `endif
