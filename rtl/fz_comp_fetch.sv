@@ -99,22 +99,27 @@ module fz_comp_fetch
   logic                              hold_take;
   logic           [   PENDING_W-1:0] request_words;
   logic                              silent_cycle;
-  logic                              request_taken_q;
+  logic                              request_offered_q;
+  logic                              request_ready_q;
+  logic                              request_taken;
 
-  // Request the three parts of a tile, at most two tiles ahead of the one sent. A request
-  // counts in the cycle after it is taken, and none is offered in that cycle, so the
-  // scheduler's late ready reaches one flop only.
+  // Request the three parts of a tile, at most two tiles ahead of the one sent. The offer
+  // and the scheduler's late ready go into flops, a taken request counts in the next
+  // cycle, and no request is offered in that cycle.
   assign request_tile = request_tile_q[TILE_INDEX_W-1:0];
   assign request_room = active_q && !timeout_q && (request_tile_q != TILE_END) &&
                         (request_tile_q <= head_tile_q + TILE_W'(2));
-  assign fetch_inject_valid = request_room && !request_taken_q;
-  assign request_sent = request_taken_q;
+  assign request_taken = request_offered_q && request_ready_q;
+  assign fetch_inject_valid = request_room && !request_taken;
+  assign request_sent = request_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_taken_q <= 1'b0;
+      request_offered_q <= 1'b0;
+      request_ready_q <= 1'b0;
     end else begin
-      request_taken_q <= fetch_inject_valid && inject_fetch_ready && !comp_fetch_start;
+      request_offered_q <= fetch_inject_valid && !comp_fetch_start;
+      request_ready_q <= inject_fetch_ready;
     end
   end
 
@@ -317,7 +322,7 @@ module fz_comp_fetch
   // Count the data words still owed by sent reads, a read taken in the last cycle included
   assign request_words = (request_part_q == 2'd2) ? PENDING_W'(REPAIR_FIELD_WORDS - 2 * PART_WORDS) :
                                                     PENDING_W'(PART_WORDS);
-  assign silent_cycle = active_q && !timeout_q && ((pending_q != '0) || request_taken_q) &&
+  assign silent_cycle = active_q && !timeout_q && ((pending_q != '0) || request_taken) &&
                         !word_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
