@@ -431,10 +431,13 @@ module fz_fuse_merge
   logic [TILE_INDEX_W-1:0] tile_queue_head;
   logic out_ready;
   logic [OUT_W-1:0] out_data;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count_next;
 
   assign gear_pop = (gear_count_q >= ACC_COUNT_W'(4)) && out_ready && tile_queue_valid;
   assign gear_after_pop = gear_count_q - (gear_pop ? ACC_COUNT_W'(4) : '0);
-  assign gear_ready = (gear_after_pop <= ACC_COUNT_W'(GEAR_BYTES - 5))
+  assign gear_ready = (gear_pop ? (gear_count_q <= ACC_COUNT_W'(GEAR_BYTES - 1))
+                                : (gear_count_q <= ACC_COUNT_W'(GEAR_BYTES - 5)))
                     && ((m_index_q != '0) || tile_queue_ready);
   assign gear_push = m_complete && m_stream_q;
 
@@ -470,6 +473,19 @@ module fz_fuse_merge
       .count    ()
   );
 
+  // Keep the output queue's room in a flop of its own, because the record pop waits on it.
+  // It follows the queue's count and its own closed first cycle.
+  assign out_count_next = out_count + $bits(out_count)'(gear_pop)
+                        - $bits(out_count)'(reader_dist_valid && dist_reader_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= (out_count_next != $bits(out_count)'(OUT_DEPTH));
+    end
+  end
+
   fz_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
@@ -477,12 +493,12 @@ module fz_fuse_merge
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (gear_pop),
-      .in_ready (out_ready),
+      .in_ready (),
       .in_data  ({tile_queue_head, gear_q[FLIT_W-1:0]}),
       .out_valid(reader_dist_valid),
       .out_ready(dist_reader_ready),
       .out_data (out_data),
-      .count    ()
+      .count    (out_count)
   );
 
   assign reader_dist_tile = out_data[OUT_W-1:FLIT_W];
