@@ -98,10 +98,10 @@ module fz_lz_decoder
   logic [BYTE_COUNT_W-1:0] position_d;
   logic [DISTANCE_W-1:0] token_distance_d;
   logic [DISTANCE_W-1:0] distance_d;
-  logic [INDEX_W-1:0] position_step[BANKS+1];
-  logic [INDEX_W-1:0] source_copy[BANKS+1];
-  logic [INDEX_W-1:0] source_token[BANKS+1];
-  logic [INDEX_W-1:0] source_buffer[BANKS+1];
+  logic [INDEX_W-1:0] position_step[8];
+  logic [INDEX_W-1:0] source_copy[8];
+  logic [INDEX_W-1:0] source_token[8];
+  logic [INDEX_W-1:0] source_buffer[8];
   logic [INDEX_W-1:0] write_base_d;
   logic [INDEX_W-1:0] source_d;
 
@@ -129,34 +129,28 @@ module fz_lz_decoder
     endcase
   end
 
-  // New bit count, and whether a whole token is held then, every case summed and compared
-  // ahead of the take. The token take starts from that flop.
+  // New bit count, and whether a whole token is held then, for every word take, token take
+  // and token kind, summed and compared ahead of the takes. The token take starts from that
+  // flop.
   always_comb begin
-    logic [BUFFER_COUNT_W-1:0] sum[6];
-    logic [5:0] literal_whole;
-    logic [5:0] match_whole;
+    logic [BUFFER_COUNT_W-1:0] sum[8];
+    logic [7:0] literal_whole;
+    logic [7:0] match_whole;
     logic [2:0] choice;
 
     sum[0] = buffer_bits_q;
-    sum[1] = buffer_bits_q + BUFFER_COUNT_W'(32);
+    sum[1] = buffer_bits_q;
     sum[2] = buffer_bits_q - LITERAL_SIZE;
     sum[3] = buffer_bits_q - MATCH_SIZE;
-    sum[4] = buffer_bits_q + (BUFFER_COUNT_W'(32) - LITERAL_SIZE);
-    sum[5] = buffer_bits_q + (BUFFER_COUNT_W'(32) - MATCH_SIZE);
-    for (int i = 0; i < 6; i++) begin
+    sum[4] = buffer_bits_q + BUFFER_COUNT_W'(32);
+    sum[5] = buffer_bits_q + BUFFER_COUNT_W'(32);
+    sum[6] = buffer_bits_q + (BUFFER_COUNT_W'(32) - LITERAL_SIZE);
+    sum[7] = buffer_bits_q + (BUFFER_COUNT_W'(32) - MATCH_SIZE);
+    for (int i = 0; i < 8; i++) begin
       literal_whole[i] = (sum[i] >= LITERAL_SIZE);
       match_whole[i] = (sum[i] >= MATCH_SIZE);
     end
-    case ({
-      word_take, token_take, buffer_q[0]
-    })
-      3'b010:  choice = 3'd2;
-      3'b011:  choice = 3'd3;
-      3'b100, 3'b101: choice = 3'd1;
-      3'b110:  choice = 3'd4;
-      3'b111:  choice = 3'd5;
-      default: choice = 3'd0;
-    endcase
+    choice = {word_take, token_take, buffer_q[0]};
     bits_next = sum[choice];
     token_present_d = buffer_shifted[0] ? match_whole[choice] : literal_whole[choice];
   end
@@ -275,12 +269,12 @@ module fz_lz_decoder
   end
 
   // Plan the next cycle's history access, so that the history read starts from flops. The
-  // next source and write address are summed for every byte count ahead of the count.
+  // next source and write address are summed for every value of the count ahead of it.
   assign token_distance_d = token_take ? buffer_token.distance : token_q.distance;
   assign distance_d = copy_active_d ? emit_distance : token_distance_d;
 
   always_comb begin
-    for (int count = 0; count <= BANKS; count++) begin
+    for (int count = 0; count < 8; count++) begin
       position_step[count] = position_q[INDEX_W-1:0] + INDEX_W'(count);
       source_copy[count] = position_step[count] - INDEX_W'(emit_distance);
       source_token[count] = position_step[count] - INDEX_W'(token_q.distance);
