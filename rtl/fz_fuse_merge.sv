@@ -76,6 +76,10 @@ module fz_fuse_merge
   logic [NUM_TILES-1:0] pending_q;
   logic [NUM_TILES-1:0] tile_valid_q;
   logic [TILE_COUNT_W-1:0] tile_count_q;
+  logic [TILE_COUNT_W-1:0] tile_total;
+  logic [TILE_COUNT_W-1:0] word_tiles_q;
+  logic word_added_q;
+  logic word_first_q;
   logic stream_q;
   logic [TILE_INDEX_W-1:0] next_tile_q;
   logic next_any_q;
@@ -112,22 +116,42 @@ module fz_fuse_merge
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '0;
-      tile_count_q <= '0;
     end else if (walk_merge_mask_valid) begin
       for (int b = 0; b < MASK_BITS; b++) begin
         if ((32 * int'(walk_merge_mask_index) + b) < NUM_TILES) begin
           mask_q[32*int'(walk_merge_mask_index)+b] <= walk_merge_mask_word[b];
         end
       end
-      if (walk_merge_mask_index == '0) begin
-        tile_count_q <= TILE_COUNT_W'(word_tiles(walk_merge_mask_word));
-      end else begin
-        tile_count_q <= tile_count_q + TILE_COUNT_W'(word_tiles(walk_merge_mask_word));
-      end
     end
   end
 
-  assign merge_decoder_bytes = BYTE_COUNT_W'(tile_count_q) * BYTE_COUNT_W'(REPAIR_FIELD_BYTES);
+  // Count a word's tiles as it arrives and add the count in the next cycle, so the sum is
+  // not behind the fuse read data. The total still takes in the word of the last cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_tiles_q <= '0;
+      word_added_q <= 1'b0;
+      word_first_q <= 1'b0;
+      tile_count_q <= '0;
+    end else begin
+      word_tiles_q <= TILE_COUNT_W'(word_tiles(walk_merge_mask_word));
+      word_added_q <= walk_merge_mask_valid;
+      word_first_q <= (walk_merge_mask_index == '0);
+      tile_count_q <= tile_total;
+    end
+  end
+
+  always_comb begin
+    if (!word_added_q) begin
+      tile_total = tile_count_q;
+    end else if (word_first_q) begin
+      tile_total = word_tiles_q;
+    end else begin
+      tile_total = tile_count_q + word_tiles_q;
+    end
+  end
+
+  assign merge_decoder_bytes = BYTE_COUNT_W'(tile_total) * BYTE_COUNT_W'(REPAIR_FIELD_BYTES);
 
   // Lowest pending tile, registered; a tile lasts at least 16 cycles
   always_ff @(posedge clk or negedge rst_n) begin
@@ -448,8 +472,10 @@ module fz_fuse_merge
       out_word_q <= '0;
     end else begin
       if (gear_pop || gear_push) begin
-        gear_q <= (gear_pop ? (gear_q >> FLIT_W) : gear_q)
-                | (gear_push ? ((8 * GEAR_BYTES)'(merged_record) << (8 * gear_after_pop)) : '0);
+        // Place the record both ways ahead of the pop, as in the byte accumulator
+        gear_q <= (gear_pop ? (gear_q >> FLIT_W) : gear_q) | (!gear_push ? '0 : gear_pop
+                ? ((8 * GEAR_BYTES)'(merged_record) << (8 * (gear_count_q - ACC_COUNT_W'(4))))
+                : ((8 * GEAR_BYTES)'(merged_record) << (8 * gear_count_q)));
         gear_count_q <= gear_after_pop + (gear_push ? ACC_COUNT_W'(5) : '0);
       end
       if (gear_pop) begin
