@@ -76,14 +76,29 @@ module fz_compressor
   logic                     word_pending;
   logic                     flush_push;
   logic                     byte_take;
+  logic                     start_q;
+  logic                     fetch_timeout;
+
+  // Clear the session's registers one cycle after the start, from a flop, because the start
+  // comes late from the register file and clears many registers. The read timeout of the
+  // last session is hidden in that cycle, as the fetch clears it only then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= prog_comp_start && (state_q == COMP_IDLE);
+    end
+  end
+
+  assign comp_prog_timeout = fetch_timeout && !start_q;
 
   // Fetch the repair fields and hand out their bytes
   fz_comp_fetch u_fetch (
       .clk               (clk),
       .rst_n             (rst_n),
-      .comp_fetch_start  (prog_comp_start && (state_q == COMP_IDLE)),
+      .comp_fetch_start  (start_q),
       .fetch_comp_done   (fetch_comp_done),
-      .fetch_comp_timeout(comp_prog_timeout),
+      .fetch_comp_timeout(fetch_timeout),
       .fetch_inject_valid(comp_inject_valid),
       .inject_fetch_ready(inject_comp_ready),
       .fetch_inject_data (comp_inject_data),
@@ -141,7 +156,7 @@ module fz_compressor
     if (!rst_n) begin
       pack_q <= '0;
       fill_q <= '0;
-    end else if (prog_comp_start && (state_q == COMP_IDLE)) begin
+    end else if (start_q) begin
       pack_q <= '0;
       fill_q <= '0;
     end else if (token_take) begin
@@ -182,7 +197,7 @@ module fz_compressor
       bytes_q <= '0;
       cycles_q <= '0;
       encoding_q <= 1'b0;
-    end else if (prog_comp_start && (state_q == COMP_IDLE)) begin
+    end else if (start_q) begin
       token_bits_q <= '0;
       bytes_q <= '0;
       cycles_q <= '0;
