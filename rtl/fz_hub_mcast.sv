@@ -54,7 +54,7 @@ module fz_hub_mcast
   logic         [  NODES-1:0]            pending_now;
   logic         [  NODES-1:0]            branch_present;
   logic         [  NODES-1:0]            branch_taken;
-  logic         [  NODES-1:0]            base_done;
+  logic         [  NODES-1:0]            base_need;
   logic                                  release_base;
   logic                                  release_tail;
   logic         [COUNT_W-1:0]            count_up;
@@ -96,7 +96,8 @@ module fz_hub_mcast
       end
       base_entry[bit_index] = |(column & base_ptr_q);
       for (int node = 0; node < NODES; node++) begin
-        read_entry[node][bit_index] = |(column & read_ptr_now[node]);
+        read_entry[node][bit_index] = pending_q[node] ? |(column & read_ptr_q[node])
+                                                      : base_entry[bit_index];
       end
     end
   end
@@ -107,7 +108,8 @@ module fz_hub_mcast
   for (genvar node = 0; node < NODES; node++) begin : g_branch
     assign pending_now[node] = packet_active_q ? pending_q[node]
                                                : (!buffer_empty && base_entry.mask[node]);
-    assign branch_present[node] = ((read_ptr_now[node] & write_ptr_q) == '0) || buffer_full;
+    assign branch_present[node] = (pending_q[node] ? ((read_ptr_q[node] & write_ptr_q) == '0)
+                                                   : (base_ptr_q != write_ptr_q)) || buffer_full;
     assign mcast_port_valid[node] = pending_now[node] && branch_present[node];
 
     assign mcast_port_flit[node].valid = mcast_port_valid[node];
@@ -118,10 +120,10 @@ module fz_hub_mcast
 
     assign branch_taken[node] = mcast_port_valid[node] && port_mcast_take[node];
 
-    // Mark branches past the base slot
-    assign base_done[node] = !pending_now[node]
-                          || ((read_ptr_now[node] & base_ptr_q) == '0)
-                          || branch_taken[node];
+    // Mark branches that still owe the base slot
+    // Such a branch always has its flit present, so only its take is late.
+    assign base_need[node] = pending_now[node]
+                          && (!pending_q[node] || ((read_ptr_q[node] & base_ptr_q) != '0));
 
     // Advance the branch pointer
     assign pending_next[node] = pending_now[node] && !(branch_taken[node] && read_entry[node].tail);
@@ -131,7 +133,7 @@ module fz_hub_mcast
   end
 
   // Release the base slot once every branch has taken it
-  assign release_base = !buffer_empty && (&base_done);
+  assign release_base = !buffer_empty && (&(~base_need | port_mcast_take));
   assign release_tail = release_base && base_entry.tail;
   assign mcast_link_credit = release_base;
 

@@ -61,7 +61,14 @@ module fz_hub_port
   end
 
   assign port_take = port_node_flit.valid && node_port_ready;
-  assign port_source_take = select & {SOURCES{port_take}};
+
+  // Take from each source without the OR across sources
+  // A granted source always offers a head, so only a held source needs its valid.
+  for (genvar source = 0; source < SOURCES; source++) begin : g_take
+    assign port_source_take[source] = node_port_ready
+                                   && (locked_q ? (lock_source_q[source] && source_port_valid[source])
+                                                : grant[source]);
+  end
 
   // Hold the source until the tail
   always_ff @(posedge clk or negedge rst_n) begin
