@@ -50,7 +50,7 @@ module fz_hub_merge
   logic                 locked_next;
   logic [NODES-1:0]     lock_node_next;
   logic [COUNT_W:0]     free_slots;
-  logic [LENGTHS-1:0]   head_room;
+  logic [LENGTHS:0]     head_room;
   logic [COUNT_W-1:0]   fifo_count;
 
   // The reserved room keeps the push side ready, and the bound checker
@@ -88,23 +88,26 @@ module fz_hub_merge
   // Offer heads that fit whole in the buffer in the next cycle
   // Room for the full packet is reserved at the head because the node sends
   // the rest of it on consecutive cycles and ready may not fall mid-packet.
-  // The flit taken in this cycle is counted as held.
+  // The flit taken in this cycle is counted as held. A take needs room for one
+  // flit more, so it only moves the compare along by one length, and the late
+  // take selects between the two rooms of each node.
   assign merge_count = fifo_count + COUNT_W'(stage_valid_q);
-  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count)
-                     - (COUNT_W + 1)'(any_take);
+  assign free_slots  = (COUNT_W + 1)'(DEPTH) - (COUNT_W + 1)'(merge_count);
 
-  for (genvar length = 0; length < LENGTHS; length++) begin : g_room
+  for (genvar length = 0; length <= LENGTHS; length++) begin : g_room
     assign head_room[length] = (free_slots > (COUNT_W + 1)'(length));
   end
 
   for (genvar node = 0; node < NODES; node++) begin : g_request
     logic [2:0] length;
+    logic       fits;
 
     assign length = node_hub_flit[node].data[28:26];
+    assign fits = any_take ? head_room[4'(length) + 4'd1] : head_room[4'(length)];
     assign head_request[node] = node_hub_flit[node].valid
                              && node_hub_flit[node].head
                              && !ready_q[node]
-                             && head_room[length];
+                             && fits;
   end
 
   // Hold the node until its tail
