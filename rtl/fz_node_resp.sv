@@ -57,6 +57,8 @@ module fz_node_resp
   logic                         sending_q;
   logic           [SOURCES-1:0] source_q;
   logic           [        2:0] flit_index_q;
+  logic                         first_q;
+  logic           [        7:0] read_addr_q;
   logic           [        2:0] length_q;
   logic           [ FLIT_W-1:0] header_q;
 
@@ -130,22 +132,40 @@ module fz_node_resp
       sending_q <= 1'b0;
       source_q <= '0;
       flit_index_q <= '0;
+      first_q <= 1'b1;
       length_q <= '0;
       header_q <= '0;
     end else if (start) begin
       sending_q <= 1'b1;
       source_q <= grant;
       flit_index_q <= '0;
+      first_q <= 1'b1;
       length_q <= length_d;
       header_q <= header_d;
     end else if (flit_take) begin
       sending_q <= !last_flit;
       flit_index_q <= flit_index_q + 3'd1;
+      first_q <= (flit_index_q == 3'd7);
     end
   end
 
+  // Step the register read address with the payload flits
+  // The address is held in a register, which keeps the adder off the register read
+  // and the merge arbiter behind it. The register unit holds its address until the
+  // tail is taken, and the read is only used while its payload is sent.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_addr_q <= '0;
+    end else if (start) begin
+      read_addr_q <= regs_resp_addr;
+    end else if (flit_take && !first_q) begin
+      read_addr_q <= read_addr_q + 8'd1;
+    end
+  end
+
+  assign resp_regs_read_addr = read_addr_q;
+
   // Payload words
-  assign resp_regs_read_addr = regs_resp_addr + 8'(flit_index_q - 3'd1);
 
   always_comb begin
     payload_word = '0;
@@ -174,13 +194,15 @@ module fz_node_resp
     header_out.addressing = address_out;
   end
 
+  // Flag the header flit from a register of its own, because the header select
+  // fans out to every data bit on the way into the hub's merge arbiter
   always_comb begin
     node_hub_flit = '0;
     node_hub_flit.valid = sending_q;
     node_hub_flit.vc = VC_RESP;
-    node_hub_flit.head = (flit_index_q == '0);
+    node_hub_flit.head = first_q;
     node_hub_flit.tail = last_flit;
-    node_hub_flit.data = (flit_index_q == '0) ? header_out : payload_word;
+    node_hub_flit.data = first_q ? header_out : payload_word;
   end
 
   // Release the source with the tail
