@@ -85,7 +85,6 @@ module fz_lz_decoder
   logic length_four;
   logic remain_four;
   logic copy_more;
-  logic [2:0] step_count;
   logic emit_literal;
   logic [7:0] bank_byte[BANKS];
   logic [7:0] emit_byte[BANKS];
@@ -96,14 +95,14 @@ module fz_lz_decoder
   logic [LENGTH_W-1:0] copy_left_d;
   logic [DISTANCE_W-1:0] copy_distance_d;
   logic [BYTE_COUNT_W-1:0] position_d;
-  logic [DISTANCE_W-1:0] token_distance_d;
-  logic [DISTANCE_W-1:0] distance_d;
   logic [INDEX_W-1:0] position_step[8];
   logic [INDEX_W-1:0] source_copy[8];
   logic [INDEX_W-1:0] source_token[8];
   logic [INDEX_W-1:0] source_buffer[8];
-  logic [INDEX_W-1:0] write_base_d;
-  logic [INDEX_W-1:0] source_d;
+  logic [1:0] plan_lane_bank[2][BANKS];
+  logic [ENTRY_W-1:0] plan_read_entry[2][BANKS];
+  logic [1:0] plan_write_lane[2][BANKS];
+  logic [ENTRY_W-1:0] plan_write_entry[2][BANKS];
 
   // Token at the bottom of the buffer
   assign buffer_token.is_match = buffer_q[0];
@@ -232,7 +231,6 @@ module fz_lz_decoder
     copy_left_d = copy_left_q;
     copy_distance_d = copy_distance_q;
     position_d = position_q;
-    step_count = '0;
     if (start) begin
       copy_active_d = 1'b0;
       position_d = '0;
@@ -241,7 +239,6 @@ module fz_lz_decoder
       copy_left_d = emit_length - LENGTH_W'(emit_count);
       copy_distance_d = emit_distance;
       position_d = position_q + BYTE_COUNT_W'(emit_count);
-      step_count = emit_count;
     end
   end
 
@@ -269,10 +266,9 @@ module fz_lz_decoder
   end
 
   // Plan the next cycle's history access, so that the history read starts from flops. The
-  // next source and write address are summed for every value of the count ahead of it.
-  assign token_distance_d = token_take ? buffer_token.distance : token_q.distance;
-  assign distance_d = copy_active_d ? emit_distance : token_distance_d;
-
+  // next source and write address are summed for every value of the count ahead of it, and
+  // the plan is made both with and without the output stall, which comes late from the
+  // merge, so that the stall only picks one of the two at the flops.
   always_comb begin
     for (int count = 0; count < 8; count++) begin
       position_step[count] = position_q[INDEX_W-1:0] + INDEX_W'(count);
@@ -280,17 +276,70 @@ module fz_lz_decoder
       source_token[count] = position_step[count] - INDEX_W'(token_q.distance);
       source_buffer[count] = position_step[count] - INDEX_W'(buffer_token.distance);
     end
-    if (start) begin
-      write_base_d = '0;
-      source_d = '0 - INDEX_W'(token_q.distance);
-    end else begin
-      write_base_d = position_step[step_count];
-      if (copy_active_d) begin
-        source_d = source_copy[step_count];
-      end else if (token_take) begin
-        source_d = source_buffer[step_count];
+
+    for (int held = 0; held < 2; held++) begin
+      logic plan_execute;
+      logic plan_emit;
+      logic plan_take;
+      logic plan_copy;
+      logic [2:0] plan_count;
+      logic [DISTANCE_W-1:0] plan_distance;
+      logic [INDEX_W-1:0] plan_source;
+      logic [INDEX_W-1:0] plan_write_base;
+
+      // Take and emit as the stall would leave them
+      plan_execute = (held == 0) && !copy_active_q && token_valid_q && remain_some_q;
+      plan_emit = (held == 0) && (copy_active_q || plan_execute);
+      plan_take = !start && token_present_q && (!token_valid_q || plan_execute);
+      plan_copy = !start && (plan_emit ? copy_more : copy_active_q);
+      plan_count = (!start && plan_emit) ? emit_count : 3'd0;
+
+      // Next source, write base and distance
+      if (start) begin
+        plan_write_base = '0;
+        plan_source = '0 - INDEX_W'(token_q.distance);
       end else begin
-        source_d = source_token[step_count];
+        plan_write_base = position_step[plan_count];
+        if (plan_copy) begin
+          plan_source = source_copy[plan_count];
+        end else if (plan_take) begin
+          plan_source = source_buffer[plan_count];
+        end else begin
+          plan_source = source_token[plan_count];
+        end
+      end
+      if (plan_copy) begin
+        plan_distance = emit_distance;
+      end else if (plan_take) begin
+        plan_distance = buffer_token.distance;
+      end else begin
+        plan_distance = token_q.distance;
+      end
+
+      for (int i = 0; i < BANKS; i++) begin
+        logic [1:0] j;
+        logic [1:0] offset;
+        logic [INDEX_W-1:0] address;
+
+        // Source byte of each emitted byte; distances under four repeat their pattern
+        case (plan_distance)
+          DISTANCE_W'(1): j = 2'd0;
+          DISTANCE_W'(2): j = 2'(i % 2);
+          DISTANCE_W'(3): j = 2'(i % 3);
+          default: j = 2'(i);
+        endcase
+        plan_lane_bank[held][i] = plan_source[1:0] + j;
+
+        // Entry each bank reads
+        offset = 2'(i) - plan_source[1:0];
+        address = plan_source + INDEX_W'(offset);
+        plan_read_entry[held][i] = ENTRY_W'(address >> 2);
+
+        // Emitted byte and entry each bank writes
+        offset = 2'(i) - plan_write_base[1:0];
+        address = plan_write_base + INDEX_W'(offset);
+        plan_write_lane[held][i] = offset;
+        plan_write_entry[held][i] = ENTRY_W'(address >> 2);
       end
     end
   end
@@ -305,29 +354,10 @@ module fz_lz_decoder
       end
     end else begin
       for (int i = 0; i < BANKS; i++) begin
-        logic [1:0] j;
-        logic [1:0] offset;
-        logic [INDEX_W-1:0] address;
-
-        // Source byte of each emitted byte; distances under four repeat their pattern
-        case (distance_d)
-          DISTANCE_W'(1): j = 2'd0;
-          DISTANCE_W'(2): j = 2'(i % 2);
-          DISTANCE_W'(3): j = 2'(i % 3);
-          default: j = 2'(i);
-        endcase
-        lane_bank_q[i] <= source_d[1:0] + j;
-
-        // Entry each bank reads
-        offset = 2'(i) - source_d[1:0];
-        address = source_d + INDEX_W'(offset);
-        read_entry_q[i] <= ENTRY_W'(address >> 2);
-
-        // Emitted byte and entry each bank writes
-        offset = 2'(i) - write_base_d[1:0];
-        address = write_base_d + INDEX_W'(offset);
-        write_lane_q[i] <= offset;
-        write_entry_q[i] <= ENTRY_W'(address >> 2);
+        read_entry_q[i] <= plan_read_entry[stall][i];
+        lane_bank_q[i] <= plan_lane_bank[stall][i];
+        write_entry_q[i] <= plan_write_entry[stall][i];
+        write_lane_q[i] <= plan_write_lane[stall][i];
       end
     end
   end
