@@ -171,35 +171,17 @@ module fz_fuse_merge
   end
 
   // Record assembly from decoded bytes
-  logic [ACC_COUNT_W-1:0] acc_after_pop;
   logic record_valid;
-  logic record_pop;
   logic decoder_take;
-  logic [8*ACC_BYTES-1:0] acc_shifted;
 
   assign record_valid = (acc_count_q >= ACC_COUNT_W'(5));
-  assign acc_after_pop = acc_count_q - (record_pop ? ACC_COUNT_W'(5) : '0);
-  // Ready from the count alone, to keep the merge stage out of the decoder's ready path.
-  // Records leave faster than bytes arrive, so the count stays at or under eight.
-  assign merge_decoder_ready = (acc_count_q <= ACC_COUNT_W'(ACC_BYTES - 4));
-  assign decoder_take = decoder_merge_valid && merge_decoder_ready;
-  assign acc_shifted = record_pop ? (acc_q >> RECORD_W) : acc_q;
+  logic ready_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_q <= '0;
-      acc_count_q <= '0;
-    end else if (walk_merge_start) begin
-      acc_q <= '0;
-      acc_count_q <= '0;
-    end else if (record_pop || decoder_take) begin
-      // Place the new bytes both ways ahead of the record pop, which comes late
-      acc_q <= acc_shifted | (!decoder_take ? '0 : record_pop
-             ? ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * (acc_count_q - ACC_COUNT_W'(5))))
-             : ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * acc_count_q)));
-      acc_count_q <= acc_after_pop + (decoder_take ? ACC_COUNT_W'(decoder_merge_count) : '0);
-    end
-  end
+  // Ready from a flop of its own, to keep the merge stage and the count compare out of the
+  // decoder's stall. Records leave faster than bytes arrive, so the count stays at or under
+  // eight.
+  assign merge_decoder_ready = ready_q;
+  assign decoder_take = decoder_merge_valid && merge_decoder_ready;
 
   // Record merge: union of rows and of columns, first two of each kept
   function automatic logic [RECORD_W:0] merge_records(input repair_record_t old_record,
@@ -311,7 +293,6 @@ module fz_fuse_merge
   assign issue_read = old_valid_q;
   assign issue = (state_q == SEQ_RECORDS) && (!from_decoder_q || record_valid)
                && (!m_valid_q || m_complete) && !(issue_read && m_write);
-  assign record_pop = issue && from_decoder_q;
 
   assign old_record = m_old_valid_q ? repair_record_t'(ram_rdata) : '0;
   assign {merged_flag, merged_record} = merge_records(old_record, m_new_q);
@@ -319,6 +300,48 @@ module fz_fuse_merge
   assign flags_needed = (m_index_q == LAST_RECORD) && (tile_flags != '0);
   assign m_complete = m_valid_q && (!m_stream_q || gear_ready);
   assign m_write = m_complete && !m_stream_q;
+
+  // Pop a record into the merge stage. The word packer's room comes late, so the bytes and
+  // the count are worked out both with and without it and the room picks one at the flops.
+  // The new bytes are placed both ways ahead of the pop as well.
+  logic [1:0] pop_if_room;
+  logic [8*ACC_BYTES-1:0] acc_if_room[2];
+  logic [ACC_COUNT_W-1:0] acc_count_if_room[2];
+  logic [1:0] ready_if_room;
+
+  always_comb begin
+    for (int room = 0; room < 2; room++) begin
+      logic [8*ACC_BYTES-1:0] kept;
+      logic [8*ACC_BYTES-1:0] added;
+
+      pop_if_room[room] = (state_q == SEQ_RECORDS) && from_decoder_q && record_valid
+                        && (!m_valid_q || (m_stream_q ? (room == 1) : !issue_read));
+      kept = pop_if_room[room] ? (acc_q >> RECORD_W) : acc_q;
+      added = pop_if_room[room]
+            ? ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * (acc_count_q - ACC_COUNT_W'(5))))
+            : ((8 * ACC_BYTES)'(decoder_merge_data) << (8 * acc_count_q));
+      acc_if_room[room] = kept | (decoder_take ? added : '0);
+      acc_count_if_room[room] = acc_count_q - (pop_if_room[room] ? ACC_COUNT_W'(5) : '0)
+                              + (decoder_take ? ACC_COUNT_W'(decoder_merge_count) : '0);
+      ready_if_room[room] = (acc_count_if_room[room] <= ACC_COUNT_W'(ACC_BYTES - 4));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_q <= '0;
+      acc_count_q <= '0;
+      ready_q <= 1'b1;
+    end else if (walk_merge_start) begin
+      acc_q <= '0;
+      acc_count_q <= '0;
+      ready_q <= 1'b1;
+    end else begin
+      acc_q <= acc_if_room[gear_ready];
+      acc_count_q <= acc_count_if_room[gear_ready];
+      ready_q <= ready_if_room[gear_ready];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
