@@ -99,10 +99,11 @@ module fz_lz_decoder
   logic [INDEX_W-1:0] source_copy[8];
   logic [INDEX_W-1:0] source_token[8];
   logic [INDEX_W-1:0] source_buffer[8];
-  logic [1:0] plan_lane_bank[2][BANKS];
-  logic [ENTRY_W-1:0] plan_read_entry[2][BANKS];
-  logic [1:0] plan_write_lane[2][BANKS];
-  logic [ENTRY_W-1:0] plan_write_entry[2][BANKS];
+  logic [1:0] plan_lane_bank[3][BANKS];
+  logic [ENTRY_W-1:0] plan_read_entry[3][BANKS];
+  logic [1:0] plan_write_lane[3][BANKS];
+  logic [ENTRY_W-1:0] plan_write_entry[3][BANKS];
+  logic [1:0] plan_pick;
 
   // Token at the bottom of the buffer
   assign buffer_token.is_match = buffer_q[0];
@@ -266,9 +267,10 @@ module fz_lz_decoder
   end
 
   // Plan the next cycle's history access, so that the history read starts from flops. The
-  // next source and write address are summed for every value of the count ahead of it, and
-  // the plan is made both with and without the output stall, which comes late from the
-  // merge, so that the stall only picks one of the two at the flops.
+  // next source and write address are summed for every value of the count ahead of it. A
+  // plan is made without the output stall, with it and for a session start, because the stall
+  // comes late from the merge and the start from the walk, and they only pick one at the
+  // flops.
   always_comb begin
     for (int count = 0; count < 8; count++) begin
       position_step[count] = position_q[INDEX_W-1:0] + INDEX_W'(count);
@@ -277,7 +279,7 @@ module fz_lz_decoder
       source_buffer[count] = position_step[count] - INDEX_W'(buffer_token.distance);
     end
 
-    for (int held = 0; held < 2; held++) begin
+    for (int plan = 0; plan < 3; plan++) begin
       logic plan_execute;
       logic plan_emit;
       logic plan_take;
@@ -288,14 +290,14 @@ module fz_lz_decoder
       logic [INDEX_W-1:0] plan_write_base;
 
       // Take and emit as the stall would leave them
-      plan_execute = (held == 0) && !copy_active_q && token_valid_q && remain_some_q;
-      plan_emit = (held == 0) && (copy_active_q || plan_execute);
-      plan_take = !start && token_present_q && (!token_valid_q || plan_execute);
-      plan_copy = !start && (plan_emit ? copy_more : copy_active_q);
-      plan_count = (!start && plan_emit) ? emit_count : 3'd0;
+      plan_execute = (plan == 0) && !copy_active_q && token_valid_q && remain_some_q;
+      plan_emit = (plan == 0) && (copy_active_q || plan_execute);
+      plan_take = (plan != 2) && token_present_q && (!token_valid_q || plan_execute);
+      plan_copy = (plan != 2) && (plan_emit ? copy_more : copy_active_q);
+      plan_count = (plan != 2 && plan_emit) ? emit_count : 3'd0;
 
       // Next source, write base and distance
-      if (start) begin
+      if (plan == 2) begin
         plan_write_base = '0;
         plan_source = '0 - INDEX_W'(token_q.distance);
       end else begin
@@ -328,21 +330,23 @@ module fz_lz_decoder
           DISTANCE_W'(3): j = 2'(i % 3);
           default: j = 2'(i);
         endcase
-        plan_lane_bank[held][i] = plan_source[1:0] + j;
+        plan_lane_bank[plan][i] = plan_source[1:0] + j;
 
         // Entry each bank reads
         offset = 2'(i) - plan_source[1:0];
         address = plan_source + INDEX_W'(offset);
-        plan_read_entry[held][i] = ENTRY_W'(address >> 2);
+        plan_read_entry[plan][i] = ENTRY_W'(address >> 2);
 
         // Emitted byte and entry each bank writes
         offset = 2'(i) - plan_write_base[1:0];
         address = plan_write_base + INDEX_W'(offset);
-        plan_write_lane[held][i] = offset;
-        plan_write_entry[held][i] = ENTRY_W'(address >> 2);
+        plan_write_lane[plan][i] = offset;
+        plan_write_entry[plan][i] = ENTRY_W'(address >> 2);
       end
     end
   end
+
+  assign plan_pick = start ? 2'd2 : 2'(stall);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -354,10 +358,10 @@ module fz_lz_decoder
       end
     end else begin
       for (int i = 0; i < BANKS; i++) begin
-        read_entry_q[i] <= plan_read_entry[stall][i];
-        lane_bank_q[i] <= plan_lane_bank[stall][i];
-        write_entry_q[i] <= plan_write_entry[stall][i];
-        write_lane_q[i] <= plan_write_lane[stall][i];
+        read_entry_q[i] <= plan_read_entry[plan_pick][i];
+        lane_bank_q[i] <= plan_lane_bank[plan_pick][i];
+        write_entry_q[i] <= plan_write_entry[plan_pick][i];
+        write_lane_q[i] <= plan_write_lane[plan_pick][i];
       end
     end
   end
