@@ -190,10 +190,11 @@ RESET_LEVELS = {
                   assertion="dv/mutants/equiv/fz_lz_decoder_idle.sv"),
             exposed("fz_fuse_merge", reduced=True, engine="induction", depth=1,
                     monitors=STARTED, environment={
-                "decoder_merge_valid": "started_q"}, invariants=["started_q || (state_q == 3'd0)"],
+                "decoder_merge_valid": "started_q"}, invariants=[
+                    "started_q || (state_q == 3'd0)", "!started_q || (ready_q == (acc_count_q <= 4'd8))"],
                     **ram_cut("u_merge_ram", qualified={
                         "merge_decoder_ready": "started_q && decoder_merge_valid",
-                        "acc_count_q": "started_q"})),
+                        "acc_count_q": "started_q", "ready_q": "started_q"})),
             exposed("fz_lz_decoder", parameters={"WINDOW": 4}, engine="induction", depth=1,
                     mutate=False, ignored={"out_ready": "out_valid"})],
     "M53": [Level("fz_node_regs", build="small",
