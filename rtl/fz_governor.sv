@@ -87,6 +87,7 @@ module fz_governor
   logic [31:0]                    admit_stamp_q [STREAMS];
   logic [31:0]                    end_stamp_q [STREAMS];
   logic [31:0]                    now_q;
+  logic [2:0]                     now_carry_q;
 
   logic [STREAMS-1:0]             queued;
   logic [STREAMS-1:0]             admitted;
@@ -310,12 +311,21 @@ module fz_governor
     .age_admit_older       (admit_older)
   );
 
-  // Cycle time for stamps
+  // Cycle time for stamps, counted a byte at a time. The count drives every stamp and the
+  // scan, so each byte takes its carry from a flag registered a cycle ahead rather than from
+  // a carry chain behind that load.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       now_q <= '0;
+      now_carry_q <= '0;
     end else begin
-      now_q <= now_q + 32'd1;
+      now_q[7:0] <= now_q[7:0] + 8'd1;
+      now_q[15:8] <= now_q[15:8] + 8'(now_carry_q[0]);
+      now_q[23:16] <= now_q[23:16] + 8'(now_carry_q[1]);
+      now_q[31:24] <= now_q[31:24] + 8'(now_carry_q[2]);
+      now_carry_q[0] <= (now_q[7:0] == 8'hfe);
+      now_carry_q[1] <= (now_q[15:0] == 16'hfffe);
+      now_carry_q[2] <= (now_q[23:0] == 24'hfffffe);
     end
   end
 
