@@ -128,8 +128,7 @@ module fz_stream_ctrl
   logic [ROW_W-1:0]               inject_buffer_row;
   logic [2*FLIT_W-1:0]            buffer_inject_data;
 
-  logic                           sched_slots_grant_valid;
-  logic [STREAM_W-1:0]            sched_slots_grant_stream;
+  logic [STREAMS-1:0]             sched_slots_grant;
   logic                           sched_pace_start_valid;
   logic [STREAM_W-1:0]            sched_pace_start_stream;
   logic                           sched_pace_add_valid;
@@ -207,8 +206,7 @@ module fz_stream_ctrl
     .ingress_slots_alloc_length  (ingress_slots_alloc_length),
     .buffer_slots_complete_valid (buffer_slots_complete_valid),
     .buffer_slots_complete_stream(buffer_slots_complete_stream),
-    .sched_slots_grant_valid     (sched_slots_grant_valid),
-    .sched_slots_grant_stream    (sched_slots_grant_stream),
+    .sched_slots_grant           (sched_slots_grant),
     .inject_slots_free_valid     (inject_slots_free_valid),
     .inject_slots_free_stream    (inject_slots_free_stream),
     .slots_room                  (slots_room),
@@ -278,8 +276,7 @@ module fz_stream_ctrl
     .slots_head_slot          (slots_head_slot),
     .slots_head_length        (slots_head_length),
     .pace_sched_ok            (pace_sched_ok),
-    .sched_slots_grant_valid  (sched_slots_grant_valid),
-    .sched_slots_grant_stream (sched_slots_grant_stream),
+    .sched_slots_grant        (sched_slots_grant),
     .sched_pace_start_valid   (sched_pace_start_valid),
     .sched_pace_start_stream  (sched_pace_start_stream),
     .sched_pace_add_valid     (sched_pace_add_valid),

@@ -38,8 +38,7 @@ module fz_stream_ctrl_checker
   input logic [STREAMS-1:0][2:0]          slots_used,
   input logic                             ingress_open_valid,
   input logic [STREAM_W-1:0]              ingress_open_stream,
-  input logic                             sched_slots_grant_valid,
-  input logic [STREAM_W-1:0]              sched_slots_grant_stream,
+  input logic [STREAMS-1:0]               sched_slots_grant,
   input logic                             inject_slots_free_valid,
   input logic [STREAM_W-1:0]              inject_slots_free_stream,
   input logic                             sched_pick,
@@ -108,7 +107,7 @@ module fz_stream_ctrl_checker
 
   // Slots are granted only when written and freed only when taken
   a_grant_ready: assert property (@(posedge clk) disable iff (!rst_n)
-    sched_slots_grant_valid |-> slots_ready[sched_slots_grant_stream]);
+    $onehot0(sched_slots_grant) && ((sched_slots_grant & ~slots_ready) == '0));
   a_free_used: assert property (@(posedge clk) disable iff (!rst_n)
     inject_slots_free_valid |-> (slots_used[inject_slots_free_stream] != 3'd0));
 
@@ -208,8 +207,7 @@ bind fz_stream_ctrl fz_stream_ctrl_checker u_checker (
   .slots_used                (slots_used),
   .ingress_open_valid        (ingress_open_valid),
   .ingress_open_stream       (ingress_open_stream),
-  .sched_slots_grant_valid   (sched_slots_grant_valid),
-  .sched_slots_grant_stream  (sched_slots_grant_stream),
+  .sched_slots_grant         (sched_slots_grant),
   .inject_slots_free_valid   (inject_slots_free_valid),
   .inject_slots_free_stream  (inject_slots_free_stream),
   .sched_pick                (u_sched.pick),

@@ -47,6 +47,14 @@ module fz_stream_msg
   logic [STREAMS-1:0]      resumed_q;
   logic [CREDIT_COUNT_W-1:0] credits_q [STREAMS];
   logic [STREAMS-1:0]      credit_pending;
+  logic [STREAMS-1:0]      kind_admitted;
+  logic [STREAMS-1:0]      kind_credit;
+  logic [STREAMS-1:0]      kind_resumed;
+  logic [STREAMS-1:0]      kind_paused;
+  logic [STREAMS-1:0]      kind_rejected;
+  logic [STREAMS-1:0]      kind_error;
+  logic [STREAMS-1:0]      kind_done;
+  logic [CREDIT_COUNT_W-1:0] grant_credits;
   logic [STREAMS-1:0]      request;
   logic [STREAMS-1:0]      grant;
   logic [STREAM_W-1:0]     grant_stream;
@@ -57,7 +65,6 @@ module fz_stream_msg
   logic                    take_rejected;
   logic                    take_resumed;
   logic                    take_paused;
-  logic                    take_done;
   logic                    take_error;
   logic                    out_valid_q;
   fz_egress_msg_t          out_msg_q;
@@ -91,17 +98,35 @@ module fz_stream_msg
   // Within a stream: admitted, credits, resumed, paused, rejected, then done or error. A
   // resume waits for the paused event to leave, so a waiting resumed event is always the
   // older of the two.
+  for (genvar stream = 0; stream < STREAMS; stream++) begin : g_kind
+    logic ahead_of_rejected;
+    assign ahead_of_rejected = admitted_q[stream] || credit_pending[stream] || resumed_q[stream]
+                            || paused_q[stream];
+    assign kind_admitted[stream] = admitted_q[stream];
+    assign kind_credit[stream] = !admitted_q[stream] && credit_pending[stream];
+    assign kind_resumed[stream] = !admitted_q[stream] && !credit_pending[stream]
+                               && resumed_q[stream];
+    assign kind_paused[stream] = !admitted_q[stream] && !credit_pending[stream]
+                              && !resumed_q[stream] && paused_q[stream];
+    assign kind_rejected[stream] = !ahead_of_rejected && reject_pending[stream];
+    assign kind_error[stream] = !ahead_of_rejected && !reject_pending[stream] && error_q[stream];
+    assign kind_done[stream] = !ahead_of_rejected && !reject_pending[stream] && !error_q[stream];
+  end
+
+  // Pick the granted stream's kind and credits straight from the one-hot grant
   always_comb begin
-    take_admitted = admitted_q[grant_stream];
-    take_credit = !take_admitted && credit_pending[grant_stream];
-    take_resumed = !take_admitted && !take_credit && resumed_q[grant_stream];
-    take_paused = !take_admitted && !take_credit && !take_resumed && paused_q[grant_stream];
-    take_rejected = !take_admitted && !take_credit && !take_resumed && !take_paused
-                 && reject_pending[grant_stream];
-    take_error = !take_admitted && !take_credit && !take_resumed && !take_paused && !take_rejected
-              && error_q[grant_stream];
-    take_done = !take_admitted && !take_credit && !take_resumed && !take_paused && !take_rejected
-             && !take_error;
+    take_admitted = ((grant & kind_admitted) != '0);
+    take_credit = ((grant & kind_credit) != '0);
+    take_resumed = ((grant & kind_resumed) != '0);
+    take_paused = ((grant & kind_paused) != '0);
+    take_rejected = ((grant & kind_rejected) != '0);
+    take_error = ((grant & kind_error) != '0);
+    grant_credits = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        grant_credits |= credits_q[stream];
+      end
+    end
 
     next_msg.subtype = RESP_EVENT;
     next_msg.stream = grant_stream;
@@ -114,7 +139,7 @@ module fz_stream_msg
       next_msg.subtype = RESP_CREDIT;
       next_msg.aux = '0;
       next_msg.has_payload = 1'b1;
-      next_msg.payload = 32'(credits_q[grant_stream]);
+      next_msg.payload = 32'(grant_credits);
     end else if (take_resumed) begin
       next_msg.aux = EVENT_RESUMED;
     end else if (take_paused) begin
@@ -147,31 +172,31 @@ module fz_stream_msg
 
         if (inject_setup_valid && (inject_setup_stream == STREAM_W'(stream))) begin
           admitted_q[stream] <= 1'b1;
-        end else if (granted && take_admitted) begin
+        end else if (granted && kind_admitted[stream]) begin
           admitted_q[stream] <= 1'b0;
         end
 
         if (gov_done_valid && (gov_done_stream == STREAM_W'(stream))) begin
           done_q[stream] <= 1'b1;
-        end else if (granted && take_done) begin
+        end else if (granted && kind_done[stream]) begin
           done_q[stream] <= 1'b0;
         end
 
         if (gov_error_valid && (gov_error_stream == STREAM_W'(stream))) begin
           error_q[stream] <= 1'b1;
-        end else if (granted && take_error) begin
+        end else if (granted && kind_error[stream]) begin
           error_q[stream] <= 1'b0;
         end
 
         if (gov_paused_valid && (gov_paused_stream == STREAM_W'(stream))) begin
           paused_q[stream] <= 1'b1;
-        end else if (granted && take_paused) begin
+        end else if (granted && kind_paused[stream]) begin
           paused_q[stream] <= 1'b0;
         end
 
         if (inject_resume_valid && (inject_resume_stream == STREAM_W'(stream))) begin
           resumed_q[stream] <= 1'b1;
-        end else if (granted && take_resumed) begin
+        end else if (granted && kind_resumed[stream]) begin
           resumed_q[stream] <= 1'b0;
         end
 
@@ -180,10 +205,10 @@ module fz_stream_msg
                             + REJECT_COUNT_W'(ingress_reject_valid
                                               && (ingress_reject_stream == STREAM_W'(stream))
                                               && (rejected_q[stream] != '1))
-                            - REJECT_COUNT_W'(granted && take_rejected);
+                            - REJECT_COUNT_W'(granted && kind_rejected[stream]);
 
         // Coalesce credits returned while the stream waits for egress
-        credits_q[stream] <= ((granted && take_credit) ? '0 : credits_q[stream])
+        credits_q[stream] <= ((granted && kind_credit[stream]) ? '0 : credits_q[stream])
                            + CREDIT_COUNT_W'(credit_in);
       end
     end

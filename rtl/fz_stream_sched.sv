@@ -32,8 +32,7 @@ module fz_stream_sched
   input  logic [STREAMS-1:0]          pace_sched_ok,
 
   // Picks
-  output logic                        sched_slots_grant_valid,
-  output logic [STREAM_W-1:0]         sched_slots_grant_stream,
+  output logic [STREAMS-1:0]          sched_slots_grant,
   output logic                        sched_pace_start_valid,
   output logic [STREAM_W-1:0]         sched_pace_start_stream,
   output logic                        sched_pace_add_valid,
@@ -81,6 +80,13 @@ module fz_stream_sched
   logic                abort_first;
   logic [STREAMS-1:0]  arb_request;
   logic [STREAMS-1:0]  grant;
+  logic [STREAMS-1:0]  kind_setup;
+  logic [STREAMS-1:0]  kind_resume;
+  logic [STREAMS-1:0]  kind_pause;
+  logic [STREAMS-1:0]  kind_data;
+  logic [STREAMS-1:0]  kind_end;
+  logic [STREAMS-1:0]  kind_abort;
+  logic [STREAMS-1:0]  picked;
   logic [STREAM_W-1:0] grant_stream;
   logic                pick;
   logic                desc_ready;
@@ -123,22 +129,39 @@ module fz_stream_sched
 
   assign pick = (request != '0) && desc_ready;
 
-  // Pick the packet kind of the winner
+  // Packet kind of each stream, in the order setup, resume, pause, data, end, abort
+  assign kind_setup = setup_request;
+  assign kind_resume = ~setup_request & resume_request;
+  assign kind_pause = ~setup_request & ~resume_request & pause_request;
+  assign kind_data = ~setup_request & ~resume_request & ~pause_request & data_request;
+  assign kind_end = ~setup_request & ~resume_request & ~pause_request & ~data_request
+                  & end_request;
+  assign kind_abort = ~setup_request & ~resume_request & ~pause_request & ~data_request
+                    & ~end_request;
+  assign picked = pick ? grant : '0;
+
+  // Pick the packet kind of the winner from the one-hot grant
   always_comb begin
     desc.is_data = 1'b0;
     desc.marker = MARKER_NONE;
     desc.stream = grant_stream;
-    desc.slot = slots_head_slot[grant_stream];
-    desc.words = slots_head_length[grant_stream];
-    if (setup_request[grant_stream]) begin
+    desc.slot = '0;
+    desc.words = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        desc.slot |= slots_head_slot[stream];
+        desc.words |= slots_head_length[stream];
+      end
+    end
+    if ((grant & kind_setup) != '0) begin
       desc.marker = MARKER_SETUP;
-    end else if (resume_request[grant_stream]) begin
+    end else if ((grant & kind_resume) != '0) begin
       desc.marker = MARKER_RESUME;
-    end else if (pause_request[grant_stream]) begin
+    end else if ((grant & kind_pause) != '0) begin
       desc.marker = MARKER_PAUSE;
-    end else if (data_request[grant_stream]) begin
+    end else if ((grant & kind_data) != '0) begin
       desc.is_data = 1'b1;
-    end else if (end_request[grant_stream]) begin
+    end else if ((grant & kind_end) != '0) begin
       desc.marker = MARKER_END;
     end else begin
       desc.marker = MARKER_ABORT;
@@ -161,8 +184,7 @@ module fz_stream_sched
     .count    ()
   );
 
-  assign sched_slots_grant_valid = pick && desc.is_data;
-  assign sched_slots_grant_stream = grant_stream;
+  assign sched_slots_grant = picked & kind_data;
   assign sched_pace_start_valid = pick && (desc.marker == MARKER_SETUP);
   assign sched_pace_start_stream = grant_stream;
   assign sched_pace_add_valid = pick && desc.is_data;
@@ -204,11 +226,13 @@ module fz_stream_sched
         pause_sent_q[gov_stream_resume_stream] <= 1'b0;
         resume_wanted_q[gov_stream_resume_stream] <= 1'b1;
       end
-      if (pick && (desc.marker == MARKER_PAUSE)) begin
-        pause_sent_q[grant_stream] <= 1'b1;
-      end
-      if (pick && (desc.marker == MARKER_RESUME)) begin
-        resume_wanted_q[grant_stream] <= 1'b0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (picked[stream] && kind_pause[stream]) begin
+          pause_sent_q[stream] <= 1'b1;
+        end
+        if (picked[stream] && kind_resume[stream]) begin
+          resume_wanted_q[stream] <= 1'b0;
+        end
       end
       // Keep a wanted abort through the release. A write of 0 to the state word can release
       // the stream before its abort marker has left, and the nodes must still be stopped.
@@ -223,14 +247,16 @@ module fz_stream_sched
       if (gov_stream_abort_valid) begin
         abort_wanted_q[gov_stream_abort_stream] <= 1'b1;
       end
-      if (pick && (desc.marker == MARKER_SETUP)) begin
-        setup_sent_q[grant_stream] <= 1'b1;
-      end
-      if (pick && (desc.marker == MARKER_END)) begin
-        end_sent_q[grant_stream] <= 1'b1;
-      end
-      if (pick && (desc.marker == MARKER_ABORT)) begin
-        abort_wanted_q[grant_stream] <= 1'b0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (picked[stream] && kind_setup[stream]) begin
+          setup_sent_q[stream] <= 1'b1;
+        end
+        if (picked[stream] && kind_end[stream]) begin
+          end_sent_q[stream] <= 1'b1;
+        end
+        if (picked[stream] && kind_abort[stream]) begin
+          abort_wanted_q[stream] <= 1'b0;
+        end
       end
 
       // Hold the number until the abort header is built. An OPEN accepted earlier would
@@ -238,8 +264,10 @@ module fz_stream_sched
       if (abort_taken) begin
         abort_queued_q[queue_desc.stream] <= 1'b0;
       end
-      if (pick && (desc.marker == MARKER_ABORT)) begin
-        abort_queued_q[grant_stream] <= 1'b1;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (picked[stream] && kind_abort[stream]) begin
+          abort_queued_q[stream] <= 1'b1;
+        end
       end
     end
   end

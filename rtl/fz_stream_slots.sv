@@ -20,8 +20,7 @@ module fz_stream_slots
   input  logic [STREAM_W-1:0]         buffer_slots_complete_stream,
 
   // Packet picked by the scheduler
-  input  logic                        sched_slots_grant_valid,
-  input  logic [STREAM_W-1:0]         sched_slots_grant_stream,
+  input  logic [STREAMS-1:0]          sched_slots_grant,
 
   // Slot read out by the injector
   input  logic                        inject_slots_free_valid,
@@ -59,7 +58,7 @@ module fz_stream_slots
     assign alloc = ingress_slots_alloc_valid && (ingress_slots_alloc_stream == STREAM_W'(stream));
     assign complete = buffer_slots_complete_valid
                    && (buffer_slots_complete_stream == STREAM_W'(stream));
-    assign grant = sched_slots_grant_valid && (sched_slots_grant_stream == STREAM_W'(stream));
+    assign grant = sched_slots_grant[stream];
     assign free = inject_slots_free_valid && (inject_slots_free_stream == STREAM_W'(stream));
 
     // Ready count with and without a grant. The grant comes late from the
