@@ -158,6 +158,18 @@ module fz_stream_ctrl
   logic [31:0]                    inject_stats_flits;
   logic [NUM_VCS-1:0][CREDIT_W-1:0] link_credits;
   logic [2:0]                     stats_event_count;
+  logic [1:0]                     slice_in_valid;
+  logic [1:0]                     slice_in_ready;
+  logic [1:0][FLIT_W+1:0]         slice_in_flit;
+  logic [1:0]                     slice_out_valid;
+  logic [1:0]                     slice_out_ready;
+  logic [1:0][FLIT_W+1:0]         slice_out_flit;
+  logic                           slice_bridge_head;
+  logic                           slice_bridge_tail;
+  logic [FLIT_W-1:0]              slice_bridge_data;
+  logic                           slice_dist_head;
+  logic                           slice_dist_tail;
+  logic [FLIT_W-1:0]              slice_dist_data;
 
   // Commands and data intake
   fz_stream_ingress u_ingress (
@@ -324,6 +336,54 @@ module fz_stream_ctrl
     .inject_stats_flits      (inject_stats_flits)
   );
 
+  // Register the packets of the bridge and the distributor before the link. Each slice
+  // holds a second flit while its first one waits, so its ready comes from a flop and a
+  // flit can pass in every cycle.
+  assign slice_in_valid = {dist_inject_valid, bridge_inject_valid};
+  assign slice_in_flit = {{dist_inject_head, dist_inject_tail, dist_inject_data},
+                          {bridge_inject_head, bridge_inject_tail, bridge_inject_data}};
+
+  for (genvar slice = 0; slice < 2; slice++) begin : g_slice
+    logic               main_valid_q;
+    logic               spare_valid_q;
+    logic [FLIT_W+1:0]  main_q;
+    logic [FLIT_W+1:0]  spare_q;
+    logic               accept;
+    logic               advance;
+
+    assign accept = slice_in_valid[slice] && !spare_valid_q;
+    assign advance = !main_valid_q || slice_out_ready[slice];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        main_valid_q <= 1'b0;
+        spare_valid_q <= 1'b0;
+        main_q <= '0;
+        spare_q <= '0;
+      end else begin
+        if (advance) begin
+          main_valid_q <= spare_valid_q || accept;
+          main_q <= spare_valid_q ? spare_q : slice_in_flit[slice];
+          spare_valid_q <= 1'b0;
+        end else if (accept) begin
+          spare_valid_q <= 1'b1;
+        end
+        if (!spare_valid_q) begin
+          spare_q <= slice_in_flit[slice];
+        end
+      end
+    end
+
+    assign slice_in_ready[slice] = !spare_valid_q;
+    assign slice_out_valid[slice] = main_valid_q;
+    assign slice_out_flit[slice] = main_q;
+  end
+
+  assign inject_bridge_ready = slice_in_ready[0];
+  assign inject_dist_ready = slice_in_ready[1];
+  assign {slice_bridge_head, slice_bridge_tail, slice_bridge_data} = slice_out_flit[0];
+  assign {slice_dist_head, slice_dist_tail, slice_dist_data} = slice_out_flit[1];
+
   // Link into the mesh
   fz_stream_link u_link (
     .clk                (clk),
@@ -333,16 +393,16 @@ module fz_stream_ctrl
     .inject_link_head   (inject_link_head),
     .inject_link_tail   (inject_link_tail),
     .inject_link_data   (inject_link_data),
-    .bridge_inject_valid(bridge_inject_valid),
-    .inject_bridge_ready(inject_bridge_ready),
-    .bridge_inject_data (bridge_inject_data),
-    .bridge_inject_head (bridge_inject_head),
-    .bridge_inject_tail (bridge_inject_tail),
-    .dist_inject_valid  (dist_inject_valid),
-    .inject_dist_ready  (inject_dist_ready),
-    .dist_inject_data   (dist_inject_data),
-    .dist_inject_head   (dist_inject_head),
-    .dist_inject_tail   (dist_inject_tail),
+    .bridge_inject_valid(slice_out_valid[0]),
+    .inject_bridge_ready(slice_out_ready[0]),
+    .bridge_inject_data (slice_bridge_data),
+    .bridge_inject_head (slice_bridge_head),
+    .bridge_inject_tail (slice_bridge_tail),
+    .dist_inject_valid  (slice_out_valid[1]),
+    .inject_dist_ready  (slice_out_ready[1]),
+    .dist_inject_data   (slice_dist_data),
+    .dist_inject_head   (slice_dist_head),
+    .dist_inject_tail   (slice_dist_tail),
     .ctrl_mesh_flit     (ctrl_mesh_flit),
     .mesh_ctrl_credit   (mesh_ctrl_credit),
     .link_credits       (link_credits)
