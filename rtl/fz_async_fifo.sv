@@ -8,18 +8,21 @@ module fz_async_fifo #(
 ) (
     input  logic             wr_clk,
     input  logic             wr_rst_n,
+    input  logic             wr_peer_rst_n,
     input  logic             wr_valid,
     output logic             wr_ready,
     input  logic [WIDTH-1:0] wr_data,
     input  logic             rd_clk,
     input  logic             rd_rst_n,
+    input  logic             rd_peer_rst_n,
     output logic             rd_valid,
     input  logic             rd_ready,
     output logic [WIDTH-1:0] rd_data
 );
 
   logic [WIDTH-1:0] storage_q[DEPTH];
-  logic both_rst_n;
+  logic wr_both_rst_n;
+  logic rd_both_rst_n;
   logic wr_side_rst_n;
   logic rd_side_rst_n;
   logic wr_active_q;
@@ -39,18 +42,21 @@ module fz_async_fifo #(
   logic pop;
 
   // A reset on either side empties the whole FIFO. Both pointers restart at zero,
-  // so neither side can see a stale pointer from the other.
-  assign both_rst_n = wr_rst_n && rd_rst_n;
+  // so neither side can see a stale pointer from the other. Each side takes the
+  // other side's reset on a net of its own (the peer input), so that no reset net
+  // reaches the flops of both clocks.
+  assign wr_both_rst_n = wr_rst_n && wr_peer_rst_n;
+  assign rd_both_rst_n = rd_rst_n && rd_peer_rst_n;
 
   fz_reset_sync u_wr_reset_sync (
       .clk        (wr_clk),
-      .async_rst_n(both_rst_n),
+      .async_rst_n(wr_both_rst_n),
       .sync_rst_n (wr_side_rst_n)
   );
 
   fz_reset_sync u_rd_reset_sync (
       .clk        (rd_clk),
-      .async_rst_n(both_rst_n),
+      .async_rst_n(rd_both_rst_n),
       .sync_rst_n (rd_side_rst_n)
   );
 

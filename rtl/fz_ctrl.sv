@@ -272,6 +272,7 @@ module fz_ctrl
     .tdo_en            (tdo_en),
     .clk               (clk),
     .rst_n             (ctrl_rst_n),
+    .block_rst_n       (rst_n),
     .tap_bridge_valid  (tap_bridge_valid),
     .bridge_tap_ready  (bridge_tap_ready),
     .tap_bridge_data   (tap_bridge_data),

@@ -13,9 +13,11 @@ module fz_tap
     output logic tdo,
     output logic tdo_en,
 
-    // Core clock domain
+    // Core clock domain, with the core reset retimed (rst_n) and as it enters
+    // the block (block_rst_n)
     input logic clk,
     input logic rst_n,
+    input logic block_rst_n,
 
     // Injection words to the port bridge
     output logic              tap_bridge_valid,
@@ -29,6 +31,7 @@ module fz_tap
     input  fz_reg_rsp_t regs_tap_rsp
 );
 
+  logic                                  rst_tck_n;
   logic                                  core_alive_tck;
   logic                                  core_ready_tck;
   logic                                  tap_alive_clk;
@@ -47,11 +50,22 @@ module fz_tap
   logic                                  dr_inject_push;
   fz_tap_inject_update_t                 dr_inject_update;
 
+  // Retime the core reset a second time for the flops of the test clock, so
+  // that no core reset net reaches the flops of both clocks. The copy releases
+  // in the same cycle as the block's own retiming flop.
+  fz_reset_sync #(
+      .STAGES(BLOCK_RESET_STAGES)
+  ) u_core_reset_retime (
+      .clk        (clk),
+      .async_rst_n(block_rst_n),
+      .sync_rst_n (rst_tck_n)
+  );
+
   // Tell each side whether the other is out of reset. The reset synchronizer
   // stretches a short reset so that the other clock sees it.
   fz_reset_sync u_core_alive_sync (
       .clk        (tck),
-      .async_rst_n(rst_n),
+      .async_rst_n(rst_tck_n),
       .sync_rst_n (core_alive_tck)
   );
 
@@ -114,6 +128,7 @@ module fz_tap
   fz_tap_access u_access (
       .tck              (tck),
       .tap_rst_n        (trst_n),
+      .rst_tck_n        (rst_tck_n),
       .core_ready_tck   (core_ready_tck),
       .dr_access_start  (dr_access_start),
       .dr_access_update (dr_access_update),
@@ -129,6 +144,7 @@ module fz_tap
   fz_tap_inject u_inject (
       .tck               (tck),
       .tap_rst_n         (trst_n),
+      .rst_tck_n         (rst_tck_n),
       .core_ready_tck    (core_ready_tck),
       .dr_inject_push    (dr_inject_push),
       .dr_inject_update  (dr_inject_update),

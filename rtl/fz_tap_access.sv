@@ -6,6 +6,7 @@ module fz_tap_access
     // Test clock side
     input  logic                   tck,
     input  logic                   tap_rst_n,
+    input  logic                   rst_tck_n,
     input  logic                   core_ready_tck,
     input  logic                   dr_access_start,
     // The start bit has been decoded already
@@ -13,6 +14,7 @@ module fz_tap_access
     input  fz_tap_access_update_t  dr_access_update,
     /* verilator lint_on UNUSEDSIGNAL */
     output fz_tap_access_capture_t access_dr_capture,
+
 
     // Core clock side
     input  logic        clk,
@@ -105,16 +107,18 @@ module fz_tap_access
       .WIDTH(REQUEST_W),
       .DEPTH(CROSSING_DEPTH)
   ) u_request_fifo (
-      .wr_clk  (tck),
-      .wr_rst_n(tap_rst_n),
-      .wr_valid(request_push),
-      .wr_ready(request_room),
-      .wr_data (request_in),
-      .rd_clk  (clk),
-      .rd_rst_n(rst_n),
-      .rd_valid(request_valid),
-      .rd_ready(request_pop),
-      .rd_data (request_out_bits)
+      .wr_clk       (tck),
+      .wr_rst_n     (tap_rst_n),
+      .wr_peer_rst_n(rst_tck_n),
+      .wr_valid     (request_push),
+      .wr_ready     (request_room),
+      .wr_data      (request_in),
+      .rd_clk       (clk),
+      .rd_rst_n     (rst_n),
+      .rd_peer_rst_n(tap_rst_n),
+      .rd_valid     (request_valid),
+      .rd_ready     (request_pop),
+      .rd_data      (request_out_bits)
   );
 
   assign request_out = access_request_t'(request_out_bits);
@@ -160,16 +164,18 @@ module fz_tap_access
       .WIDTH(RESPONSE_W),
       .DEPTH(CROSSING_DEPTH)
   ) u_response_fifo (
-      .wr_clk  (clk),
-      .wr_rst_n(rst_n),
-      .wr_valid(response_push),
-      .wr_ready(response_room),
-      .wr_data (response_in),
-      .rd_clk  (tck),
-      .rd_rst_n(tap_rst_n),
-      .rd_valid(response_valid),
-      .rd_ready(1'b1),
-      .rd_data (response_out_bits)
+      .wr_clk       (clk),
+      .wr_rst_n     (rst_n),
+      .wr_peer_rst_n(tap_rst_n),
+      .wr_valid     (response_push),
+      .wr_ready     (response_room),
+      .wr_data      (response_in),
+      .rd_clk       (tck),
+      .rd_rst_n     (tap_rst_n),
+      .rd_peer_rst_n(rst_tck_n),
+      .rd_valid     (response_valid),
+      .rd_ready     (1'b1),
+      .rd_data      (response_out_bits)
   );
 
   assign response_out = access_response_t'(response_out_bits);

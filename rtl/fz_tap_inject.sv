@@ -6,6 +6,7 @@ module fz_tap_inject
     // Test clock side
     input  logic                   tck,
     input  logic                   tap_rst_n,
+    input  logic                   rst_tck_n,
     input  logic                   core_ready_tck,
     input  logic                   dr_inject_push,
     // The push bit has been decoded already
@@ -75,7 +76,7 @@ module fz_tap_inject
   // The FIFO and both pointer counts restart on a reset of either side
   fz_reset_sync u_tck_reset_sync (
       .clk        (tck),
-      .async_rst_n(tap_rst_n && rst_n),
+      .async_rst_n(tap_rst_n && rst_tck_n),
       .sync_rst_n (fifo_tck_rst_n)
   );
 
@@ -176,16 +177,18 @@ module fz_tap_inject
       .WIDTH(ENTRY_W),
       .DEPTH(TAP_FIFO_WORDS)
   ) u_fifo (
-      .wr_clk  (tck),
-      .wr_rst_n(tap_rst_n),
-      .wr_valid(fifo_push),
-      .wr_ready(fifo_room),
-      .wr_data (fifo_in),
-      .rd_clk  (clk),
-      .rd_rst_n(rst_n),
-      .rd_valid(fifo_valid),
-      .rd_ready(fifo_pop),
-      .rd_data (fifo_out_bits)
+      .wr_clk       (tck),
+      .wr_rst_n     (tap_rst_n),
+      .wr_peer_rst_n(rst_tck_n),
+      .wr_valid     (fifo_push),
+      .wr_ready     (fifo_room),
+      .wr_data      (fifo_in),
+      .rd_clk       (clk),
+      .rd_rst_n     (rst_n),
+      .rd_peer_rst_n(tap_rst_n),
+      .rd_valid     (fifo_valid),
+      .rd_ready     (fifo_pop),
+      .rd_data      (fifo_out_bits)
   );
 
   assign fifo_out = inject_entry_t'(fifo_out_bits);

@@ -37,16 +37,18 @@ module tb_fz_async_fifo;
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_dut (
-      .wr_clk  (wr_clk),
-      .wr_rst_n(wr_rst_n),
-      .wr_valid(wr_valid),
-      .wr_ready(wr_ready),
-      .wr_data (wr_data),
-      .rd_clk  (rd_clk),
-      .rd_rst_n(rd_rst_n),
-      .rd_valid(rd_valid),
-      .rd_ready(rd_ready),
-      .rd_data (rd_data)
+      .wr_clk       (wr_clk),
+      .wr_rst_n     (wr_rst_n),
+      .wr_peer_rst_n(rd_rst_n),
+      .wr_valid     (wr_valid),
+      .wr_ready     (wr_ready),
+      .wr_data      (wr_data),
+      .rd_clk       (rd_clk),
+      .rd_rst_n     (rd_rst_n),
+      .rd_peer_rst_n(wr_rst_n),
+      .rd_valid     (rd_valid),
+      .rd_ready     (rd_ready),
+      .rd_data      (rd_data)
   );
 
   // Unrelated clocks

@@ -65,6 +65,7 @@ module tb_tap;
       .tdo_en            (tdo_en),
       .clk               (clk),
       .rst_n             (rst_n),
+      .block_rst_n       (rst_n),
       .tap_bridge_valid  (tap_bridge_valid),
       .bridge_tap_ready  (bridge_tap_ready),
       .tap_bridge_data   (tap_bridge_data),
