@@ -12,6 +12,7 @@ module fz_port_egress_checker
     input logic                              rst_n,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] stored_q,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] allocated_q,
+    input logic [$clog2(EGRESS_WORDS+1)-1:0] free_q,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] reserved_q,
     input logic [$clog2(EGRESS_WORDS+1)-1:0] packets_q,
     input logic                              sink_egress_valid,
@@ -40,6 +41,9 @@ module fz_port_egress_checker
   assert property (@(posedge clk) disable iff (!rst_n) allocated_q <= COUNT_W'(EGRESS_WORDS));
   a_stored_allocated :
   assert property (@(posedge clk) disable iff (!rst_n) (stored_q + reserved_q) <= allocated_q);
+  a_free_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    free_q == COUNT_W'(EGRESS_WORDS) - allocated_q);
   a_packets_stored :
   assert property (@(posedge clk) disable iff (!rst_n) packets_q <= stored_q);
 
@@ -114,6 +118,7 @@ bind fz_port_egress fz_port_egress_checker u_checker (
     .rst_n                     (rst_n),
     .stored_q                  (stored_q),
     .allocated_q               (allocated_q),
+    .free_q                    (free_q),
     .reserved_q                (reserved_q),
     .packets_q                 (packets_q),
     .sink_egress_valid         (sink_egress_valid),

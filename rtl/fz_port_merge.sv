@@ -80,6 +80,9 @@ module fz_port_merge
 
   queue_entry_t                     queue_in;
   logic                             queue_in_ready;
+  logic                             queue_load_ok;
+  logic                             queue_valid_q;
+  queue_entry_t                     queue_entry_q;
   logic                             queue_out_valid;
   logic                             queue_pop;
   logic         [QUEUE_ENTRY_W-1:0] queue_out_bits;
@@ -131,7 +134,7 @@ module fz_port_merge
       (select_header.pkt_class inside {CLASS_STREAM, CLASS_SCAN}) : to_stream_q;
 
   assign stream_load_ok = !stream_valid_q || stream_bridge_ready;
-  assign transfer = select_valid && (to_stream ? stream_load_ok : queue_in_ready);
+  assign transfer = select_valid && (to_stream ? stream_load_ok : queue_load_ok);
 
   assign merge_axi_ready = transfer && !select;
   assign merge_tap_ready = transfer && select;
@@ -166,10 +169,26 @@ module fz_port_merge
     end
   end
 
-  // Register packet queue
+  // Register packet queue, behind a register of its own so that the choice of
+  // source does not reach the queue's write enables
   assign queue_in.data = select_data;
   assign queue_in.head = select_head;
   assign queue_in.tail = select_tail;
+  assign queue_load_ok = !queue_valid_q || queue_in_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_valid_q <= 1'b0;
+    end else if (queue_load_ok) begin
+      queue_valid_q <= transfer && !to_stream;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_load_ok) begin
+      queue_entry_q <= queue_in;
+    end
+  end
 
   fz_fifo #(
       .WIDTH(QUEUE_ENTRY_W),
@@ -177,9 +196,9 @@ module fz_port_merge
   ) u_reg_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (transfer && !to_stream),
+      .in_valid (queue_valid_q),
       .in_ready (queue_in_ready),
-      .in_data  (queue_in),
+      .in_data  (queue_entry_q),
       .out_valid(queue_out_valid),
       .out_ready(queue_pop),
       .out_data (queue_out_bits),
