@@ -104,6 +104,7 @@ module fz_ctrl
   fz_reg_req_t                 regs_stream_req;
   fz_reg_rsp_t                 stream_regs_rsp;
   fz_reg_req_t                 regs_repair_req;
+  logic                        regs_repair_reader;
   fz_reg_rsp_t                 repair_regs_rsp;
 
   // Core unit links
@@ -232,7 +233,7 @@ module fz_ctrl
   end
 
   // Split the repair window between the programmer and the fuse reader
-  assign reader_window = (regs_repair_req.addr >= REG_BOOT_STATUS);
+  assign reader_window = regs_repair_reader;
 
   always_comb begin
     regs_prog_req = regs_repair_req;
@@ -431,6 +432,7 @@ module fz_ctrl
     .regs_stream_req   (regs_stream_req),
     .stream_regs_rsp   (stream_regs_rsp),
     .regs_repair_req   (regs_repair_req),
+    .regs_repair_reader(regs_repair_reader),
     .repair_regs_rsp   (repair_regs_rsp)
   );
 

@@ -46,6 +46,7 @@ module fz_regs
     output fz_reg_req_t regs_stream_req,
     input  fz_reg_rsp_t stream_regs_rsp,
     output fz_reg_req_t regs_repair_req,
+    output logic        regs_repair_reader,
     input  fz_reg_rsp_t repair_regs_rsp
 );
 
@@ -146,6 +147,7 @@ module fz_regs
   logic                         window_busy_q;
   logic                         window_owner_q;
   target_e                      window_target_q;
+  logic                         window_reader_q;
 
   logic                         apb_request;
   logic                         tap_request;
@@ -206,7 +208,8 @@ module fz_regs
   logic        [          31:0] error_count_q         [ERROR_COUNTERS];
   logic        [           1:0] error_step            [ERROR_COUNTERS];
   logic        [           1:0] error_step_prev_q     [ERROR_COUNTERS];
-  logic        [          32:0] error_sum             [ERROR_COUNTERS];
+  logic        [          32:0] error_sum             [ERROR_COUNTERS][4];
+  logic        [          31:0] error_saturated       [ERROR_COUNTERS][4];
   logic        [          31:0] error_counted         [ERROR_COUNTERS];
   logic        [           2:0] error_restart         [ERROR_COUNTERS];
 
@@ -383,6 +386,7 @@ module fz_regs
       window_busy_q <= 1'b0;
       window_owner_q <= 1'b0;
       window_target_q <= TARGET_NONE;
+      window_reader_q <= 1'b0;
       window_req_q <= '0;
     end else begin
       if (serve && (serve_owner == 1'(REQUESTER_APB))) begin
@@ -400,6 +404,7 @@ module fz_regs
         window_busy_q <= 1'b1;
         window_owner_q <= serve_owner;
         window_target_q <= serve_target;
+        window_reader_q <= (request_addr[serve_owner] >= REG_BOOT_STATUS);
         window_req_q.valid <= 1'b1;
         window_req_q.write <= serve_write;
         window_req_q.addr <= request_addr[serve_owner];
@@ -419,6 +424,9 @@ module fz_regs
     regs_gov_req.valid = window_req_q.valid && (window_target_q == TARGET_TILE);
     regs_stream_req.valid = window_req_q.valid && (window_target_q == TARGET_STREAM);
   end
+
+  // Split the repair window here, where the address is still registered
+  assign regs_repair_reader = window_reader_q;
 
   // Answer each requester one cycle after its access ends
   always_ff @(posedge clk or negedge rst_n) begin
@@ -637,11 +645,17 @@ module fz_regs
   end
 
   // Count with saturation, and restart a cleared counter from the events of
-  // the setup and access cycles of its clearing write
+  // the setup and access cycles of its clearing write. Every sum is formed
+  // from the count alone and the events only choose one, because they come
+  // late from the other units.
   always_comb begin
     for (int i = 0; i < ERROR_COUNTERS; i++) begin
-      error_sum[i] = {1'b0, error_count_q[i]} + 33'(error_step[i]);
-      error_counted[i] = error_sum[i][32] ? 32'hffff_ffff : error_sum[i][31:0];
+      for (int step = 0; step < 4; step++) begin
+        error_sum[i][step] = {1'b0, error_count_q[i]} + 33'(step);
+        error_saturated[i][step] = error_sum[i][step][32] ? 32'hffff_ffff :
+            error_sum[i][step][31:0];
+      end
+      error_counted[i] = error_saturated[i][error_step[i]];
       error_restart[i] = 3'(error_step_prev_q[i]) + 3'(error_step[i]);
     end
   end

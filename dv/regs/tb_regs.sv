@@ -54,6 +54,7 @@ module tb_regs;
   fz_reg_req_t                         regs_stream_req;
   fz_reg_rsp_t                         stream_regs_rsp;
   fz_reg_req_t                         regs_repair_req;
+  logic                                regs_repair_reader;
   fz_reg_rsp_t                         repair_regs_rsp;
 
   fz_regs u_dut (
@@ -83,6 +84,7 @@ module tb_regs;
       .regs_stream_req   (regs_stream_req),
       .stream_regs_rsp   (stream_regs_rsp),
       .regs_repair_req   (regs_repair_req),
+      .regs_repair_reader(regs_repair_reader),
       .repair_regs_rsp   (repair_regs_rsp)
   );
 
@@ -128,6 +130,15 @@ module tb_regs;
       $error("check failed at cycle %0d: %s", cycle, what);
     end
   endtask
+
+  // The fuse reader's part of the repair window starts at the boot status register
+  always @(posedge clk) begin
+    if (rst_n && regs_repair_req.valid) begin
+      check(regs_repair_reader == (regs_repair_req.addr >= 16'h0500), $sformatf(
+            "repair window request to %04h marked for the reader as %0b", regs_repair_req.addr,
+            regs_repair_reader));
+    end
+  end
 
   // Count cycles and admitted weight the way the counters should
   always @(posedge clk) begin
