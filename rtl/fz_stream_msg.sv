@@ -56,6 +56,8 @@ module fz_stream_msg
   logic [STREAMS-1:0]      kind_done;
   logic [CREDIT_COUNT_W-1:0] grant_credits;
   logic [STREAMS-1:0]      request;
+  logic [STREAMS-1:0]      pointer_q;
+  logic [STREAMS-1:0]      masked_request;
   logic [STREAMS-1:0]      grant;
   logic [STREAM_W-1:0]     grant_stream;
   logic                    load;
@@ -80,15 +82,30 @@ module fz_stream_msg
   assign request = admitted_q | done_q | error_q | reject_pending | credit_pending | paused_q
                  | resumed_q;
 
-  fz_rr_arb #(
-    .N(STREAMS)
-  ) u_arb (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(request),
-    .advance(load),
-    .grant  (grant)
-  );
+  // Flag every bit that has a set bit below it, with a tree of log2 depth
+  function automatic logic [STREAMS-1:0] set_below(input logic [STREAMS-1:0] bits);
+    logic [STREAMS-1:0] span;
+    span = bits << 1;
+    for (int width = 1; width < STREAMS; width = 2 * width) begin
+      span = span | (span << width);
+    end
+    return span;
+  endfunction
+
+  // Round robin: the lowest request at or above the pointer wins, else the lowest
+  // request, and the pointer then moves just past the winner. It is written out
+  // with prefix trees because the 64-way pick is on the critical path.
+  assign masked_request = request & pointer_q;
+  assign grant = (masked_request != '0) ? (masked_request & ~set_below(masked_request))
+                                        : (request & ~set_below(request));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '1;
+    end else if (load) begin
+      pointer_q <= set_below(grant);
+    end
+  end
 
   assign grant_stream = onehot_stream(grant);
 

@@ -79,6 +79,8 @@ module fz_stream_sched
   logic [STREAMS-1:0]  request;
   logic                abort_first;
   logic [STREAMS-1:0]  arb_request;
+  logic [STREAMS-1:0]  pointer_q;
+  logic [STREAMS-1:0]  masked_request;
   logic [STREAMS-1:0]  grant;
   logic [STREAMS-1:0]  kind_setup;
   logic [STREAMS-1:0]  kind_resume;
@@ -114,15 +116,30 @@ module fz_stream_sched
   assign abort_first = (abort_request != '0);
   assign arb_request = abort_first ? abort_request : request;
 
-  fz_rr_arb #(
-    .N(STREAMS)
-  ) u_arb (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .request(arb_request),
-    .advance(pick),
-    .grant  (grant)
-  );
+  // Flag every bit that has a set bit below it, with a tree of log2 depth
+  function automatic logic [STREAMS-1:0] set_below(input logic [STREAMS-1:0] bits);
+    logic [STREAMS-1:0] span;
+    span = bits << 1;
+    for (int width = 1; width < STREAMS; width = 2 * width) begin
+      span = span | (span << width);
+    end
+    return span;
+  endfunction
+
+  // Round robin: the lowest request at or above the pointer wins, else the lowest
+  // request, and the pointer then moves just past the winner. It is written out
+  // with prefix trees because the 64-way pick is on the critical path.
+  assign masked_request = arb_request & pointer_q;
+  assign grant = (masked_request != '0) ? (masked_request & ~set_below(masked_request))
+                                        : (arb_request & ~set_below(arb_request));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '1;
+    end else if (pick) begin
+      pointer_q <= set_below(grant);
+    end
+  end
 
   // Encode the winner
   assign grant_stream = onehot_stream(grant);
