@@ -53,7 +53,6 @@ module fz_port_egress
   logic           [  PTR_W-1:0] read_ptr_q;
   logic           [COUNT_W-1:0] stored_q;
   logic           [COUNT_W-1:0] allocated_q;
-  logic           [COUNT_W-1:0] allocated_next;
   logic           [COUNT_W-1:0] free_q;
   logic           [COUNT_W-1:0] reserved_q;
   logic           [COUNT_W-1:0] packets_q;
@@ -180,15 +179,9 @@ module fz_port_egress
     end
   end
 
-  // Keep the word counts. The free count has a register of its own, so that
-  // the sink reads it without a subtraction.
-  assign allocated_next = allocated_q
-                          + ((sink_head && !sink_head_drop) ? sink_words : '0)
-                          - sink_release
-                          + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0)
-                          - (read_expired ? reserved_q : '0)
-                          - COUNT_W'(buffer_read);
-
+  // Keep the word counts. The free count has a register of its own, which
+  // moves by the same amounts the other way, so that the sink reads it without
+  // a subtraction.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored_q <= '0;
@@ -198,8 +191,18 @@ module fz_port_egress
       packets_q <= '0;
     end else begin
       stored_q <= stored_q + COUNT_W'(sink_write) - COUNT_W'(buffer_read);
-      allocated_q <= allocated_next;
-      free_q <= COUNT_W'(EGRESS_WORDS) - allocated_next;
+      allocated_q <= allocated_q
+                     + ((sink_head && !sink_head_drop) ? sink_words : '0)
+                     - sink_release
+                     + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0)
+                     - (read_expired ? reserved_q : '0)
+                     - COUNT_W'(buffer_read);
+      free_q <= free_q
+                - ((sink_head && !sink_head_drop) ? sink_words : '0)
+                + sink_release
+                - (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0)
+                + (read_expired ? reserved_q : '0)
+                + COUNT_W'(buffer_read);
       reserved_q <= (read_expired ? '0 : reserved_q - sink_release)
                     + (merge_egress_reserve ? COUNT_W'(merge_egress_reserve_words) : '0);
       packets_q <= packets_q
