@@ -208,8 +208,8 @@ module fz_regs
   logic        [          31:0] error_count_q         [ERROR_COUNTERS];
   logic        [           1:0] error_step            [ERROR_COUNTERS];
   logic        [           1:0] error_step_prev_q     [ERROR_COUNTERS];
-  logic        [          32:0] error_sum             [ERROR_COUNTERS][4];
-  logic        [          31:0] error_saturated       [ERROR_COUNTERS][4];
+  logic        [           2:0] error_low             [ERROR_COUNTERS];
+  logic        [          29:0] error_high_next       [ERROR_COUNTERS];
   logic        [          31:0] error_counted         [ERROR_COUNTERS];
   logic        [           2:0] error_restart         [ERROR_COUNTERS];
 
@@ -645,17 +645,20 @@ module fz_regs
   end
 
   // Count with saturation, and restart a cleared counter from the events of
-  // the setup and access cycles of its clearing write. Every sum is formed
-  // from the count alone and the events only choose one, because they come
-  // late from the other units.
+  // the setup and access cycles of its clearing write. The events come late
+  // from the other units, so they are added to the low two bits only and then
+  // choose the high bits, which are stepped from the count alone.
   always_comb begin
     for (int i = 0; i < ERROR_COUNTERS; i++) begin
-      for (int step = 0; step < 4; step++) begin
-        error_sum[i][step] = {1'b0, error_count_q[i]} + 33'(step);
-        error_saturated[i][step] = error_sum[i][step][32] ? 32'hffff_ffff :
-            error_sum[i][step][31:0];
+      error_low[i] = 3'(error_count_q[i][1:0]) + 3'(error_step[i]);
+      error_high_next[i] = error_count_q[i][31:2] + 1'b1;
+      if (!error_low[i][2]) begin
+        error_counted[i] = {error_count_q[i][31:2], error_low[i][1:0]};
+      end else if (error_count_q[i][31:2] == '1) begin
+        error_counted[i] = 32'hffff_ffff;
+      end else begin
+        error_counted[i] = {error_high_next[i], error_low[i][1:0]};
       end
-      error_counted[i] = error_saturated[i][error_step[i]];
       error_restart[i] = 3'(error_step_prev_q[i]) + 3'(error_step[i]);
     end
   end
