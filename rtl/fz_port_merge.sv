@@ -84,9 +84,11 @@ module fz_port_merge
   logic                             queue_valid_q;
   queue_entry_t                     queue_entry_q;
   logic                             queue_out_valid;
+  logic                             queue_advance;
   logic                             queue_pop;
   logic         [QUEUE_ENTRY_W-1:0] queue_out_bits;
-  queue_entry_t                     queue_out;
+  logic                             queue_head_valid_q;
+  queue_entry_t                     queue_head_q;
 
   logic                             stream_valid_q;
   logic         [       FLIT_W-1:0] stream_data_q;
@@ -161,8 +163,9 @@ module fz_port_merge
     end
   end
 
+  // Load the word whenever the register is free, as its valid bit tells whether it holds one
   always_ff @(posedge clk) begin
-    if (transfer && to_stream) begin
+    if (stream_load_ok) begin
       stream_data_q <= select_data;
       stream_head_q <= select_head;
       stream_tail_q <= select_tail;
@@ -200,24 +203,40 @@ module fz_port_merge
       .in_ready (queue_in_ready),
       .in_data  (queue_entry_q),
       .out_valid(queue_out_valid),
-      .out_ready(queue_pop),
+      .out_ready(queue_advance),
       .out_data (queue_out_bits),
       .count    ()
   );
 
-  assign queue_out = queue_entry_t'(queue_out_bits);
+  // Hold the oldest word in a register of its own, so that the reservation
+  // below starts from a flop and not from the queue's read multiplexer
+  assign queue_advance = queue_out_valid && (!queue_head_valid_q || queue_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_valid_q <= 1'b0;
+    end else if (!queue_head_valid_q || queue_pop) begin
+      queue_head_valid_q <= queue_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!queue_head_valid_q || queue_pop) begin
+      queue_head_q <= queue_entry_t'(queue_out_bits);
+    end
+  end
 
   // A read leaves the queue once room for its response, the header and
   // count + 1 words, is reserved
-  assign queue_header = fz_header_t'(queue_out.data);
+  assign queue_header = fz_header_t'(queue_head_q.data);
   assign queue_address = fz_ucast_addr_t'(queue_header.addressing);
   assign queue_field = fz_reg_field_t'(queue_address.field);
-  assign read_head = queue_out.head && (queue_header.pkt_class == CLASS_UC_READ);
+  assign read_head = queue_head_q.head && (queue_header.pkt_class == CLASS_UC_READ);
   assign merge_egress_reserve_words = {1'b0, queue_field.count} + 4'd2;
   assign room_ok = !read_head || (egress_merge_room >= ROOM_W'(merge_egress_reserve_words));
 
   assign inject_load_ok = !inject_valid_q || inject_bridge_ready;
-  assign queue_pop = queue_out_valid && room_ok && inject_load_ok;
+  assign queue_pop = queue_head_valid_q && room_ok && inject_load_ok;
   assign merge_egress_reserve = queue_pop && read_head;
 
   // Injector output register
@@ -231,9 +250,9 @@ module fz_port_merge
 
   always_ff @(posedge clk) begin
     if (queue_pop) begin
-      inject_data_q <= queue_out.data;
-      inject_head_q <= queue_out.head;
-      inject_tail_q <= queue_out.tail;
+      inject_data_q <= queue_head_q.data;
+      inject_head_q <= queue_head_q.head;
+      inject_tail_q <= queue_head_q.tail;
     end
   end
 
