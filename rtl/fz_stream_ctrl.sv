@@ -129,10 +129,8 @@ module fz_stream_ctrl
   logic [2*FLIT_W-1:0]            buffer_inject_data;
 
   logic [STREAMS-1:0]             sched_slots_grant;
-  logic                           sched_pace_start_valid;
-  logic [STREAM_W-1:0]            sched_pace_start_stream;
-  logic                           sched_pace_add_valid;
-  logic [STREAM_W-1:0]            sched_pace_add_stream;
+  logic [STREAMS-1:0]             sched_pace_start;
+  logic [STREAMS-1:0]             sched_pace_add;
   logic [2:0]                     sched_pace_add_words;
   logic [STREAMS-1:0]             pace_sched_ok;
   logic                           sched_inject_valid;
@@ -257,10 +255,8 @@ module fz_stream_ctrl
     .table_word1            (table_word1),
     .ingress_open_valid     (ingress_open_valid),
     .ingress_open_stream    (ingress_open_stream),
-    .sched_pace_start_valid (sched_pace_start_valid),
-    .sched_pace_start_stream(sched_pace_start_stream),
-    .sched_pace_add_valid   (sched_pace_add_valid),
-    .sched_pace_add_stream  (sched_pace_add_stream),
+    .sched_pace_start       (sched_pace_start),
+    .sched_pace_add         (sched_pace_add),
     .sched_pace_add_words   (sched_pace_add_words),
     .pace_sched_ok          (pace_sched_ok)
   );
@@ -289,10 +285,8 @@ module fz_stream_ctrl
     .slots_head_length        (slots_head_length),
     .pace_sched_ok            (pace_sched_ok),
     .sched_slots_grant        (sched_slots_grant),
-    .sched_pace_start_valid   (sched_pace_start_valid),
-    .sched_pace_start_stream  (sched_pace_start_stream),
-    .sched_pace_add_valid     (sched_pace_add_valid),
-    .sched_pace_add_stream    (sched_pace_add_stream),
+    .sched_pace_start         (sched_pace_start),
+    .sched_pace_add           (sched_pace_add),
     .sched_pace_add_words     (sched_pace_add_words),
     .sched_inject_valid       (sched_inject_valid),
     .inject_sched_ready       (inject_sched_ready),

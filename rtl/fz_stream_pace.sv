@@ -15,13 +15,11 @@ module fz_stream_pace
     input logic [STREAM_W-1:0] ingress_open_stream,
 
     // Setup marker picked, consumption starts
-    input logic                sched_pace_start_valid,
-    input logic [STREAM_W-1:0] sched_pace_start_stream,
+    input logic [STREAMS-1:0] sched_pace_start,
 
     // Data packet picked
-    input logic                sched_pace_add_valid,
-    input logic [STREAM_W-1:0] sched_pace_add_stream,
-    input logic [         2:0] sched_pace_add_words,
+    input logic [STREAMS-1:0] sched_pace_add,
+    input logic [        2:0] sched_pace_add_words,
 
     // Stream may send its next packet
     output logic [STREAMS-1:0] pace_sched_ok
@@ -32,11 +30,11 @@ module fz_stream_pace
 
   logic [2:0] add_words_q;
 
-  // Register the picked packet length
+  // Register the picked packet length. It is read only after a registered add.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_words_q <= '0;
-    end else if (sched_pace_add_valid) begin
+    end else begin
       add_words_q <= sched_pace_add_words;
     end
   end
@@ -74,9 +72,9 @@ module fz_stream_pace
     logic              pattern_end;
     logic              window_end;
 
-    assign start = sched_pace_start_valid && (sched_pace_start_stream == STREAM_W'(stream));
+    assign start = sched_pace_start[stream];
     assign stop  = ingress_open_valid && (ingress_open_stream == STREAM_W'(stream));
-    assign add   = sched_pace_add_valid && (sched_pace_add_stream == STREAM_W'(stream));
+    assign add   = sched_pace_add[stream];
 
     // Register the pick enables
     always_ff @(posedge clk or negedge rst_n) begin

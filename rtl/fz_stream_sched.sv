@@ -33,10 +33,8 @@ module fz_stream_sched
 
   // Picks
   output logic [STREAMS-1:0]          sched_slots_grant,
-  output logic                        sched_pace_start_valid,
-  output logic [STREAM_W-1:0]         sched_pace_start_stream,
-  output logic                        sched_pace_add_valid,
-  output logic [STREAM_W-1:0]         sched_pace_add_stream,
+  output logic [STREAMS-1:0]          sched_pace_start,
+  output logic [STREAMS-1:0]          sched_pace_add,
   output logic [2:0]                  sched_pace_add_words,
 
   // Packet descriptors to the injector
@@ -202,10 +200,8 @@ module fz_stream_sched
   );
 
   assign sched_slots_grant = picked & kind_data;
-  assign sched_pace_start_valid = pick && (desc.marker == MARKER_SETUP);
-  assign sched_pace_start_stream = grant_stream;
-  assign sched_pace_add_valid = pick && desc.is_data;
-  assign sched_pace_add_stream = grant_stream;
+  assign sched_pace_start = picked & kind_setup;
+  assign sched_pace_add = picked & kind_data;
   assign sched_pace_add_words = desc.words;
 
   // Abort descriptor taken by the injector, which reads the stream table for its header
