@@ -209,7 +209,8 @@ module fz_regs
   logic        [           1:0] error_step            [ERROR_COUNTERS];
   logic        [           1:0] error_step_prev_q     [ERROR_COUNTERS];
   logic        [           2:0] error_low             [ERROR_COUNTERS];
-  logic        [          29:0] error_high_next       [ERROR_COUNTERS];
+  logic                         error_high_full       [ERROR_COUNTERS];
+  logic        [          29:0] error_high_flip       [ERROR_COUNTERS];
   logic        [          31:0] error_counted         [ERROR_COUNTERS];
   logic        [           2:0] error_restart         [ERROR_COUNTERS];
 
@@ -646,19 +647,19 @@ module fz_regs
 
   // Count with saturation, and restart a cleared counter from the events of
   // the setup and access cycles of its clearing write. The events come late
-  // from the other units, so they are added to the low two bits only and then
-  // choose the high bits, which are stepped from the count alone.
+  // from the other units, so they are added to the low two bits only. The
+  // carry out of those then flips the high bits that the count alone marks:
+  // every bit whose lower high bits are all ones, none at saturation.
   always_comb begin
     for (int i = 0; i < ERROR_COUNTERS; i++) begin
       error_low[i] = 3'(error_count_q[i][1:0]) + 3'(error_step[i]);
-      error_high_next[i] = error_count_q[i][31:2] + 1'b1;
-      if (!error_low[i][2]) begin
-        error_counted[i] = {error_count_q[i][31:2], error_low[i][1:0]};
-      end else if (error_count_q[i][31:2] == '1) begin
-        error_counted[i] = 32'hffff_ffff;
-      end else begin
-        error_counted[i] = {error_high_next[i], error_low[i][1:0]};
+      error_high_full[i] = (error_count_q[i][31:2] == '1);
+      for (int bit_index = 0; bit_index < 30; bit_index++) begin
+        error_high_flip[i][bit_index] = !error_high_full[i] &&
+            ((error_count_q[i][2+:30] | (30'h3fff_ffff << bit_index)) == '1);
       end
+      error_counted[i][31:2] = error_count_q[i][31:2] ^ (error_low[i][2] ? error_high_flip[i] : '0);
+      error_counted[i][1:0] = (error_low[i][2] && error_high_full[i]) ? 2'b11 : error_low[i][1:0];
       error_restart[i] = 3'(error_step_prev_q[i]) + 3'(error_step[i]);
     end
   end
