@@ -58,6 +58,8 @@ module fz_stream_msg
   logic [STREAMS-1:0]      request;
   logic [STREAMS-1:0]      pointer_q;
   logic [STREAMS-1:0]      masked_request;
+  logic [STREAMS-1:0]      masked_below;
+  logic [STREAMS-1:0]      request_below;
   logic [STREAMS-1:0]      grant;
   logic [STREAM_W-1:0]     grant_stream;
   logic                    load;
@@ -94,16 +96,20 @@ module fz_stream_msg
 
   // Round robin: the lowest request at or above the pointer wins, else the lowest
   // request, and the pointer then moves just past the winner. It is written out
-  // with prefix trees because the 64-way pick is on the critical path.
+  // with prefix trees because the 64-way pick is on the critical path. The bits
+  // above the winner are the bits above the lowest request it was picked from,
+  // so the pointer does not wait for the grant.
   assign masked_request = request & pointer_q;
-  assign grant = (masked_request != '0) ? (masked_request & ~set_below(masked_request))
-                                        : (request & ~set_below(request));
+  assign masked_below = set_below(masked_request);
+  assign request_below = set_below(request);
+  assign grant = (masked_request != '0) ? (masked_request & ~masked_below)
+                                        : (request & ~request_below);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '1;
     end else if (load) begin
-      pointer_q <= set_below(grant);
+      pointer_q <= (masked_request != '0) ? masked_below : request_below;
     end
   end
 
