@@ -67,6 +67,7 @@ module fz_port_bridge
   logic               [                FLIT_W-1:0] axi_merge_data;
   logic                                            axi_merge_head;
   logic                                            axi_merge_tail;
+  logic                                            axi_merge_stream;
   fz_ingress_errors_t                              axi_merge_errors;
 
   logic                                            tap_merge_valid;
@@ -74,6 +75,7 @@ module fz_port_bridge
   logic               [                FLIT_W-1:0] tap_merge_data;
   logic                                            tap_merge_head;
   logic                                            tap_merge_tail;
+  logic                                            tap_merge_stream;
   fz_ingress_errors_t                              tap_merge_errors;
 
   logic               [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room;
@@ -96,6 +98,7 @@ module fz_port_bridge
       .out_data      (axi_merge_data),
       .out_head      (axi_merge_head),
       .out_tail      (axi_merge_tail),
+      .out_stream    (axi_merge_stream),
       .ingress_errors(axi_merge_errors)
   );
 
@@ -115,6 +118,7 @@ module fz_port_bridge
       .out_data      (tap_merge_data),
       .out_head      (tap_merge_head),
       .out_tail      (tap_merge_tail),
+      .out_stream    (tap_merge_stream),
       .ingress_errors(tap_merge_errors)
   );
 
@@ -127,11 +131,13 @@ module fz_port_bridge
       .axi_merge_data            (axi_merge_data),
       .axi_merge_head            (axi_merge_head),
       .axi_merge_tail            (axi_merge_tail),
+      .axi_merge_stream          (axi_merge_stream),
       .tap_merge_valid           (tap_merge_valid),
       .merge_tap_ready           (merge_tap_ready),
       .tap_merge_data            (tap_merge_data),
       .tap_merge_head            (tap_merge_head),
       .tap_merge_tail            (tap_merge_tail),
+      .tap_merge_stream          (tap_merge_stream),
       .egress_merge_room         (egress_merge_room),
       .merge_egress_reserve      (merge_egress_reserve),
       .merge_egress_reserve_words(merge_egress_reserve_words),

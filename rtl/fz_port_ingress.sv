@@ -21,6 +21,7 @@ module fz_port_ingress
     output logic [FLIT_W-1:0] out_data,
     output logic              out_head,
     output logic              out_tail,
+    output logic              out_stream,
 
     // Drop causes, one pulse per dropped packet
     output fz_ingress_errors_t ingress_errors
@@ -47,6 +48,7 @@ module fz_port_ingress
 
   logic               [FLIT_W-1:0] store_data_q     [WORDS];
   logic                            store_last_q     [WORDS];
+  logic                            store_stream_q   [WORDS];
 
   logic                            space;
   logic                            accept;
@@ -211,16 +213,20 @@ module fz_port_ingress
 
   always_ff @(posedge clk) begin
     if (store_enable) begin
-      store_data_q[write_ptr_q[PTR_W-1:0]] <= in_data;
-      store_last_q[write_ptr_q[PTR_W-1:0]] <= in_last;
+      store_data_q[write_ptr_q[PTR_W-1:0]]   <= in_data;
+      store_last_q[write_ptr_q[PTR_W-1:0]]   <= in_last;
+      store_stream_q[write_ptr_q[PTR_W-1:0]] <= header.pkt_class inside {CLASS_STREAM, CLASS_SCAN};
     end
   end
 
   // Read committed words in order
-  assign out_valid = (read_ptr_q != commit_ptr_q);
-  assign out_data  = store_data_q[read_ptr_q[PTR_W-1:0]];
-  assign out_tail  = store_last_q[read_ptr_q[PTR_W-1:0]];
-  assign out_head  = read_at_head_q;
+  assign out_valid  = (read_ptr_q != commit_ptr_q);
+  assign out_data   = store_data_q[read_ptr_q[PTR_W-1:0]];
+  assign out_tail   = store_last_q[read_ptr_q[PTR_W-1:0]];
+  assign out_head   = read_at_head_q;
+
+  // Class of a head word, stored with it so that the merge need not decode it
+  assign out_stream = store_stream_q[read_ptr_q[PTR_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

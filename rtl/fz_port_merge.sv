@@ -12,6 +12,7 @@ module fz_port_merge
     input  logic [FLIT_W-1:0] axi_merge_data,
     input  logic              axi_merge_head,
     input  logic              axi_merge_tail,
+    input  logic              axi_merge_stream,
 
     // Checked packets from the TAP
     input  logic              tap_merge_valid,
@@ -19,6 +20,7 @@ module fz_port_merge
     input  logic [FLIT_W-1:0] tap_merge_data,
     input  logic              tap_merge_head,
     input  logic              tap_merge_tail,
+    input  logic              tap_merge_stream,
 
     // Egress room for read responses
     input  logic [$clog2(EGRESS_WORDS+1)-1:0] egress_merge_room,
@@ -58,9 +60,9 @@ module fz_port_merge
   logic           [ FLIT_W-1:0] select_data;
   logic                         select_head;
   logic                         select_tail;
+  logic                         select_stream;
   // Only the class and read count of a header are used here
   /* verilator lint_off UNUSEDSIGNAL */
-  fz_header_t                   select_header;
   fz_header_t                   queue_header;
   fz_ucast_addr_t               queue_address;
   fz_reg_field_t                queue_field;
@@ -117,23 +119,23 @@ module fz_port_merge
 
   always_comb begin
     if (select) begin
-      select_valid = busy_q ? tap_merge_valid : request[SOURCE_TAP];
-      select_data  = tap_merge_data;
-      select_head  = tap_merge_head;
-      select_tail  = tap_merge_tail;
+      select_valid  = busy_q ? tap_merge_valid : request[SOURCE_TAP];
+      select_data   = tap_merge_data;
+      select_head   = tap_merge_head;
+      select_tail   = tap_merge_tail;
+      select_stream = tap_merge_stream;
     end else begin
-      select_valid = busy_q ? axi_merge_valid : request[SOURCE_AXI];
-      select_data  = axi_merge_data;
-      select_head  = axi_merge_head;
-      select_tail  = axi_merge_tail;
+      select_valid  = busy_q ? axi_merge_valid : request[SOURCE_AXI];
+      select_data   = axi_merge_data;
+      select_head   = axi_merge_head;
+      select_tail   = axi_merge_tail;
+      select_stream = axi_merge_stream;
     end
   end
 
   // Route by class. Register packets queue in order behind the merge, so a
   // read that waits there for egress room never holds stream data.
-  assign select_header = fz_header_t'(select_data);
-  assign to_stream = select_head ?
-      (select_header.pkt_class inside {CLASS_STREAM, CLASS_SCAN}) : to_stream_q;
+  assign to_stream = select_head ? select_stream : to_stream_q;
 
   assign stream_load_ok = !stream_valid_q || stream_bridge_ready;
   assign transfer = select_valid && (to_stream ? stream_load_ok : queue_load_ok);
