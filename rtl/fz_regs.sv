@@ -146,7 +146,9 @@ module fz_regs
   logic                         tap_served_q;
   logic                         window_busy_q;
   logic                         window_owner_q;
-  target_e                      window_target_q;
+  logic                         window_repair_q;
+  logic                         window_tile_q;
+  logic                         window_stream_q;
   logic                         window_reader_q;
 
   logic                         apb_request;
@@ -369,12 +371,18 @@ module fz_regs
   assign window_start = serve && (serve_target inside {TARGET_REPAIR, TARGET_TILE, TARGET_STREAM}) &&
                         !(serve_write && !serve_full_strobe);
 
+  // Take the answer of the window in flight, one select flop per window
   always_comb begin
-    case (window_target_q)
-      TARGET_REPAIR: window_rsp = repair_regs_rsp;
-      TARGET_TILE: window_rsp = gov_regs_rsp;
-      default: window_rsp = stream_regs_rsp;
-    endcase
+    window_rsp = '0;
+    if (window_repair_q) begin
+      window_rsp = window_rsp | repair_regs_rsp;
+    end
+    if (window_tile_q) begin
+      window_rsp = window_rsp | gov_regs_rsp;
+    end
+    if (window_stream_q) begin
+      window_rsp = window_rsp | stream_regs_rsp;
+    end
   end
 
   assign window_done = window_busy_q && window_rsp.ready;
@@ -386,7 +394,9 @@ module fz_regs
       tap_served_q <= 1'b0;
       window_busy_q <= 1'b0;
       window_owner_q <= 1'b0;
-      window_target_q <= TARGET_NONE;
+      window_repair_q <= 1'b0;
+      window_tile_q <= 1'b0;
+      window_stream_q <= 1'b0;
       window_reader_q <= 1'b0;
       window_req_q <= '0;
     end else begin
@@ -404,7 +414,9 @@ module fz_regs
       if (window_start) begin
         window_busy_q <= 1'b1;
         window_owner_q <= serve_owner;
-        window_target_q <= serve_target;
+        window_repair_q <= (serve_target == TARGET_REPAIR);
+        window_tile_q <= (serve_target == TARGET_TILE);
+        window_stream_q <= (serve_target == TARGET_STREAM);
         window_reader_q <= (request_addr[serve_owner] >= REG_BOOT_STATUS);
         window_req_q.valid <= 1'b1;
         window_req_q.write <= serve_write;
@@ -421,9 +433,9 @@ module fz_regs
     regs_repair_req = window_req_q;
     regs_gov_req = window_req_q;
     regs_stream_req = window_req_q;
-    regs_repair_req.valid = window_req_q.valid && (window_target_q == TARGET_REPAIR);
-    regs_gov_req.valid = window_req_q.valid && (window_target_q == TARGET_TILE);
-    regs_stream_req.valid = window_req_q.valid && (window_target_q == TARGET_STREAM);
+    regs_repair_req.valid = window_req_q.valid && window_repair_q;
+    regs_gov_req.valid = window_req_q.valid && window_tile_q;
+    regs_stream_req.valid = window_req_q.valid && window_stream_q;
   end
 
   // Split the repair window here, where the address is still registered
