@@ -54,22 +54,17 @@ module fz_stream_msg
   logic [STREAMS-1:0]      kind_rejected;
   logic [STREAMS-1:0]      kind_error;
   logic [STREAMS-1:0]      kind_done;
-  logic [CREDIT_COUNT_W-1:0] grant_credits;
   logic [STREAMS-1:0]      request;
   logic [STREAMS-1:0]      pointer_q;
   logic [STREAMS-1:0]      masked_request;
   logic [STREAMS-1:0]      masked_below;
   logic [STREAMS-1:0]      request_below;
+  logic                    masked_any;
+  logic [1:0][STREAMS-1:0] candidate;
+  fz_egress_msg_t          candidate_msg [2];
   logic [STREAMS-1:0]      grant;
-  logic [STREAM_W-1:0]     grant_stream;
   logic                    load;
   fz_egress_msg_t          next_msg;
-  logic                    take_admitted;
-  logic                    take_credit;
-  logic                    take_rejected;
-  logic                    take_resumed;
-  logic                    take_paused;
-  logic                    take_error;
   logic                    out_valid_q;
   fz_egress_msg_t          out_msg_q;
   logic [STREAM_W-1:0]     port_stream_q;
@@ -102,18 +97,18 @@ module fz_stream_msg
   assign masked_request = request & pointer_q;
   assign masked_below = set_below(masked_request);
   assign request_below = set_below(request);
-  assign grant = (masked_request != '0) ? (masked_request & ~masked_below)
-                                        : (request & ~request_below);
+  assign masked_any = (masked_request != '0);
+  assign candidate[0] = masked_request & ~masked_below;
+  assign candidate[1] = request & ~request_below;
+  assign grant = masked_any ? candidate[0] : candidate[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '1;
     end else if (load) begin
-      pointer_q <= (masked_request != '0) ? masked_below : request_below;
+      pointer_q <= masked_any ? masked_below : request_below;
     end
   end
-
-  assign grant_stream = onehot_stream(grant);
 
   // Load the output register when it is empty or being taken
   assign load = (request != '0) && (!out_valid_q || egress_msg_ready);
@@ -136,43 +131,43 @@ module fz_stream_msg
     assign kind_done[stream] = !ahead_of_rejected && !reject_pending[stream] && !error_q[stream];
   end
 
-  // Pick the granted stream's kind and credits straight from the one-hot grant
+  // Build the message of both candidates and let the pointer choose between them, so
+  // that the choice comes after the wide reductions instead of before them
   always_comb begin
-    take_admitted = ((grant & kind_admitted) != '0);
-    take_credit = ((grant & kind_credit) != '0);
-    take_resumed = ((grant & kind_resumed) != '0);
-    take_paused = ((grant & kind_paused) != '0);
-    take_rejected = ((grant & kind_rejected) != '0);
-    take_error = ((grant & kind_error) != '0);
-    grant_credits = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (grant[stream]) begin
-        grant_credits |= credits_q[stream];
+    for (int option = 0; option < 2; option++) begin
+      logic [CREDIT_COUNT_W-1:0] credits;
+      credits = '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (candidate[option][stream]) begin
+          credits |= credits_q[stream];
+        end
+      end
+
+      candidate_msg[option].subtype = RESP_EVENT;
+      candidate_msg[option].stream = onehot_stream(candidate[option]);
+      candidate_msg[option].has_payload = 1'b0;
+      candidate_msg[option].payload = '0;
+      candidate_msg[option].aux = EVENT_DONE;
+      if ((candidate[option] & kind_admitted) != '0) begin
+        candidate_msg[option].aux = EVENT_ADMITTED;
+      end else if ((candidate[option] & kind_credit) != '0) begin
+        candidate_msg[option].subtype = RESP_CREDIT;
+        candidate_msg[option].aux = '0;
+        candidate_msg[option].has_payload = 1'b1;
+        candidate_msg[option].payload = 32'(credits);
+      end else if ((candidate[option] & kind_resumed) != '0) begin
+        candidate_msg[option].aux = EVENT_RESUMED;
+      end else if ((candidate[option] & kind_paused) != '0) begin
+        candidate_msg[option].aux = EVENT_PAUSED;
+      end else if ((candidate[option] & kind_rejected) != '0) begin
+        candidate_msg[option].aux = EVENT_REJECTED;
+      end else if ((candidate[option] & kind_error) != '0) begin
+        candidate_msg[option].aux = EVENT_ERROR;
       end
     end
-
-    next_msg.subtype = RESP_EVENT;
-    next_msg.stream = grant_stream;
-    next_msg.has_payload = 1'b0;
-    next_msg.payload = '0;
-    next_msg.aux = EVENT_DONE;
-    if (take_admitted) begin
-      next_msg.aux = EVENT_ADMITTED;
-    end else if (take_credit) begin
-      next_msg.subtype = RESP_CREDIT;
-      next_msg.aux = '0;
-      next_msg.has_payload = 1'b1;
-      next_msg.payload = 32'(grant_credits);
-    end else if (take_resumed) begin
-      next_msg.aux = EVENT_RESUMED;
-    end else if (take_paused) begin
-      next_msg.aux = EVENT_PAUSED;
-    end else if (take_rejected) begin
-      next_msg.aux = EVENT_REJECTED;
-    end else if (take_error) begin
-      next_msg.aux = EVENT_ERROR;
-    end
   end
+
+  assign next_msg = masked_any ? candidate_msg[0] : candidate_msg[1];
 
   // Pending causes per stream
   always_ff @(posedge clk or negedge rst_n) begin

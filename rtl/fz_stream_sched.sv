@@ -81,6 +81,9 @@ module fz_stream_sched
   logic [STREAMS-1:0]  masked_request;
   logic [STREAMS-1:0]  masked_below;
   logic [STREAMS-1:0]  request_below;
+  logic                masked_any;
+  logic [1:0][STREAMS-1:0] candidate;
+  desc_t               candidate_desc [2];
   logic [STREAMS-1:0]  grant;
   logic [STREAMS-1:0]  kind_setup;
   logic [STREAMS-1:0]  kind_resume;
@@ -134,19 +137,18 @@ module fz_stream_sched
   assign masked_request = arb_request & pointer_q;
   assign masked_below = set_below(masked_request);
   assign request_below = set_below(arb_request);
-  assign grant = (masked_request != '0) ? (masked_request & ~masked_below)
-                                        : (arb_request & ~request_below);
+  assign masked_any = (masked_request != '0);
+  assign candidate[0] = masked_request & ~masked_below;
+  assign candidate[1] = arb_request & ~request_below;
+  assign grant = masked_any ? candidate[0] : candidate[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '1;
     end else if (pick) begin
-      pointer_q <= (masked_request != '0) ? masked_below : request_below;
+      pointer_q <= masked_any ? masked_below : request_below;
     end
   end
-
-  // Encode the winner
-  assign grant_stream = onehot_stream(grant);
 
   assign pick = (request != '0) && desc_ready;
 
@@ -161,33 +163,39 @@ module fz_stream_sched
                     & ~end_request;
   assign picked = pick ? grant : '0;
 
-  // Pick the packet kind of the winner from the one-hot grant
+  // Build the descriptor of both candidates and let the pointer choose between them,
+  // so that the choice comes after the wide reductions instead of before them
   always_comb begin
-    desc.is_data = 1'b0;
-    desc.marker = MARKER_NONE;
-    desc.stream = grant_stream;
-    desc.slot = '0;
-    desc.words = '0;
-    for (int stream = 0; stream < STREAMS; stream++) begin
-      if (grant[stream]) begin
-        desc.slot |= slots_head_slot[stream];
-        desc.words |= slots_head_length[stream];
+    for (int option = 0; option < 2; option++) begin
+      candidate_desc[option].is_data = 1'b0;
+      candidate_desc[option].marker = MARKER_NONE;
+      candidate_desc[option].stream = onehot_stream(candidate[option]);
+      candidate_desc[option].slot = '0;
+      candidate_desc[option].words = '0;
+      for (int stream = 0; stream < STREAMS; stream++) begin
+        if (candidate[option][stream]) begin
+          candidate_desc[option].slot |= slots_head_slot[stream];
+          candidate_desc[option].words |= slots_head_length[stream];
+        end
+      end
+      if ((candidate[option] & kind_setup) != '0) begin
+        candidate_desc[option].marker = MARKER_SETUP;
+      end else if ((candidate[option] & kind_resume) != '0) begin
+        candidate_desc[option].marker = MARKER_RESUME;
+      end else if ((candidate[option] & kind_pause) != '0) begin
+        candidate_desc[option].marker = MARKER_PAUSE;
+      end else if ((candidate[option] & kind_data) != '0) begin
+        candidate_desc[option].is_data = 1'b1;
+      end else if ((candidate[option] & kind_end) != '0) begin
+        candidate_desc[option].marker = MARKER_END;
+      end else begin
+        candidate_desc[option].marker = MARKER_ABORT;
       end
     end
-    if ((grant & kind_setup) != '0) begin
-      desc.marker = MARKER_SETUP;
-    end else if ((grant & kind_resume) != '0) begin
-      desc.marker = MARKER_RESUME;
-    end else if ((grant & kind_pause) != '0) begin
-      desc.marker = MARKER_PAUSE;
-    end else if ((grant & kind_data) != '0) begin
-      desc.is_data = 1'b1;
-    end else if ((grant & kind_end) != '0) begin
-      desc.marker = MARKER_END;
-    end else begin
-      desc.marker = MARKER_ABORT;
-    end
   end
+
+  assign desc = masked_any ? candidate_desc[0] : candidate_desc[1];
+  assign grant_stream = desc.stream;
 
   // Descriptor queue
   fz_fifo #(
