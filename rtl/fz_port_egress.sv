@@ -172,8 +172,10 @@ module fz_port_egress
     end
   end
 
+  // Write the sink's word into the next free slot whenever there is one. Only the pointer
+  // waits for the decision to keep the word, so that decision drives few loads.
   always_ff @(posedge clk) begin
-    if (sink_write) begin
+    if (stored_q != COUNT_W'(EGRESS_WORDS)) begin
       buffer_data_q[write_ptr_q] <= sink_egress_data;
       buffer_last_q[write_ptr_q] <= sink_egress_last;
     end
