@@ -110,6 +110,8 @@ module fz_stream_stats
   logic [ROW_W-1:0]        ram_rdata;
 
   logic [31:0]             admitted_cycles;
+  logic [31:0]             cycles_to_now;
+  logic [31:0]             cycles_to_end;
   logic [31:0]             answer_data;
   logic                    answer_error;
   logic                    clear_ok;
@@ -270,18 +272,22 @@ module fz_stream_stats
     end
   end
 
-  // Admitted cycles from the admission and release stamps
+  // Admitted cycles from the admission and release stamps. Both differences are formed
+  // and the state chooses one, so that no select sits in front of a subtraction.
+  assign cycles_to_now = look_now_q - look_admit_q;
+  assign cycles_to_end = look_end_q - look_admit_q;
+
   always_comb begin
     admitted_cycles = '0;
     case (look_state_q)
       STREAM_ADMITTED, STREAM_PAUSING, STREAM_PAUSED: begin
-        admitted_cycles = look_now_q - look_admit_q;
+        admitted_cycles = cycles_to_now;
       end
       STREAM_ERROR: begin
-        admitted_cycles = look_held_q ? look_now_q - look_admit_q : look_end_q - look_admit_q;
+        admitted_cycles = look_held_q ? cycles_to_now : cycles_to_end;
       end
       STREAM_DONE: begin
-        admitted_cycles = look_end_q - look_admit_q;
+        admitted_cycles = cycles_to_end;
       end
       default: begin
         admitted_cycles = '0;
