@@ -330,47 +330,48 @@ module fz_stream_ctrl
     .inject_stats_flits      (inject_stats_flits)
   );
 
-  // Register the packets of the bridge and the distributor before the link. Each slice
-  // holds a second flit while its first one waits, so its ready comes from a flop and a
-  // flit can pass in every cycle.
+  // Register the packets of the bridge and the distributor before the link, each in a
+  // two-word queue. Its ready comes from a flop, a word can pass in every cycle, and the
+  // link's send only moves the read side, never the stored words.
   assign slice_in_valid = {dist_inject_valid, bridge_inject_valid};
   assign slice_in_flit = {{dist_inject_head, dist_inject_tail, dist_inject_data},
                           {bridge_inject_head, bridge_inject_tail, bridge_inject_data}};
 
   for (genvar slice = 0; slice < 2; slice++) begin : g_slice
-    logic               main_valid_q;
-    logic               spare_valid_q;
-    logic [FLIT_W+1:0]  main_q;
-    logic [FLIT_W+1:0]  spare_q;
-    logic               accept;
-    logic               advance;
+    logic [FLIT_W+1:0] word_q [2];
+    logic              write_q;
+    logic              read_q;
+    logic [1:0]        count_q;
+    logic              accept;
+    logic              take;
 
-    assign accept = slice_in_valid[slice] && !spare_valid_q;
-    assign advance = !main_valid_q || slice_out_ready[slice];
+    assign accept = slice_in_valid[slice] && (count_q != 2'd2);
+    assign take = (count_q != 2'd0) && slice_out_ready[slice];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        main_valid_q <= 1'b0;
-        spare_valid_q <= 1'b0;
-        main_q <= '0;
-        spare_q <= '0;
-      end else begin
-        if (advance) begin
-          main_valid_q <= spare_valid_q || accept;
-          main_q <= spare_valid_q ? spare_q : slice_in_flit[slice];
-          spare_valid_q <= 1'b0;
-        end else if (accept) begin
-          spare_valid_q <= 1'b1;
-        end
-        if (!spare_valid_q) begin
-          spare_q <= slice_in_flit[slice];
-        end
+        word_q[0] <= '0;
+        word_q[1] <= '0;
+      end else if (accept) begin
+        word_q[write_q] <= slice_in_flit[slice];
       end
     end
 
-    assign slice_in_ready[slice] = !spare_valid_q;
-    assign slice_out_valid[slice] = main_valid_q;
-    assign slice_out_flit[slice] = main_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_q <= 1'b0;
+        read_q <= 1'b0;
+        count_q <= '0;
+      end else begin
+        write_q <= write_q ^ accept;
+        read_q <= read_q ^ take;
+        count_q <= count_q + 2'(accept) - 2'(take);
+      end
+    end
+
+    assign slice_in_ready[slice] = (count_q != 2'd2);
+    assign slice_out_valid[slice] = (count_q != 2'd0);
+    assign slice_out_flit[slice] = word_q[read_q];
   end
 
   assign inject_bridge_ready = slice_in_ready[0];
