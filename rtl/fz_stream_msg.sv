@@ -56,12 +56,9 @@ module fz_stream_msg
   logic [STREAMS-1:0]      kind_done;
   logic [STREAMS-1:0]      request;
   logic [STREAMS-1:0]      pointer_q;
-  logic [STREAMS-1:0]      masked_request;
-  logic [STREAMS-1:0]      masked_below;
-  logic [STREAMS-1:0]      request_below;
-  logic                    masked_any;
-  logic [1:0][STREAMS-1:0] candidate;
-  fz_egress_msg_t          candidate_msg [2];
+  logic [2*STREAMS-1:0]    search;
+  logic [2*STREAMS-1:0]    search_below;
+  logic [2*STREAMS-1:0]    search_grant;
   logic [STREAMS-1:0]      grant;
   logic                    load;
   fz_egress_msg_t          next_msg;
@@ -80,33 +77,31 @@ module fz_stream_msg
                  | resumed_q;
 
   // Flag every bit that has a set bit below it, with a tree of log2 depth
-  function automatic logic [STREAMS-1:0] set_below(input logic [STREAMS-1:0] bits);
-    logic [STREAMS-1:0] span;
+  function automatic logic [2*STREAMS-1:0] set_below(input logic [2*STREAMS-1:0] bits);
+    logic [2*STREAMS-1:0] span;
     span = bits << 1;
-    for (int width = 1; width < STREAMS; width = 2 * width) begin
+    for (int width = 1; width < 2 * STREAMS; width = 2 * width) begin
       span = span | (span << width);
     end
     return span;
   endfunction
 
   // Round robin: the lowest request at or above the pointer wins, else the lowest
-  // request, and the pointer then moves just past the winner. It is written out
-  // with prefix trees because the 64-way pick is on the critical path. The bits
-  // above the winner are the bits above the lowest request it was picked from,
-  // so the pointer does not wait for the grant.
-  assign masked_request = request & pointer_q;
-  assign masked_below = set_below(masked_request);
-  assign request_below = set_below(request);
-  assign masked_any = (masked_request != '0);
-  assign candidate[0] = masked_request & ~masked_below;
-  assign candidate[1] = request & ~request_below;
-  assign grant = masked_any ? candidate[0] : candidate[1];
+  // request, and the pointer then moves just past the winner. It is written out with
+  // prefix trees because the 64-way pick is on the critical path. Both passes run as one
+  // search over the masked requests followed by all requests, so that no single signal
+  // chooses between them, and the pointer takes the bits above the lowest request found.
+  assign search = {request, request & pointer_q};
+  assign search_below = set_below(search);
+  assign search_grant = search & ~search_below;
+  assign grant = search_grant[STREAMS-1:0] | search_grant[2*STREAMS-1:STREAMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '1;
     end else if (load) begin
-      pointer_q <= masked_any ? masked_below : request_below;
+      pointer_q <= (search[STREAMS-1:0] != '0) ? search_below[STREAMS-1:0]
+                                                : search_below[2*STREAMS-1:STREAMS];
     end
   end
 
@@ -131,43 +126,38 @@ module fz_stream_msg
     assign kind_done[stream] = !ahead_of_rejected && !reject_pending[stream] && !error_q[stream];
   end
 
-  // Build the message of both candidates and let the pointer choose between them, so
-  // that the choice comes after the wide reductions instead of before them
+  // Build the message of the granted stream straight from the one-hot grant
   always_comb begin
-    for (int option = 0; option < 2; option++) begin
-      logic [CREDIT_COUNT_W-1:0] credits;
-      credits = '0;
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (candidate[option][stream]) begin
-          credits |= credits_q[stream];
-        end
-      end
-
-      candidate_msg[option].subtype = RESP_EVENT;
-      candidate_msg[option].stream = onehot_stream(candidate[option]);
-      candidate_msg[option].has_payload = 1'b0;
-      candidate_msg[option].payload = '0;
-      candidate_msg[option].aux = EVENT_DONE;
-      if ((candidate[option] & kind_admitted) != '0) begin
-        candidate_msg[option].aux = EVENT_ADMITTED;
-      end else if ((candidate[option] & kind_credit) != '0) begin
-        candidate_msg[option].subtype = RESP_CREDIT;
-        candidate_msg[option].aux = '0;
-        candidate_msg[option].has_payload = 1'b1;
-        candidate_msg[option].payload = 32'(credits);
-      end else if ((candidate[option] & kind_resumed) != '0) begin
-        candidate_msg[option].aux = EVENT_RESUMED;
-      end else if ((candidate[option] & kind_paused) != '0) begin
-        candidate_msg[option].aux = EVENT_PAUSED;
-      end else if ((candidate[option] & kind_rejected) != '0) begin
-        candidate_msg[option].aux = EVENT_REJECTED;
-      end else if ((candidate[option] & kind_error) != '0) begin
-        candidate_msg[option].aux = EVENT_ERROR;
+    logic [CREDIT_COUNT_W-1:0] credits;
+    credits = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        credits |= credits_q[stream];
       end
     end
-  end
 
-  assign next_msg = masked_any ? candidate_msg[0] : candidate_msg[1];
+    next_msg.subtype = RESP_EVENT;
+    next_msg.stream = onehot_stream(grant);
+    next_msg.has_payload = 1'b0;
+    next_msg.payload = '0;
+    next_msg.aux = EVENT_DONE;
+    if ((grant & kind_admitted) != '0) begin
+      next_msg.aux = EVENT_ADMITTED;
+    end else if ((grant & kind_credit) != '0) begin
+      next_msg.subtype = RESP_CREDIT;
+      next_msg.aux = '0;
+      next_msg.has_payload = 1'b1;
+      next_msg.payload = 32'(credits);
+    end else if ((grant & kind_resumed) != '0) begin
+      next_msg.aux = EVENT_RESUMED;
+    end else if ((grant & kind_paused) != '0) begin
+      next_msg.aux = EVENT_PAUSED;
+    end else if ((grant & kind_rejected) != '0) begin
+      next_msg.aux = EVENT_REJECTED;
+    end else if ((grant & kind_error) != '0) begin
+      next_msg.aux = EVENT_ERROR;
+    end
+  end
 
   // Pending causes per stream
   always_ff @(posedge clk or negedge rst_n) begin

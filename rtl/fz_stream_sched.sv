@@ -78,12 +78,9 @@ module fz_stream_sched
   logic                abort_first;
   logic [STREAMS-1:0]  arb_request;
   logic [STREAMS-1:0]  pointer_q;
-  logic [STREAMS-1:0]  masked_request;
-  logic [STREAMS-1:0]  masked_below;
-  logic [STREAMS-1:0]  request_below;
-  logic                masked_any;
-  logic [1:0][STREAMS-1:0] candidate;
-  desc_t               candidate_desc [2];
+  logic [2*STREAMS-1:0] search;
+  logic [2*STREAMS-1:0] search_below;
+  logic [2*STREAMS-1:0] search_grant;
   logic [STREAMS-1:0]  grant;
   logic [STREAMS-1:0]  kind_setup;
   logic [STREAMS-1:0]  kind_resume;
@@ -120,33 +117,31 @@ module fz_stream_sched
   assign arb_request = abort_first ? abort_request : request;
 
   // Flag every bit that has a set bit below it, with a tree of log2 depth
-  function automatic logic [STREAMS-1:0] set_below(input logic [STREAMS-1:0] bits);
-    logic [STREAMS-1:0] span;
+  function automatic logic [2*STREAMS-1:0] set_below(input logic [2*STREAMS-1:0] bits);
+    logic [2*STREAMS-1:0] span;
     span = bits << 1;
-    for (int width = 1; width < STREAMS; width = 2 * width) begin
+    for (int width = 1; width < 2 * STREAMS; width = 2 * width) begin
       span = span | (span << width);
     end
     return span;
   endfunction
 
   // Round robin: the lowest request at or above the pointer wins, else the lowest
-  // request, and the pointer then moves just past the winner. It is written out
-  // with prefix trees because the 64-way pick is on the critical path. The bits
-  // above the winner are the bits above the lowest request it was picked from,
-  // so the pointer does not wait for the grant.
-  assign masked_request = arb_request & pointer_q;
-  assign masked_below = set_below(masked_request);
-  assign request_below = set_below(arb_request);
-  assign masked_any = (masked_request != '0);
-  assign candidate[0] = masked_request & ~masked_below;
-  assign candidate[1] = arb_request & ~request_below;
-  assign grant = masked_any ? candidate[0] : candidate[1];
+  // request, and the pointer then moves just past the winner. It is written out with
+  // prefix trees because the 64-way pick is on the critical path. Both passes run as one
+  // search over the masked requests followed by all requests, so that no single signal
+  // chooses between them, and the pointer takes the bits above the lowest request found.
+  assign search = {arb_request, arb_request & pointer_q};
+  assign search_below = set_below(search);
+  assign search_grant = search & ~search_below;
+  assign grant = search_grant[STREAMS-1:0] | search_grant[2*STREAMS-1:STREAMS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pointer_q <= '1;
     end else if (pick) begin
-      pointer_q <= masked_any ? masked_below : request_below;
+      pointer_q <= (search[STREAMS-1:0] != '0) ? search_below[STREAMS-1:0]
+                                                : search_below[2*STREAMS-1:STREAMS];
     end
   end
 
@@ -163,38 +158,33 @@ module fz_stream_sched
                     & ~end_request;
   assign picked = pick ? grant : '0;
 
-  // Build the descriptor of both candidates and let the pointer choose between them,
-  // so that the choice comes after the wide reductions instead of before them
+  // Pick the packet kind of the winner from the one-hot grant
   always_comb begin
-    for (int option = 0; option < 2; option++) begin
-      candidate_desc[option].is_data = 1'b0;
-      candidate_desc[option].marker = MARKER_NONE;
-      candidate_desc[option].stream = onehot_stream(candidate[option]);
-      candidate_desc[option].slot = '0;
-      candidate_desc[option].words = '0;
-      for (int stream = 0; stream < STREAMS; stream++) begin
-        if (candidate[option][stream]) begin
-          candidate_desc[option].slot |= slots_head_slot[stream];
-          candidate_desc[option].words |= slots_head_length[stream];
-        end
-      end
-      if ((candidate[option] & kind_setup) != '0) begin
-        candidate_desc[option].marker = MARKER_SETUP;
-      end else if ((candidate[option] & kind_resume) != '0) begin
-        candidate_desc[option].marker = MARKER_RESUME;
-      end else if ((candidate[option] & kind_pause) != '0) begin
-        candidate_desc[option].marker = MARKER_PAUSE;
-      end else if ((candidate[option] & kind_data) != '0) begin
-        candidate_desc[option].is_data = 1'b1;
-      end else if ((candidate[option] & kind_end) != '0) begin
-        candidate_desc[option].marker = MARKER_END;
-      end else begin
-        candidate_desc[option].marker = MARKER_ABORT;
+    desc.is_data = 1'b0;
+    desc.marker = MARKER_NONE;
+    desc.stream = onehot_stream(grant);
+    desc.slot = '0;
+    desc.words = '0;
+    for (int stream = 0; stream < STREAMS; stream++) begin
+      if (grant[stream]) begin
+        desc.slot |= slots_head_slot[stream];
+        desc.words |= slots_head_length[stream];
       end
     end
+    if ((grant & kind_setup) != '0) begin
+      desc.marker = MARKER_SETUP;
+    end else if ((grant & kind_resume) != '0) begin
+      desc.marker = MARKER_RESUME;
+    end else if ((grant & kind_pause) != '0) begin
+      desc.marker = MARKER_PAUSE;
+    end else if ((grant & kind_data) != '0) begin
+      desc.is_data = 1'b1;
+    end else if ((grant & kind_end) != '0) begin
+      desc.marker = MARKER_END;
+    end else begin
+      desc.marker = MARKER_ABORT;
+    end
   end
-
-  assign desc = masked_any ? candidate_desc[0] : candidate_desc[1];
   assign grant_stream = desc.stream;
 
   // Descriptor queue
