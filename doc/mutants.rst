@@ -327,8 +327,10 @@ M46    proved at ``fz_fuse_merge`` on the reduced build with the merge RAM
        cut and the next tile compared only while its valid is set (245 s)
 M47    proved: the decoder raises no valid before its first start (6 s),
        ``fz_fuse_merge`` on the reduced build with the decoder's valid held
-       low until the first start (108 s), and the reader ``fz_lz_decoder``
-       with ``WINDOW`` 4 ignores ``out_ready`` without a valid (29 s)
+       low until the first start and the decoder ready flop tied to the byte
+       count once started (65 s, run by ``dv/mutants/prove.py M47`` at
+       commit ``fcd5fef``, where that ready became a flop), and the reader ``fz_lz_decoder`` with
+       ``WINDOW`` 4 ignores ``out_ready`` without a valid (29 s)
 M32    proved at ``fz_governor`` on the reduced build with the error stream
        compared only with its valid (133 s), then the reader
        ``fz_stream_msg`` (4 s)
