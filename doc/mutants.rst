@@ -391,12 +391,19 @@ and error from the address in every cycle, which is why its response is
 qualified in the same way. The first step also proves that the window's busy
 flag and the valid bit of the unmutated request agree. Without that invariant
 the induction starts from a busy window with a low valid, in which the
-response would be read although it is free. Every step runs on the small
+response would be read although it is free. It proves as well that at most
+one of the three window select flops is set, because the answer of the
+window in flight is the OR of the responses that those flops select. The
+cone step at ``fz_ctrl`` takes the register file's split of the repair
+window (``regs_repair_reader``) as a cut wire, which the first step proves
+equal in every cycle. The steps took 13 s, 1 s, 96 s, 2 s, 60 s and 6 s in
+``dv/mutants/prove.py M07`` at commit ``ce7e09c``, after the window select
+became one flop per window and the split moved into the register file. Every step runs on the small
 build, the first at its full size and the other five with ``FZ_PROOF``, and
 each is decided by induction of length 1.
 
 M49 changes the clear of the TAP injection path's pending abandon flag while
-the core is not ready (line 144), not its reset value. The counterexample of
+the core is not ready (line 145), not its reset value. The counterexample of
 the proof at ``fz_tap`` starts in the reset state with ``trst_n`` high, which
 is the state right after ``trst_n``. The mutant sets the flag in the two
 ``tck`` cycles before the core-ready flag rises. It then captures a free

@@ -207,7 +207,9 @@ RESET_LEVELS = {
                    for port in ("regs_repair_req", "regs_gov_req", "regs_stream_req")}},
                     ignored={"repair_regs_rsp": WINDOW_RESPONSE.format(
                         "repair_regs_rsp", "`regs_repair_req`[49]")},
-                    invariants=["window_busy_q == `window_req_q`[49]"]),
+                    invariants=["window_busy_q == `window_req_q`[49]",
+                                "!(window_repair_q && window_tile_q) && !(window_repair_q && window_stream_q)"
+                                " && !(window_tile_q && window_stream_q)"]),
             exposed("fz_governor_tiles", reduced=True, engine="induction", depth=1, mutate=False,
                     ignored={"regs_gov_req": REQUEST_FIELDS.format("regs_gov_req")}),
             exposed("fz_stream_stats", reduced=True, engine="induction", depth=1, mutate=False,
@@ -221,7 +223,7 @@ RESET_LEVELS = {
                     ignored={"regs_prog_req": REQUEST_FIELDS.format("regs_prog_req")}),
             Level("fz_ctrl", build="small", reduced=True, engine="induction", depth=1,
                   mutate=False, cone=True,
-                  cut=["regs_repair_req", "reader_regs_rsp", "prog_regs_rsp"],
+                  cut=["regs_repair_req", "regs_repair_reader", "reader_regs_rsp", "prog_regs_rsp"],
                   watch=["repair_regs_rsp", "regs_reader_req", "regs_prog_req"],
                   ignored={"regs_repair_req": REQUEST_FIELDS.format("regs_repair_req"),
                            "reader_regs_rsp": WINDOW_RESPONSE.format(
