@@ -482,6 +482,13 @@ the new credit register, and ``resp_sink`` killed it (2 of 8,248 checks
 failed). The table still has 50 rows: 34 killed, 15 proved equivalent and M44
 waived.
 
+The router's request loop was then shortened for timing (commit ``876c62f``),
+and the default of M21's line (``alloc_output_vc[o] = '0;``) now reaches the
+VC that an output grants. Its proof at ``fz_router_alloc`` finds a
+difference from reset, and ``router_random_2x2`` kills it (20 errors, in the
+``.ci/run`` of commit ``ce7e09c``). The table has 35 killed rows, 14 proved
+equivalent and M44 waived.
+
 The seed and simulator columns were added at commit ``4cb5a2d``. Every killed
 row was run alone on every seed of its test's manifest with the four-state
 simulator, and every seed killed every row. The table names the first seed
