@@ -89,30 +89,49 @@ Missed and unmeasured targets
        Neither corrupts data nor hangs: it concerns a performance figure
        only, and the budget is never exceeded.
    * - ``make synth``
-     - Fails its own rule that every block and whole build meets setup and
-       hold before layout (commit 1f0252a). The blocks' hold is -141.3 ps to
-       -168.9 ps on the link inputs and -101.0 ps to -106.4 ps on the core
-       inputs at WC, because those minimum delays count from the fast
-       corner's tree while the ideal clock keeps the slow corner's latency
-       until a tree is built. The large controller misses setup at WC by
-       302.0 ps without wires, and the small one by 113.7 ps, on the
-       AXI4-Stream ingress ready net, which fans out unbuffered into the
-       ingress store enables. The small build timed with its blocks' models
-       meets setup (+459.4 ps at WC) and shows hold -236.4 ps on the repair
-       chain through a tile (``tile_sts`` to ``tile_ctl``), because with an
-       ideal clock the analysis launches a port timed from a block's clock
-       pin without the clock's ideal latency. The layouts of all four blocks
-       and of the small build's top meet setup and hold.
+     - Fails its own rule that the synthesis tool's own estimates of every
+       block meet the clock (commit ce7e09c). The tool gives a worst slack
+       with wires by fan-out before any repair, and a layout estimate that
+       times each kept unit of a controller apart, with a share of the
+       period at its ports:
 
-       Neither corrupts data nor hangs: these are figures of the netlists
-       before layout, and every layout meets them. The ingress ready path is
-       a real long path, which was not shortened in the RTL.
+       ============================  ===============  ================
+       Block                         Worst slack      Layout estimate
+       ============================  ===============  ================
+       large cluster tile            -74.0 ps         +1.3 ps
+       large controller              -69.3 ps         -31.7 ps
+       small cluster tile            +1.3 ps          +14.2 ps
+       small controller              -46.0 ps         -32.7 ps
+       ============================  ===============  ================
+
+       The worst paths are the router's VC arbiter priority into a
+       multicast branch slot and a unicast request (large cluster tile), the
+       governor's totals into its admission pick (both controllers), and the
+       governor's charged count into the port of its fit unit (the layout
+       estimates; next is the register file's window request into the
+       repair units, -19.2 ps). At commit e5a6987 the same figures were
+       -124.8 ps and +1.4 ps, -163.6 ps and -57.1 ps, -60.3 ps and +8.6 ps,
+       and -273.7 ps and -57.1 ps. The shorter paths of the fuse reader,
+       compressor, programmer, stream control, port bridge, TAP, router,
+       hub and node took them there, in two rounds on the cluster tile and
+       the fuse reader. Changes to other parts of a block moved the worst
+       path of an unchanged part by up to 40 ps between runs, so a path was
+       taken as closed only with a margin. The governor paths were not
+       shortened.
+
+       Every other check of ``make synth`` passes. After the buffering of
+       wide nets and the hold repair, every block meets setup and hold at
+       WC and BC without wires, and the whole builds timed with the blocks'
+       models meet setup and hold (the README gives the figures).
+
+       Neither corrupts data nor hangs: these are estimates before layout,
+       and every layout meets setup and hold at both corners.
    * - Link and core input hold at WC
      - The link and core minimum delays take one clock tree latency for both
        corners and move it by the fast corner's shorter tree, so hold at those
        inputs is checked pessimistically at WC by about 150 ps. The repair
        after synthesis (``syn/hold.tcl``) buffers those inputs for it before
-       layout, 922 to 1,892 hold cells a block in ``make synth`` at commit
+       layout, 922 to 2,856 hold cells a block in ``make synth`` at commit
        ce7e09c, and the layout keeps them.
 
        Neither corrupts data nor hangs: the check is pessimistic, so it adds
